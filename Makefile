@@ -1,0 +1,49 @@
+# Richmond-PKA build and test entry points
+
+SHELL      := /bin/bash
+ROOT       := $(abspath .)
+BUILD      := $(ROOT)/build
+RTL        := $(ROOT)/rtl
+VERILATOR  ?= verilator
+SLANG      ?= slang
+JOBS       ?= $(shell nproc)
+
+# shipped builds, each a file list rtl/<top>.f
+BUILDS     := rpk_top rpk_mm rpk_modarith
+
+VFLAGS     := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+              -x-assign unique -x-initial unique -I$(RTL) -O2 \
+              -CFLAGS "-O2 -std=c++17" -LDFLAGS "-lcrypto"
+
+UNIT_TESTS :=
+TOP_TESTS  :=
+FIGURES    :=
+MUTANT_TESTS :=
+
+include $(wildcard dv/unit/*/test.mk)
+include $(wildcard dv/top/test.mk)
+include $(wildcard tools/*.mk)
+
+.PHONY: all ci lint test elab figures clean $(addprefix lint-,$(BUILDS))
+
+all: lint test elab
+
+# lint, elaboration and every test, counted as one run
+ci:
+	@bash dv/run_tests.sh $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
+	  $(UNIT_TESTS) $(TOP_TESTS) $(MUTANT_TESTS)
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall -I$(RTL) $(RTL)/lint_waivers.vlt -f $(RTL)/$*.f --top-module $*
+	$(SLANG) -q --top $* -I $(RTL) -f $(RTL)/$*.f
+
+test:
+	@bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+
+figures: $(FIGURES)
+
+clean:
+	rm -rf $(BUILD)

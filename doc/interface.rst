@@ -1,0 +1,580 @@
+Richmond-PKA interface specification
+====================================
+
+Richmond-PKA is a public-key engine with one clock and one synchronous
+active-low reset. Software places 64-byte job descriptors in up to four rings
+in system memory and rings a doorbell. The engine fetches each descriptor and
+its operands over a 128-bit AXI4 master, runs the job on its arithmetic
+complex, writes the result and a completion record over the same master, and
+raises the ring's interrupt. Registers are reached over a 32-bit AXI4-Lite
+slave. Random numbers arrive on a 64-bit stream from the system DRBG, and keys
+for the eight key slots arrive on a write-only key port from the root of
+trust.
+
+This document fixes everything visible at the ports and registers. The
+constants it names are defined in ``rtl/rpk_defs.vh`` and, for software, in
+``sw/rpk_regs.h``. The section "Implementation status" at the end lists what
+the present RTL does not yet do.
+
+Ports
+-----
+
+==================== ===== ====== ===========================================
+Port                 Width Dir    Description
+==================== ===== ====== ===========================================
+clk                  1     in     Clock, rising edge
+rst_n                1     in     Synchronous reset, active low, and ARESETn
+                                  of both AXI interfaces
+s_axil_awaddr        16    in     Register write address
+s_axil_awprot        3     in     Ignored
+s_axil_awvalid       1     in
+s_axil_awready       1     out
+s_axil_wdata         32    in
+s_axil_wstrb         4     in
+s_axil_wvalid        1     in
+s_axil_wready        1     out
+s_axil_bresp         2     out    OKAY (0) or SLVERR (2)
+s_axil_bvalid        1     out
+s_axil_bready        1     in
+s_axil_araddr        16    in
+s_axil_arprot        3     in     Ignored
+s_axil_arvalid       1     in
+s_axil_arready       1     out
+s_axil_rdata         32    out
+s_axil_rresp         2     out    OKAY (0) or SLVERR (2)
+s_axil_rvalid        1     out
+s_axil_rready        1     in
+m_axi_awid           1     out    Always 0
+m_axi_awaddr         48    out
+m_axi_awlen          8     out    0 to 15
+m_axi_awsize         3     out    Always 4 (16 bytes)
+m_axi_awburst        2     out    Always INCR (1)
+m_axi_awcache        4     out    Always 0
+m_axi_awprot         3     out    Always 0
+m_axi_awvalid        1     out
+m_axi_awready        1     in
+m_axi_wdata          128   out
+m_axi_wstrb          16    out
+m_axi_wlast          1     out
+m_axi_wvalid         1     out
+m_axi_wready         1     in
+m_axi_bid            1     in
+m_axi_bresp          2     in
+m_axi_bvalid         1     in
+m_axi_bready         1     out
+m_axi_arid           1     out    Always 0
+m_axi_araddr         48    out
+m_axi_arlen          8     out    0 to 15
+m_axi_arsize         3     out    Always 4
+m_axi_arburst        2     out    Always INCR
+m_axi_arcache        4     out    Always 0
+m_axi_arprot         3     out    Always 0
+m_axi_arvalid        1     out
+m_axi_arready        1     in
+m_axi_rid            1     in
+m_axi_rdata          128   in
+m_axi_rresp          2     in
+m_axi_rlast          1     in
+m_axi_rvalid         1     in
+m_axi_rready         1     out
+s_entropy_valid      1     in     DRBG word valid
+s_entropy_ready      1     out
+s_entropy_data       64    in
+s_key_valid          1     in     Key word valid
+s_key_ready          1     out
+s_key_slot           3     in     Slot being loaded
+s_key_data           64    in
+s_key_last           1     in     Final word of the load
+irq                  4     out    Level interrupt per ring
+alarm                1     out    Fatal alarm, sticky until reset
+alarm_cause          8     out    First fault cause, valid while alarm is high
+==================== ===== ====== ===========================================
+
+AXI4 master
+~~~~~~~~~~~
+
+Every burst is INCR with 16-byte beats, at most 16 beats long, and never
+crosses a 4 KiB boundary. Every address is 16-byte aligned. At most eight read
+bursts and eight write bursts are outstanding. The master uses one ID, so
+responses return in order. The address of a write burst is presented no later
+than its first data beat. ``m_axi_bready`` is held high outside reset, and
+``m_axi_rready`` can be deasserted while the engine's read buffer is full. A
+write beat with a partial field carries byte strobes for the field's bytes
+only. A read or write response other than OKAY (SLVERR or DECERR) fails the
+job that issued it.
+
+Every access lies inside the window of the ring whose job issues it (see
+"Windows"), and no access is issued that is not. Before an access the engine
+checks the whole byte range of the burst.
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+The slave handles one read and one write at a time. It accepts the write
+address and write data in either order and answers once it has both. Every
+register is 32 bits wide and the low two address bits are ignored. A write
+with any strobe clear, a write to a read-only or unmapped address, a read of
+an unmapped address and a write refused by the rules below all answer SLVERR
+and change nothing. Reads have no side effects.
+
+Entropy and key ports
+~~~~~~~~~~~~~~~~~~~~~
+
+``s_entropy`` and ``s_key`` are valid/ready streams. A word transfers in a
+cycle in which valid and ready are both high. The entropy port buffers 32
+words and holds ready low while the buffer is full. The key port is specified
+under "Key slots".
+
+Register map
+------------
+
+The control page occupies offsets 0x000 to 0x0FF. Ring r (0 to 3) has its
+page at 0x100 + 0x100 r. Unlisted offsets are unmapped.
+
+Control page
+~~~~~~~~~~~~
+
+========== =================== ====== ============ ===========================
+Offset     Name                Access Reset        Description
+========== =================== ====== ============ ===========================
+0x000      ID                  RO     0x52504B41   Identification
+0x004      VERSION             RO     0x00010000   Major 1, minor 0
+0x008      CTRL                W      0            Bit 0 ENGINE_ABORT: writing
+                                                   1 starts an engine abort
+0x00C      STATUS              RO     0            See below
+0x010      SLOT_ZEROIZE        W      0            Bit s zeroizes slot s, bit
+                                                   8 zeroizes every slot
+0x014      ALARM               RO     0            Bit 0 alarm, bits 15:8
+                                                   first cause
+0x040+4s   SLOT_STATUS[s]      RO     0            Slot s, see "Key slots"
+0x080+4c   ERRCNT[c]           RW     0            Jobs completed with code
+                                                   c (0 to 0x16), saturating
+                                                   at 2^32-1; any write clears
+========== =================== ====== ============ ===========================
+
+STATUS fields: bit 0 ZEROIZED (post-reset zeroization of the operand memory
+and key store is complete), bit 1 ALARM, bit 2 ABORTING (an engine abort is in
+progress), bit 3 DMA_IDLE (no AXI transaction is outstanding and none is
+queued), bits 15:8 the alarm cause. Reads of CTRL and SLOT_ZEROIZE return 0.
+
+Ring page
+~~~~~~~~~
+
+======= ============== ====== ====== =========================================
+Offset  Name           Access Reset  Description
+======= ============== ====== ====== =========================================
+0x00    BASE_LO        RW(d)  0      Ring base address bits 31:6, bits 5:0
+                                     read 0
+0x04    BASE_HI        RW(d)  0      Ring base bits 47:32 in bits 15:0
+0x08    SIZE           RW(d)  1      log2 of the entry count, 1 to 10
+0x0C    DOORBELL       W      .      Writing n adds n descriptors
+0x10    HEAD           RO     0      Descriptors submitted, modulo 2^16
+0x14    TAIL           RO     0      Descriptors completed, modulo 2^16
+0x18    WIN_BASE_LO    RW(d)  0      Window base bits 31:12, bits 11:0 read 0
+0x1C    WIN_BASE_HI    RW(d)  0      Window base bits 47:32
+0x20    WIN_LIMIT_LO   RW(d)  0      Window limit bits 31:12 (exclusive)
+0x24    WIN_LIMIT_HI   RW(d)  0      Window limit bits 47:32
+0x28    WEIGHT         RW(d)  1      Round-robin weight, 1 to 16
+0x2C    CTRL           RW     0      Bit 0 ENABLE, bit 1 ABORT
+0x30    STATUS         RO     0      Bit 0 enabled, bit 1 busy, bit 2
+                                     aborting, bits 31:16 pending count
+0x34    IRQ_STATUS     W1C    0      Bit 0 DONE, bit 1 ERROR
+0x38    IRQ_ENABLE     RW     0      Bit 0 DONE, bit 1 ERROR
+======= ============== ====== ====== =========================================
+
+RW(d) registers can be written only while the ring is disabled and not
+aborting. A write while the ring is enabled answers SLVERR. A write of SIZE
+outside 1 to 10, of WEIGHT outside 1 to 16, or of SIZE while descriptors are
+pending answers SLVERR. Reserved bits read 0 and ignore writes.
+
+Writing CTRL with ENABLE set enables the ring, unless one of these holds, in
+which case the write answers SLVERR and the ring stays disabled:
+ZEROIZED is clear, an engine or ring abort is in progress, or the descriptor
+area (BASE to BASE + 64 * 2^SIZE) does not lie inside the ring's window.
+Writing ENABLE clear disables the ring. A disabled ring fetches no further
+descriptors. Jobs already fetched complete normally.
+
+Writing CTRL with ABORT set starts a ring abort (see "Aborts"). ABORT reads 1
+until the abort is complete. ENABLE and ABORT set together answer SLVERR.
+
+A DOORBELL write of n makes HEAD advance by n. If the pending count (HEAD -
+TAIL modulo 2^16) would exceed the entry count, the write answers SLVERR and
+HEAD keeps its value. A doorbell is accepted whether the ring is enabled or
+not.
+
+STATUS bit 1 (busy) is set while a job of the ring is fetched, prefetched or
+executing. The pending count is HEAD - TAIL.
+
+Rings and scheduling
+--------------------
+
+Descriptor k of ring r (k counting from 0 since reset) lies at BASE + 64 (k
+mod 2^SIZE). Descriptor k may be fetched once HEAD has passed k and the ring
+is enabled. TAIL counts completion records written, so descriptor k is
+complete when TAIL has passed k. The software tag and the sequence number
+k mod 2^16 are returned in the completion record.
+
+At most two jobs are in flight: the executing job and one prefetched job. The
+scheduler chooses the ring of the next descriptor fetch by weighted
+round-robin. A ring with pending descriptors that is enabled is eligible. The
+scheduler keeps granting the current ring while it is eligible and has been
+granted fewer than WEIGHT consecutive fetches, and otherwise moves to the next
+eligible ring in increasing ring order, wrapping from 3 to 0, and counts
+again from one. After reset the current ring is ring 0. Under saturation of
+every ring, ring r receives WEIGHT_r / sum(WEIGHT) of the fetches.
+
+Windows
+~~~~~~~
+
+A ring's window is the byte range [WIN_BASE, WIN_LIMIT), both 4 KiB aligned.
+A window with WIN_LIMIT <= WIN_BASE contains nothing. Every access made for a
+job of ring r lies inside ring r's window. Windows of different rings may
+overlap, and the engine does not order two rings' accesses to a shared
+address beyond the completion order below.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes at a 64-byte aligned address, read as four beats.
+Multi-byte fields are little-endian.
+
+====== ======== ===========================================================
+Bytes  Field    Description
+====== ======== ===========================================================
+0      OPCODE   Operation, see "Opcodes"
+1      CLASS    RSA or DH length class L (1 to 8), or curve (1 to 4)
+2      FLAGS    Bit 0 KEY_INLINE (key from KEYPTR, else from slot SLOT),
+                bit 1 IRQ (raise DONE when the job completes). Bits 7:2
+                must be 0
+3      SLOT     Key slot number 0 to 7
+4-7    TAG      Software tag, returned in the completion record
+8-15   KEYPTR   Inline key block address
+16-23  SRC0     First source operand address
+24-31  SRC1     Second source operand address
+32-39  SRC2     Third source operand address
+40-47  DST      Destination address
+48-63  CPL      Completion area, written by the engine
+====== ======== ===========================================================
+
+Every pointer that the opcode uses must be 16-byte aligned, below 2^48, and
+the whole field it addresses must lie inside the ring's window. Pointers that
+the opcode does not use are ignored. The descriptor's own completion area is
+inside the window because the descriptor area is.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+The engine writes the 16-byte completion area with one beat.
+
+====== ======== ======================================================
+Bytes  Field    Description
+====== ======== ======================================================
+0      DONE     Bit 0 set, bits 7:1 zero
+1      ERROR    Error code, 0 for success
+2-3    SEQ      Sequence number k mod 2^16 of the descriptor in its ring
+4-7    TAG      TAG of the descriptor
+8-15   .        Zero
+====== ======== ======================================================
+
+Opcodes and operands
+--------------------
+
+======= ================ ==================== ====================================
+Code    Opcode           Class                Operands
+======= ================ ==================== ====================================
+0x01    RSA_PUBLIC       L = 1 to 8           SRC0 message, SRC1 public key, DST
+0x02    RSA_PRIVATE_CRT  L = 1 to 8           SRC0 message, key, DST
+0x03    DH_MODEXP        L = 1 to 8           SRC0 base, inline key, DST
+0x10    ECDSA_SIGN       curve 1 to 3         SRC0 digest, key, DST (r, s)
+0x11    ECDSA_VERIFY     curve 1 to 3         SRC0 digest, SRC1 Q, SRC2 (r, s)
+0x12    ECDH             curve 1 to 3         SRC0 peer point, key, DST x
+0x13    X25519           curve 4              SRC0 u, key, DST u
+======= ================ ==================== ====================================
+
+Every other opcode value is BAD_OPCODE. Curves are 1 P-256, 2 P-384, 3 P-521
+and 4 Curve25519, with field lengths of 32, 48, 66 and 32 bytes.
+
+An RSA or DH modulus of class L has 512L bits. It is accepted when its bit
+length is 512L or 512L - 1, so a 2,047-bit modulus runs in class 4. Numbers
+are unsigned.
+
+Field format
+~~~~~~~~~~~~
+
+An operand field of n bytes starts at a 16-byte aligned address and occupies
+ceil(n/16) beats. Its n bytes come first, and the rest of the last beat is
+padding that reads are free to fetch and that writes leave untouched (their
+strobes are clear). Fields are big-endian (the first byte is the most
+significant), except the X25519 scalar and u-coordinate, which are
+little-endian as RFC 7748 defines them. A point is two fields, x then y, each
+starting on a 16-byte boundary.
+
+RSA_PUBLIC
+~~~~~~~~~~
+
+=========== ========== =========================================================
+Pointer     Bytes      Contents
+=========== ========== =========================================================
+SRC0        64L        Message m
+SRC1        64L + 16   Modulus N (64L bytes), then e (16 bytes)
+DST         64L        m^e mod N
+=========== ========== =========================================================
+
+The job is rejected with BAD_MODULUS when N is even or its bit length is not
+512L or 512L - 1, with BAD_OPERAND when m >= N, and with BAD_EXPONENT when e
+is even, below 3, or 2^17 or above. Where several hold, the first code in
+this order is reported. KEYPTR, SLOT, SRC2 and the KEY_INLINE flag are not
+used.
+
+Private operations
+~~~~~~~~~~~~~~~~~~
+
+The key of RSA_PRIVATE_CRT, ECDSA_SIGN, ECDH and X25519 comes from the slot
+named by SLOT, or from an inline key block at KEYPTR when KEY_INLINE is set.
+DH_MODEXP keys are always inline. The inline key blocks are:
+
+=============== ============================================================
+Opcode          Inline key block, fields in order, each from a 16-byte
+                boundary
+=============== ============================================================
+RSA_PRIVATE_CRT p, q, d_p, d_q, q_inv (32L bytes each), N (64L), e (16),
+                A_M, B_M (64L each)
+DH_MODEXP       P (64L), x (64L), r_M, s_M (64L each)
+ECDSA_SIGN      d (field length)
+ECDH            d (field length)
+X25519          k (32 bytes, little-endian)
+=============== ============================================================
+
+The last two fields of an RSA or DH block are the pair area. The RSA blinding
+pair is (A, B) = (r^e, r^-1) mod N and the DH pair is (r, r^-x) mod P, both in
+the Montgomery domain of the modulus with R = 2^(512L) (A_M = A R mod N). The
+pair area is an output of every job that reads it. On success it receives the
+refreshed pair (A^2, B^2), or (r^2, r^-2x) for DH, in the Montgomery domain.
+When the job fails for any reason it receives the same beats with every
+strobe clear, so memory keeps the input pair. The pair area is never written
+with zeros. Because a pair written by two bursts can be left half updated
+when the second burst is cut short by an alarm, every DH job also checks its
+pair as r^x' * (r^-x) = 1 for its blinded exponent x' before release, and
+fails with CHECK_FAILED otherwise.
+
+ECDSA digests are the leftmost field-length bytes of the hash. A digest at or
+above the group order n is valid and is reduced modulo n in both sign and
+verify, so it is exempt from the range check.
+
+Key slots
+~~~~~~~~~
+
+A slot is loaded over the key port as a header word followed by the key
+fields, least significant word first, with ``s_key_last`` on the final word.
+Header bits 7:0 give the type (1 RSA CRT, 2 ECC scalar), bits 15:8 the class
+or curve. RSA CRT fields follow in the order p, q, d_p, d_q, q_inv (4L words
+each), N (8L), e (1 word), A_M, B_M (8L each). An ECC scalar is
+ceil(field bits / 64) words. A load with the wrong word count leaves the slot
+empty with its error bit set. SLOT_STATUS bits: 0 valid, 1 error, 2 loading,
+3 locked, 7:4 type, 15:8 class or curve, 31:16 load generation.
+
+A slot is invalid from the first word of a load until its last word is
+accepted. A slot is locked from the copy of its secret fields into a job until
+that job ends, pass or fail, and not from decode, so a load waits at most one
+job. A load for a locked slot holds ``s_key_ready`` low until the lock ends,
+and a waiting load goes ahead of the next job's key copy. The decoder records
+each slot's load generation, and the key copy fails the job with KEY_SLOT when
+the generation has changed. A slot's refreshed pair is written back before the
+next job copies that slot's secret fields, and is dropped when the slot's
+generation has changed since the copy.
+
+Error codes
+-----------
+
+====== ================= ======== ====== ==================================
+Code   Name              Early    Retry  Cause
+====== ================= ======== ====== ==================================
+0x00   OK                .        .      Success
+0x01   BAD_OPCODE        yes      no     Opcode not defined
+0x02   BAD_CLASS         yes      no     Class or curve not valid for opcode
+0x03   BAD_FLAGS         yes      no     Reserved flag bit set, or SLOT > 7
+0x04   BAD_POINTER       yes      no     Pointer misaligned, above 2^48 or
+                                         field outside the window
+0x05   DESC_BUS          yes      yes    SLVERR or DECERR on descriptor fetch
+0x06   READ_BUS          no       yes    SLVERR or DECERR on an operand read
+0x07   WRITE_BUS         no       yes    SLVERR or DECERR on a result write
+0x08   BAD_MODULUS       no       no     Modulus even or of wrong length
+0x09   BAD_OPERAND       no       no     Operand at or above its modulus
+0x0A   BAD_EXPONENT      no       no     Public exponent out of range
+0x0B   BAD_POINT         no       no     Point off curve or at infinity
+0x0C   BAD_SCALAR        no       no     Scalar outside 1 to n-1
+0x0D   BAD_SIGNATURE     no       no     Signature did not verify
+0x0E   KEY_SLOT          no       yes    Slot empty, wrong type or reloaded
+0x0F   CHECK_FAILED      no       no     Result check or key range failed
+0x10   ENTROPY_STALL     no       yes    DRBG words late past the bound
+0x11   ENTROPY_FAIL      no       yes    Two equal consecutive DRBG words
+0x12   ABORTED           .        yes    Ring abort
+0x13   FAULT             .        no     Fault reported, alarm raised
+0x14   INTEGRITY         no       yes    Result failed its SECDED check on
+                                         the way to the bus
+0x15   UNSUPPORTED       yes      no     Opcode defined but not implemented
+0x16   CPL_BUS           .        yes    SLVERR or DECERR on the completion
+                                         write (counted, record lost)
+====== ================= ======== ====== ==================================
+
+Early errors are found by the descriptor decoder and end the job before any
+operand is read. Every other failed job runs its full schedule with the
+release gate closed, writes zeros over its whole destination with the same
+beats as a result, leaves its pair area unchanged, and posts its code. When a
+job meets several causes, the code reported is the first in this order:
+FAULT, ABORTED, DESC_BUS, the decode errors in the order of the table,
+READ_BUS, the validator's code, KEY_SLOT, ENTROPY_STALL, ENTROPY_FAIL,
+CHECK_FAILED, INTEGRITY, WRITE_BUS. A CPL_BUS failure is counted in
+ERRCNT[0x16] and sets the ring's ERROR interrupt bit in place of the lost
+record.
+
+Job timing
+----------
+
+The span of a job is the number of cycles from the cycle of its descriptor's
+read address handshake (``t0``) to the first cycle in which the write address
+of its completion record is valid. With one job in flight, read and write
+latencies of at most 32 cycles from address handshake to first data or
+response, memory that holds ready high, and a DRBG that is always valid, the
+span depends only on the opcode and class. It does not depend on operand or
+key values, on whether the job succeeds, or on which non-early error it
+meets. A job that ends with an early error has the span ``T_DECFAIL`` = 128.
+
+The span of a job that passes decode is::
+
+    span = T_FILL + T_VAL + T_SEQ + T_DRAIN
+    T_FILL  = 160 + 2 * (read beats, descriptor included)
+    T_DRAIN = 96 + 2 * (write beats of the destination and pair area)
+
+``T_VAL`` and ``T_SEQ`` are the validator's and the sequencer's schedules. A
+schedule of commands with latencies T_1 to T_n takes ``sum(T_k + 1) + 1``
+cycles. The command latencies, with ``c(m) = ceil(m/4)`` and
+``P(m) = max(2 c(m), 6)``, are:
+
+=================== ========================================================
+Command             Latency in cycles
+=================== ========================================================
+PROBE(m)            m + 6
+CMP(m)              2m + 6
+DBL(m)              3m + 6
+CONST_W             64
+RMODN(m)            8m + 16
+LOAD(m)             m + 4
+LOADW               5
+MUL(m)              m P(m) + 8 + 2 c(m)
+MUL_OUT(m)          MUL(m) + 2m + 2
+R2(m)               RMODN(m) + 1 + m (DBL(m) + 1) + LOAD(m) + 1
+                    + 6 (MUL(m) + 1)
+=================== ========================================================
+
+For RSA_PUBLIC of class L, with m = 8L words, 8L + 5 read beats and 4L write
+beats::
+
+    T_VAL = (PROBE(m) + 1) + (CMP(m) + 1) + (PROBE(2) + 1) + 1
+    T_SEQ = (CONST_W + 1) + (LOAD(m) + 1) + (LOADW + 1) + (R2(m) + 1)
+            + (LOAD(m) + 1) + 18 (MUL(m) + 1) + (MUL_OUT(m) + 1) + 1
+
+The validator reads N, compares m with N and reads e. The sequencer computes
+W, loads N and W into multiplier 0, computes R^2 mod N, converts m into the
+Montgomery domain with the first ladder swap, runs 17 Montgomery ladder steps
+over bits 16 to 0 of e, and converts out while writing the result. The
+make target ``rsa-public-cycles`` prints the measured span per class.
+
+When jobs are queued, a job's validator starts when both its fill and the
+previous job's sequencer have finished, so its span grows by the wait, which
+depends only on the opcodes and classes of the jobs ahead of it.
+
+Ordering and contention
+-----------------------
+
+=================================== ==========================================
+Requests that meet                  Outcome
+=================================== ==========================================
+Prefetch read overlapping the       The read waits until the executing job's
+executing job's destination,        writes to the overlapping range have been
+completion area or pair area        acknowledged, so it sees the new data
+Completions of one ring             Written in descriptor order, also when a
+                                    later job fails early
+Completions of different rings      In dispatch order
+Two rings with overlapping windows  Each job's accesses stay in its own
+                                    window; the order of two rings' accesses
+                                    to a shared address is the dispatch order
+                                    of their jobs for reads after writes
+                                    (above), and otherwise free
+Ring abort against a running job    The job of that ring runs to the end of
+                                    its schedule with the gate closed and
+                                    posts ABORTED
+Ring abort against queued work      Every descriptor between TAIL and HEAD,
+                                    prefetched or not, gets an ABORTED
+                                    record without being fetched, in order;
+                                    the ring is then disabled and ABORT
+                                    clears
+Engine abort                        Every ring is disabled, queued commands
+                                    are dropped, outstanding bursts complete
+                                    (write beats with zero data and strobes
+                                    clear), jobs in flight post no record and
+                                    TAIL does not advance past them, key slots
+                                    are zeroized; ABORTING clears when
+                                    DMA_IDLE is set
+Fault while a result drains         The draining job's remaining beats carry
+                                    zeros; it and every other job in flight
+                                    post FAULT, and its destination is
+                                    rewritten with zeros from its first beat
+Key load against a queued job       Order free: a load completes before the
+                                    job's key copy or the job fails with
+                                    KEY_SLOT
+Key load against a locked slot      The load waits for the lock to end
+Slot zeroize against a running job  The job fails with KEY_SLOT if it has not
+                                    copied the key, otherwise completes; its
+                                    pair write-back is dropped
+Register write against a fetch      A DOORBELL write and a fetch in the same
+                                    cycle: the fetch sees the old HEAD
+=================================== ==========================================
+
+Reset, zeroization and interrupts
+---------------------------------
+
+The instance has one reset domain. ``rst_n`` is sampled on the rising edge of
+``clk`` and is also the ARESETn of the AXI4 master and the AXI4-Lite slave, so
+the interconnect and every bus partner reset with the instance and no
+transaction survives a reset on either side. While ``rst_n`` is low every
+valid and ready output is low, ``irq`` is 0, and ``alarm`` and ``alarm_cause``
+are 0.
+
+In the first cycle after reset the AXI4-Lite slave accepts accesses. Every
+ring is disabled and every slot is empty. The operand memory and key store
+are zeroized, which takes at most 2,100 cycles after reset (``RPK_ZEROIZE_BOUND``).
+STATUS.ZEROIZED is set when it is done. The entropy port and the key port hold
+ready low, and ring enables answer SLVERR, until then.
+
+``irq[r]`` is high while IRQ_STATUS & IRQ_ENABLE of ring r is non-zero. DONE is
+set when a completion record is written for a descriptor with the IRQ flag.
+ERROR is set when a record with a non-zero code is written, or a completion
+write fails.
+
+The alarm rises on any fault: a mismatch between a state register and its
+complement (cause 0x01), between duplicated counters (0x02), a swap-mask rail
+mismatch (0x03), an uncorrectable SECDED error (0x04), a release-gate
+protocol error (0x05), a parity error (0x06), or a command to a busy unit
+(0x07). It stays high until reset and keeps the first cause. On the alarm the
+engine closes the release gate for every job in flight, zeroizes the key
+store, operand memory, multiplier stores and entropy buffer within 2,100
+cycles, completes outstanding transactions, posts FAULT for each job in
+flight, and dispatches nothing more until reset.
+
+Leakage probe
+-------------
+
+The leakage test reads these registers of both multipliers each cycle and
+sums their Hamming distance over an operation:
+``u_arith.u_mm0.op_x_reg``, ``op_y_reg``, ``op_t_reg``, ``acc_sum_reg`` and
+``acc_carry_reg``, and the same names under ``u_arith.u_mm1``.
+
+Implementation status
+---------------------
+
+The present RTL implements RSA_PUBLIC. Every other defined opcode completes
+with UNSUPPORTED as an early error. The key store, the ECC sequencer and the
+fault monitor are not yet built: ``s_key_ready`` stays low, SLOT_STATUS reads
+0, SLOT_ZEROIZE writes are accepted and have no effect, and ``alarm`` and
+``alarm_cause`` stay 0.

@@ -1,0 +1,178 @@
+Microarchitecture
+=================
+
+This document describes the internal structure of the engine and the
+interfaces between its units. The behaviour seen at the ports and registers is
+specified in the interface specification (``interface.rst``), which takes
+precedence where the two differ. Every width, opcode, field position, latency
+and layout constant named here is defined once in ``rtl/rpk_defs.vh``.
+
+Block diagram
+-------------
+
+::
+
+              s_axil                          m_axi (128-bit)
+                |                                   |
+          +-----------+    +-----------+    +---------------+
+          | rpk_regs  |--->| ring_sched|--->|  rpk_dma_rd   |--> pack --+
+          +-----------+    +-----------+    |  rpk_dma_wr   |<- gate <-+|
+                |               |           +---------------+          ||
+                |          +---------+  +---------+                    ||
+                +--------->| rpk_desc|->| job_ctrl|---- rpk_cpl        ||
+                           +---------+  +---------+                    ||
+                                         |  grant                      ||
+               +-------------+   +----------------+   +-----------+    ||
+  s_entropy -->| rpk_entropy |   | validator      |   | rpk_opmem |<---+|
+               +-------------+   | expseq         |   |  2 banks  |-----+
+                                 +----------------+   +-----------+
+                                         | command port      ^
+                                 +-------------------------------+
+                                 | rpk_arith: MM0, MM1, modarith |
+                                 +-------------------------------+
+
+Arithmetic command port
+-----------------------
+
+The validator and the sequencers drive one command bus into ``rpk_arith``. The
+job controller grants the bus to exactly one master at a time, and the other
+masters hold their command valid low. A command is accepted in the cycle in
+which ``cmd_valid`` is high. There is no ready signal. A master issues a
+command only to an idle unit, and a command to a busy unit raises the
+``fault_cmd`` flag.
+
+=============== ====== ========================================================
+Signal          Width  Meaning
+=============== ====== ========================================================
+cmd_valid       1      Command present this cycle
+cmd_unit        3      Target unit (``RPK_UNIT_*``)
+cmd_op          4      Operation of that unit
+cmd_m           7      Vector length in 64-bit words, 1 to 64
+cmd_a           11     Operand memory word address of source a
+cmd_b           11     Source b, or the second destination of ``MM_MUL_OUT``
+cmd_n           11     Address of the modulus for lane operations
+cmd_d           11     Destination address
+cmd_sel         5      Multiplier load targets (``RPK_SEL_*``), or the
+                       multiplier index for ``CONST_R2`` (bit 0)
+cmd_swap_t      1      Swap bit, true rail
+cmd_swap_f      1      Swap bit, false rail (the complement of the true rail)
+cmd_yone        2      Context A (bit 0) or B (bit 1) multiplies by the
+                       integer 1 instead of its Y store
+cmd_imm         1      Constant written by ``LANE_CONST`` (0 or 1)
+=============== ====== ========================================================
+
+Each unit returns a one-cycle ``done`` pulse exactly ``T`` cycles after the
+issue cycle, where ``T`` is the command's latency below. A master issues its
+next command in the cycle after the previous ``done`` and raises its own done
+in the cycle after its last command's ``done``. A master whose commands are
+``c_1`` to ``c_n`` therefore takes ``sum(T_k + 1) + 1`` cycles from its start
+pulse to its done pulse. Lane operations return flags with their ``done``:
+``LT`` (a < b), ``EQ``, ``CARRY`` (carry out of add, borrow out of subtract)
+and ``REST_NZ`` (any word above word 0 is non-zero), plus ``rsp_w0`` and
+``rsp_wtop`` (word 0 and word m-1 of source a) for ``LANE_PROBE``.
+
+Command latencies
+~~~~~~~~~~~~~~~~~
+
+``c(m)`` is ``ceil(m/4)`` and ``P(m)`` is ``max(2 c(m), 6)``.
+
+=================== ============================== ===========================
+Operation           Latency                        Effect
+=================== ============================== ===========================
+MM_LOAD             m + 4                          Stores in ``cmd_sel`` get
+                                                   words a .. a+m-1
+MM_LOADW            5                              W gets word a
+MM_MUL              m P(m) + 8 + 2 c(m)            A = XA YA / R, B = XB YB /
+                                                   R, then XA = YA = A and
+                                                   XB = YB = B
+MM_LADDER           m P(m) + 8 + 2 c(m)            As MM_MUL, then
+                                                   U = s ? A : B,
+                                                   V = s ? B : A, XA = XB =
+                                                   YB = U, YA = V
+MM_MUL_OUT          m P(m) + 8 + 2 c(m) + 2m + 2   A to words d.., B to b..
+LANE_MODADD/MODSUB  4m + 6                         d = (a +- b) mod N
+LANE_ADD/SUB/DBL    3m + 6                         d = a +- b, d = 2a mod N
+LANE_SEL            3m + 6                         d = s ? b : a
+LANE_CMP/COPY       2m + 6                         flags, or d = a
+LANE_PROBE/CONST    m + 6                          flags, or d = imm
+CONST_W             64                             word d = -a^-1 mod 2^64
+CONST_RMODN         8m + 16                        d = 2^(64m) mod N(a)
+CONST_R2            see ``RPK_T_R2``               the chosen multiplier's
+                                                   four X and Y stores hold
+                                                   R^2 mod N
+=================== ============================== ===========================
+
+``R`` is ``2^(64m)``. Multiplier inputs below R give a result below N when
+both inputs are below N, and a defined result below R otherwise, in the same
+number of cycles. ``CONST_R2`` runs ``CONST_RMODN`` into the scratch vector at
+d, m doublings of it on lane 0, one ``MM_LOAD`` of it into XA, YA, XB and YB of
+the multiplier named by ``cmd_sel[0]``, and six ``MM_MUL`` squarings, each
+issued in the cycle after the previous one's done. The multiplier must already
+hold N and W.
+
+Operand memory
+--------------
+
+``rpk_opmem`` has two banks of 2048 words of 72 bits. The job controller names
+the active bank, which serves the arithmetic port. The DMA port names its bank
+on every access. A bank is never addressed by both ports in one cycle, and an
+assertion checks this. Read data returns ``RPK_RD_LAT`` (two) cycles after the
+address. The arithmetic port returns corrected data. The DMA port returns the
+corrected 72-bit codeword, which ``rpk_dma_wr`` checks again in its last
+register before the AXI write data. A corrected single-bit error pulses
+``sec_corrected``, and a double-bit error pulses ``ded_fault``. A scrub request
+writes zeros over the 2048 words of one bank in 2048 cycles, and zeroization
+does both banks at once.
+
+Job layout of RSA_PUBLIC
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+============ ======= ==========================================
+Vector       Word    Contents
+============ ======= ==========================================
+MSG          0       Message
+N            64      Modulus
+E            128     Public exponent (two words)
+SCR          192     Scratch (``CONST_R2``, second output)
+W            256     -N^-1 mod 2^64
+RES          320     Result
+============ ======= ==========================================
+
+DMA command interfaces
+----------------------
+
+The job controller, the descriptor unit and the completion writer give the DMA
+engine whole-field commands. Commands of one direction complete in the order
+in which they were accepted.
+
+Read commands (``rdc_*``): ``valid``, ``ready``, ``ring`` (2), ``addr`` (48),
+``bytes`` (13), ``desc`` (the beats go to ``rdd_data`` instead of the operand
+memory), ``bank``, ``word`` (11, destination of the field's least significant
+word), ``le`` (little-endian field) and ``tag`` (3). The response
+``rdr_valid`` carries ``rdr_err`` (0 OK, 1 bus error, 2 window) and
+``rdr_tag``. A window refusal issues nothing. ``rd_ar_fire`` pulses with
+``rd_ar_tag`` in the cycle of the first address handshake of a command.
+
+Write commands (``wrc_*``): ``valid``, ``ready``, ``ring``, ``addr``,
+``bytes``, ``le``, ``kind`` (0 field from the operand memory, 1 completion
+record in ``record`` (128)), ``bank``, ``word``, ``gate`` (8) with ``gate_n``
+(8), ``keep`` and ``tag``. The gate is open only for ``gate`` equal to
+``RPK_GATE_OPEN`` with ``gate_n`` its complement. A closed gate sends zero
+data with the same beats and strobes, or with ``keep`` set, the same beats with
+every strobe off. Any pair other than the open and shut codes is a gate
+protocol fault and is treated as closed. The response ``wrr_valid`` carries
+``wrr_err`` (0 OK, 1 bus error, 2 window, 3 integrity) after the last write
+response of the command. ``wr_aw_fire`` pulses with ``wr_aw_tag`` on the first
+address handshake of a command.
+
+Job timeline
+------------
+
+The descriptor unit records the cycle ``t0`` of the descriptor's read address
+handshake. The job controller starts the validator at ``t0 + T_FILL``, or at
+the end of the fill if that is later, and never earlier than the end of the
+previous job's sequencer. The sequencer starts in the cycle of the validator's
+done. The release decision is taken in the cycle of the sequencer's done
+(``t_rel``). The completion's write address is first presented at
+``t_rel + T_DRAIN``, or after the last write response of the job's result if
+that is later.

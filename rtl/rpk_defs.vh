@@ -1,0 +1,268 @@
+`ifndef RPK_DEFS_VH
+`define RPK_DEFS_VH
+
+// datapath widths
+`define RPK_WORD_W          64
+`define RPK_ECC_W           8
+`define RPK_CODE_W          72
+`define RPK_MAX_M           64
+`define RPK_M_W             7
+`define RPK_WIDE_W          256
+`define RPK_OPM_AW          11
+`define RPK_OPM_DEPTH       2048
+`define RPK_RD_LAT          2
+
+// operand memory secded, check column of data bit i in bits 8i+7:8i
+`define RPK_SECDED_H        512'h8fc7e3f1f87c3e1fe0d0b070c8a868985838c4a4649454348c4c2c1cc2a2629252328a4a2a1a864626160ec1a16191513189492919854525150d834323130b07
+`define RPK_OPM_CLEAR_BOUND (`RPK_OPM_DEPTH + 8)
+
+// bus widths
+`define RPK_AXI_AW          48
+`define RPK_AXI_DW          128
+`define RPK_AXI_SW          16
+`define RPK_AXI_IDW         1
+`define RPK_AXI_MAX_BURST   16
+`define RPK_AXI_MAX_OUTST   8
+`define RPK_AXIL_AW         16
+`define RPK_AXIL_DW         32
+`define RPK_ENT_W           64
+`define RPK_KEY_W           64
+
+// rings and slots
+`define RPK_RINGS           4
+`define RPK_RING_W          2
+`define RPK_SLOTS           8
+`define RPK_SLOT_W          3
+`define RPK_SEQ_W           16
+
+// opcodes
+`define RPK_OP_W            8
+`define RPK_OP_RSA_PUBLIC   8'h01
+`define RPK_OP_RSA_CRT      8'h02
+`define RPK_OP_DH_MODEXP    8'h03
+`define RPK_OP_ECDSA_SIGN   8'h10
+`define RPK_OP_ECDSA_VERIFY 8'h11
+`define RPK_OP_ECDH         8'h12
+`define RPK_OP_X25519       8'h13
+
+// length classes and curves
+`define RPK_CLASS_W         8
+`define RPK_CLASS_MIN       8'd1
+`define RPK_CLASS_MAX       8'd8
+`define RPK_CURVE_P256      8'd1
+`define RPK_CURVE_P384      8'd2
+`define RPK_CURVE_P521      8'd3
+`define RPK_CURVE_X25519    8'd4
+
+// descriptor beat 0
+`define RPK_D0_OPCODE       7:0
+`define RPK_D0_CLASS        15:8
+`define RPK_D0_FLAGS        23:16
+`define RPK_D0_SLOT         31:24
+`define RPK_D0_TAG          63:32
+`define RPK_D0_KEYPTR       127:64
+// descriptor beat 1 and 2
+`define RPK_D1_SRC0         63:0
+`define RPK_D1_SRC1         127:64
+`define RPK_D2_SRC2         63:0
+`define RPK_D2_DST          127:64
+// descriptor flags
+`define RPK_FLAG_KEY_INLINE 0
+`define RPK_FLAG_IRQ        1
+`define RPK_FLAGS_DEFINED   8'h03
+`define RPK_DESC_BYTES      64
+`define RPK_DESC_BEATS      4
+`define RPK_CPL_OFFSET      48
+
+// completion record
+`define RPK_CPL_DONE        0
+`define RPK_CPL_ERR         15:8
+`define RPK_CPL_SEQ         31:16
+`define RPK_CPL_TAG         63:32
+
+// error codes
+`define RPK_ERR_W               8
+`define RPK_ERR_OK              8'h00
+`define RPK_ERR_BAD_OPCODE      8'h01
+`define RPK_ERR_BAD_CLASS       8'h02
+`define RPK_ERR_BAD_FLAGS       8'h03
+`define RPK_ERR_BAD_POINTER     8'h04
+`define RPK_ERR_DESC_BUS        8'h05
+`define RPK_ERR_READ_BUS        8'h06
+`define RPK_ERR_WRITE_BUS       8'h07
+`define RPK_ERR_BAD_MODULUS     8'h08
+`define RPK_ERR_BAD_OPERAND     8'h09
+`define RPK_ERR_BAD_EXPONENT    8'h0a
+`define RPK_ERR_BAD_POINT       8'h0b
+`define RPK_ERR_BAD_SCALAR      8'h0c
+`define RPK_ERR_BAD_SIGNATURE   8'h0d
+`define RPK_ERR_KEY_SLOT        8'h0e
+`define RPK_ERR_CHECK           8'h0f
+`define RPK_ERR_ENTROPY_STALL   8'h10
+`define RPK_ERR_ENTROPY_FAIL    8'h11
+`define RPK_ERR_ABORTED         8'h12
+`define RPK_ERR_FAULT           8'h13
+`define RPK_ERR_INTEGRITY       8'h14
+`define RPK_ERR_UNSUPPORTED     8'h15
+`define RPK_ERR_CPL_BUS         8'h16
+`define RPK_ERR_LAST            8'h16
+
+// register map, control page
+`define RPK_REG_ID              16'h0000
+`define RPK_REG_VERSION         16'h0004
+`define RPK_REG_CTRL            16'h0008
+`define RPK_REG_STATUS          16'h000c
+`define RPK_REG_SLOT_ZEROIZE    16'h0010
+`define RPK_REG_ALARM           16'h0014
+`define RPK_REG_SLOT_STATUS     16'h0040
+`define RPK_REG_ERRCNT          16'h0080
+`define RPK_ID_VALUE            32'h52504b41
+`define RPK_VERSION_VALUE       32'h00010000
+`define RPK_CTRL_ENGINE_ABORT   0
+`define RPK_STATUS_ZEROIZED     0
+`define RPK_STATUS_ALARM        1
+`define RPK_STATUS_ABORTING     2
+`define RPK_STATUS_DMA_IDLE     3
+`define RPK_STATUS_CAUSE        15:8
+
+// register map, ring pages
+`define RPK_RING_PAGE           16'h0100
+`define RPK_RING_PAGE_SHIFT     8
+`define RPK_RREG_BASE_LO        8'h00
+`define RPK_RREG_BASE_HI        8'h04
+`define RPK_RREG_SIZE           8'h08
+`define RPK_RREG_DOORBELL       8'h0c
+`define RPK_RREG_HEAD           8'h10
+`define RPK_RREG_TAIL           8'h14
+`define RPK_RREG_WIN_BASE_LO    8'h18
+`define RPK_RREG_WIN_BASE_HI    8'h1c
+`define RPK_RREG_WIN_LIMIT_LO   8'h20
+`define RPK_RREG_WIN_LIMIT_HI   8'h24
+`define RPK_RREG_WEIGHT         8'h28
+`define RPK_RREG_CTRL           8'h2c
+`define RPK_RREG_STATUS         8'h30
+`define RPK_RREG_IRQ_STATUS     8'h34
+`define RPK_RREG_IRQ_ENABLE     8'h38
+`define RPK_RCTRL_ENABLE        0
+`define RPK_RCTRL_ABORT         1
+`define RPK_RSTAT_ENABLED       0
+`define RPK_RSTAT_BUSY          1
+`define RPK_RSTAT_ABORTING      2
+`define RPK_RSTAT_PENDING       31:16
+`define RPK_IRQ_DONE            0
+`define RPK_IRQ_ERROR           1
+`define RPK_RING_LOG2_MIN       1
+`define RPK_RING_LOG2_MAX       10
+`define RPK_WEIGHT_MAX          16
+`define RPK_WIN_SHIFT           12
+
+// arithmetic command port
+`define RPK_UNIT_W          3
+`define RPK_UNIT_MM0        3'd0
+`define RPK_UNIT_MM1        3'd1
+`define RPK_UNIT_LANE0      3'd2
+`define RPK_UNIT_LANE1      3'd3
+`define RPK_UNIT_CONST      3'd4
+`define RPK_UNITS           5
+`define RPK_CMDOP_W         4
+
+// multiplier operations
+`define RPK_MM_LOAD         4'd0
+`define RPK_MM_LOADW        4'd1
+`define RPK_MM_MUL          4'd2
+`define RPK_MM_LADDER       4'd3
+`define RPK_MM_MUL_OUT      4'd4
+// load target mask bits
+`define RPK_SEL_W           5
+`define RPK_SEL_N           0
+`define RPK_SEL_XA          1
+`define RPK_SEL_YA          2
+`define RPK_SEL_XB          3
+`define RPK_SEL_YB          4
+
+// add/subtract lane operations
+`define RPK_LANE_MODADD     4'd0
+`define RPK_LANE_MODSUB     4'd1
+`define RPK_LANE_ADD        4'd2
+`define RPK_LANE_SUB        4'd3
+`define RPK_LANE_CMP        4'd4
+`define RPK_LANE_COPY       4'd5
+`define RPK_LANE_SEL        4'd6
+`define RPK_LANE_DBL        4'd7
+`define RPK_LANE_PROBE      4'd8
+`define RPK_LANE_CONST      4'd9
+
+// constant unit operations
+`define RPK_CONST_W         4'd0
+`define RPK_CONST_RMODN     4'd1
+`define RPK_CONST_R2        4'd2
+
+// lane flags
+`define RPK_LFLAG_W         4
+`define RPK_LFLAG_LT        0
+`define RPK_LFLAG_EQ        1
+`define RPK_LFLAG_CARRY     2
+`define RPK_LFLAG_REST_NZ   3
+
+// command latencies, issue cycle to done cycle
+`define RPK_CEIL4(m)        (((m) + 3) / 4)
+`define RPK_MM_ROW(m)       ((2 * `RPK_CEIL4(m)) > 6 ? (2 * `RPK_CEIL4(m)) : 6)
+`define RPK_T_MM_LOAD(m)    ((m) + 4)
+`define RPK_T_MM_LOADW      5
+`define RPK_T_MM_MUL(m)     ((m) * `RPK_MM_ROW(m) + 8 + 2 * `RPK_CEIL4(m))
+`define RPK_T_MM_OUT(m)     (`RPK_T_MM_MUL(m) + 2 * (m) + 2)
+`define RPK_T_LANE_3(m)     (4 * (m) + 6)
+`define RPK_T_LANE_2(m)     (3 * (m) + 6)
+`define RPK_T_LANE_1(m)     (2 * (m) + 6)
+`define RPK_T_LANE_0(m)     ((m) + 6)
+`define RPK_T_CONST_W       64
+`define RPK_T_RMODN(m)      (8 * (m) + 16)
+`define RPK_R2_SQUARINGS    6
+`define RPK_T_R2(m)         (`RPK_T_RMODN(m) + 1 + (m) * (`RPK_T_LANE_2(m) + 1) + `RPK_T_MM_LOAD(m) + 1 + `RPK_R2_SQUARINGS * (`RPK_T_MM_MUL(m) + 1))
+
+// operand memory layout, word addresses in a bank
+`define RPK_VEC_WORDS       64
+`define RPK_LAY_PUB_MSG     11'd0
+`define RPK_LAY_PUB_N       11'd64
+`define RPK_LAY_PUB_E       11'd128
+`define RPK_LAY_PUB_SCR     11'd192
+`define RPK_LAY_PUB_W       11'd256
+`define RPK_LAY_PUB_RES     11'd320
+`define RPK_PUB_E_WORDS     2
+`define RPK_PUB_E_BITS      17
+
+// job timeline
+`define RPK_T_FILL_BASE     160
+`define RPK_T_DRAIN_BASE    96
+`define RPK_T_DECFAIL       128
+
+// release gate codes, carried with their complement
+`define RPK_GATE_W          8
+`define RPK_GATE_OPEN       8'h96
+`define RPK_GATE_SHUT       8'h69
+
+// dma response codes
+`define RPK_DERR_OK         2'd0
+`define RPK_DERR_BUS        2'd1
+`define RPK_DERR_WINDOW     2'd2
+`define RPK_DERR_INTEGRITY  2'd3
+
+// entropy
+`define RPK_ENT_DEPTH       32
+`define RPK_ENT_STALL_BOUND 2048
+
+// zeroization after reset or alarm
+`define RPK_ZEROIZE_BOUND   2100
+
+// fault causes
+`define RPK_CAUSE_W         8
+`define RPK_CAUSE_NONE      8'h00
+`define RPK_CAUSE_STATE     8'h01
+`define RPK_CAUSE_COUNTER   8'h02
+`define RPK_CAUSE_SWAP      8'h03
+`define RPK_CAUSE_ECC       8'h04
+`define RPK_CAUSE_GATE      8'h05
+`define RPK_CAUSE_PARITY    8'h06
+`define RPK_CAUSE_CMD       8'h07
+
+`endif
