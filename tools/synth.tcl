@@ -1,0 +1,32 @@
+# synthesis of one build at the slow corner
+# argv: top file_list sdc out_dir
+lassign $argv top file_list sdc out_dir
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+foreach name {AO INVBUF OA SIMPLE} {
+  read_liberty [glob $lib_dir/asap7sc7p5t_${name}_RVT_SS_nldm_*.lib*]
+}
+read_liberty [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+set files {}
+set fh [open $file_list]
+foreach word [split [read $fh]] {
+  if {$word eq ""} continue
+  if {[string match +incdir+* $word]} {
+    read_rtl -include [string range $word 8 end]
+  } else {
+    lappend files $word
+  }
+}
+close $fh
+read_rtl -top $top -ignore_assertions {*}$files
+read_sdc $sdc
+set_design_rules -same_polarity
+set_thread_count 8
+synthesize -effort medium
+file mkdir $out_dir
+write_netlist $out_dir/$top.v
+report_cell_usage
+report_design_area
+report_worst_slack -max
+report_checks -path_count 1

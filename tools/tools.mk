@@ -1,0 +1,22 @@
+# targets that run the synthesizer, the simulator and the equivalence checker
+
+GATESYN    ?= gatesyn
+POPPY      ?= poppy
+SYN_BUILD  := $(BUILD)/syn
+
+.PHONY: elab $(addprefix elab-,$(BUILDS)) synth-mm synth
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	$(GATESYN) lint --top $* --rules chip --no-latches -I $(RTL) -f $(RTL)/$*.f
+
+synth-mm:
+	@mkdir -p $(SYN_BUILD)
+	TMPDIR=/tmp $(GATESYN) tools/synth.tcl rpk_mm $(RTL)/rpk_mm.f syn/rpk_mm.sdc $(SYN_BUILD) \
+	  2>&1 | tee $(SYN_BUILD)/rpk_mm.log
+
+synth:
+	@mkdir -p $(SYN_BUILD)
+	TMPDIR=/tmp $(GATESYN) tools/synth.tcl rpk_top $(RTL)/rpk_top.f syn/rpk_top.sdc $(SYN_BUILD) \
+	  2>&1 | tee $(SYN_BUILD)/rpk_top.log
