@@ -166,6 +166,13 @@
 `define RPK_UNITS           5
 `define RPK_CMDOP_W         4
 
+// command bus grant
+`define RPK_GRANT_W         2
+`define RPK_GRANT_NONE      2'd0
+`define RPK_GRANT_VAL       2'd1
+`define RPK_GRANT_EXP       2'd2
+`define RPK_GRANT_ECC       2'd3
+
 // multiplier operations
 `define RPK_MM_LOAD         4'd0
 `define RPK_MM_LOADW        4'd1
@@ -196,6 +203,7 @@
 `define RPK_CONST_W         4'd0
 `define RPK_CONST_RMODN     4'd1
 `define RPK_CONST_R2        4'd2
+`define RPK_CONST_WMAC      4'd3
 
 // lane flags
 `define RPK_LFLAG_W         4
@@ -217,6 +225,7 @@
 `define RPK_T_LANE_0(m)     ((m) + 6)
 `define RPK_T_CONST_W       64
 `define RPK_T_RMODN(m)      (8 * (m) + 16)
+`define RPK_T_CONST_WMAC(m) (3 * (m) + 13)
 `define RPK_R2_SQUARINGS    6
 `define RPK_T_R2(m)         (`RPK_T_RMODN(m) + 1 + (m) * (`RPK_T_LANE_2(m) + 1) + `RPK_T_MM_LOAD(m) + 1 + `RPK_R2_SQUARINGS * (`RPK_T_MM_MUL(m) + 1))
 
@@ -240,6 +249,9 @@
 `define RPK_GATE_W          8
 `define RPK_GATE_OPEN       8'h96
 `define RPK_GATE_SHUT       8'h69
+
+// dma timing, write command taken to first write address valid
+`define RPK_WR_AW_DELAY     2
 
 // dma response codes
 `define RPK_DERR_OK         2'd0

@@ -1,0 +1,1 @@
+rtl/macros/fakeram7_2048x39.v

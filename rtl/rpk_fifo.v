@@ -1,0 +1,173 @@
+module rpk_fifo #(
+    parameter WIDTH = 64,
+    parameter DEPTH = 32
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
+    input  wire                       s_valid,
+    output wire                       s_ready,
+    input  wire [          WIDTH-1:0] s_data,
+    output wire                       m_valid,
+    input  wire                       m_ready,
+    output wire [          WIDTH-1:0] m_data,
+    output wire [$clog2(DEPTH+1)-1:0] count
+);
+
+  localparam PTR_W = $clog2(DEPTH);
+  localparam CNT_W = $clog2(DEPTH + 1);
+  localparam FLOP_MAX_BITS = 4096;
+  localparam USE_FLOPS = (WIDTH * DEPTH) <= FLOP_MAX_BITS;
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
+  localparam [CNT_W-1:0] FULL = DEPTH[CNT_W-1:0];
+
+  reg  [CNT_W-1:0] count_reg;
+  wire             push;
+  wire             pop;
+
+  assign push  = s_valid && s_ready;
+  assign pop   = m_valid && m_ready;
+  assign count = count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      count_reg <= {CNT_W{1'b0}};
+    end else if (push && !pop) begin
+      count_reg <= count_reg + 1'b1;
+    end else if (pop && !push) begin
+      count_reg <= count_reg - 1'b1;
+    end
+  end
+
+  generate
+    if (USE_FLOPS) begin : gen_flops
+      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+      reg [PTR_W-1:0] wr_ptr_reg;
+      reg [PTR_W-1:0] rd_ptr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || flush) begin
+          wr_ptr_reg <= {PTR_W{1'b0}};
+          rd_ptr_reg <= {PTR_W{1'b0}};
+        end else begin
+          if (push) begin
+            wr_ptr_reg <= (wr_ptr_reg == LAST) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
+          end
+          if (pop) begin
+            rd_ptr_reg <= (rd_ptr_reg == LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push) begin
+          mem_reg[wr_ptr_reg] <= s_data;
+        end
+      end
+
+      assign s_ready = count_reg != FULL;
+      assign m_valid = count_reg != {CNT_W{1'b0}};
+      assign m_data  = mem_reg[rd_ptr_reg];
+    end else begin : gen_ram
+      // The single-port RAM takes one access a cycle, so a read and a write
+      // alternate. Words pass the RAM while it is empty and the two-entry
+      // output buffer has room.
+      localparam [1:0] OUT_DEPTH = 2'd2;
+
+      reg  [PTR_W-1:0] wr_ptr_reg;
+      reg  [PTR_W-1:0] rd_ptr_reg;
+      reg  [CNT_W-1:0] ram_count_reg;
+      reg              pending_reg;
+      reg  [      1:0] out_count_reg;
+      reg  [WIDTH-1:0] out_head_reg;
+      reg  [WIDTH-1:0] out_next_reg;
+
+      wire             ram_empty;
+      wire             read_issue;
+      wire             bypass;
+      wire             ram_write;
+      wire             insert;
+      wire [WIDTH-1:0] insert_data;
+      wire [WIDTH-1:0] ram_rdata;
+      wire             ram_valid;
+      wire             unused_ram_valid;
+
+      assign ram_empty = ram_count_reg == {CNT_W{1'b0}};
+      assign read_issue = !ram_empty && ((out_count_reg + {1'b0, pending_reg}) < OUT_DEPTH);
+      assign bypass = ram_empty && !pending_reg && (out_count_reg != OUT_DEPTH);
+      assign ram_write = push && !bypass;
+      assign insert = pending_reg || (push && bypass);
+      assign insert_data = pending_reg ? ram_rdata : s_data;
+      assign unused_ram_valid = ram_valid;
+
+      rpk_ram_sp #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH)
+      ) u_ram (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (read_issue || ram_write),
+          .we   (ram_write),
+          .addr (ram_write ? wr_ptr_reg : rd_ptr_reg),
+          .wdata(s_data),
+          .rdata(ram_rdata),
+          .valid(ram_valid)
+      );
+
+      // ram pointers
+      always @(posedge clk) begin
+        if (!rst_n || flush) begin
+          wr_ptr_reg    <= {PTR_W{1'b0}};
+          rd_ptr_reg    <= {PTR_W{1'b0}};
+          ram_count_reg <= {CNT_W{1'b0}};
+          pending_reg   <= 1'b0;
+        end else begin
+          if (ram_write) begin
+            wr_ptr_reg <= (wr_ptr_reg == LAST) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
+          end
+          if (read_issue) begin
+            rd_ptr_reg <= (rd_ptr_reg == LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+          end
+          if (ram_write) begin
+            ram_count_reg <= ram_count_reg + 1'b1;
+          end else if (read_issue) begin
+            ram_count_reg <= ram_count_reg - 1'b1;
+          end
+          pending_reg <= read_issue;
+        end
+      end
+
+      // output buffer
+      always @(posedge clk) begin
+        if (!rst_n || flush) begin
+          out_count_reg <= 2'd0;
+        end else if (insert && !pop) begin
+          out_count_reg <= out_count_reg + 2'd1;
+        end else if (pop && !insert) begin
+          out_count_reg <= out_count_reg - 2'd1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (pop) begin
+          out_head_reg <= (insert && out_count_reg == 2'd1) ? insert_data : out_next_reg;
+          if (insert && out_count_reg == 2'd2) begin
+            out_next_reg <= insert_data;
+          end
+        end else if (insert) begin
+          if (out_count_reg == 2'd0) begin
+            out_head_reg <= insert_data;
+          end else begin
+            out_next_reg <= insert_data;
+          end
+        end
+      end
+
+      assign s_ready = (count_reg != FULL) && !read_issue;
+      assign m_valid = out_count_reg != 2'd0;
+      assign m_data  = out_head_reg;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,255 @@
+`include "rpk_defs.vh"
+
+module rpk_opmem (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   active_bank,
+    input  wire                   a_en,
+    input  wire                   a_we,
+    input  wire [`RPK_OPM_AW-1:0] a_addr,
+    input  wire [`RPK_WORD_W-1:0] a_wdata,
+    output wire [`RPK_WORD_W-1:0] a_rdata,
+    input  wire                   d_en,
+    input  wire                   d_we,
+    input  wire                   d_bank,
+    input  wire [`RPK_OPM_AW-1:0] d_addr,
+    input  wire [`RPK_WORD_W-1:0] d_wdata,
+    output wire [`RPK_CODE_W-1:0] d_rcode,
+    input  wire                   k_en,
+    input  wire                   k_we,
+    input  wire [`RPK_OPM_AW-1:0] k_addr,
+    input  wire [`RPK_WORD_W-1:0] k_wdata,
+    output wire [`RPK_WORD_W-1:0] k_rdata,
+    input  wire                   scrub_req,
+    input  wire                   scrub_bank,
+    output wire                   scrub_busy,
+    output wire                   scrub_done,
+    input  wire                   zeroize,
+    output wire                   zeroize_busy,
+    output wire [            1:0] sec_corrected,
+    output wire                   ded_fault,
+    output wire                   fault_conflict
+);
+
+  localparam BANKS = 2;
+  localparam integer LAST_INDEX = `RPK_OPM_DEPTH - 1;
+  localparam [`RPK_OPM_AW-1:0] LAST_ADDR = LAST_INDEX[`RPK_OPM_AW-1:0];
+
+  reg                    zeroize_busy_reg;
+  reg  [`RPK_OPM_AW-1:0] zeroize_addr_reg;
+  reg                    scrub_busy_reg;
+  reg                    scrub_bank_reg;
+  reg  [`RPK_OPM_AW-1:0] scrub_addr_reg;
+  reg                    scrub_done_reg;
+
+  reg                    a_read_reg;
+  reg                    a_read_bank_reg;
+  reg                    k_read_reg;
+  reg                    k_read_bank_reg;
+  reg                    d_read_reg;
+  reg                    d_read_bank_reg;
+  reg  [`RPK_WORD_W-1:0] a_rdata_reg;
+  reg  [`RPK_WORD_W-1:0] k_rdata_reg;
+  reg  [`RPK_CODE_W-1:0] d_rcode_reg;
+  reg  [      BANKS-1:0] sec_reg;
+  reg                    ded_reg;
+  reg                    conflict_reg;
+
+  wire                   clearing;
+  wire                   a_go;
+  wire                   k_go;
+  wire [      BANKS-1:0] arith_hit;
+  wire [      BANKS-1:0] dma_hit;
+  wire [      BANKS-1:0] dma_go;
+  wire                   scrub_blocked;
+  wire                   scrub_go;
+  wire                   conflict;
+
+  wire [      BANKS-1:0] bank_valid;
+  wire [      BANKS-1:0] bank_single;
+  wire [      BANKS-1:0] bank_double;
+  wire [`RPK_WORD_W-1:0] bank_data        [0:BANKS-1];
+  wire [`RPK_CODE_W-1:0] bank_code        [0:BANKS-1];
+
+  // port arbitration
+  assign clearing = zeroize || zeroize_busy_reg;
+  assign a_go = a_en && !clearing;
+  assign k_go = k_en && !a_en && !clearing;
+
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : gen_hit
+      assign arith_hit[b] = (a_en || k_en) && (active_bank == b);
+      assign dma_hit[b]   = d_en && (d_bank == b);
+      assign dma_go[b]    = dma_hit[b] && !arith_hit[b] && !clearing;
+    end
+  endgenerate
+
+  assign scrub_blocked = arith_hit[scrub_bank_reg] || dma_hit[scrub_bank_reg];
+  assign scrub_go = scrub_busy_reg && !clearing && !scrub_blocked;
+
+  assign conflict = !clearing && ((a_en && k_en) ||
+                                  (|(arith_hit & dma_hit)) ||
+                                  (scrub_busy_reg && scrub_blocked));
+
+  // zeroization of both banks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      zeroize_busy_reg <= 1'b1;
+      zeroize_addr_reg <= {`RPK_OPM_AW{1'b0}};
+    end else if (zeroize_busy_reg) begin
+      zeroize_addr_reg <= zeroize_addr_reg + 1'b1;
+      if (zeroize_addr_reg == LAST_ADDR) begin
+        zeroize_busy_reg <= 1'b0;
+      end
+    end else if (zeroize) begin
+      zeroize_busy_reg <= 1'b1;
+      zeroize_addr_reg <= {`RPK_OPM_AW{1'b0}};
+    end
+  end
+
+  // scrub of one bank
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_busy_reg <= 1'b0;
+      scrub_bank_reg <= 1'b0;
+      scrub_addr_reg <= {`RPK_OPM_AW{1'b0}};
+      scrub_done_reg <= 1'b0;
+    end else begin
+      scrub_done_reg <= 1'b0;
+      if (!scrub_busy_reg) begin
+        if (scrub_req) begin
+          scrub_busy_reg <= 1'b1;
+          scrub_bank_reg <= scrub_bank;
+          scrub_addr_reg <= {`RPK_OPM_AW{1'b0}};
+        end
+      end else if (scrub_go) begin
+        scrub_addr_reg <= scrub_addr_reg + 1'b1;
+        if (scrub_addr_reg == LAST_ADDR) begin
+          scrub_busy_reg <= 1'b0;
+          scrub_done_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // banks
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : gen_bank
+      reg                    en;
+      reg                    we;
+      reg  [`RPK_OPM_AW-1:0] addr;
+      reg  [`RPK_WORD_W-1:0] wdata;
+      wire [`RPK_CODE_W-1:0] wcode;
+      wire [`RPK_CODE_W-1:0] rcode;
+
+      // zero data encodes to the zero codeword
+      always @(*) begin
+        en    = 1'b0;
+        we    = 1'b0;
+        addr  = a_addr;
+        wdata = {`RPK_WORD_W{1'b0}};
+        if (zeroize_busy_reg) begin
+          en   = 1'b1;
+          we   = 1'b1;
+          addr = zeroize_addr_reg;
+        end else if (a_go && (active_bank == b)) begin
+          en    = 1'b1;
+          we    = a_we;
+          addr  = a_addr;
+          wdata = a_wdata;
+        end else if (k_go && (active_bank == b)) begin
+          en    = 1'b1;
+          we    = k_we;
+          addr  = k_addr;
+          wdata = k_wdata;
+        end else if (dma_go[b]) begin
+          en    = 1'b1;
+          we    = d_we;
+          addr  = d_addr;
+          wdata = d_wdata;
+        end else if (scrub_go && (scrub_bank_reg == b)) begin
+          en   = 1'b1;
+          we   = 1'b1;
+          addr = scrub_addr_reg;
+        end
+      end
+
+      rpk_secded_enc u_enc (
+          .data(wdata),
+          .code(wcode)
+      );
+
+      rpk_ram_sp #(
+          .WIDTH(`RPK_CODE_W),
+          .DEPTH(`RPK_OPM_DEPTH)
+      ) u_ram (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (en),
+          .we   (we),
+          .addr (addr),
+          .wdata(wcode),
+          .rdata(rcode),
+          .valid(bank_valid[b])
+      );
+
+      rpk_secded_dec u_dec (
+          .code      (rcode),
+          .data      (bank_data[b]),
+          .code_fixed(bank_code[b]),
+          .single_err(bank_single[b]),
+          .double_err(bank_double[b])
+      );
+    end
+  endgenerate
+
+  // read return, second cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_read_reg      <= 1'b0;
+      a_read_bank_reg <= 1'b0;
+      k_read_reg      <= 1'b0;
+      k_read_bank_reg <= 1'b0;
+      d_read_reg      <= 1'b0;
+      d_read_bank_reg <= 1'b0;
+    end else begin
+      a_read_reg      <= a_go && !a_we;
+      a_read_bank_reg <= active_bank;
+      k_read_reg      <= k_go && !k_we;
+      k_read_bank_reg <= active_bank;
+      d_read_reg      <= (|dma_go) && !d_we;
+      d_read_bank_reg <= d_bank;
+    end
+  end
+
+  // a read still in flight when zeroization starts returns zero
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_rdata_reg  <= {`RPK_WORD_W{1'b0}};
+      k_rdata_reg  <= {`RPK_WORD_W{1'b0}};
+      d_rcode_reg  <= {`RPK_CODE_W{1'b0}};
+      sec_reg      <= {BANKS{1'b0}};
+      ded_reg      <= 1'b0;
+      conflict_reg <= 1'b0;
+    end else begin
+      a_rdata_reg  <= (a_read_reg && !clearing) ? bank_data[a_read_bank_reg] : {`RPK_WORD_W{1'b0}};
+      k_rdata_reg  <= (k_read_reg && !clearing) ? bank_data[k_read_bank_reg] : {`RPK_WORD_W{1'b0}};
+      d_rcode_reg  <= (d_read_reg && !clearing) ? bank_code[d_read_bank_reg] : {`RPK_CODE_W{1'b0}};
+      sec_reg      <= bank_valid & bank_single;
+      ded_reg      <= |(bank_valid & bank_double);
+      conflict_reg <= conflict;
+    end
+  end
+
+  assign a_rdata        = a_rdata_reg;
+  assign k_rdata        = k_rdata_reg;
+  assign d_rcode        = d_rcode_reg;
+  assign sec_corrected  = sec_reg;
+  assign ded_fault      = ded_reg;
+  assign fault_conflict = conflict_reg;
+  assign scrub_busy     = scrub_busy_reg;
+  assign scrub_done     = scrub_done_reg;
+  assign zeroize_busy   = zeroize_busy_reg;
+
+endmodule
