@@ -1,0 +1,1094 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vrpk_dma.h"
+#include "tb_util.h"
+
+namespace {
+
+constexpr int kRings = 4;
+constexpr int kWords = 2048;
+constexpr int kMaxOutstanding = 8;
+constexpr int kAwDelay = 2;
+constexpr int kOkay = 0;
+constexpr int kSlverr = 2;
+constexpr int kDecerr = 3;
+constexpr int kDerrOk = 0;
+constexpr int kDerrBus = 1;
+constexpr int kDerrWindow = 2;
+constexpr int kDerrIntegrity = 3;
+constexpr uint8_t kGateOpen = 0x96;
+constexpr uint8_t kGateShut = 0x69;
+
+std::mt19937_64 rng(0xd3a0001);
+
+bool chance(double p) { return p >= 1.0 || std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; }
+int pick(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+
+uint8_t background(uint64_t addr) {
+  uint64_t x = addr * 0x9e3779b97f4a7c15ULL;
+  x ^= x >> 29;
+  return static_cast<uint8_t>(x ^ (x >> 17));
+}
+
+// field format: n bytes, big-endian unless le, to little-endian 64-bit words
+std::vector<uint64_t> field_to_words(const std::vector<uint8_t>& bytes, bool le) {
+  size_t n = bytes.size();
+  std::vector<uint64_t> words((n + 7) / 8, 0);
+  for (size_t s = 0; s < n; s++) {
+    uint8_t b = le ? bytes[s] : bytes[n - 1 - s];
+    words[s / 8] |= static_cast<uint64_t>(b) << (8 * (s % 8));
+  }
+  return words;
+}
+
+std::vector<uint8_t> words_to_field(const std::vector<uint64_t>& words, size_t n, bool le) {
+  std::vector<uint8_t> bytes(n);
+  for (size_t s = 0; s < n; s++) {
+    uint8_t b = static_cast<uint8_t>(words[s / 8] >> (8 * (s % 8)));
+    if (le)
+      bytes[s] = b;
+    else
+      bytes[n - 1 - s] = b;
+  }
+  return bytes;
+}
+
+struct RdCmd {
+  int ring = 0;
+  uint64_t addr = 0;
+  int bytes = 16;
+  bool desc = false;
+  int bank = 0;
+  int word = 0;
+  bool le = false;
+  int tag = 0;
+  int expect = kDerrOk;
+  bool loose = false;
+};
+
+struct WrCmd {
+  int ring = 0;
+  uint64_t addr = 0;
+  int bytes = 16;
+  bool le = false;
+  bool record = false;
+  uint8_t rec[16] = {};
+  int bank = 0;
+  int word = 0;
+  uint8_t gate = kGateOpen;
+  uint8_t gate_n = kGateShut;
+  bool keep = false;
+  int tag = 0;
+  int expect = kDerrOk;
+};
+
+struct Burst {
+  uint64_t addr;
+  int len;
+  int beat;
+  long ready_at;
+};
+
+struct Pending {
+  long ready_at;
+  int resp;
+};
+
+struct Tb {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vrpk_dma> dut;
+  Score score{"dma"};
+  long cycle = 0;
+
+  // bus memory, with an expected copy
+  std::map<uint64_t, uint8_t> mem;
+  std::map<uint64_t, uint8_t> want_mem;
+  std::set<uint64_t> loose_bytes;
+  // operand memory, with an expected copy
+  std::vector<uint64_t> opm[2];
+  std::vector<uint64_t> want_opm[2];
+  std::set<std::pair<int, int>> loose_words;
+  std::set<std::pair<int, int>> corrupt;
+
+  uint64_t win_base[kRings] = {};
+  uint64_t win_limit[kRings] = {};
+
+  // slave settings
+  int latency = 4;
+  double p_arready = 1.0, p_awready = 1.0, p_wready = 1.0, p_rvalid = 1.0;
+  std::map<uint64_t, int> r_err;  // beat address
+  std::map<uint64_t, int> b_err;  // burst address
+
+  // slave state
+  std::deque<Burst> ar_q, aw_q;
+  std::deque<Pending> b_q;
+  bool r_hold = false;
+  bool b_hold = false;
+  int rd_out = 0, wr_out = 0, max_rd_out = 0, max_wr_out = 0;
+  long ar_bursts = 0, aw_bursts = 0, w_beats = 0, r_beats = 0, b_resps = 0;
+  long w_strobed_after_flush = 0;
+  bool prev_awvalid = false, prev_awready = false, prev_arvalid = false, prev_arready = false;
+  bool prev_wvalid = false, prev_wready = false;
+  uint64_t prev_awaddr = 0, prev_araddr = 0;
+  int prev_awlen = 0, prev_arlen = 0;
+
+  // operand memory read pipeline, a word read in cycle t is presented in t + 2
+  struct RdSlot {
+    bool valid = false;
+    Word72 code;
+  };
+  RdSlot opm_pipe[2];
+  long opm_reads = 0, opm_writes = 0;
+
+  // command driver
+  std::deque<RdCmd> rd_todo, rd_wait;
+  std::deque<WrCmd> wr_todo, wr_wait;
+  double p_cmd = 1.0;
+  std::vector<std::vector<uint8_t>> rdd_seen;
+  std::vector<uint8_t> rdd_cur;
+  long rd_done = 0, wr_done = 0;
+  long fault_pulses = 0;
+  bool flush = false;
+  long flush_cycle = -1;
+
+  // write address timing
+  bool wr_quiet_take = false;
+  long wr_take_cycle = -1;
+  uint64_t wr_take_addr = 0;
+  bool wr_take_pass = false;
+  long aw_delay_checks = 0;
+
+  Tb(int argc, char** argv) {
+    context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    dut = std::make_unique<Vrpk_dma>(context.get());
+    for (int b = 0; b < 2; b++) {
+      opm[b].assign(kWords, 0);
+      want_opm[b].assign(kWords, 0);
+    }
+  }
+
+  uint8_t mem_byte(uint64_t a) const {
+    auto it = mem.find(a);
+    return it == mem.end() ? background(a) : it->second;
+  }
+  uint8_t want_byte(uint64_t a) const {
+    auto it = want_mem.find(a);
+    return it == want_mem.end() ? background(a) : it->second;
+  }
+  void poke(uint64_t a, uint8_t v) {
+    mem[a] = v;
+    want_mem[a] = v;
+  }
+
+  void set_window(int ring, uint64_t base, uint64_t limit) {
+    win_base[ring] = base;
+    win_limit[ring] = limit;
+  }
+
+  void put_window() {
+    for (int r = 0; r < kRings; r++) {
+      for (int i = 0; i < 48; i++) {
+        int bit = 48 * r + i;
+        uint32_t mask = 1u << (bit % 32);
+        auto set = [&](VlWide<6>& w, uint64_t v) {
+          if ((v >> i) & 1)
+            w[bit / 32] |= mask;
+          else
+            w[bit / 32] &= ~mask;
+        };
+        set(dut->win_base, win_base[r]);
+        set(dut->win_limit, win_limit[r]);
+      }
+    }
+  }
+
+  void clear_slave() {
+    ar_q.clear();
+    aw_q.clear();
+    b_q.clear();
+    r_hold = b_hold = false;
+    rd_out = wr_out = 0;
+    for (auto& s : opm_pipe) s.valid = false;
+    prev_awvalid = prev_arvalid = prev_wvalid = false;
+  }
+
+  // drive every input for this cycle from the model state
+  void drive(bool reset) {
+    dut->rst_n = reset ? 0 : 1;
+    put_window();
+    dut->flush = flush;
+    dut->m_axi_arready = !reset && chance(p_arready);
+    dut->m_axi_awready = !reset && chance(p_awready);
+    dut->m_axi_wready = !reset && chance(p_wready);
+    dut->m_axi_bid = 0;
+    dut->m_axi_rid = 0;
+
+    // read data
+    bool rv = false;
+    if (!reset && !ar_q.empty() && ar_q.front().ready_at <= cycle && (r_hold || chance(p_rvalid))) {
+      const Burst& h = ar_q.front();
+      uint64_t a = h.addr + 16ULL * h.beat;
+      for (int w = 0; w < 4; w++) {
+        uint32_t v = 0;
+        for (int k = 0; k < 4; k++) v |= static_cast<uint32_t>(mem_byte(a + 4 * w + k)) << (8 * k);
+        dut->m_axi_rdata[w] = v;
+      }
+      auto e = r_err.find(a);
+      dut->m_axi_rresp = e == r_err.end() ? kOkay : e->second;
+      dut->m_axi_rlast = h.beat == h.len;
+      rv = true;
+    } else {
+      for (int w = 0; w < 4; w++) dut->m_axi_rdata[w] = static_cast<uint32_t>(rng());
+      dut->m_axi_rresp = static_cast<CData>(rng() & 3);
+      dut->m_axi_rlast = static_cast<CData>(rng() & 1);
+    }
+    dut->m_axi_rvalid = rv;
+    r_hold = rv;
+
+    bool bv = !reset && !b_q.empty() && b_q.front().ready_at <= cycle;
+    dut->m_axi_bvalid = bv;
+    dut->m_axi_bresp = bv ? b_q.front().resp : static_cast<CData>(rng() & 3);
+
+    // operand memory returns its word two cycles after the address
+    if (opm_pipe[1].valid) {
+      put72(dut->d_rcode, opm_pipe[1].code);
+    } else {
+      Word72 junk;
+      junk.lo = rng();
+      junk.hi = static_cast<uint8_t>(rng());
+      put72(dut->d_rcode, junk);
+    }
+
+    // commands
+    if (!reset && !rd_todo.empty() && (dut->rdc_valid || chance(p_cmd))) {
+      const RdCmd& c = rd_todo.front();
+      dut->rdc_valid = 1;
+      dut->rdc_ring = c.ring;
+      dut->rdc_addr = c.addr;
+      dut->rdc_bytes = c.bytes;
+      dut->rdc_desc = c.desc;
+      dut->rdc_bank = c.bank;
+      dut->rdc_word = c.word;
+      dut->rdc_le = c.le;
+      dut->rdc_tag = c.tag;
+    } else {
+      dut->rdc_valid = 0;
+      dut->rdc_addr = rng() & 0xffffffffffffULL;
+      dut->rdc_bytes = rng() & 0x1fff;
+    }
+    if (!reset && !wr_todo.empty() && (dut->wrc_valid || chance(p_cmd))) {
+      const WrCmd& c = wr_todo.front();
+      dut->wrc_valid = 1;
+      dut->wrc_ring = c.ring;
+      dut->wrc_addr = c.addr;
+      dut->wrc_bytes = c.bytes;
+      dut->wrc_le = c.le;
+      dut->wrc_kind = c.record;
+      for (int w = 0; w < 4; w++) {
+        uint32_t v = 0;
+        for (int k = 0; k < 4; k++) v |= static_cast<uint32_t>(c.rec[4 * w + k]) << (8 * k);
+        dut->wrc_record[w] = v;
+      }
+      dut->wrc_bank = c.bank;
+      dut->wrc_word = c.word;
+      dut->wrc_gate = c.gate;
+      dut->wrc_gate_n = c.gate_n;
+      dut->wrc_keep = c.keep;
+      dut->wrc_tag = c.tag;
+    } else {
+      dut->wrc_valid = 0;
+      dut->wrc_addr = rng() & 0xffffffffffffULL;
+    }
+  }
+
+  // observe the handshakes of this cycle, before the clock edge
+  void observe(bool reset) {
+    if (reset) return;
+    bool flushing = flush_cycle >= 0 && cycle > flush_cycle;
+
+    // stability of presented requests
+    if (prev_arvalid && !prev_arready)
+      score.expect(dut->m_axi_arvalid && dut->m_axi_araddr == prev_araddr && dut->m_axi_arlen == prev_arlen,
+                   "read address held until accepted", cycle);
+    if (prev_awvalid && !prev_awready)
+      score.expect(dut->m_axi_awvalid && dut->m_axi_awaddr == prev_awaddr && dut->m_axi_awlen == prev_awlen,
+                   "write address held until accepted", cycle);
+    if (prev_wvalid && !prev_wready) score.expect(dut->m_axi_wvalid, "write data held until accepted", cycle);
+    bool w_new = dut->m_axi_wvalid && !(prev_wvalid && !prev_wready);
+
+    // first write address after a quiet command
+    if (wr_quiet_take && cycle <= wr_take_cycle + kAwDelay) {
+      if (cycle < wr_take_cycle + kAwDelay) {
+        score.expect(!dut->m_axi_awvalid, "no write address before the delay", cycle);
+      } else {
+        if (wr_take_pass) {
+          score.expect(dut->m_axi_awvalid && dut->m_axi_awaddr == wr_take_addr,
+                       "first write address exactly RPK_WR_AW_DELAY after the command", cycle);
+          aw_delay_checks++;
+        }
+        wr_quiet_take = false;
+      }
+    }
+
+    if (dut->m_axi_arvalid && dut->m_axi_arready) {
+      uint64_t a = dut->m_axi_araddr;
+      int len = dut->m_axi_arlen;
+      score.expect(len <= 15 && (a & 15) == 0 && dut->m_axi_arsize == 4 && dut->m_axi_arburst == 1,
+                   "read burst shape", cycle);
+      score.expect((a & 4095) + 16ULL * (len + 1) <= 4096, "read burst within 4 KiB", cycle);
+      score.expect(!flushing || prev_arvalid, "no new read address after a flush", cycle);
+      ar_q.push_back({a, len, 0, cycle + latency});
+      ar_bursts++;
+      rd_out++;
+      max_rd_out = std::max(max_rd_out, rd_out);
+      score.expect(rd_out <= kMaxOutstanding, "at most eight reads outstanding", cycle);
+    }
+    if (dut->m_axi_awvalid && dut->m_axi_awready) {
+      uint64_t a = dut->m_axi_awaddr;
+      int len = dut->m_axi_awlen;
+      score.expect(len <= 15 && (a & 15) == 0 && dut->m_axi_awsize == 4 && dut->m_axi_awburst == 1,
+                   "write burst shape", cycle);
+      score.expect((a & 4095) + 16ULL * (len + 1) <= 4096, "write burst within 4 KiB", cycle);
+      aw_q.push_back({a, len, 0, 0});
+      aw_bursts++;
+      wr_out++;
+      max_wr_out = std::max(max_wr_out, wr_out);
+      score.expect(wr_out <= kMaxOutstanding, "at most eight writes outstanding", cycle);
+    }
+    if (dut->m_axi_wvalid && dut->m_axi_wready) {
+      w_beats++;
+      bool have = !aw_q.empty();
+      // an address accepted in this same cycle is at the back of the queue
+      score.expect(have, "write data after its address", cycle);
+      if (have) {
+        Burst& h = aw_q.front();
+        uint64_t a = h.addr + 16ULL * h.beat;
+        uint32_t strb = dut->m_axi_wstrb;
+        for (int k = 0; k < 16; k++) {
+          if ((strb >> k) & 1) mem[a + k] = static_cast<uint8_t>(dut->m_axi_wdata[k / 4] >> (8 * (k % 4)));
+        }
+        if (flushing && w_new && strb != 0) w_strobed_after_flush++;
+        score.expect(dut->m_axi_wlast == (h.beat == h.len), "wlast on the burst's last beat", cycle);
+        if (h.beat == h.len) {
+          auto e = b_err.find(h.addr);
+          b_q.push_back({cycle + latency, e == b_err.end() ? kOkay : e->second});
+          aw_q.pop_front();
+        } else {
+          h.beat++;
+        }
+      }
+    }
+    if (dut->m_axi_rvalid && dut->m_axi_rready) {
+      r_beats++;
+      r_hold = false;
+      Burst& h = ar_q.front();
+      if (h.beat == h.len) {
+        ar_q.pop_front();
+        rd_out--;
+      } else {
+        h.beat++;
+      }
+    }
+    if (dut->m_axi_bvalid && dut->m_axi_bready) {
+      b_q.pop_front();
+      b_resps++;
+      wr_out--;
+    }
+    score.expect(dut->m_axi_bready, "bready high outside reset", cycle);
+
+    // operand memory port
+    opm_pipe[1] = opm_pipe[0];
+    opm_pipe[0].valid = false;
+    if (dut->d_en) {
+      int b = dut->d_bank;
+      int a = dut->d_addr;
+      score.expect(!flushing, "no operand memory access during a flush", cycle);
+      if (dut->d_we) {
+        opm[b][a] = dut->d_wdata;
+        opm_writes++;
+      } else {
+        Word72 code = secded_encode(opm[b][a]);
+        if (corrupt.count({b, a})) code = flip72(code, 3);
+        opm_pipe[0].valid = true;
+        opm_pipe[0].code = code;
+        opm_reads++;
+      }
+    }
+
+    // commands taken
+    if (dut->rdc_valid && dut->rdc_ready) {
+      rd_wait.push_back(rd_todo.front());
+      rd_todo.pop_front();
+    }
+    if (dut->wrc_valid && dut->wrc_ready) {
+      const WrCmd& c = wr_todo.front();
+      bool quiet = wr_wait.empty() && !dut->m_axi_awvalid && wr_out == 0 && !flush && flush_cycle < 0;
+      if (quiet) {
+        wr_quiet_take = true;
+        wr_take_cycle = cycle;
+        wr_take_addr = c.addr;
+        wr_take_pass = c.expect != kDerrWindow;
+      }
+      wr_wait.push_back(c);
+      wr_todo.pop_front();
+    }
+
+    // responses
+    if (dut->rdr_valid) {
+      bool have = !rd_wait.empty();
+      score.expect(have, "read response for a command", cycle);
+      if (have) {
+        const RdCmd& c = rd_wait.front();
+        char what[96];
+        std::snprintf(what, sizeof what, "read tag %d answers %d (seen %d)", c.tag, c.expect, dut->rdr_err);
+        score.expect(dut->rdr_tag == c.tag && (c.loose || dut->rdr_err == c.expect), what, cycle);
+        if (c.desc && !c.loose && c.expect == kDerrOk)
+          score.expect(rdd_cur.size() == 64, "descriptor beats before the response", cycle);
+        if (c.desc) rdd_seen.push_back(rdd_cur);
+        rdd_cur.clear();
+        rd_wait.pop_front();
+        rd_done++;
+      }
+    }
+    if (dut->rdd_valid) {
+      for (int k = 0; k < 16; k++) rdd_cur.push_back(static_cast<uint8_t>(dut->rdd_data[k / 4] >> (8 * (k % 4))));
+    }
+    if (dut->wrr_valid) {
+      bool have = !wr_wait.empty();
+      score.expect(have, "write response for a command", cycle);
+      if (have) {
+        const WrCmd& c = wr_wait.front();
+        char what[96];
+        std::snprintf(what, sizeof what, "write tag %d answers %d (seen %d)", c.tag, c.expect, dut->wrr_err);
+        score.expect(dut->wrr_tag == c.tag && (flush_cycle >= 0 || dut->wrr_err == c.expect), what, cycle);
+        wr_wait.pop_front();
+        wr_done++;
+      }
+    }
+    if (dut->fault_gate) fault_pulses++;
+    prev_arvalid = dut->m_axi_arvalid;
+    prev_arready = dut->m_axi_arready;
+    prev_araddr = dut->m_axi_araddr;
+    prev_arlen = dut->m_axi_arlen;
+    prev_awvalid = dut->m_axi_awvalid;
+    prev_awready = dut->m_axi_awready;
+    prev_awaddr = dut->m_axi_awaddr;
+    prev_awlen = dut->m_axi_awlen;
+    prev_wvalid = dut->m_axi_wvalid;
+    prev_wready = dut->m_axi_wready;
+  }
+
+  void step(bool reset = false) {
+    drive(reset);
+    dut->clk = 0;
+    dut->eval();
+    if (reset) {
+      score.expect(!dut->m_axi_arvalid && !dut->m_axi_awvalid && !dut->m_axi_wvalid && !dut->m_axi_rready &&
+                       !dut->m_axi_bready && !dut->rdc_ready && !dut->wrc_ready,
+                   "valids and readies low in reset", cycle);
+    }
+    observe(reset);
+    dut->clk = 1;
+    dut->eval();
+    cycle++;
+  }
+
+  void reset(int cycles = 4) {
+    rd_todo.clear();
+    rd_wait.clear();
+    wr_todo.clear();
+    wr_wait.clear();
+    flush = false;
+    flush_cycle = -1;
+    wr_quiet_take = false;
+    for (int i = 0; i < cycles; i++) step(true);
+    clear_slave();
+  }
+
+  bool run_until_done(long limit = 200000) {
+    long start = cycle;
+    while (!(rd_todo.empty() && rd_wait.empty() && wr_todo.empty() && wr_wait.empty() && dut->idle)) {
+      step();
+      if (cycle - start > limit) {
+        score.expect(false, "commands finish in time", cycle);
+        return false;
+      }
+    }
+    for (int i = 0; i < 4; i++) step();
+    score.expect(dut->idle, "idle once every command is answered", cycle);
+    return true;
+  }
+
+  // expected effects
+  void expect_read(RdCmd c) {
+    // a bus error leaves each word of the field either read or zero
+    if (!c.desc && (c.expect == kDerrOk || c.expect == kDerrBus || c.loose)) {
+      std::vector<uint8_t> bytes(c.bytes);
+      for (int i = 0; i < c.bytes; i++) bytes[i] = want_byte(c.addr + i);
+      auto words = field_to_words(bytes, c.le);
+      for (size_t k = 0; k < words.size(); k++) {
+        int a = (c.word + static_cast<int>(k)) % kWords;
+        want_opm[c.bank][a] = words[k];
+        if (c.loose || c.expect == kDerrBus) loose_words.insert({c.bank, a});
+      }
+    }
+    rd_todo.push_back(c);
+  }
+
+  void expect_write(WrCmd c) {
+    int beats = c.record ? 1 : (c.bytes + 15) / 16;
+    int n = c.record ? 16 : c.bytes;
+    std::vector<uint8_t> bytes(n, 0);
+    if (c.record) {
+      std::copy(c.rec, c.rec + 16, bytes.begin());
+    } else {
+      std::vector<uint64_t> words((n + 7) / 8);
+      for (size_t k = 0; k < words.size(); k++) words[k] = want_opm[c.bank][(c.word + k) % kWords];
+      bytes = words_to_field(words, n, c.le);
+    }
+    bool open = c.record || (c.gate == kGateOpen && c.gate_n == kGateShut);
+    if (c.expect == kDerrIntegrity) {
+      for (int i = 0; i < n; i++) loose_bytes.insert(c.addr + i);
+    } else if (c.expect != kDerrWindow) {
+      for (int i = 0; i < n; i++) {
+        if (open)
+          want_mem[c.addr + i] = bytes[i];
+        else if (!c.keep)
+          want_mem[c.addr + i] = 0;
+      }
+    }
+    (void)beats;
+    wr_todo.push_back(c);
+  }
+
+  void check_memories(const char* label) {
+    char what[160];
+    long bad = 0;
+    std::set<uint64_t> keys;
+    for (auto& kv : mem) keys.insert(kv.first);
+    for (auto& kv : want_mem) keys.insert(kv.first);
+    for (uint64_t a : keys) {
+      if (loose_bytes.count(a)) continue;
+      if (mem_byte(a) != want_byte(a)) {
+        if (bad++ < 4) {
+          std::snprintf(what, sizeof what, "%s: bus byte 0x%llx is 0x%02x, model 0x%02x", label,
+                        static_cast<unsigned long long>(a), mem_byte(a), want_byte(a));
+          score.expect(false, what, cycle);
+        }
+      }
+    }
+    score.expect(bad == 0, "bus memory matches the model", cycle);
+    bad = 0;
+    for (int b = 0; b < 2; b++) {
+      for (int a = 0; a < kWords; a++) {
+        if (loose_words.count({b, a})) {
+          if (opm[b][a] != want_opm[b][a] && opm[b][a] != 0 && bad++ < 4) {
+            std::snprintf(what, sizeof what, "%s: bank %d word %d is %016llx, neither zero nor %016llx", label, b, a,
+                          static_cast<unsigned long long>(opm[b][a]),
+                          static_cast<unsigned long long>(want_opm[b][a]));
+            score.expect(false, what, cycle);
+          }
+          want_opm[b][a] = opm[b][a];
+          continue;
+        }
+        if (opm[b][a] != want_opm[b][a]) {
+          if (bad++ < 4) {
+            std::snprintf(what, sizeof what, "%s: bank %d word %d is %016llx, model %016llx", label, b, a,
+                          static_cast<unsigned long long>(opm[b][a]),
+                          static_cast<unsigned long long>(want_opm[b][a]));
+            score.expect(false, what, cycle);
+          }
+        }
+      }
+    }
+    score.expect(bad == 0, "operand memory matches the model", cycle);
+    loose_words.clear();
+    for (uint64_t a : loose_bytes) want_mem[a] = mem_byte(a);
+    loose_bytes.clear();
+  }
+
+  void fill_opm(int bank, int word, int count) {
+    for (int k = 0; k < count; k++) {
+      uint64_t v = rng();
+      opm[bank][(word + k) % kWords] = v;
+      want_opm[bank][(word + k) % kWords] = v;
+    }
+  }
+};
+
+int next_tag = 0;
+int tag() { return (next_tag++) & 7; }
+
+void open_windows(Tb& tb) {
+  for (int r = 0; r < kRings; r++) tb.set_window(r, 0x10000000ULL * (r + 1), 0x10000000ULL * (r + 1) + 0x100000);
+}
+
+// read a field into one bank and write it back elsewhere, across sizes and byte orders
+void test_fields(Tb& tb, bool stress) {
+  std::printf("fields%s\n", stress ? " with backpressure" : "");
+  tb.reset();
+  open_windows(tb);
+  if (stress) {
+    tb.p_arready = 0.5;
+    tb.p_awready = 0.4;
+    tb.p_wready = 0.6;
+    tb.p_rvalid = 0.6;
+    tb.p_cmd = 0.3;
+    tb.latency = 9;
+  }
+  std::vector<int> sizes = {16, 17, 24, 31, 32, 33, 48, 64, 65, 66, 96, 100, 128, 132, 192, 255, 256, 257, 384, 511, 512};
+  for (int i = 0; i < 6; i++) sizes.push_back(pick(16, 512));
+  int word = 0;
+  for (int n : sizes) {
+    for (int le = 0; le < 2; le++) {
+      int ring = pick(0, 3);
+      uint64_t base = tb.win_base[ring];
+      // some fields straddle a 4 KiB boundary
+      uint64_t src = base + 0x1000ULL * pick(1, 100) - (chance(0.5) ? 16ULL * pick(1, 20) : 0);
+      uint64_t dst = base + 0x80000 + 0x1000ULL * pick(1, 100) - (chance(0.5) ? 16ULL * pick(1, 20) : 0);
+      for (int k = 0; k < n; k++) tb.poke(src + k, static_cast<uint8_t>(rng()));
+      RdCmd r;
+      r.ring = ring;
+      r.addr = src;
+      r.bytes = n;
+      r.bank = word & 1;
+      r.word = (word * 37) % kWords;
+      r.le = le;
+      r.tag = tag();
+      tb.expect_read(r);
+      tb.run_until_done();
+      WrCmd w;
+      w.ring = ring;
+      w.addr = dst;
+      w.bytes = n;
+      w.le = le;
+      w.bank = r.bank;
+      w.word = r.word;
+      w.tag = tag();
+      tb.expect_write(w);
+      word++;
+    }
+  }
+  tb.run_until_done();
+  tb.check_memories("fields");
+  tb.p_arready = tb.p_awready = tb.p_wready = tb.p_rvalid = tb.p_cmd = 1.0;
+  tb.latency = 4;
+}
+
+// one byte past the limit is refused on both sides, the exact fit is not
+void test_windows(Tb& tb) {
+  std::printf("windows\n");
+  tb.reset();
+  open_windows(tb);
+  tb.set_window(2, 0x40000000ULL, 0x40002000ULL);
+  long ar0 = tb.ar_bursts, aw0 = tb.aw_bursts;
+  RdCmd r;
+  r.ring = 2;
+  r.bytes = 64;
+  r.addr = 0x40002000ULL - 48;  // 64 bytes end one beat past the limit
+  r.expect = kDerrWindow;
+  r.tag = tag();
+  tb.expect_read(r);
+  r.addr = 0x40002000ULL - 64 + 16;
+  r.bytes = 49;  // last beat ends past the limit
+  r.tag = tag();
+  tb.expect_read(r);
+  r.addr = 0x40000000ULL - 16;
+  r.bytes = 32;
+  r.tag = tag();
+  tb.expect_read(r);
+  r.ring = 1;  // right bytes, wrong ring
+  r.addr = 0x40000000ULL;
+  r.tag = tag();
+  tb.expect_read(r);
+  WrCmd w;
+  w.ring = 2;
+  w.addr = 0x40002000ULL - 64;
+  w.bytes = 65;  // one byte over
+  w.expect = kDerrWindow;
+  w.tag = tag();
+  tb.expect_write(w);
+  w.record = true;
+  w.addr = 0x40002000ULL;
+  w.tag = tag();
+  tb.expect_write(w);
+  tb.run_until_done();
+  tb.score.expect(tb.ar_bursts == ar0 && tb.aw_bursts == aw0, "refused commands issue nothing", tb.cycle);
+  // exact fit
+  for (int k = 0; k < 64; k++) tb.poke(0x40002000ULL - 64 + k, static_cast<uint8_t>(rng()));
+  r = RdCmd();
+  r.ring = 2;
+  r.addr = 0x40002000ULL - 64;
+  r.bytes = 64;
+  r.word = 100;
+  r.tag = tag();
+  tb.expect_read(r);
+  tb.fill_opm(1, 300, 8);
+  w = WrCmd();
+  w.ring = 2;
+  w.addr = 0x40000000ULL;
+  w.bytes = 64;
+  w.bank = 1;
+  w.word = 300;
+  w.tag = tag();
+  tb.expect_write(w);
+  tb.run_until_done();
+  tb.score.expect(tb.ar_bursts == ar0 + 1 && tb.aw_bursts == aw0 + 1, "exact fits issue", tb.cycle);
+  tb.check_memories("windows");
+}
+
+// slave errors on reads, writes, records and a descriptor
+void test_bus_errors(Tb& tb) {
+  std::printf("bus errors\n");
+  tb.reset();
+  open_windows(tb);
+  uint64_t base = tb.win_base[0];
+  for (int k = 0; k < 1024; k++) tb.poke(base + k, static_cast<uint8_t>(rng()));
+  RdCmd r;
+  r.addr = base;
+  r.bytes = 512;
+  r.word = 0;
+  r.expect = kDerrBus;
+  r.tag = tag();
+  tb.r_err[base + 16 * 21] = kSlverr;  // second burst, mid-field
+  tb.expect_read(r);
+  RdCmd ok;
+  ok.addr = base + 512;
+  ok.bytes = 256;
+  ok.word = 100;
+  ok.tag = tag();
+  tb.expect_read(ok);
+  RdCmd d;
+  d.addr = base + 0x400;
+  d.bytes = 64;
+  d.desc = true;
+  d.expect = kDerrBus;
+  d.tag = tag();
+  tb.r_err[base + 0x400 + 32] = kDecerr;
+  tb.expect_read(d);
+  RdCmd d2 = d;
+  d2.addr = base + 0x440;
+  for (int k = 0; k < 64; k++) tb.poke(d2.addr + k, static_cast<uint8_t>(rng()));
+  d2.expect = kDerrOk;
+  d2.tag = tag();
+  tb.expect_read(d2);
+  tb.run_until_done();
+  bool desc_ok = tb.rdd_seen.size() >= 1;
+  if (desc_ok) {
+    const auto& seen = tb.rdd_seen.back();
+    bool same = seen.size() == 64;
+    for (int k = 0; same && k < 64; k++) same = seen[k] == tb.mem_byte(d2.addr + k);
+    tb.score.expect(same, "descriptor beats carry the descriptor", tb.cycle);
+  }
+  tb.score.expect(desc_ok, "descriptor beats seen", tb.cycle);
+
+  tb.fill_opm(1, 500, 64);
+  WrCmd w;
+  w.addr = base + 0x2000;
+  w.bytes = 512;
+  w.bank = 1;
+  w.word = 500;
+  w.expect = kDerrBus;
+  w.tag = tag();
+  tb.b_err[base + 0x2000 + 256] = kSlverr;
+  tb.expect_write(w);
+  WrCmd rec;
+  rec.record = true;
+  rec.addr = base + 0x3000;
+  for (int k = 0; k < 16; k++) rec.rec[k] = static_cast<uint8_t>(rng());
+  rec.expect = kDerrBus;
+  rec.tag = tag();
+  tb.b_err[base + 0x3000] = kDecerr;
+  tb.expect_write(rec);
+  WrCmd rec2 = rec;
+  rec2.addr = base + 0x3010;
+  rec2.expect = kDerrOk;
+  rec2.gate = 0;
+  rec2.gate_n = 0;  // records ignore the gate
+  rec2.tag = tag();
+  tb.expect_write(rec2);
+  tb.run_until_done();
+  tb.check_memories("bus errors");
+  tb.r_err.clear();
+  tb.b_err.clear();
+}
+
+// closed gate, kept strobes, illegal pair and an integrity mismatch
+void test_gate(Tb& tb) {
+  std::printf("release gate and integrity\n");
+  tb.reset();
+  open_windows(tb);
+  uint64_t base = tb.win_base[3];
+  tb.fill_opm(0, 1000, 64);
+  tb.fill_opm(1, 1000, 64);
+  for (uint64_t a = base; a < base + 0x4000; a++) tb.poke(a, static_cast<uint8_t>(rng()));
+  long faults0 = tb.fault_pulses;
+  WrCmd w;
+  w.ring = 3;
+  w.bank = 0;
+  w.word = 1000;
+  w.bytes = 200;
+  w.addr = base;
+  w.gate = kGateShut;
+  w.gate_n = kGateOpen;
+  w.tag = tag();
+  tb.expect_write(w);
+  w.addr = base + 0x400;
+  w.keep = true;
+  w.tag = tag();
+  tb.expect_write(w);
+  w.addr = base + 0x800;
+  w.keep = false;
+  w.gate = kGateOpen;
+  w.gate_n = kGateOpen;  // illegal pair
+  w.tag = tag();
+  tb.expect_write(w);
+  w.addr = base + 0xc00;
+  w.gate = 0x97;
+  w.gate_n = 0x68;  // complement, but not a code
+  w.keep = true;
+  w.tag = tag();
+  tb.expect_write(w);
+  w.addr = base + 0x1000;
+  w.gate = kGateOpen;
+  w.gate_n = kGateShut;
+  w.keep = false;
+  w.le = true;
+  w.bytes = 66;
+  w.tag = tag();
+  tb.expect_write(w);
+  tb.run_until_done();
+  tb.score.expect(tb.fault_pulses == faults0 + 2, "illegal gate pairs pulse fault_gate once each", tb.cycle);
+  tb.check_memories("gate");
+
+  // integrity: word 1020 of bank 1 comes back with a flipped bit
+  tb.corrupt.insert({1, 1020});
+  WrCmd bad;
+  bad.ring = 3;
+  bad.bank = 1;
+  bad.word = 1000;
+  bad.bytes = 256;  // 32 words, the flipped one is word 20 from the bottom
+  bad.addr = base + 0x2000;
+  bad.expect = kDerrIntegrity;
+  bad.tag = tag();
+  tb.expect_write(bad);
+  WrCmd after = bad;
+  after.bank = 0;
+  after.addr = base + 0x2400;
+  after.expect = kDerrOk;
+  after.tag = tag();
+  tb.expect_write(after);
+  tb.run_until_done();
+  // big-endian: beats run from the top word down, so bytes ahead of word 20 are intact and the rest zero
+  std::vector<uint64_t> words(32);
+  for (int k = 0; k < 32; k++) words[k] = tb.opm[1][1000 + k];
+  auto bytes = words_to_field(words, 256, false);
+  int first_bad_beat = (256 - 8 * 21) / 16;
+  bool ok = true;
+  for (int i = 0; i < 256; i++) {
+    uint8_t want = i < 16 * first_bad_beat ? bytes[i] : 0;
+    if (tb.mem_byte(bad.addr + i) != want) ok = false;
+  }
+  tb.score.expect(ok, "integrity: beats before the bad word intact, the rest zero", tb.cycle);
+  tb.check_memories("integrity");
+  tb.corrupt.clear();
+}
+
+// eight reads outstanding, and fill and drain at once
+void test_concurrency(Tb& tb) {
+  std::printf("outstanding reads, fill and drain together\n");
+  tb.reset();
+  open_windows(tb);
+  tb.latency = 40;
+  tb.max_rd_out = 0;
+  tb.max_wr_out = 0;
+  uint64_t base = tb.win_base[1];
+  for (uint64_t a = base; a < base + 0x3000; a++) tb.poke(a, static_cast<uint8_t>(rng()));
+  tb.fill_opm(1, 0, 1024);
+  for (int i = 0; i < 12; i++) {
+    RdCmd r;
+    r.ring = 1;
+    r.addr = base + 0x400 * i;
+    r.bytes = (i % 3 == 0) ? 512 : 66;
+    r.le = i & 1;
+    r.bank = 0;
+    r.word = 70 * i;
+    r.tag = tag();
+    tb.expect_read(r);
+    WrCmd w;
+    w.ring = 1;
+    w.addr = base + 0x10000 + 0x400 * i;
+    w.bytes = (i % 2 == 0) ? 512 : 48;
+    w.le = i & 2;
+    w.bank = 1;
+    w.word = 80 * i;
+    w.tag = tag();
+    tb.expect_write(w);
+  }
+  long reads0 = tb.opm_reads, writes0 = tb.opm_writes;
+  tb.run_until_done();
+  tb.score.expect(tb.max_rd_out == kMaxOutstanding, "eight reads outstanding reached", tb.cycle);
+  tb.score.expect(tb.max_wr_out <= kMaxOutstanding, "write limit kept", tb.cycle);
+  tb.score.expect(tb.opm_reads > reads0 && tb.opm_writes > writes0, "fill and drain both ran", tb.cycle);
+  std::printf("  most reads outstanding %d, writes %d\n", tb.max_rd_out, tb.max_wr_out);
+  tb.check_memories("concurrency");
+  tb.latency = 4;
+}
+
+// flush with bursts in flight: every burst completes, nothing strobed after it, then idle
+void test_flush(Tb& tb) {
+  std::printf("flush\n");
+  tb.reset();
+  open_windows(tb);
+  tb.latency = 20;
+  tb.p_wready = 0.3;
+  uint64_t base = tb.win_base[0];
+  tb.fill_opm(0, 0, 512);
+  for (int i = 0; i < 6; i++) {
+    RdCmd r;
+    r.addr = base + 0x400 * i;
+    r.bytes = 512;
+    r.bank = 1;
+    r.word = 64 * i;
+    r.loose = true;
+    r.tag = tag();
+    tb.rd_todo.push_back(r);
+    WrCmd w;
+    w.addr = base + 0x8000 + 0x400 * i;
+    w.bytes = 512;
+    w.word = 64 * i;
+    w.tag = tag();
+    tb.wr_todo.push_back(w);
+    for (int k = 0; k < 512; k++) tb.loose_bytes.insert(w.addr + k);
+    for (int k = 0; k < 64; k++) tb.loose_words.insert({1, 64 * i + k});
+  }
+  // wait for reads in flight and write bursts whose data is still to come
+  while (tb.ar_q.size() < 3 || tb.aw_q.size() < 3 || tb.w_beats < 20) tb.step();
+  long w_left = 0;
+  for (const Burst& b : tb.aw_q) w_left += b.len + 1 - b.beat;
+  std::printf("  at the flush: %zu read bursts and %zu write bursts (%ld beats) outstanding\n", tb.ar_q.size(),
+              tb.aw_q.size(), w_left);
+  tb.flush = true;
+  tb.flush_cycle = tb.cycle;
+  long ar_at = tb.ar_bursts, aw_at = tb.aw_bursts;
+  long start = tb.cycle;
+  while (!(tb.dut->idle && tb.rd_todo.empty() && tb.wr_todo.empty() && tb.rd_wait.empty() && tb.wr_wait.empty())) {
+    tb.step();
+    if (tb.cycle - start > 20000) break;
+  }
+  tb.score.expect(tb.dut->idle, "idle after the flush", tb.cycle);
+  tb.score.expect(tb.ar_q.empty() && tb.aw_q.empty() && tb.b_q.empty(), "every burst completed", tb.cycle);
+  tb.score.expect(tb.w_strobed_after_flush == 0, "no write strobe after the flush", tb.cycle);
+  tb.score.expect(tb.ar_bursts - ar_at <= 1 && tb.aw_bursts - aw_at <= 1,
+                  "at most the presented address completes after the flush", tb.cycle);
+  std::printf("  flush at %ld, idle at %ld, %ld read and %ld write bursts issued\n", start, tb.cycle, tb.ar_bursts,
+              tb.aw_bursts);
+  tb.flush = false;
+  for (int i = 0; i < 4; i++) tb.step();
+  tb.flush_cycle = -1;
+  tb.p_wready = 1.0;
+  tb.latency = 4;
+  // the engine runs again after the flush
+  RdCmd r;
+  r.addr = base + 0x4000;
+  r.bytes = 64;
+  r.word = 1500;
+  r.tag = tag();
+  for (int k = 0; k < 64; k++) tb.poke(r.addr + k, static_cast<uint8_t>(rng()));
+  tb.expect_read(r);
+  tb.run_until_done();
+  tb.check_memories("flush");
+}
+
+// reset in mid-traffic, the slave resets with it, and a command arrives in the first cycle after
+void test_reset(Tb& tb) {
+  std::printf("reset in mid-traffic\n");
+  tb.reset();
+  open_windows(tb);
+  tb.latency = 12;
+  uint64_t base = tb.win_base[2];
+  tb.fill_opm(0, 0, 512);
+  for (int i = 0; i < 4; i++) {
+    RdCmd r;
+    r.ring = 2;
+    r.addr = base + 0x400 * i;
+    r.bytes = 512;
+    r.bank = 1;
+    r.word = 64 * i;
+    r.tag = tag();
+    tb.rd_todo.push_back(r);
+    WrCmd w;
+    w.ring = 2;
+    w.addr = base + 0x8000 + 0x400 * i;
+    w.bytes = 512;
+    w.word = 64 * i;
+    w.tag = tag();
+    tb.wr_todo.push_back(w);
+    for (int k = 0; k < 512; k++) tb.loose_bytes.insert(w.addr + k);
+    for (int k = 0; k < 64; k++) tb.loose_words.insert({1, 64 * i + k});
+  }
+  while (tb.r_beats < 10 || tb.w_beats < 10) tb.step();
+  tb.reset(3);
+  tb.check_memories("reset traffic");
+  // first cycle after reset
+  uint64_t src = base + 0x6000;
+  for (int k = 0; k < 66; k++) tb.poke(src + k, static_cast<uint8_t>(rng()));
+  RdCmd r;
+  r.ring = 2;
+  r.addr = src;
+  r.bytes = 66;
+  r.bank = 0;
+  r.word = 1800;
+  r.tag = tag();
+  tb.expect_read(r);
+  tb.fill_opm(1, 1900, 9);
+  WrCmd w;
+  w.ring = 2;
+  w.addr = base + 0x7000;
+  w.bytes = 66;
+  w.bank = 1;
+  w.word = 1900;
+  w.tag = tag();
+  tb.expect_write(w);
+  tb.step();
+  tb.score.expect(tb.rd_wait.size() == 1 && tb.wr_wait.size() == 1, "commands taken in the first cycle after reset",
+                  tb.cycle);
+  tb.run_until_done();
+  tb.check_memories("after reset");
+  tb.latency = 4;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Tb tb(argc, argv);
+  test_fields(tb, false);
+  test_fields(tb, true);
+  test_windows(tb);
+  test_bus_errors(tb);
+  test_gate(tb);
+  test_concurrency(tb);
+  test_flush(tb);
+  test_reset(tb);
+  std::printf("  write address delay checked %ld times, %ld read and %ld write bursts, %ld cycles\n",
+              tb.aw_delay_checks, tb.ar_bursts, tb.aw_bursts, tb.cycle);
+  tb.score.expect(tb.aw_delay_checks > 0, "write address delay was exercised", tb.cycle);
+  tb.score.report();
+  tb.dut->final();
+  if (tb.score.errors != 0) {
+    std::printf("FAIL test-dma\n");
+    return 1;
+  }
+  std::printf("PASS test-dma\n");
+  return 0;
+}

@@ -1,0 +1,516 @@
+`include "rpk_defs.vh"
+
+module rpk_dma_rd (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              drop,
+    input  wire [`RPK_RINGS*`RPK_AXI_AW-1:0] win_base,
+    input  wire [`RPK_RINGS*`RPK_AXI_AW-1:0] win_limit,
+    input  wire                              rdc_valid,
+    output wire                              rdc_ready,
+    input  wire [           `RPK_RING_W-1:0] rdc_ring,
+    input  wire [           `RPK_AXI_AW-1:0] rdc_addr,
+    input  wire [                      12:0] rdc_bytes,
+    input  wire                              rdc_desc,
+    input  wire                              rdc_bank,
+    input  wire [           `RPK_OPM_AW-1:0] rdc_word,
+    input  wire                              rdc_le,
+    input  wire [           `RPK_SLOT_W-1:0] rdc_tag,
+    output wire                              rdr_valid,
+    output wire [                       1:0] rdr_err,
+    output wire [           `RPK_SLOT_W-1:0] rdr_tag,
+    output wire                              rdd_valid,
+    output wire [           `RPK_AXI_DW-1:0] rdd_data,
+    output wire                              rd_ar_fire,
+    output wire [           `RPK_SLOT_W-1:0] rd_ar_tag,
+    output wire [           `RPK_AXI_AW-1:0] m_axi_araddr,
+    output wire [                       7:0] m_axi_arlen,
+    output wire                              m_axi_arvalid,
+    input  wire                              m_axi_arready,
+    input  wire [           `RPK_AXI_DW-1:0] m_axi_rdata,
+    input  wire [                       1:0] m_axi_rresp,
+    input  wire                              m_axi_rlast,
+    input  wire                              m_axi_rvalid,
+    output wire                              m_axi_rready,
+    output wire                              fill_req,
+    input  wire                              fill_gnt,
+    output wire                              fill_bank,
+    output wire [           `RPK_OPM_AW-1:0] fill_addr,
+    output wire [           `RPK_WORD_W-1:0] fill_data,
+    output wire                              idle
+);
+
+  localparam BEATS_W = 10;
+  localparam BURSTS_W = 6;
+  localparam OUT_W = 4;
+  localparam WORDS_W = 11;
+  localparam [OUT_W-1:0] OUT_MAX = `RPK_AXI_MAX_OUTST;
+  localparam [4:0] BURST_MAX = `RPK_AXI_MAX_BURST;
+  localparam CTX_W = 1 + 1 + 1 + `RPK_OPM_AW + 13 + `RPK_SLOT_W;
+  localparam END_W = BURSTS_W + 2;
+  localparam BEAT_W = 1 + 2 + 1 + 1 + 1 + CTX_W + `RPK_AXI_DW;
+  localparam CTX_DEPTH = 8;
+  localparam BEAT_DEPTH = 4;
+
+  // command register
+  reg                             cmd_valid_reg;
+  reg  [         `RPK_RING_W-1:0] cmd_ring_reg;
+  reg  [         `RPK_AXI_AW-1:0] cmd_addr_reg;
+  reg  [             BEATS_W-1:0] cmd_beats_reg;
+  reg  [                    12:0] cmd_bytes_reg;
+  reg                             cmd_desc_reg;
+  reg                             cmd_bank_reg;
+  reg  [         `RPK_OPM_AW-1:0] cmd_word_reg;
+  reg                             cmd_le_reg;
+  reg  [         `RPK_SLOT_W-1:0] cmd_tag_reg;
+  reg                             cmd_first_reg;
+  reg  [            BURSTS_W-1:0] cmd_bursts_reg;
+
+  // read address
+  reg                             ar_valid_reg;
+  reg  [         `RPK_AXI_AW-1:0] ar_addr_reg;
+  reg  [                     3:0] ar_len_reg;
+  reg                             ar_first_reg;
+  reg  [         `RPK_SLOT_W-1:0] ar_tag_reg;
+  reg  [               OUT_W-1:0] out_count_reg;
+
+  // read data
+  reg  [            BURSTS_W-1:0] done_bursts_reg;
+  reg                             first_beat_reg;
+
+  // packer
+  reg                             pk_valid_reg;
+  reg                             pk_token_reg;
+  reg  [                     1:0] pk_code_reg;
+  reg                             pk_err_reg;
+  reg                             pk_flushed_reg;
+  reg                             pk_desc_reg;
+  reg  [         `RPK_SLOT_W-1:0] pk_tag_reg;
+  reg  [         `RPK_AXI_DW-1:0] pk_data_reg;
+  reg                             pk_phase_reg;
+  reg  [         `RPK_WORD_W-9:0] pk_carry_reg;
+  reg                             cs_le_reg;
+  reg                             cs_bank_reg;
+  reg  [                     2:0] cs_rem_reg;
+  reg  [             WORDS_W-1:0] cs_words_reg;
+  reg  [             WORDS_W-1:0] cs_index_reg;
+  reg  [         `RPK_OPM_AW-1:0] cs_addr_reg;
+  reg                             cs_err_reg;
+  reg                             cs_flushed_reg;
+
+  // responses
+  reg                             rdr_valid_reg;
+  reg  [                     1:0] rdr_err_reg;
+  reg  [         `RPK_SLOT_W-1:0] rdr_tag_reg;
+  reg                             rdd_valid_reg;
+  reg  [         `RPK_AXI_DW-1:0] rdd_data_reg;
+
+  wire                            accept;
+  wire                            unused_rresp_low;
+  wire [             BEATS_W-1:0] beats_in;
+  wire [         `RPK_AXI_AW-1:0] ring_base;
+  wire [         `RPK_AXI_AW-1:0] ring_limit;
+  wire [         `RPK_AXI_AW-1:0] last_beat_addr;
+  wire                            inside_field;
+  wire                            inside_last;
+  wire [                     8:0] to_edge;
+  wire [                     4:0] cap_beats;
+  wire [                     4:0] len_beats;
+  wire                            last_burst;
+  wire                            ar_free;
+  wire                            out_room;
+  wire                            refuse;
+  wire                            issue;
+  wire                            retire;
+  wire                            retire_quiet;
+  wire [                     1:0] retire_code;
+
+  wire                            ctx_s_ready;
+  wire                            ctx_m_valid;
+  wire [               CTX_W-1:0] ctx_s_data;
+  wire [               CTX_W-1:0] ctx_m_data;
+  wire                            ctx_push;
+  wire                            end_s_ready;
+  wire                            end_m_valid;
+  wire [               END_W-1:0] end_s_data;
+  wire [               END_W-1:0] end_m_data;
+  wire                            end_push;
+  wire [            BURSTS_W-1:0] end_bursts;
+  wire [                     1:0] end_code;
+  wire [ $clog2(CTX_DEPTH+1)-1:0] unused_ctx_count;
+  wire [ $clog2(CTX_DEPTH+1)-1:0] unused_end_count;
+
+  wire                            token_due;
+  wire                            token_push;
+  wire                            r_ready;
+  wire                            r_fire;
+  wire                            beat_s_ready;
+  wire                            beat_m_valid;
+  wire                            beat_push;
+  wire                            beat_pop;
+  wire [              BEAT_W-1:0] beat_s_data;
+  wire [              BEAT_W-1:0] beat_m_data;
+  wire [$clog2(BEAT_DEPTH+1)-1:0] unused_beat_count;
+
+  wire                            bf_token;
+  wire [                     1:0] bf_code;
+  wire                            bf_err;
+  wire                            bf_flushed;
+  wire                            bf_first;
+  wire                            bf_desc;
+  wire                            bf_le;
+  wire                            bf_bank;
+  wire [         `RPK_OPM_AW-1:0] bf_word;
+  wire [                    12:0] bf_bytes;
+  wire [         `RPK_SLOT_W-1:0] bf_tag;
+  wire [         `RPK_AXI_DW-1:0] bf_data;
+  wire [             WORDS_W-1:0] bf_words;
+
+  wire [                     2:0] cs_pad;
+  wire [         `RPK_WORD_W-1:0] packed_lo;
+  wire [         `RPK_WORD_W-1:0] packed_hi;
+  wire [         `RPK_WORD_W-1:0] packed_word;
+  reg  [         `RPK_WORD_W-1:0] top_mask;
+  wire                            pk_field;
+  wire                            pk_word_in;
+  wire                            pk_write;
+  wire                            pk_zero;
+  wire                            pk_step;
+  wire                            pk_done;
+
+  // command intake
+  assign rdc_ready = rst_n && !cmd_valid_reg;
+  assign accept = rdc_valid && rdc_ready;
+  assign beats_in = rdc_bytes[12:4] + {{(BEATS_W - 1) {1'b0}}, |rdc_bytes[3:0]};
+
+  // window of the command's ring, checked once over all of its beats
+  assign ring_base = win_base[cmd_ring_reg*`RPK_AXI_AW+:`RPK_AXI_AW];
+  assign ring_limit = win_limit[cmd_ring_reg*`RPK_AXI_AW+:`RPK_AXI_AW];
+  assign last_beat_addr = cmd_addr_reg + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_reg - 1'b1, 4'h0};
+
+  rpk_dma_window u_window_field (
+      .addr     (cmd_addr_reg),
+      .bytes    (cmd_bytes_reg),
+      .win_base (ring_base),
+      .win_limit(ring_limit),
+      .in_window(inside_field)
+  );
+
+  rpk_dma_window u_window_last (
+      .addr     (last_beat_addr),
+      .bytes    (13'd16),
+      .win_base (ring_base),
+      .win_limit(ring_limit),
+      .in_window(inside_last)
+  );
+
+  // burst split at 16 beats and at 4 KiB
+  assign to_edge = 9'd256 - {1'b0, cmd_addr_reg[11:4]};
+  assign cap_beats = (cmd_beats_reg > {{(BEATS_W - 5) {1'b0}}, BURST_MAX}) ? BURST_MAX : cmd_beats_reg[4:0];
+  assign len_beats = ({4'h0, cap_beats} > to_edge) ? to_edge[4:0] : cap_beats;
+  assign last_burst = cmd_beats_reg == {{(BEATS_W - 5) {1'b0}}, len_beats};
+
+  assign ar_free = !ar_valid_reg || m_axi_arready;
+  assign out_room = out_count_reg < OUT_MAX;
+  assign refuse = cmd_first_reg && !(inside_field && inside_last);
+
+  assign issue = cmd_valid_reg && !drop && !refuse && ar_free && out_room && end_s_ready &&
+                 (!cmd_first_reg || ctx_s_ready);
+  assign retire = cmd_valid_reg && (drop || refuse) && end_s_ready && (!cmd_first_reg || ctx_s_ready);
+  assign retire_quiet = retire && cmd_first_reg;
+  assign retire_code = drop ? `RPK_DERR_BUS : `RPK_DERR_WINDOW;
+
+  assign ctx_push = (issue || retire_quiet) && cmd_first_reg;
+  assign ctx_s_data = {
+    cmd_desc_reg, cmd_le_reg, cmd_bank_reg, cmd_word_reg, cmd_bytes_reg, cmd_tag_reg
+  };
+  assign end_push = (issue && last_burst) || retire;
+  assign end_s_data = retire ? {cmd_bursts_reg, retire_code} : {cmd_bursts_reg + 1'b1, `RPK_DERR_OK};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid_reg <= 1'b0;
+    end else if (accept) begin
+      cmd_valid_reg <= 1'b1;
+    end else if ((issue && last_burst) || retire) begin
+      cmd_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      cmd_ring_reg   <= rdc_ring;
+      cmd_addr_reg   <= rdc_addr;
+      cmd_beats_reg  <= beats_in;
+      cmd_bytes_reg  <= rdc_bytes;
+      cmd_desc_reg   <= rdc_desc;
+      cmd_bank_reg   <= rdc_bank;
+      cmd_word_reg   <= rdc_word;
+      cmd_le_reg     <= rdc_le;
+      cmd_tag_reg    <= rdc_tag;
+      cmd_first_reg  <= 1'b1;
+      cmd_bursts_reg <= {BURSTS_W{1'b0}};
+    end else if (issue) begin
+      cmd_addr_reg   <= cmd_addr_reg + {{(`RPK_AXI_AW - 9) {1'b0}}, len_beats, 4'h0};
+      cmd_beats_reg  <= cmd_beats_reg - {{(BEATS_W - 5) {1'b0}}, len_beats};
+      cmd_first_reg  <= 1'b0;
+      cmd_bursts_reg <= cmd_bursts_reg + 1'b1;
+    end
+  end
+
+  // address channel
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_reg <= 1'b0;
+    end else if (issue) begin
+      ar_valid_reg <= 1'b1;
+    end else if (m_axi_arready) begin
+      ar_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      ar_addr_reg  <= cmd_addr_reg;
+      ar_len_reg   <= len_beats[3:0] - 4'd1;
+      ar_first_reg <= cmd_first_reg;
+      ar_tag_reg   <= cmd_tag_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_count_reg <= {OUT_W{1'b0}};
+    end else if (issue && !(r_fire && m_axi_rlast)) begin
+      out_count_reg <= out_count_reg + 1'b1;
+    end else if (!issue && r_fire && m_axi_rlast) begin
+      out_count_reg <= out_count_reg - 1'b1;
+    end
+  end
+
+  assign m_axi_araddr  = ar_addr_reg;
+  assign m_axi_arlen   = {4'h0, ar_len_reg};
+  assign m_axi_arvalid = rst_n && ar_valid_reg;
+  assign rd_ar_fire    = m_axi_arvalid && m_axi_arready && ar_first_reg;
+  assign rd_ar_tag     = ar_tag_reg;
+
+  // commands in flight, context from the first burst, burst count at the end
+  rpk_fifo #(
+      .WIDTH(CTX_W),
+      .DEPTH(CTX_DEPTH)
+  ) u_ctx_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (1'b0),
+      .s_valid(ctx_push),
+      .s_ready(ctx_s_ready),
+      .s_data (ctx_s_data),
+      .m_valid(ctx_m_valid),
+      .m_ready(token_push),
+      .m_data (ctx_m_data),
+      .count  (unused_ctx_count)
+  );
+
+  rpk_fifo #(
+      .WIDTH(END_W),
+      .DEPTH(CTX_DEPTH)
+  ) u_end_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (1'b0),
+      .s_valid(end_push),
+      .s_ready(end_s_ready),
+      .s_data (end_s_data),
+      .m_valid(end_m_valid),
+      .m_ready(token_push),
+      .m_data (end_m_data),
+      .count  (unused_end_count)
+  );
+
+  assign end_bursts = end_m_data[END_W-1:2];
+  assign end_code = end_m_data[1:0];
+
+  // read data; a command closes with a token once its issued bursts are in
+  assign token_due = end_m_valid && (done_bursts_reg == end_bursts);
+  assign token_push = token_due && beat_s_ready;
+  assign r_ready = ctx_m_valid && !token_due && beat_s_ready;
+  assign m_axi_rready = rst_n && r_ready;
+  assign r_fire = m_axi_rvalid && m_axi_rready;
+  assign unused_rresp_low = m_axi_rresp[0];
+  assign beat_push = token_push || r_fire;
+  assign beat_s_data = {
+    token_push, end_code, m_axi_rresp[1], drop, first_beat_reg, ctx_m_data, m_axi_rdata
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_bursts_reg <= {BURSTS_W{1'b0}};
+      first_beat_reg  <= 1'b1;
+    end else if (token_push) begin
+      done_bursts_reg <= {BURSTS_W{1'b0}};
+      first_beat_reg  <= 1'b1;
+    end else if (r_fire) begin
+      first_beat_reg <= 1'b0;
+      if (m_axi_rlast) begin
+        done_bursts_reg <= done_bursts_reg + 1'b1;
+      end
+    end
+  end
+
+  rpk_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beat_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (1'b0),
+      .s_valid(beat_push),
+      .s_ready(beat_s_ready),
+      .s_data (beat_s_data),
+      .m_valid(beat_m_valid),
+      .m_ready(beat_pop),
+      .m_data (beat_m_data),
+      .count  (unused_beat_count)
+  );
+
+  assign {bf_token, bf_code, bf_err, bf_flushed, bf_first, bf_desc, bf_le, bf_bank, bf_word,
+          bf_bytes, bf_tag, bf_data} = beat_m_data;
+  assign bf_words = bf_bytes[12:3] + {{(WORDS_W - 1) {1'b0}}, |bf_bytes[2:0]};
+
+  // packer, two words per beat into the operand memory
+  assign cs_pad = cs_le_reg ? 3'd0 : 3'd0 - cs_rem_reg;
+
+  rpk_dma_pack u_pack (
+      .beat   (pk_data_reg),
+      .carry  (pk_carry_reg),
+      .pad    (cs_pad),
+      .le     (cs_le_reg),
+      .word_lo(packed_lo),
+      .word_hi(packed_hi)
+  );
+
+  always @(*) begin
+    case (cs_rem_reg)
+      3'd1:    top_mask = 64'h0000_0000_0000_00ff;
+      3'd2:    top_mask = 64'h0000_0000_0000_ffff;
+      3'd3:    top_mask = 64'h0000_0000_00ff_ffff;
+      3'd4:    top_mask = 64'h0000_0000_ffff_ffff;
+      3'd5:    top_mask = 64'h0000_00ff_ffff_ffff;
+      3'd6:    top_mask = 64'h0000_ffff_ffff_ffff;
+      3'd7:    top_mask = 64'h00ff_ffff_ffff_ffff;
+      default: top_mask = 64'hffff_ffff_ffff_ffff;
+    endcase
+  end
+
+  assign packed_word = pk_phase_reg ? packed_hi : packed_lo;
+  assign pk_field = pk_valid_reg && !pk_token_reg && !pk_desc_reg;
+  assign pk_word_in = cs_index_reg < cs_words_reg;
+  // a flush stops operand memory writes at once, so zeroization is not undone
+  assign pk_write = pk_field && pk_word_in && !pk_flushed_reg && !drop;
+  assign pk_zero = cs_err_reg || pk_err_reg;
+  assign pk_step = pk_field && (!pk_write || fill_gnt);
+  assign pk_done = (pk_valid_reg && (pk_token_reg || pk_desc_reg)) || (pk_step && pk_phase_reg);
+  assign beat_pop = beat_m_valid && (!pk_valid_reg || pk_done);
+
+  // a little-endian field's top word may hold padding from the beat
+  assign fill_req = pk_write;
+  assign fill_bank = cs_bank_reg;
+  assign fill_addr = cs_addr_reg;
+  assign fill_data = pk_zero ? {`RPK_WORD_W{1'b0}} :
+                     (cs_le_reg && (cs_index_reg == cs_words_reg - 1'b1)) ? (packed_word & top_mask) :
+                     packed_word;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pk_valid_reg <= 1'b0;
+    end else if (beat_pop) begin
+      pk_valid_reg <= 1'b1;
+    end else if (pk_done) begin
+      pk_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_pop) begin
+      pk_token_reg   <= bf_token;
+      pk_code_reg    <= bf_code;
+      pk_err_reg     <= bf_err;
+      pk_flushed_reg <= bf_flushed;
+      pk_desc_reg    <= bf_desc;
+      pk_tag_reg     <= bf_tag;
+      pk_data_reg    <= bf_data;
+    end
+  end
+
+  // per-command packer state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pk_phase_reg   <= 1'b0;
+      cs_err_reg     <= 1'b0;
+      cs_flushed_reg <= 1'b0;
+    end else begin
+      if (pk_step) begin
+        pk_phase_reg <= !pk_phase_reg;
+      end
+      if (beat_pop && bf_first) begin
+        cs_err_reg     <= 1'b0;
+        cs_flushed_reg <= 1'b0;
+      end else if (pk_valid_reg && pk_token_reg) begin
+        cs_err_reg     <= 1'b0;
+        cs_flushed_reg <= 1'b0;
+      end else if (pk_done) begin
+        cs_err_reg     <= cs_err_reg || pk_err_reg;
+        cs_flushed_reg <= cs_flushed_reg || pk_flushed_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_pop && !bf_token) begin
+      pk_carry_reg <= bf_first ? {(`RPK_WORD_W - 8) {1'b0}} : pk_data_reg[`RPK_AXI_DW-1:`RPK_WORD_W+8];
+    end
+    if (beat_pop && bf_first) begin
+      cs_le_reg    <= bf_le;
+      cs_bank_reg  <= bf_bank;
+      cs_rem_reg   <= bf_bytes[2:0];
+      cs_words_reg <= bf_words;
+      cs_index_reg <= {WORDS_W{1'b0}};
+      cs_addr_reg  <= bf_le ? bf_word : bf_word + bf_words[`RPK_OPM_AW-1:0] - 1'b1;
+    end else if (pk_step) begin
+      cs_index_reg <= cs_index_reg + 1'b1;
+      cs_addr_reg  <= cs_le_reg ? cs_addr_reg + 1'b1 : cs_addr_reg - 1'b1;
+    end
+  end
+
+  // responses and descriptor beats
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdr_valid_reg <= 1'b0;
+      rdd_valid_reg <= 1'b0;
+    end else begin
+      rdr_valid_reg <= pk_valid_reg && pk_token_reg;
+      rdd_valid_reg <= pk_valid_reg && !pk_token_reg && pk_desc_reg && !pk_flushed_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pk_valid_reg && pk_token_reg) begin
+      rdr_tag_reg <= pk_tag_reg;
+      rdr_err_reg <= (pk_code_reg != `RPK_DERR_OK) ? pk_code_reg :
+                     (cs_err_reg || cs_flushed_reg) ? `RPK_DERR_BUS : `RPK_DERR_OK;
+    end
+    if (pk_valid_reg && pk_desc_reg) begin
+      rdd_data_reg <= pk_zero ? {`RPK_AXI_DW{1'b0}} : pk_data_reg;
+    end
+  end
+
+  assign rdr_valid = rdr_valid_reg;
+  assign rdr_err = rdr_err_reg;
+  assign rdr_tag = rdr_tag_reg;
+  assign rdd_valid = rdd_valid_reg;
+  assign rdd_data = rdd_data_reg;
+
+  assign idle = !cmd_valid_reg && !ar_valid_reg && (out_count_reg == {OUT_W{1'b0}}) &&
+                !ctx_m_valid && !end_m_valid && !beat_m_valid && !pk_valid_reg;
+
+endmodule

@@ -1,0 +1,31 @@
+`include "rpk_defs.vh"
+
+module rpk_release_gate (
+    input  wire [`RPK_GATE_W-1:0] gate,
+    input  wire [`RPK_GATE_W-1:0] gate_n,
+    input  wire                   record,
+    input  wire                   keep,
+    input  wire                   kill,
+    input  wire                   zero,
+    input  wire [`RPK_AXI_DW-1:0] data_in,
+    input  wire [`RPK_AXI_SW-1:0] strb_in,
+    output wire [`RPK_AXI_DW-1:0] data_out,
+    output wire [`RPK_AXI_SW-1:0] strb_out,
+    output wire                   illegal
+);
+
+  wire open_code;
+  wire shut_code;
+  wire pass;
+
+  assign open_code = (gate == `RPK_GATE_OPEN) && (gate_n == `RPK_GATE_SHUT);
+  assign shut_code = (gate == `RPK_GATE_SHUT) && (gate_n == `RPK_GATE_OPEN);
+  assign illegal   = !open_code && !shut_code;
+
+  // completion records carry no secret, so they pass whatever the gate holds
+  assign pass      = record || open_code;
+
+  assign data_out  = (pass && !kill && !zero) ? data_in : {`RPK_AXI_DW{1'b0}};
+  assign strb_out  = (kill || (!pass && keep)) ? {`RPK_AXI_SW{1'b0}} : strb_in;
+
+endmodule
