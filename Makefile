@@ -11,6 +11,10 @@ JOBS       ?= $(shell nproc)
 # shipped builds, each a file list rtl/<top>.f
 BUILDS     := rpk_top rpk_mm rpk_modarith
 
+# simulation models of the SRAM macros, for builds that contain them
+MACRO_MODELS := $(RTL)/macros/fakeram7_2048x39.v
+LINT_EXTRA_rpk_top := $(MACRO_MODELS)
+
 VFLAGS     := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
               -x-assign unique -x-initial unique -I$(RTL) -O2 \
               -CFLAGS "-O2 -std=c++17" -LDFLAGS "-lcrypto"
@@ -37,8 +41,8 @@ lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall -I$(RTL) $(RTL)/lint_waivers.vlt -f $(RTL)/$*.f --top-module $*
-	$(SLANG) -q --top $* -I $(RTL) -f $(RTL)/$*.f
+	$(VERILATOR) --lint-only -Wall -I$(RTL) $(RTL)/lint_waivers.vlt -f $(RTL)/$*.f $(LINT_EXTRA_$*) --top-module $*
+	$(SLANG) -q --top $* -I $(RTL) -f $(RTL)/$*.f $(LINT_EXTRA_$*)
 
 test:
 	@bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)

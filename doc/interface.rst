@@ -426,7 +426,9 @@ FAULT, ABORTED, DESC_BUS, the decode errors in the order of the table,
 READ_BUS, the validator's code, KEY_SLOT, ENTROPY_STALL, ENTROPY_FAIL,
 CHECK_FAILED, INTEGRITY, WRITE_BUS. A CPL_BUS failure is counted in
 ERRCNT[0x16] and sets the ring's ERROR interrupt bit in place of the lost
-record.
+record, and TAIL advances past the descriptor as for any other completion.
+A job that never started because its ring was aborted writes nothing to its
+destination.
 
 Job timing
 ----------
@@ -504,15 +506,19 @@ Two rings with overlapping windows  Each job's accesses stay in its own
 Ring abort against a running job    The job of that ring runs to the end of
                                     its schedule with the gate closed and
                                     posts ABORTED
-Ring abort against queued work      Every descriptor between TAIL and HEAD,
-                                    prefetched or not, gets an ABORTED
-                                    record without being fetched, in order;
-                                    the ring is then disabled and ABORT
-                                    clears
+Ring abort against queued work      Every descriptor between TAIL and HEAD
+                                    that has not started gets an ABORTED
+                                    record in order, with TAG 0 when it was
+                                    never fetched, and writes nothing to its
+                                    destination; the ring is then disabled
+                                    and ABORT clears
 Engine abort                        Every ring is disabled, queued commands
                                     are dropped, outstanding bursts complete
                                     (write beats with zero data and strobes
-                                    clear), jobs in flight post no record and
+                                    clear, except a beat already presented,
+                                    which AXI requires to stay stable and
+                                    which completes as presented), jobs in
+                                    flight post no record and
                                     TAIL does not advance past them, key slots
                                     are zeroized; ABORTING clears when
                                     DMA_IDLE is set
