@@ -9,7 +9,8 @@ SYN_BUILD  := $(BUILD)/syn
 elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
-	$(GATESYN) lint --top $* --rules chip --no-latches -I $(RTL) -f $(RTL)/$*.f
+	$(GATESYN) lint --top $* --rules chip --no-latches -I $(RTL) -f $(RTL)/$*.f \
+	  $(addprefix --ours ,$(LINT_EXTRA_$*))
 
 synth-mm:
 	@mkdir -p $(SYN_BUILD)
