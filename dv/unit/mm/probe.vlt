@@ -1,0 +1,6 @@
+`verilator_config
+public_flat_rd -module "rpk_mm_quot" -var "row_valid"
+public_flat_rd -module "rpk_mm_quot" -var "row_ctx"
+public_flat_rd -module "rpk_mm_quot" -var "q4_valid_reg"
+public_flat_rd -module "rpk_mm_quot" -var "q4_ctx_reg"
+public_flat_rd -module "rpk_mm_ctrl" -var "issue_valid"

@@ -1,0 +1,12 @@
++incdir+rtl
+rtl/rpk_mul16.v
+rtl/rpk_mm_tiles.v
+rtl/rpk_mm_rows.v
+rtl/rpk_mm_csa.v
+rtl/rpk_mm_lane.v
+rtl/rpk_mm_quot.v
+rtl/rpk_mm_store.v
+rtl/rpk_mm_accum.v
+rtl/rpk_mm_fin.v
+rtl/rpk_mm_ctrl.v
+rtl/rpk_mm.v

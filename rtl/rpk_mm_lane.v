@@ -1,0 +1,58 @@
+module rpk_mm_lane (
+    input  wire         clk,
+    input  wire         zeroize,
+    input  wire [ 63:0] a,
+    input  wire [ 63:0] b,
+    output wire [127:0] product
+);
+
+  wire [511:0] tiles;
+  wire [895:0] rows;
+  wire [127:0] sum;
+  wire [127:0] carry;
+
+  reg  [511:0] tile_reg;
+  reg  [127:0] sum_reg;
+  reg  [127:0] carry_reg;
+  reg  [127:0] product_reg;
+
+  rpk_mm_tiles #(
+      .LOW(0)
+  ) u_tiles (
+      .a    (a),
+      .b    (b),
+      .tiles(tiles)
+  );
+
+  rpk_mm_rows u_rows (
+      .tiles(tile_reg),
+      .rows (rows)
+  );
+
+  rpk_mm_csa #(
+      .WIDTH(128),
+      .COUNT(7)
+  ) u_csa (
+      .operands(rows),
+      .sum     (sum),
+      .carry   (carry)
+  );
+
+  // tiles, carry-save pair, product
+  always @(posedge clk) begin
+    if (zeroize) begin
+      tile_reg    <= 512'd0;
+      sum_reg     <= 128'd0;
+      carry_reg   <= 128'd0;
+      product_reg <= 128'd0;
+    end else begin
+      tile_reg    <= tiles;
+      sum_reg     <= sum;
+      carry_reg   <= carry;
+      product_reg <= sum_reg + carry_reg;
+    end
+  end
+
+  assign product = product_reg;
+
+endmodule
