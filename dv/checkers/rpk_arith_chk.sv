@@ -1,0 +1,122 @@
+`include "rpk_defs.vh"
+
+module rpk_arith_chk (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    zeroize,
+    input logic                    cmd_valid,
+    input logic [ `RPK_UNIT_W-1:0] cmd_unit,
+    input logic [`RPK_CMDOP_W-1:0] cmd_op,
+    input logic [    `RPK_M_W-1:0] cmd_m,
+    input logic                    port_mm0,
+    input logic                    port_mm1,
+    input logic                    const_mm0,
+    input logic                    const_mm1,
+    input logic                    mm0_valid,
+    input logic [`RPK_CMDOP_W-1:0] mm0_op,
+    input logic [    `RPK_M_W-1:0] mm0_m,
+    input logic                    mm1_valid,
+    input logic [`RPK_CMDOP_W-1:0] mm1_op,
+    input logic [    `RPK_M_W-1:0] mm1_m,
+    input logic                    mm0_done,
+    input logic                    mm1_done,
+    input logic                    done_lane0,
+    input logic                    done_lane1,
+    input logic                    done_const,
+    input logic [             2:0] client_en
+);
+
+  localparam int UNITS = 5;
+
+  function automatic int mm_latency(input logic [`RPK_CMDOP_W-1:0] op, input int m);
+    case (op)
+      `RPK_MM_LOAD: return `RPK_T_MM_LOAD(m);
+      `RPK_MM_LOADW: return `RPK_T_MM_LOADW;
+      `RPK_MM_MUL_OUT: return `RPK_T_MM_OUT(m);
+      default: return `RPK_T_MM_MUL(m);
+    endcase
+  endfunction
+
+  function automatic int lane_latency(input logic [`RPK_CMDOP_W-1:0] op, input int m);
+    case (op)
+      `RPK_LANE_MODADD, `RPK_LANE_MODSUB: return `RPK_T_LANE_3(m);
+      `RPK_LANE_ADD, `RPK_LANE_SUB, `RPK_LANE_SEL, `RPK_LANE_DBL: return `RPK_T_LANE_2(m);
+      `RPK_LANE_CMP, `RPK_LANE_COPY: return `RPK_T_LANE_1(m);
+      default: return `RPK_T_LANE_0(m);
+    endcase
+  endfunction
+
+  function automatic int const_latency(input logic [`RPK_CMDOP_W-1:0] op, input int m);
+    case (op)
+      `RPK_CONST_W: return `RPK_T_CONST_W;
+      `RPK_CONST_RMODN: return `RPK_T_RMODN(m);
+      default: return `RPK_T_R2(m);
+    endcase
+  endfunction
+
+  logic [UNITS-1:0] issue;
+  logic [UNITS-1:0] done;
+  int latency[UNITS];
+  logic [UNITS-1:0] pending;
+  logic [UNITS-1:0] tracked;
+  int remaining[UNITS];
+
+  assign issue = {
+    cmd_valid && (cmd_unit == `RPK_UNIT_CONST),
+    cmd_valid && (cmd_unit == `RPK_UNIT_LANE1),
+    cmd_valid && (cmd_unit == `RPK_UNIT_LANE0),
+    mm1_valid,
+    mm0_valid
+  };
+  assign done = {done_const, done_lane1, done_lane0, mm1_done, mm0_done};
+
+  always_comb begin
+    latency[0] = mm_latency(mm0_op, int'(mm0_m));
+    latency[1] = mm_latency(mm1_op, int'(mm1_m));
+    latency[2] = lane_latency(cmd_op, int'(cmd_m));
+    latency[3] = lane_latency(cmd_op, int'(cmd_m));
+    latency[4] = const_latency(cmd_op, int'(cmd_m));
+  end
+
+  // a command to a busy unit is a reported fault, so its unit is no longer timed
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < UNITS; u++) begin
+      if (!rst_n || zeroize) begin
+        pending[u]   <= 1'b0;
+        tracked[u]   <= 1'b1;
+        remaining[u] <= 0;
+      end else if (issue[u]) begin
+        pending[u]   <= 1'b1;
+        tracked[u]   <= !pending[u];
+        remaining[u] <= latency[u] - 1;
+      end else if (pending[u]) begin
+        remaining[u] <= remaining[u] - 1;
+        if (remaining[u] == 0) pending[u] <= 1'b0;
+      end
+    end
+  end
+
+  generate
+    for (genvar u = 0; u < UNITS; u++) begin : gen_unit
+      a_done_on_time :
+      assert property (@(posedge clk) disable iff (!rst_n || zeroize)
+        tracked[u] |-> (done[u] == (pending[u] && (remaining[u] == 0))))
+      else $error("unit %0d done out of its latency", u);
+    end
+  endgenerate
+
+  a_one_memory_client :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(client_en))
+  else $error("two clients on the operand memory port");
+
+  a_mm0_one_master :
+  assert property (@(posedge clk) disable iff (!rst_n) !(port_mm0 && const_mm0))
+  else $error("port and constant unit command multiplier 0 together");
+
+  a_mm1_one_master :
+  assert property (@(posedge clk) disable iff (!rst_n) !(port_mm1 && const_mm1))
+  else $error("port and constant unit command multiplier 1 together");
+
+endmodule
+
+bind rpk_arith rpk_arith_chk u_arith_chk (.*);
