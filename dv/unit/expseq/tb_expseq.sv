@@ -199,27 +199,6 @@ module tb_expseq (
       .zeroize_busy(arith_zeroize_busy)
   );
 
-`ifdef TB_OPMEM_MODEL
-  // operand memory model with the same read latency
-  logic [`RPK_WORD_W-1:0] words[0:`RPK_OPM_DEPTH-1];
-  logic [`RPK_WORD_W-1:0] a_pipe[0:1];
-  logic [`RPK_WORD_W-1:0] d_pipe[0:1];
-
-  always_ff @(posedge clk) begin
-    if (mem_en && mem_we) words[mem_addr] <= mem_wdata;
-    if (bd_en && bd_we) words[bd_addr] <= bd_wdata;
-    a_pipe[0] <= (mem_en && !mem_we) ? words[mem_addr] : '0;
-    a_pipe[1] <= a_pipe[0];
-    d_pipe[0] <= (bd_en && !bd_we) ? words[bd_addr] : '0;
-    d_pipe[1] <= d_pipe[0];
-  end
-
-  assign mem_rdata = a_pipe[1];
-  assign bd_rdata = d_pipe[1];
-  assign mem_busy = 1'b0;
-  assign opm_ded = 1'b0;
-  assign opm_conflict = mem_en && bd_en;
-`else
   logic [`RPK_CODE_W-1:0] bd_rcode;
   logic [1:0] opm_sec;
   logic opm_scrub_busy, opm_scrub_done;
@@ -256,7 +235,6 @@ module tb_expseq (
   );
 
   assign bd_rdata = bd_rcode[`RPK_WORD_W-1:0];
-`endif
 
   assign faults = {
     opm_ded,

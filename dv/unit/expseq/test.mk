@@ -7,16 +7,8 @@ EXPSEQ_ARGS     ?=
 EXPSEQ_CHECKERS := dv/checkers/rpk_arith_chk.sv dv/checkers/rpk_validator_chk.sv \
                    dv/checkers/rpk_expseq_chk.sv dv/checkers/rpk_cmd_mux_chk.sv
 
-# EXPSEQ_STANDIN=1 swaps in behavioural arithmetic and memory for schedule work
-ifeq ($(EXPSEQ_STANDIN),1)
-EXPSEQ_SOURCES  := +incdir+rtl rtl/rpk_cmd_mux.v rtl/rpk_validator.v rtl/rpk_expseq.v \
-                   rtl/rpk_arith.v $(EXPSEQ_DIR)/standin/rpk_mm.sv \
-                   $(EXPSEQ_DIR)/standin/rpk_modarith.sv +define+TB_OPMEM_MODEL
-EXPSEQ_OUT      := $(EXPSEQ_BUILD)/standin
-else
 EXPSEQ_SOURCES  := -f rtl/rpk_arith.f -f rtl/rpk_common.f -f rtl/macros.f
 EXPSEQ_OUT      := $(EXPSEQ_BUILD)/rtl
-endif
 
 .PHONY: test-expseq
 test-expseq:
