@@ -1,0 +1,98 @@
+module rpk_job_ctrl_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] state0,
+    input logic [ 3:0] state0_n,
+    input logic [ 3:0] state1,
+    input logic [ 3:0] state1_n,
+    input logic [ 1:0] grant,
+    input logic        val_start,
+    input logic        exp_start,
+    input logic        rdc_valid,
+    input logic        rdc_ready,
+    input logic [47:0] rdc_addr,
+    input logic        wrc_valid,
+    input logic        wrc_ready,
+    input logic [ 7:0] wrc_gate,
+    input logic [ 7:0] wrc_gate_n,
+    input logic        rec_valid,
+    input logic        rec_ready,
+    input logic        turn,
+    input logic        engine_abort,
+    input logic        fault_state
+);
+
+  localparam logic [3:0] S_VAL = 4'd4;
+  localparam logic [3:0] S_SEQ = 4'd5;
+  localparam logic [3:0] S_WAITREC = 4'd8;
+
+  // state registers carry their complement
+  a_state_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state0 == ~state0_n) && (state1 == ~state1_n) && !fault_state);
+
+  // one job on the arithmetic at a time, and the bus granted to its master
+  a_one_exec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(((state0 == S_VAL) || (state0 == S_SEQ)) &&
+                     ((state1 == S_VAL) || (state1 == S_SEQ))));
+  a_val_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) val_start |-> (grant == 2'd1));
+  a_exp_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_start |-> (grant == 2'd2));
+  a_no_double_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(val_start && exp_start));
+
+  // commands hold until taken, outside an engine abort
+  a_rdc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || engine_abort)
+                   rdc_valid && !rdc_ready |=> rdc_valid && $stable(
+      rdc_addr
+  ));
+  a_wrc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || engine_abort)
+                   wrc_valid && !wrc_ready |=> wrc_valid);
+
+  // release codes only as a consistent pair
+  a_gate_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wrc_valid |-> (wrc_gate_n == ~wrc_gate) &&
+                                 ((wrc_gate == 8'h96) || (wrc_gate == 8'h69)));
+
+  // records leave in turn
+  a_rec_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rec_valid |-> ((turn ? state1 : state0) == S_WAITREC));
+  a_turn_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_valid && rec_ready) |=> (turn != $past(
+      turn
+  )));
+
+  c_two_jobs :
+  cover property (@(posedge clk) (state0 != 4'd0) && (state1 != 4'd0));
+
+endmodule
+
+bind rpk_job_ctrl rpk_job_ctrl_chk u_job_ctrl_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .state0      (state_reg[0]),
+    .state0_n    (state_n_reg[0]),
+    .state1      (state_reg[1]),
+    .state1_n    (state_n_reg[1]),
+    .grant       (grant),
+    .val_start   (val_start),
+    .exp_start   (exp_start),
+    .rdc_valid   (rdc_valid),
+    .rdc_ready   (rdc_ready),
+    .rdc_addr    (rdc_addr),
+    .wrc_valid   (wrc_valid),
+    .wrc_ready   (wrc_ready),
+    .wrc_gate    (wrc_gate),
+    .wrc_gate_n  (wrc_gate_n),
+    .rec_valid   (rec_valid),
+    .rec_ready   (rec_ready),
+    .turn        (turn_reg),
+    .engine_abort(engine_abort),
+    .fault_state (fault_state)
+);
