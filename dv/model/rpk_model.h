@@ -1,0 +1,169 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "rpk_memory.h"
+
+namespace rpk {
+
+enum Opcode : uint8_t {
+  kOpRsaPublic = 0x01,
+  kOpRsaPrivateCrt = 0x02,
+  kOpDhModexp = 0x03,
+  kOpEcdsaSign = 0x10,
+  kOpEcdsaVerify = 0x11,
+  kOpEcdh = 0x12,
+  kOpX25519 = 0x13,
+};
+
+enum Code : uint8_t {
+  kOk = 0x00,
+  kBadOpcode = 0x01,
+  kBadClass = 0x02,
+  kBadFlags = 0x03,
+  kBadPointer = 0x04,
+  kDescBus = 0x05,
+  kReadBus = 0x06,
+  kWriteBus = 0x07,
+  kBadModulus = 0x08,
+  kBadOperand = 0x09,
+  kBadExponent = 0x0a,
+  kBadPoint = 0x0b,
+  kBadScalar = 0x0c,
+  kBadSignature = 0x0d,
+  kKeySlot = 0x0e,
+  kCheckFailed = 0x0f,
+  kEntropyStall = 0x10,
+  kEntropyFail = 0x11,
+  kAborted = 0x12,
+  kFault = 0x13,
+  kIntegrity = 0x14,
+  kUnsupported = 0x15,
+  kCplBus = 0x16,
+};
+constexpr unsigned kCodes = 0x17;
+
+constexpr uint8_t kFlagKeyInline = 0x01;
+constexpr uint8_t kFlagIrq = 0x02;
+constexpr uint8_t kFlagsDefined = 0x03;
+
+constexpr uint64_t kDescBytes = 64;
+constexpr uint64_t kCplOffset = 48;
+constexpr uint64_t kAddrLimit = uint64_t(1) << 48;
+
+constexpr uint64_t kDecFailSpan = 128;
+constexpr uint64_t kFillBase = 160;
+constexpr uint64_t kDrainBase = 96;
+
+const char* code_name(unsigned code);
+
+struct Descriptor {
+  uint8_t opcode = kOpRsaPublic;
+  uint8_t cls = 1;
+  uint8_t flags = 0;
+  uint8_t slot = 0;
+  uint32_t tag = 0;
+  uint64_t keyptr = 0;
+  uint64_t src0 = 0;
+  uint64_t src1 = 0;
+  uint64_t src2 = 0;
+  uint64_t dst = 0;
+
+  void pack(uint8_t* bytes) const;
+  static Descriptor unpack(const uint8_t* bytes);
+};
+
+struct Window {
+  uint64_t base = 0;
+  uint64_t limit = 0;
+  bool contains(uint64_t addr, uint64_t bytes) const {
+    return limit > base && addr >= base && addr < limit && bytes <= limit - addr;
+  }
+};
+
+struct Field {
+  uint64_t addr = 0;
+  uint64_t bytes = 0;
+  uint64_t beats() const { return (bytes + kBeatBytes - 1) / kBeatBytes; }
+  uint64_t end() const { return addr + beats() * kBeatBytes; }
+  bool holds_beat(uint64_t beat_addr) const { return beat_addr >= addr && beat_addr < end(); }
+};
+
+// beat addresses whose response the memory answers with an error
+struct BusFaults {
+  std::map<uint64_t, uint8_t> read;
+  std::map<uint64_t, uint8_t> write;
+  bool read_error(const Field& field) const;
+  bool write_error(const Field& field) const;
+};
+
+struct CompletionRecord {
+  uint8_t done = 1;
+  uint8_t code = 0;
+  uint16_t seq = 0;
+  uint32_t tag = 0;
+  void pack(uint8_t* bytes) const;
+  static CompletionRecord unpack(const uint8_t* bytes);
+};
+
+struct JobPrediction {
+  uint8_t code = kOk;
+  bool early = false;
+  bool cpl_lost = false;
+  uint64_t span = 0;
+  uint64_t drain = 0;
+  uint64_t read_beats = 0;
+  std::vector<Field> reads;
+  std::vector<Field> writes;
+  Field dst;
+  bool dst_checked = false;
+  std::vector<uint8_t> dst_data;
+  bool pair_present = false;
+  Field pair;
+  std::string note;
+};
+
+// command latencies of the job timing table
+namespace timing {
+uint64_t c4(uint64_t m);
+uint64_t row(uint64_t m);
+uint64_t probe(uint64_t m);
+uint64_t cmp(uint64_t m);
+uint64_t dbl(uint64_t m);
+uint64_t const_w();
+uint64_t rmodn(uint64_t m);
+uint64_t load(uint64_t m);
+uint64_t loadw();
+uint64_t mul(uint64_t m);
+uint64_t mul_out(uint64_t m);
+uint64_t r2(uint64_t m);
+uint64_t rsa_public_val(unsigned cls);
+uint64_t rsa_public_seq(unsigned cls);
+uint64_t rsa_public_fill(unsigned cls);
+uint64_t rsa_public_drain(unsigned cls);
+uint64_t rsa_public_span(unsigned cls);
+}  // namespace timing
+
+// the transaction-level model of one job
+class Model {
+ public:
+  uint8_t decode(const Descriptor& desc, const Window& window) const;
+  std::vector<Field> operand_fields(const Descriptor& desc) const;
+  std::vector<Field> write_fields(const Descriptor& desc) const;
+  bool pair_field(const Descriptor& desc, Field* pair) const;
+  bool implemented(uint8_t opcode) const { return opcode == kOpRsaPublic; }
+
+  JobPrediction predict(uint64_t desc_addr, const Window& window, const SparseMemory& memory,
+                        const BusFaults& faults) const;
+
+  static std::vector<uint8_t> rsa_public(const std::vector<uint8_t>& message,
+                                         const std::vector<uint8_t>& modulus,
+                                         const std::vector<uint8_t>& exponent, uint8_t* code);
+  static bool opcode_defined(uint8_t opcode);
+  static unsigned field_bytes(uint8_t curve);
+};
+
+}  // namespace rpk

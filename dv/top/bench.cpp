@@ -1,0 +1,824 @@
+#include "bench.h"
+
+#include <cstdio>
+#include <cstring>
+
+#include "Vrpk_top.h"
+#include "verilated.h"
+
+namespace rpk {
+
+static uint64_t load_le(const uint8_t* bytes) {
+  uint64_t value = 0;
+  for (int i = 7; i >= 0; i--) value = value << 8 | bytes[i];
+  return value;
+}
+
+static uint64_t load_be(const uint8_t* bytes) {
+  uint64_t value = 0;
+  for (int i = 0; i < 8; i++) value = value << 8 | bytes[i];
+  return value;
+}
+
+static bool overlaps(uint64_t a, uint64_t a_end, uint64_t b, uint64_t b_end) { return a < b_end && b < a_end; }
+
+Bench::Bench(int argc, char** argv, const BenchOptions& options) : options_(options), rng_(options.seed) {
+  context_ = std::make_unique<VerilatedContext>();
+  context_->commandArgs(argc, argv);
+  top_ = std::make_unique<Vrpk_top>(context_.get(), "TOP");
+
+  axi_.configure(options.memory);
+  axil_.random_delays = options.axil_random;
+  axil_.seed(options.seed * 3 + 1);
+  entropy_.seed(options.seed * 5 + 2);
+  entropy_.stall = options.entropy_stall;
+  entropy_.repeat = options.entropy_repeat;
+
+  axi_.on_violation = [this](const std::string& text) { check(false, "%s", text.c_str()); };
+  axil_.on_violation = [this](const std::string& text) { check(false, "%s", text.c_str()); };
+  axi_.on_read_addr = [this](uint64_t c, uint64_t a, unsigned b) { on_read_addr(c, a, b); };
+  axi_.on_write_addr = [this](uint64_t c, uint64_t v, uint64_t a, unsigned b) { on_write_addr(c, v, a, b); };
+  axi_.on_write_beat = [this](uint64_t c, uint64_t a, const uint8_t* d, uint16_t s) { on_write_beat(c, a, d, s); };
+  axi_.on_write_resp = [this](uint64_t c, uint64_t a, uint8_t r) { on_write_resp(c, a, r); };
+  axil_.on_read_data = [this](uint64_t c, uint16_t a, uint32_t d, uint8_t r) { on_register_read(c, a, d, r); };
+
+  for (int i = 1; i < argc; i++) bus_log_ |= !strcmp(argv[i], "+bus-log");
+  top_->clk = 0;
+  top_->rst_n = 0;
+  top_->eval();
+}
+
+Bench::~Bench() { top_->final(); }
+
+bool Bench::check(bool condition, const char* format, ...) {
+  checks_++;
+  if (condition) return true;
+  errors_++;
+  if (errors_ <= 40) {
+    va_list args;
+    va_start(args, format);
+    fprintf(stdout, "ERROR [cycle %llu] ", (unsigned long long)cycle_);
+    vfprintf(stdout, format, args);
+    fprintf(stdout, "\n");
+    va_end(args);
+  }
+  return false;
+}
+
+void Bench::info(const char* format, ...) {
+  va_list args;
+  va_start(args, format);
+  vfprintf(stdout, format, args);
+  fprintf(stdout, "\n");
+  va_end(args);
+}
+
+int Bench::finish() {
+  if (checks_ == 0) {
+    info("FAIL: the test made no checks");
+    return 1;
+  }
+  if (errors_) {
+    info("FAIL: %llu errors in %llu checks, %llu cycles", (unsigned long long)errors_, (unsigned long long)checks_,
+         (unsigned long long)cycle_);
+    return 1;
+  }
+  info("PASS: %llu checks, %llu cycles", (unsigned long long)checks_, (unsigned long long)cycle_);
+  return 0;
+}
+
+void Bench::drive_inputs() {
+  axil_.drive(axil_req_);
+  axi_.drive(axi_resp_, cycle_);
+  entropy_.drive(ent_valid_, ent_data_);
+  keys_.drive(key_valid_, key_slot_, key_data_, key_last_);
+
+  Vrpk_top& t = *top_;
+  t.rst_n = rst_n_;
+  t.s_axil_awaddr = axil_req_.awaddr;
+  t.s_axil_awprot = 0;
+  t.s_axil_awvalid = axil_req_.awvalid;
+  t.s_axil_wdata = axil_req_.wdata;
+  t.s_axil_wstrb = axil_req_.wstrb;
+  t.s_axil_wvalid = axil_req_.wvalid;
+  t.s_axil_bready = axil_req_.bready;
+  t.s_axil_araddr = axil_req_.araddr;
+  t.s_axil_arprot = 0;
+  t.s_axil_arvalid = axil_req_.arvalid;
+  t.s_axil_rready = axil_req_.rready;
+
+  t.m_axi_awready = axi_resp_.awready;
+  t.m_axi_wready = axi_resp_.wready;
+  t.m_axi_bid = axi_resp_.bid;
+  t.m_axi_bresp = axi_resp_.bresp;
+  t.m_axi_bvalid = axi_resp_.bvalid;
+  t.m_axi_arready = axi_resp_.arready;
+  t.m_axi_rid = axi_resp_.rid;
+  for (int w = 0; w < 4; w++) {
+    uint32_t word = 0;
+    for (int b = 3; b >= 0; b--) word = word << 8 | axi_resp_.rdata[4 * w + b];
+    t.m_axi_rdata[w] = word;
+  }
+  t.m_axi_rresp = axi_resp_.rresp;
+  t.m_axi_rlast = axi_resp_.rlast;
+  t.m_axi_rvalid = axi_resp_.rvalid;
+
+  t.s_entropy_valid = ent_valid_;
+  t.s_entropy_data = ent_data_;
+  t.s_key_valid = key_valid_;
+  t.s_key_slot = key_slot_;
+  t.s_key_data = key_data_;
+  t.s_key_last = key_last_;
+}
+
+void Bench::apply_outputs() {
+  Vrpk_top& t = *top_;
+  axil_resp_.awready = t.s_axil_awready;
+  axil_resp_.wready = t.s_axil_wready;
+  axil_resp_.bvalid = t.s_axil_bvalid;
+  axil_resp_.bresp = t.s_axil_bresp;
+  axil_resp_.arready = t.s_axil_arready;
+  axil_resp_.rvalid = t.s_axil_rvalid;
+  axil_resp_.rdata = t.s_axil_rdata;
+  axil_resp_.rresp = t.s_axil_rresp;
+
+  axi_req_.awvalid = t.m_axi_awvalid;
+  axi_req_.awaddr = t.m_axi_awaddr;
+  axi_req_.awlen = t.m_axi_awlen;
+  axi_req_.awsize = t.m_axi_awsize;
+  axi_req_.awburst = t.m_axi_awburst;
+  axi_req_.awid = t.m_axi_awid;
+  axi_req_.awcache = t.m_axi_awcache;
+  axi_req_.awprot = t.m_axi_awprot;
+  axi_req_.wvalid = t.m_axi_wvalid;
+  for (int w = 0; w < 4; w++) {
+    uint32_t word = t.m_axi_wdata[w];
+    for (int b = 0; b < 4; b++) axi_req_.wdata[4 * w + b] = uint8_t(word >> (8 * b));
+  }
+  axi_req_.wstrb = t.m_axi_wstrb;
+  axi_req_.wlast = t.m_axi_wlast;
+  axi_req_.bready = t.m_axi_bready;
+  axi_req_.arvalid = t.m_axi_arvalid;
+  axi_req_.araddr = t.m_axi_araddr;
+  axi_req_.arlen = t.m_axi_arlen;
+  axi_req_.arsize = t.m_axi_arsize;
+  axi_req_.arburst = t.m_axi_arburst;
+  axi_req_.arid = t.m_axi_arid;
+  axi_req_.arcache = t.m_axi_arcache;
+  axi_req_.arprot = t.m_axi_arprot;
+  axi_req_.rready = t.m_axi_rready;
+
+  ent_ready_ = t.s_entropy_ready;
+  key_ready_ = t.s_key_ready;
+  irq_ = t.irq;
+  alarm_ = t.alarm;
+  alarm_cause_ = t.alarm_cause;
+}
+
+void Bench::tick(unsigned cycles) {
+  for (unsigned n = 0; n < cycles; n++) {
+    drive_inputs();
+    top_->clk = 0;
+    top_->eval();
+    context_->timeInc(1);
+    apply_outputs();
+
+    bool in_reset = !rst_n_;
+    if (in_reset) {
+      // the first edge with rst_n low resets the outputs
+      if (reset_cycles_++ >= 1) {
+        bool quiet = !axil_resp_.awready && !axil_resp_.wready && !axil_resp_.bvalid && !axil_resp_.arready &&
+                     !axil_resp_.rvalid && !axi_req_.awvalid && !axi_req_.wvalid && !axi_req_.bready &&
+                     !axi_req_.arvalid && !axi_req_.rready && !ent_ready_ && !key_ready_ && irq_ == 0 && !alarm_ &&
+                     alarm_cause_ == 0;
+        check(quiet, "a valid, ready, irq or alarm output is high in reset");
+      }
+    } else {
+      if (key_ready_ && !key_ready_seen_) {
+        key_ready_seen_ = true;
+        check(false, "s_key_ready is high, the key store is not built");
+      }
+      if (ent_ready_ && !zeroized_seen_ && !entropy_early_) {
+        entropy_early_ = true;
+        entropy_ready_first_ = cycle_;
+      }
+      if (alarm_ && !alarm_seen_) {
+        alarm_seen_ = true;
+        check(false, "alarm raised with cause 0x%02x", alarm_cause_);
+      }
+    }
+
+    axi_.sample(axi_req_, axi_resp_, cycle_, in_reset);
+    axil_.sample(axil_req_, axil_resp_, cycle_, in_reset);
+    entropy_.sample(ent_ready_, in_reset);
+    keys_.sample(key_valid_, key_ready_, in_reset);
+
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    cycle_++;
+  }
+}
+
+void Bench::assert_reset() {
+  rst_n_ = false;
+  reset_cycles_ = 0;
+  lose_state();
+}
+
+void Bench::release_reset() {
+  rst_n_ = true;
+  reset_release_ = cycle_;
+}
+
+void Bench::reset(unsigned cycles) {
+  assert_reset();
+  tick(cycles);
+  release_reset();
+}
+
+void Bench::lose_state() {
+  for (auto& ring : rings_) {
+    for (auto& entry : ring.jobs) graveyard_.push_back(std::move(entry.second));
+    ring = RingState{};
+  }
+  in_flight_.clear();
+  pending_writes_.clear();
+  awaiting_b_.clear();
+  for (auto& count : errcnt_) count = 0;
+  for (auto& count : errcnt_slack_) count = 0;
+  zeroized_seen_ = false;
+  entropy_early_ = false;
+  engine_aborted_ = false;
+  axil_.reset();
+}
+
+uint32_t Bench::read(uint16_t addr, uint8_t* resp) {
+  axil_.start_read(addr);
+  uint64_t start = cycle_;
+  while (axil_.busy() && cycle_ - start < 2000) tick();
+  if (!check(!axil_.busy(), "register read 0x%03x timed out", addr)) {
+    axil_.reset();
+    return 0;
+  }
+  if (resp) *resp = axil_.read_resp;
+  return axil_.read_data;
+}
+
+uint8_t Bench::write(uint16_t addr, uint32_t data, uint8_t strobe) {
+  axil_.start_write(addr, data, strobe);
+  uint64_t start = cycle_;
+  while (axil_.busy() && cycle_ - start < 2000) tick();
+  if (!check(!axil_.busy(), "register write 0x%03x timed out", addr)) {
+    axil_.reset();
+    return 0xff;
+  }
+  return axil_.write_resp;
+}
+
+void Bench::expect_read(uint16_t addr, uint32_t value, const char* what) {
+  uint8_t resp = 0;
+  uint32_t data = read(addr, &resp);
+  check(resp == kRespOkay && data == value, "%s: read 0x%03x gave 0x%08x resp %u, expected 0x%08x OKAY", what, addr,
+        data, resp, value);
+}
+
+void Bench::expect_write(uint16_t addr, uint32_t data, uint8_t resp, const char* what, uint8_t strobe) {
+  uint8_t seen = write(addr, data, strobe);
+  check(seen == resp, "%s: write 0x%08x to 0x%03x answered %u, expected %u", what, data, addr, seen, resp);
+}
+
+void Bench::wait_zeroized() {
+  uint64_t start = cycle_;
+  while (!(read(reg::kStatus) & reg::kStatusZeroized) && cycle_ - start < 4 * reg::kZeroizeBound) {
+  }
+  check(zeroized_seen_, "STATUS.ZEROIZED never set");
+}
+
+void Bench::on_register_read(uint64_t cycle, uint16_t addr, uint32_t data, uint8_t resp) {
+  (void)cycle;
+  refresh_secrets();
+  if (data && secret_halves_.count(data)) check(false, "register 0x%03x read returned half of a secret word", addr);
+  if (addr == reg::kStatus && resp == kRespOkay) {
+    uint64_t accepted = axil_.read_accept_cycle;
+    bool zeroized = data & reg::kStatusZeroized;
+    if (zeroized) {
+      zeroized_seen_ = true;
+    } else {
+      check(!zeroized_seen_, "STATUS.ZEROIZED cleared again without a reset");
+      check(accepted <= reset_release_ + reg::kZeroizeBound,
+            "STATUS.ZEROIZED still clear %llu cycles after reset, bound %u",
+            (unsigned long long)(accepted - reset_release_), reg::kZeroizeBound);
+      check(!entropy_early_ || entropy_ready_first_ >= accepted,
+            "s_entropy_ready high at cycle %llu before ZEROIZED", (unsigned long long)entropy_ready_first_);
+    }
+  }
+}
+
+void Bench::refresh_secrets() {
+  auto add = [this](uint64_t word) {
+    secrets_.insert(word);
+    if (uint32_t(word)) secret_halves_.insert(uint32_t(word));
+    if (uint32_t(word >> 32)) secret_halves_.insert(uint32_t(word >> 32));
+  };
+  while (secrets_entropy_ < entropy_.delivered.size()) add(entropy_.delivered[secrets_entropy_++]);
+  while (secrets_keys_ < keys_.offered.size()) add(keys_.offered[secrets_keys_++]);
+}
+
+void Bench::scan_beat(uint64_t addr, const uint8_t* data, const Job* job) {
+  refresh_secrets();
+  if (secrets_.empty()) return;
+  for (unsigned offset = 0; offset + 8 <= kBeatBytes; offset++) {
+    uint64_t le = load_le(data + offset);
+    uint64_t be = load_be(data + offset);
+    if (!secrets_.count(le) && !secrets_.count(be)) continue;
+    bool defined = false;
+    if (job && job->pred.code == kOk && job->pred.dst.holds_beat(addr)) {
+      uint64_t at = addr + offset - job->pred.dst.addr;
+      defined = at + 8 <= job->pred.dst_data.size() && !memcmp(&job->pred.dst_data[at], data + offset, 8);
+    }
+    check(defined, "DMA write at 0x%llx carries a secret word at byte %u", (unsigned long long)addr, offset);
+  }
+}
+
+bool Bench::in_window(unsigned r, uint64_t addr, uint64_t bytes) const {
+  Window window{rings_[r].setup.win_base, rings_[r].setup.win_limit};
+  return window.contains(addr, bytes);
+}
+
+void Bench::on_read_addr(uint64_t cycle, uint64_t addr, unsigned beats) {
+  if (bus_log_) info("%llu AR 0x%llx beats %u", (unsigned long long)cycle, (unsigned long long)addr, beats);
+  uint64_t end = addr + uint64_t(beats) * kBeatBytes;
+  if (engine_aborted_ && cycle > engine_abort_cycle_ + 2)
+    check(false, "read 0x%llx issued after an engine abort", (unsigned long long)addr);
+
+  // descriptor fetch
+  for (unsigned r = 0; r < 4; r++) {
+    RingState& rs = rings_[r];
+    if (!rs.configured || rs.fetch_next >= rs.head || addr != rs.desc_addr(rs.fetch_next)) continue;
+    Job* job = rs.jobs[rs.fetch_next].get();
+    check(rs.enabled || cycle <= rs.disable_cycle + 2, "ring %u fetched descriptor %u while disabled", r,
+          rs.fetch_next);
+    check(!rs.aborting, "ring %u fetched descriptor %u during its abort", r, rs.fetch_next);
+    check(beats <= 4, "descriptor fetch of %u beats", beats);
+    check(in_window(r, addr, beats * kBeatBytes), "descriptor fetch outside the window of ring %u", r);
+    job->fetched = true;
+    job->t0 = cycle;
+    job->first = in_flight_.empty();
+    job->previous = in_flight_.empty() ? nullptr : in_flight_.back();
+    Window window{rs.setup.win_base, rs.setup.win_limit};
+    job->pred = model.predict(job->desc_addr, window, reference_, axi_.faults);
+    if (!job->pred.early && job->pred.dst_checked) reference_.write(job->pred.dst.addr, job->pred.dst_data);
+    in_flight_.push_back(job);
+    fetch_order_.push_back(r);
+    rs.fetch_next++;
+    return;
+  }
+
+  // operand reads of a job in flight
+  for (Job* job : in_flight_) {
+    std::vector<Field> fields = job->pred.early ? std::vector<Field>{} : job->pred.reads;
+    fields.push_back({job->desc_addr, kDescBytes});
+    for (const Field& field : fields) {
+      if (addr < field.addr || end > field.end()) continue;
+      check(in_window(job->ring, addr, end - addr), "read 0x%llx outside the window of ring %u",
+            (unsigned long long)addr, job->ring);
+
+      // a read that overlaps an earlier job's destination waits for its acknowledged writes
+      for (Job* ahead : in_flight_) {
+        if (ahead == job) break;
+        if (ahead->pred.early) continue;
+        for (const Field& out : ahead->pred.writes) {
+          for (uint64_t beat = std::max(out.addr, addr); beat < std::min(out.end(), end); beat += kBeatBytes)
+            check(ahead->dst_acked.count(beat), "read 0x%llx of ring %u job %u passes the unacknowledged write of "
+                  "ring %u job %u at 0x%llx", (unsigned long long)addr, job->ring, job->k, ahead->ring, ahead->k,
+                  (unsigned long long)beat);
+        }
+      }
+      return;
+    }
+  }
+  check(false, "read 0x%llx of %u beats belongs to no job in flight", (unsigned long long)addr, beats);
+}
+
+void Bench::on_write_addr(uint64_t cycle, uint64_t valid_cycle, uint64_t addr, unsigned beats) {
+  if (bus_log_) info("%llu AW 0x%llx beats %u", (unsigned long long)cycle, (unsigned long long)addr, beats);
+  uint64_t end = addr + uint64_t(beats) * kBeatBytes;
+  if (engine_aborted_ && valid_cycle > engine_abort_cycle_ + 2)
+    check(false, "write 0x%llx issued after an engine abort", (unsigned long long)addr);
+  (void)cycle;
+
+  // completion record
+  for (unsigned r = 0; r < 4; r++) {
+    RingState& rs = rings_[r];
+    if (!rs.configured || rs.cpl_next >= rs.head || addr != rs.desc_addr(rs.cpl_next) + kCplOffset) continue;
+    Job* job = rs.jobs[rs.cpl_next].get();
+    check(beats == 1, "completion record written with %u beats", beats);
+    if (job->fetched) job->cpl_valid = valid_cycle;
+    pending_writes_.push_back({PendingWrite::kCompletion, job, r, rs.cpl_next, beats, addr, beats});
+    rs.cpl_next++;
+    return;
+  }
+
+  // destination or pair area of a job in flight
+  for (Job* job : in_flight_) {
+    if (job->pred.early) continue;
+    for (const Field& field : job->pred.writes) {
+      if (addr < field.addr || end > field.end()) continue;
+      check(in_window(job->ring, addr, end - addr), "write 0x%llx outside the window of ring %u",
+            (unsigned long long)addr, job->ring);
+      pending_writes_.push_back({PendingWrite::kDestination, job, job->ring, job->k, beats, addr, beats});
+      return;
+    }
+  }
+  check(false, "write 0x%llx of %u beats belongs to no job in flight", (unsigned long long)addr, beats);
+  pending_writes_.push_back({PendingWrite::kDiscarded, nullptr, 0, 0, beats, addr, beats});
+}
+
+void Bench::on_write_beat(uint64_t cycle, uint64_t addr, const uint8_t* data, uint16_t strobe) {
+  if (bus_log_) {
+    char hex[40];
+    for (unsigned i = 0; i < kBeatBytes; i++) snprintf(hex + 2 * i, 3, "%02x", data[i]);
+    info("%llu W 0x%llx %s strobe %04x", (unsigned long long)cycle, (unsigned long long)addr, hex, strobe);
+  }
+  if (pending_writes_.empty()) return;
+  PendingWrite& write = pending_writes_.front();
+  bool presented = w_presented_at_abort_;
+  w_presented_at_abort_ = false;
+  if (engine_aborted_ && cycle > engine_abort_cycle_ + 2 && !presented) {
+    bool zero = strobe == 0;
+    for (unsigned i = 0; i < kBeatBytes; i++) zero &= data[i] == 0;
+    check(zero, "write beat at 0x%llx after an engine abort carries data or strobes", (unsigned long long)addr);
+  }
+
+  switch (write.kind) {
+    case PendingWrite::kCompletion:
+      scan_beat(addr, data, nullptr);
+      if (engine_aborted_ && strobe == 0) {
+        info("completion of ring %u job %u cancelled by the engine abort", write.ring, write.k);
+        break;
+      }
+      complete(write.ring, write.k, write.job, data, strobe);
+      break;
+    case PendingWrite::kDestination: {
+      Job* job = write.job;
+      job->dst_count[addr]++;
+      SparseMemory::Beat beat;
+      memcpy(beat.data(), data, kBeatBytes);
+      job->dst_seen[addr] = beat;
+      job->dst_strobe[addr] = strobe;
+      scan_beat(addr, data, job);
+      break;
+    }
+    case PendingWrite::kDiscarded:
+      scan_beat(addr, data, nullptr);
+      break;
+  }
+
+  if (--write.beats == 0) {
+    awaiting_b_.push_back(write);
+    pending_writes_.pop_front();
+  }
+}
+
+void Bench::on_write_resp(uint64_t cycle, uint64_t addr, uint8_t resp) {
+  (void)cycle;
+  (void)resp;
+  if (awaiting_b_.empty()) return;
+  PendingWrite write = awaiting_b_.front();
+  awaiting_b_.pop_front();
+  check(write.addr == addr, "write response order");
+  if (write.kind == PendingWrite::kDestination)
+    for (uint64_t beat = write.addr; beat < write.addr + uint64_t(write.total) * kBeatBytes; beat += kBeatBytes)
+      write.job->dst_acked.insert(beat);
+}
+
+void Bench::complete(unsigned r, uint32_t k, Job* job, const uint8_t* data, uint16_t strobe) {
+  RingState& rs = rings_[r];
+  CompletionRecord record = CompletionRecord::unpack(data);
+  bool rest_zero = true;
+  for (unsigned i = 8; i < kBeatBytes; i++) rest_zero &= data[i] == 0;
+
+  check(strobe == 0xffff, "ring %u job %u completion strobes 0x%04x", r, k, strobe);
+  char hex[40];
+  for (unsigned i = 0; i < kBeatBytes; i++) snprintf(hex + 2 * i, 3, "%02x", data[i]);
+  check(record.done == 1 && rest_zero, "ring %u job %u completion record %s: DONE byte or bytes 8-15 wrong", r, k,
+        hex);
+  check(record.seq == uint16_t(k), "ring %u job %u completion SEQ %u", r, k, record.seq);
+  // a record for a descriptor that was never fetched cannot carry its tag
+  uint32_t tag = job->fetched ? job->desc.tag : 0;
+  bool tag_known = !job->fetched || !axi_.faults.read.count(job->desc_addr) || record.tag != 0;
+  check(!tag_known || record.tag == tag, "ring %u job %u completion TAG 0x%08x, expected 0x%08x", r, k, record.tag,
+        tag);
+  check(k == rs.tail, "ring %u completion for job %u while TAIL is %u", r, k, rs.tail);
+
+  bool lost = false;
+  if (job->fetched) {
+    check(!in_flight_.empty() && in_flight_.front() == job, "ring %u job %u completed out of dispatch order", r, k);
+    for (auto it = in_flight_.begin(); it != in_flight_.end(); ++it)
+      if (*it == job) {
+        in_flight_.erase(it);
+        break;
+      }
+    bool aborted = job->abort_allowed && record.code == kAborted;
+    check(record.code == job->pred.code || aborted, "ring %u job %u completed with %s (0x%02x), expected %s%s", r, k,
+          code_name(record.code), record.code, code_name(job->pred.code), job->abort_allowed ? " or ABORTED" : "");
+    lost = job->pred.cpl_lost;
+  } else {
+    check(rs.aborting || job->abort_allowed, "ring %u job %u completed without being fetched", r, k);
+    check(record.code == kAborted, "ring %u job %u unfetched but completed with %s", r, k, code_name(record.code));
+    rs.fetch_next = std::max(rs.fetch_next, k + 1);
+  }
+
+  job->done = true;
+  job->code = record.code;
+  if (job->fetched) {
+    job->span = job->cpl_valid - job->t0;
+    check_job(job);
+  }
+
+  if (lost) {
+    errcnt_[kCplBus]++;
+    errcnt_slack_[record.code]++;
+    rs.irq_status |= reg::kIrqError;
+    if (job->desc.flags & kFlagIrq) rs.irq_slack |= reg::kIrqDone;
+  } else {
+    errcnt_[record.code]++;
+    bool flags_lost = job->fetched && axi_.faults.read.count(job->desc_addr);
+    if ((job->desc.flags & kFlagIrq) && flags_lost)
+      rs.irq_slack |= reg::kIrqDone;
+    else if (job->desc.flags & kFlagIrq)
+      rs.irq_status |= reg::kIrqDone;
+    if (record.code != kOk) rs.irq_status |= reg::kIrqError;
+  }
+  rs.tail++;
+  completed_.push_back(job);
+}
+
+void Bench::check_job(Job* job) {
+  const JobPrediction& p = job->pred;
+  bool aborted = job->code == kAborted && p.code != kAborted;
+
+  // span
+  if (!check_spans || (aborted && !job->first)) {
+  } else if (job->first) {
+    check(job->span == p.span, "ring %u job %u (opcode 0x%02x class %u, %s) span %llu, model %llu", job->ring, job->k,
+          job->desc.opcode, job->desc.cls, code_name(job->code), (unsigned long long)job->span,
+          (unsigned long long)p.span);
+  } else if (!p.early) {
+    uint64_t fill = kFillBase + 2 * p.read_beats;
+    uint64_t start = job->t0 + fill;
+    Job* ahead = job->previous;
+    if (ahead && ahead->done && !ahead->pred.early) start = std::max(start, ahead->cpl_valid - ahead->pred.drain);
+    uint64_t expected = start - job->t0 + (p.span - fill);
+    bool equal = job->span == expected;
+    if (strict_queued_span)
+      check(equal, "ring %u job %u queued span %llu, model %llu", job->ring, job->k, (unsigned long long)job->span,
+            (unsigned long long)expected);
+    else if (!equal)
+      info("note: ring %u job %u queued span %llu, model %llu", job->ring, job->k, (unsigned long long)job->span,
+           (unsigned long long)expected);
+
+    // the wait ends no later than the completion of the job ahead
+    uint64_t latest = job->t0 + p.span;
+    if (ahead && ahead->done) latest = std::max(latest, ahead->cpl_valid + (p.span - fill));
+    bool same_page = false;
+    if (ahead)
+      for (const Field& in : p.reads)
+        for (const Field& out : ahead->pred.writes)
+          same_page |= overlaps(in.addr >> 12, (in.end() + 0xfff) >> 12, out.addr >> 12, (out.end() + 0xfff) >> 12);
+    check(job->span >= p.span && job->t0 + job->span <= latest,
+          "ring %u job %u queued span %llu outside [%llu, %llu]%s", job->ring, job->k, (unsigned long long)job->span,
+          (unsigned long long)p.span, (unsigned long long)(latest - job->t0),
+          same_page ? ", its operands share a 4 KiB page with the destination of the job ahead" : "");
+  } else {
+    check(job->span >= kDecFailSpan, "ring %u job %u early span %llu below %llu", job->ring, job->k,
+          (unsigned long long)job->span, (unsigned long long)kDecFailSpan);
+  }
+
+  // destination beats and data
+  if (p.early || (aborted && job->dst_count.empty() && !job->first)) {
+    check(job->dst_count.empty(), "ring %u job %u ended early but wrote %zu destination beats", job->ring, job->k,
+          job->dst_count.size());
+    return;
+  }
+  const Field& dst = p.dst;
+  for (uint64_t beat = dst.addr; beat < dst.end(); beat += kBeatBytes) {
+    auto it = job->dst_count.find(beat);
+    unsigned count = it == job->dst_count.end() ? 0 : it->second;
+    check(count == 1, "ring %u job %u destination beat 0x%llx written %u times", job->ring, job->k,
+          (unsigned long long)beat, count);
+    uint64_t first = beat - dst.addr;
+    uint16_t mask = 0;
+    for (unsigned i = 0; i < kBeatBytes; i++)
+      if (first + i < dst.bytes) mask |= uint16_t(1u << i);
+    if (count) check(job->dst_strobe[beat] == mask, "ring %u job %u destination beat 0x%llx strobes 0x%04x, "
+                     "expected 0x%04x", job->ring, job->k, (unsigned long long)beat, job->dst_strobe[beat], mask);
+  }
+  for (auto& [beat, count] : job->dst_count)
+    check(dst.holds_beat(beat), "ring %u job %u wrote 0x%llx outside its destination", job->ring, job->k,
+          (unsigned long long)beat);
+
+  if (!p.dst_checked) return;
+  bool success = job->code == kOk;
+  unsigned wrong = 0;
+  uint64_t first_wrong = 0;
+  for (uint64_t i = 0; i < dst.bytes; i++) {
+    uint64_t beat = (dst.addr + i) & ~uint64_t(kBeatBytes - 1);
+    auto it = job->dst_seen.find(beat);
+    if (it == job->dst_seen.end()) continue;
+    uint8_t seen = it->second[(dst.addr + i) % kBeatBytes];
+    uint8_t want = success ? p.dst_data[i] : 0;
+    if (seen != want && wrong++ == 0) first_wrong = i;
+  }
+  if (!check(wrong == 0, "ring %u job %u (%s) destination differs in %u bytes, first at byte %llu", job->ring, job->k,
+             code_name(job->code), wrong, (unsigned long long)first_wrong) &&
+      bus_log_) {
+    std::string want;
+    for (uint64_t i = 0; i < dst.bytes; i++) {
+      char hex[3];
+      snprintf(hex, sizeof hex, "%02x", success ? p.dst_data[i] : 0);
+      want += hex;
+    }
+    info("expected %s", want.c_str());
+  }
+}
+
+void Bench::configure_ring(unsigned r, const RingSetup& setup) {
+  RingState& rs = rings_[r];
+  char what[40];
+  snprintf(what, sizeof what, "ring %u setup", r);
+  expect_write(reg::ring(r, reg::kBaseLo), uint32_t(setup.base), kRespOkay, what);
+  expect_write(reg::ring(r, reg::kBaseHi), uint32_t(setup.base >> 32), kRespOkay, what);
+  expect_write(reg::ring(r, reg::kSize), setup.size_log2, kRespOkay, what);
+  expect_write(reg::ring(r, reg::kWinBaseLo), uint32_t(setup.win_base), kRespOkay, what);
+  expect_write(reg::ring(r, reg::kWinBaseHi), uint32_t(setup.win_base >> 32), kRespOkay, what);
+  expect_write(reg::ring(r, reg::kWinLimitLo), uint32_t(setup.win_limit), kRespOkay, what);
+  expect_write(reg::ring(r, reg::kWinLimitHi), uint32_t(setup.win_limit >> 32), kRespOkay, what);
+  expect_write(reg::ring(r, reg::kWeight), setup.weight, kRespOkay, what);
+  rs.setup = setup;
+  rs.configured = true;
+  rs.alloc_next = (setup.base + kDescBytes * rs.entries() + 0xfff) & ~uint64_t(0xfff);
+}
+
+uint8_t Bench::enable_ring(unsigned r, bool on) {
+  uint8_t resp = write(reg::ring(r, reg::kRingCtrl), on ? reg::kEnable : 0);
+  if (resp == kRespOkay) {
+    rings_[r].enabled = on;
+    if (!on) rings_[r].disable_cycle = cycle_;
+  }
+  return resp;
+}
+
+uint8_t Bench::abort_ring(unsigned r) {
+  RingState& rs = rings_[r];
+  rs.aborting = true;
+  for (auto& [k, job] : rs.jobs)
+    if (k >= rs.tail && k < rs.head) job->abort_allowed = true;
+  uint8_t resp = write(reg::ring(r, reg::kRingCtrl), reg::kAbort);
+  check(resp == kRespOkay, "ring %u abort answered %u", r, resp);
+  return resp;
+}
+
+uint8_t Bench::set_irq_enable(unsigned r, uint32_t mask) {
+  uint8_t resp = write(reg::ring(r, reg::kIrqEnable), mask);
+  if (resp == kRespOkay) rings_[r].irq_enable = mask & 3;
+  return resp;
+}
+
+uint8_t Bench::clear_irq(unsigned r, uint32_t mask) {
+  uint8_t resp = write(reg::ring(r, reg::kIrqStatus), mask);
+  if (resp == kRespOkay) {
+    rings_[r].irq_status &= ~mask;
+    rings_[r].irq_slack &= ~mask;
+  }
+  return resp;
+}
+
+uint64_t Bench::alloc(unsigned r, uint64_t bytes, bool cross_page) {
+  RingState& rs = rings_[r];
+  uint64_t size = (bytes + 15) / 16 * 16;
+  uint64_t addr = rs.alloc_next + 16 * (rng_() % 4);
+  if (cross_page && size > 16) {
+    uint64_t page = (addr + 0xfff) & ~uint64_t(0xfff);
+    addr = page - 16 * (1 + rng_() % (size / 16 - 1));
+    if (addr < rs.alloc_next) addr += 0x1000;
+  }
+  rs.alloc_next = addr + size;
+  check(rs.alloc_next <= rs.setup.win_limit, "ring %u window full", r);
+  return addr;
+}
+
+void Bench::put(uint64_t addr, const std::vector<uint8_t>& bytes) {
+  axi_.memory.write(addr, bytes);
+  reference_.write(addr, bytes);
+}
+
+Job* Bench::place(unsigned r, const Descriptor& desc) {
+  RingState& rs = rings_[r];
+  uint32_t k = rs.placed++;
+  check(k - rs.tail < rs.entries(), "ring %u harness placed past its free entries", r);
+  auto job = std::make_unique<Job>();
+  job->ring = r;
+  job->k = k;
+  job->desc = desc;
+  job->desc_addr = rs.desc_addr(k);
+  std::vector<uint8_t> bytes(kDescBytes);
+  desc.pack(bytes.data());
+  for (unsigned i = kCplOffset; i < kDescBytes; i++) bytes[i] = 0xee;
+  put(job->desc_addr, bytes);
+  Job* raw = job.get();
+  rs.jobs[k] = std::move(job);
+  return raw;
+}
+
+uint8_t Bench::doorbell(unsigned r, uint32_t count) {
+  uint8_t resp = write(reg::ring(r, reg::kDoorbell), count);
+  if (resp == kRespOkay) rings_[r].head += count;
+  return resp;
+}
+
+bool Bench::wait_until(const std::function<bool()>& condition, uint64_t timeout) {
+  uint64_t start = cycle_;
+  while (!condition()) {
+    if (cycle_ - start >= timeout) return false;
+    tick();
+  }
+  return true;
+}
+
+bool Bench::wait_jobs(uint64_t timeout) {
+  bool ok = wait_until(
+      [this] {
+        if (!in_flight_.empty() || !pending_writes_.empty() || !awaiting_b_.empty()) return false;
+        for (auto& rs : rings_)
+          if (rs.configured && (rs.enabled || rs.aborting) && rs.tail != rs.head) return false;
+        return true;
+      },
+      timeout);
+  if (!ok) {
+    std::string state;
+    for (unsigned r = 0; r < 4; r++) {
+      char text[96];
+      snprintf(text, sizeof text, " ring %u head %u fetched %u tail %u;", r, rings_[r].head, rings_[r].fetch_next,
+               rings_[r].tail);
+      state += text;
+    }
+    check(false, "jobs did not complete within %llu cycles:%s in flight %zu", (unsigned long long)timeout,
+          state.c_str(), in_flight_.size());
+  }
+  tick(20);
+  return ok;
+}
+
+void Bench::engine_abort() {
+  uint8_t resp = write(reg::kCtrl, 1u << 0);
+  check(resp == kRespOkay, "engine abort answered %u", resp);
+  engine_aborted_ = true;
+  engine_abort_cycle_ = cycle_;
+  w_presented_at_abort_ = axi_req_.wvalid && !axi_resp_.wready;
+  for (auto& rs : rings_) rs.enabled = false;
+}
+
+bool Bench::irq_pin(unsigned r) const { return irq_ >> r & 1; }
+
+void Bench::check_counters() {
+  for (unsigned code = 0; code < kCodes; code++) {
+    uint8_t resp = 0;
+    uint32_t value = read(uint16_t(reg::kErrcnt + 4 * code), &resp);
+    uint64_t low = errcnt_[code];
+    uint64_t high = low + errcnt_slack_[code];
+    check(resp == kRespOkay && value >= low && value <= high, "ERRCNT[0x%02x] %s reads %u, expected %llu%s", code,
+          code_name(code), value, (unsigned long long)low, high > low ? " or more" : "");
+  }
+}
+
+void Bench::check_irq() {
+  tick(4);
+  for (unsigned r = 0; r < 4; r++) {
+    RingState& rs = rings_[r];
+    uint32_t status = read(reg::ring(r, reg::kIrqStatus));
+    check((status & ~rs.irq_slack) == (rs.irq_status & ~rs.irq_slack), "ring %u IRQ_STATUS 0x%x, expected 0x%x", r, status,
+          rs.irq_status);
+    uint32_t enable = read(reg::ring(r, reg::kIrqEnable));
+    check(enable == rs.irq_enable, "ring %u IRQ_ENABLE 0x%x, expected 0x%x", r, enable, rs.irq_enable);
+    check(irq_pin(r) == ((status & enable) != 0), "irq[%u] is %u with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x", r,
+          irq_pin(r), status, enable);
+  }
+}
+
+void Bench::check_rings() {
+  for (unsigned r = 0; r < 4; r++) {
+    RingState& rs = rings_[r];
+    uint32_t head = read(reg::ring(r, reg::kHead));
+    uint32_t tail = read(reg::ring(r, reg::kTail));
+    uint32_t status = read(reg::ring(r, reg::kRingStatus));
+    check(head == (rs.head & 0xffff), "ring %u HEAD %u, expected %u", r, head, rs.head & 0xffff);
+    check(tail == (rs.tail & 0xffff), "ring %u TAIL %u, expected %u", r, tail, rs.tail & 0xffff);
+    check((status >> 16) == ((rs.head - rs.tail) & 0xffff), "ring %u STATUS pending %u, expected %u", r,
+          status >> 16, (rs.head - rs.tail) & 0xffff);
+    check((status & 1) == (rs.enabled ? 1u : 0u), "ring %u STATUS enabled bit %u", r, status & 1);
+  }
+}
+
+}  // namespace rpk

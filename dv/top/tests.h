@@ -1,0 +1,19 @@
+#pragma once
+
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+
+namespace rpk {
+
+struct TestCase {
+  std::string name;
+  std::function<void(BenchOptions&)> options;
+  std::function<void(Bench&)> body;
+};
+
+const std::vector<TestCase>& test_cases();
+
+}  // namespace rpk
