@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to a copy of the repository and runs its
+# catching test there. A mutant is killed when the test fails; a build error
+# or a wall-clock time-out is reported as such and is not a kill.
+# usage: run.sh [ID...]   (default: every row)
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+root=$(pwd)
+table=dv/mutants/mutants.tsv
+work=$root/build/mutants
+limit=${MUTANT_TIMEOUT:-900}
+mkdir -p "$work"
+
+ids=("$@")
+if [ ${#ids[@]} -eq 0 ]; then
+  mapfile -t ids < <(tail -n +2 "$table" | cut -f1)
+fi
+
+run_one() {
+  local id=$1 row file line old new test copy rc
+  row=$(grep -P "^$id\t" "$table")
+  file=$(echo "$row" | cut -f2)
+  line=$(echo "$row" | cut -f3)
+  old=$(echo "$row" | cut -f7)
+  new=$(echo "$row" | cut -f8)
+  test=$(echo "$row" | cut -f9)
+  copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv sw tools syn "$copy"/ 2>/dev/null
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^\s*//')
+  if [ "$current" != "$old" ]; then
+    echo "$id LINE-GONE $file:$line"
+    return
+  fi
+  OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
+    'if ($. == $ENV{LINE}) { my ($o, $n) = ($ENV{OLD}, $ENV{NEW}); s/\Q$o\E/$n/ }' "$copy/$file"
+  timeout "$limit" make --no-print-directory -C "$copy" "$test" BUILD="$copy/build" >"$copy/log" 2>&1
+  rc=$?
+  if [ $rc -eq 124 ]; then
+    echo "$id TIMEOUT $test"
+  elif [ $rc -eq 0 ]; then
+    echo "$id SURVIVED $test"
+  elif grep -q 'MUTANT-BUILD-ERROR\|%Error' "$copy/log" && ! grep -q 'FAIL\|Assertion\|mismatch\|watchdog' "$copy/log"; then
+    echo "$id BUILD-ERROR $test"
+  else
+    echo "$id KILLED $test"
+  fi
+}
+export -f run_one
+export table work limit
+
+printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_one {}' | sort | tee "$work/summary.txt"
+killed=$(grep -c ' KILLED ' "$work/summary.txt")
+total=$(grep -c . "$work/summary.txt")
+echo "$killed of $total mutants killed"
+waived=$(grep -c . dv/mutants/waivers.txt 2>/dev/null || echo 0)
+not_killed=$((total - killed))
+[ "$not_killed" -le "$waived" ]
