@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Applies each mutant of the table to a copy of the repository and runs its
+# Applies each mutant of the table to a copy of the committed tree and runs its
 # catching test there. A mutant is killed when the test fails; a build error
 # or a wall-clock time-out is reported as such and is not a kill.
 # usage: run.sh [ID...]   (default: every row)
@@ -27,7 +27,7 @@ run_one() {
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r Makefile rtl dv sw tools syn "$copy"/ 2>/dev/null
+  git -C "$root" archive HEAD | tar -x -C "$copy"
   local current
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^\s*//')
   if [ "$current" != "$old" ]; then
