@@ -19,9 +19,9 @@ foreach word [split [read $fh]] {
   }
 }
 close $fh
+set_design_rules -same_polarity
 read_rtl -top $top -ignore_assertions {*}$files
 read_sdc $sdc
-set_design_rules -same_polarity
 set_thread_count 8
 synthesize -effort medium
 file mkdir $out_dir

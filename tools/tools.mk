@@ -14,10 +14,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 synth-mm:
 	@mkdir -p $(SYN_BUILD)
-	TMPDIR=/tmp $(GATESYN) tools/synth.tcl rpk_mm $(RTL)/rpk_mm.f syn/rpk_mm.sdc $(SYN_BUILD) \
+	set -o pipefail; TMPDIR=/tmp $(GATESYN) tools/synth.tcl rpk_mm $(RTL)/rpk_mm.f syn/rpk_mm.sdc $(SYN_BUILD) \
 	  2>&1 | tee $(SYN_BUILD)/rpk_mm.log
 
 synth:
 	@mkdir -p $(SYN_BUILD)
-	TMPDIR=/tmp $(GATESYN) tools/synth.tcl rpk_top $(RTL)/rpk_top.f syn/rpk_top.sdc $(SYN_BUILD) \
+	set -o pipefail; TMPDIR=/tmp $(GATESYN) tools/synth.tcl rpk_top $(RTL)/rpk_top.f syn/rpk_top.sdc $(SYN_BUILD) \
 	  2>&1 | tee $(SYN_BUILD)/rpk_top.log
