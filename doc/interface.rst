@@ -122,8 +122,12 @@ Entropy and key ports
 
 ``s_entropy`` and ``s_key`` are valid/ready streams. A word transfers in a
 cycle in which valid and ready are both high. The entropy port buffers 32
-words and holds ready low while the buffer is full. The key port is specified
-under "Key slots".
+words and holds ready low while the buffer is full. Two equal consecutive
+words flush the buffer and fail the job waiting for words, if any, with
+ENTROPY_FAIL, and the comparison restarts with the next word. A job that needs
+words and does not have them all within 2,048 cycles of its start fails with
+ENTROPY_STALL. RSA_PUBLIC takes no words. The key port is specified under
+"Key slots".
 
 Register map
 ------------
@@ -152,10 +156,11 @@ Offset     Name                Access Reset        Description
                                                    at 2^32-1; any write clears
 ========== =================== ====== ============ ===========================
 
-STATUS fields: bit 0 ZEROIZED (post-reset zeroization of the operand memory
+Reads of write-only registers (CTRL, SLOT_ZEROIZE, and DOORBELL of the ring
+pages) return 0 with OKAY. STATUS fields: bit 0 ZEROIZED (post-reset zeroization of the operand memory
 and key store is complete), bit 1 ALARM, bit 2 ABORTING (an engine abort is in
 progress), bit 3 DMA_IDLE (no AXI transaction is outstanding and none is
-queued), bits 15:8 the alarm cause. Reads of CTRL and SLOT_ZEROIZE return 0.
+queued), bits 15:8 the alarm cause.
 
 Ring page
 ~~~~~~~~~
@@ -427,6 +432,8 @@ READ_BUS, the validator's code, KEY_SLOT, ENTROPY_STALL, ENTROPY_FAIL,
 CHECK_FAILED, INTEGRITY, WRITE_BUS. A CPL_BUS failure is counted in
 ERRCNT[0x16] and sets the ring's ERROR interrupt bit in place of the lost
 record, and TAIL advances past the descriptor as for any other completion.
+A DESC_BUS record carries TAG 0 and sets only the ERROR interrupt bit,
+because no field of a descriptor that was not read whole is trusted.
 A job that never started because its ring was aborted writes nothing to its
 destination.
 
@@ -463,7 +470,7 @@ CONST_W             64
 RMODN(m)            8m + 16
 LOAD(m)             m + 4
 LOADW               5
-MUL(m)              m P(m) + 8 + 2 c(m)
+MUL(m)              m P(m) + 2 c(m) + 14 - P(m)
 MUL_OUT(m)          MUL(m) + 2m + 2
 R2(m)               RMODN(m) + 1 + m (DBL(m) + 1) + LOAD(m) + 1
                     + 6 (MUL(m) + 1)

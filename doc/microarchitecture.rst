@@ -82,14 +82,14 @@ Operation           Latency                        Effect
 MM_LOAD             m + 4                          Stores in ``cmd_sel`` get
                                                    words a .. a+m-1
 MM_LOADW            5                              W gets word a
-MM_MUL              m P(m) + 8 + 2 c(m)            A = XA YA / R, B = XB YB /
+MM_MUL              m P(m) + 2 c(m) + 14 - P(m)    A = XA YA / R, B = XB YB /
                                                    R, then XA = YA = A and
                                                    XB = YB = B
-MM_LADDER           m P(m) + 8 + 2 c(m)            As MM_MUL, then
+MM_LADDER           as MM_MUL                      As MM_MUL, then
                                                    U = s ? A : B,
                                                    V = s ? B : A, XA = XB =
                                                    YB = U, YA = V
-MM_MUL_OUT          m P(m) + 8 + 2 c(m) + 2m + 2   A to words d.., B to b..
+MM_MUL_OUT          MM_MUL + 2m + 2                A to words d.., B to b..
 LANE_MODADD/MODSUB  4m + 6                         d = (a +- b) mod N
 LANE_ADD/SUB/DBL    3m + 6                         d = a +- b, d = 2a mod N
 LANE_SEL            3m + 6                         d = s ? b : a

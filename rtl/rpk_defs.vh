@@ -217,7 +217,7 @@
 `define RPK_MM_ROW(m)       ((2 * `RPK_CEIL4(m)) > 6 ? (2 * `RPK_CEIL4(m)) : 6)
 `define RPK_T_MM_LOAD(m)    ((m) + 4)
 `define RPK_T_MM_LOADW      5
-`define RPK_T_MM_MUL(m)     ((m) * `RPK_MM_ROW(m) + 8 + 2 * `RPK_CEIL4(m))
+`define RPK_T_MM_MUL(m)     ((m) * `RPK_MM_ROW(m) + 2 * `RPK_CEIL4(m) + 14 - `RPK_MM_ROW(m))
 `define RPK_T_MM_OUT(m)     (`RPK_T_MM_MUL(m) + 2 * (m) + 2)
 `define RPK_T_LANE_3(m)     (4 * (m) + 6)
 `define RPK_T_LANE_2(m)     (3 * (m) + 6)

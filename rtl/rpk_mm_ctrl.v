@@ -62,15 +62,16 @@ module rpk_mm_ctrl (
   localparam [CYC_W-1:0] ROW_START = 12'd4;
   // read data of a load is written RPK_RD_LAT cycles after the registered read
   localparam [CYC_W-1:0] LOAD_WRITE = 12'd2 + `RPK_RD_LAT;
-  // both final borrows are known T_MUL + 6 - P cycles after the issue, which
-  // is at or before T_MUL because P is at least 6
-  localparam [CYC_W-1:0] WRITEBACK_LEAD = 12'd6;
+  // the last slot of row m - 1 is ROW_START + (m - 1) P + 2c cycles after the
+  // issue, and its final borrow is registered ten cycles later. Done and the
+  // write-back fall on that cycle, with no padding
+  localparam [CYC_W-1:0] LAST_CHUNK_TAIL = ROW_START + 12'd10;
 
   // latency of the incoming command
   wire [5:0] in_groups = {1'b0, cmd_m[6:2]} + {5'd0, cmd_m[1:0] != 2'd0};
   wire [6:0] in_period = ({in_groups, 1'b0} > 7'd6) ? {in_groups, 1'b0} : 7'd6;
   wire [CYC_W-1:0] in_rows = {5'd0, cmd_m} * {5'd0, in_period};
-  wire [CYC_W-1:0] in_t_mul = in_rows + 12'd8 + {5'd0, in_groups, 1'b0};
+  wire [CYC_W-1:0] in_t_mul = in_rows + LAST_CHUNK_TAIL + {5'd0, in_groups, 1'b0} - {5'd0, in_period};
   wire in_product = (cmd_op == `RPK_MM_MUL) || (cmd_op == `RPK_MM_LADDER) ||
                     (cmd_op == `RPK_MM_MUL_OUT);
   wire in_legal = (cmd_op == `RPK_MM_LOADW) ||
@@ -92,7 +93,6 @@ module rpk_mm_ctrl (
   reg [CYC_W-1:0] cycle_reg;
   reg [CYC_W-1:0] end_reg;
   reg [CYC_W-1:0] t_mul_reg;
-  reg [CYC_W-1:0] writeback_reg;
   reg [5:0] period_reg;
   reg [`RPK_M_W-1:0] m_reg;
   reg [`RPK_OPM_AW-1:0] a_reg;
@@ -140,23 +140,21 @@ module rpk_mm_ctrl (
       period_reg    <= 6'd0;
       end_reg       <= {CYC_W{1'b0}};
       t_mul_reg     <= {CYC_W{1'b0}};
-      writeback_reg <= {CYC_W{1'b0}};
       word_mask_reg <= 64'd0;
     end else if (accept) begin
-      op_reg        <= cmd_op;
-      m_reg         <= cmd_m;
-      a_reg         <= cmd_a;
-      b_reg         <= cmd_b;
-      d_reg         <= cmd_d;
-      sel_reg       <= cmd_sel;
-      yone_reg      <= cmd_yone;
-      swap_t_reg    <= cmd_swap_t;
-      swap_f_reg    <= cmd_swap_f;
-      groups_reg    <= in_groups[4:0];
-      period_reg    <= in_period[5:0];
-      end_reg       <= in_end;
-      t_mul_reg     <= in_t_mul;
-      writeback_reg <= in_t_mul + WRITEBACK_LEAD - {6'd0, in_period[5:0]};
+      op_reg     <= cmd_op;
+      m_reg      <= cmd_m;
+      a_reg      <= cmd_a;
+      b_reg      <= cmd_b;
+      d_reg      <= cmd_d;
+      sel_reg    <= cmd_sel;
+      yone_reg   <= cmd_yone;
+      swap_t_reg <= cmd_swap_t;
+      swap_f_reg <= cmd_swap_f;
+      groups_reg <= in_groups[4:0];
+      period_reg <= in_period[5:0];
+      end_reg    <= in_end;
+      t_mul_reg  <= in_t_mul;
       for (j = 0; j < 64; j = j + 1) word_mask_reg[j] <= j < cmd_m;
     end
   end
@@ -214,8 +212,8 @@ module rpk_mm_ctrl (
 
   wire writes_back = busy_reg && (op_reg == `RPK_MM_MUL || op_reg == `RPK_MM_LADDER);
 
-  assign writeback      = writes_back && cycle_reg == writeback_reg;
-  assign writeback_next = writes_back && cycle_reg == writeback_reg - 12'd1;
+  assign writeback      = writes_back && cycle_reg == t_mul_reg;
+  assign writeback_next = writes_back && cycle_reg == t_mul_reg - 12'd1;
 
   // output words of MUL_OUT, A then B
   reg       out_on_reg;

@@ -53,7 +53,7 @@ long tConstW() { return 64; }
 long tRmodn(long m) { return 8 * m + 16; }
 long tLoad(long m) { return m + 4; }
 long tLoadW() { return 5; }
-long tMul(long m) { return m * rowCycles(m) + 8 + 2 * ceil4(m); }
+long tMul(long m) { return m * rowCycles(m) + 2 * ceil4(m) + 14 - rowCycles(m); }
 long tMulOut(long m) { return tMul(m) + 2 * m + 2; }
 long tR2(long m) {
   return tRmodn(m) + 1 + m * (tDbl(m) + 1) + tLoad(m) + 1 + 6 * (tMul(m) + 1);

@@ -28,7 +28,7 @@ std::mt19937_64 rng(0x6d6d0001);
 // latencies as the specification gives them
 int groups(int m) { return (m + 3) / 4; }
 int period(int m) { return std::max(2 * groups(m), 6); }
-long t_mul(int m) { return static_cast<long>(m) * period(m) + 8 + 2 * groups(m); }
+long t_mul(int m) { return static_cast<long>(m) * period(m) + 2 * groups(m) + 14 - period(m); }
 long latency(int op, int m) {
   switch (op) {
     case LOAD: return m + 4;
@@ -159,7 +159,11 @@ struct Bench {
 
   // command in flight
   bool pending = false;
+  int pending_op = 0;
+  int pending_m = 0;
+  long issue_cycle = 0;
   long done_cycle = 0;
+  std::map<int, long> seen_t_mul;
   long fault_cmd_cycle = -1;
   bool swap_fault_expected = false;
   long swap_window_end = -1;
@@ -240,6 +244,7 @@ struct Bench {
     // done exactly at the latency
     if (top->done) {
       score.expect(pending && cycle == done_cycle, "done only at the command latency", cycle);
+      if (pending && (pending_op == MUL || pending_op == LADDER)) seen_t_mul[pending_m] = cycle - issue_cycle;
       pending = false;
     } else if (pending && cycle == done_cycle) {
       score.expect(false, "done missing at the command latency", cycle);
@@ -324,6 +329,9 @@ struct Bench {
     top->cmd_yone = yone;
     long at = cycle;
     pending = true;
+    pending_op = op;
+    pending_m = m;
+    issue_cycle = at;
     done_cycle = at + latency(op, m);
     commands++;
     tick();
@@ -754,58 +762,82 @@ Chain chain(Bench& b, Probe& p, int op, int m, int count) {
   return c;
 }
 
-void line(const char* what, long seen, const char* plan, bool within) {
-  std::printf("%-48s %6ld   plan %-14s %s\n", what, seen, plan, within ? "within" : "over");
-}
+struct Table {
+  bool complete = true;
+
+  void line(const char* what, long seen, const char* plan, bool within) {
+    std::printf("%-48s %6ld   plan %-14s %s\n", what, seen, plan, within ? "within" : "over");
+  }
+
+  // a figure whose event never happened fails the run instead of printing a number
+  void missing(const char* what, const char* plan) {
+    std::printf("%-48s %6s   plan %-14s not seen\n", what, "-", plan);
+    complete = false;
+  }
+
+  void figure(const char* what, bool observed, long seen, const char* plan, long limit) {
+    if (observed) line(what, seen, plan, limit < 0 || seen <= limit);
+    else missing(what, plan);
+  }
+};
 
 int run_figures(Bench& b) {
   Probe p;
-  bool measured = true;
+  Table t;
 
   Chain c4 = chain(b, p, MUL, 4, 4);
-  long loop = 0, row_period = 1L << 30, turnaround4 = 0;
+  long loop = 0, row_period = 0, turnaround4 = 0;
+  bool loop_seen = p.row_a.size() == 4 * 4;
   for (size_t i = 0; i + 1 < p.row_a.size(); i++) {
     // quotient t_(i+1) becomes available after t_i entered the quotient path
+    long after = -1;
     for (long q : p.quot_a)
       if (q > p.row_a[i]) {
-        loop = std::max(loop, q - p.row_a[i]);
+        after = q;
         break;
       }
+    if (after < 0) loop_seen = false;
+    else loop = std::max(loop, after - p.row_a[i]);
     long gap = p.row_a[i + 1] - p.row_a[i];
-    row_period = std::min(row_period, gap);
+    row_period = (i == 0) ? gap : std::min(row_period, gap);
     turnaround4 = std::max(turnaround4, gap);
   }
-  measured = measured && loop > 0 && c4.done.size() == 4;
-  long dependent4 = c4.done[0] - c4.issued[0];
-  long pair4 = c4.issued[1] - c4.issued[0];
+  bool c4_seen = c4.done.size() == 4 && c4.issued.size() == 4;
+  long dependent4 = c4_seen ? c4.done[0] - c4.issued[0] : 0;
+  long pair4 = c4_seen ? c4.issued[1] - c4.issued[0] : 0;
 
   Chain c16 = chain(b, p, LADDER, 16, 3);
-  long step16 = c16.issued[1] - c16.issued[0];
+  bool c16_seen = c16.done.size() == 3 && c16.issued.size() == 3;
+  long step16 = c16_seen ? c16.issued[1] - c16.issued[0] : 0;
+  long product16 = c16_seen ? c16.done[0] - c16.issued[0] : 0;
   // cycles without an issue slot between the last row of one product and
-  // the first row of the next
+  // the first row of the next, over every slot of the three products
   long turnaround16 = 0;
+  bool slots16_seen = p.issues.size() == 3 * 16 * 2 * static_cast<size_t>(groups(16));
   for (size_t i = 0; i + 1 < p.issues.size(); i++)
     turnaround16 = std::max(turnaround16, p.issues[i + 1] - p.issues[i] - 1);
 
   Chain c32 = chain(b, p, LADDER, 32, 2);
-  long step32 = c32.issued[1] - c32.issued[0];
+  bool c32_seen = c32.done.size() == 2 && c32.issued.size() == 2;
+  long step32 = c32_seen ? c32.issued[1] - c32.issued[0] : 0;
 
   Chain c64 = chain(b, p, MUL, 64, 1);
-  long single64 = c64.done[0] - c64.issued[0];
-  measured = measured && c16.done.size() == 3 && c32.done.size() == 2 && c64.done.size() == 1;
+  bool c64_seen = c64.done.size() == 1 && c64.issued.size() == 1;
+  long single64 = c64_seen ? c64.done[0] - c64.issued[0] : 0;
 
-  line("quotient loop t_i -> t_(i+1), cycles", loop, "<= 6 (aim 5)", loop <= 6);
-  line("row period at m=4, cycles", row_period, "6", row_period <= 6);
-  line("row 0 of a product after row m-1 of the last, m=4", turnaround4, "-", true);
-  line("dependent product at m=4, issue to done", dependent4, "about 30", dependent4 <= 30);
-  line("pair period at m=4, issue to issue", pair4, "24", pair4 <= 24);
-  line("ladder step at m=16, issue to issue", step16, "<= 144", step16 <= 144);
-  line("turnaround at m=16, idle issue cycles", turnaround16, "<= 16", turnaround16 <= 16);
-  line("ladder step at m=32, issue to issue", step32, "-", true);
-  line("single product at m=64, issue to done", single64, "-", true);
+  t.figure("quotient loop t_i -> t_(i+1), cycles", loop_seen, loop, "<= 6 (aim 5)", 6);
+  t.figure("row period at m=4, cycles", loop_seen, row_period, "6", 6);
+  t.figure("row 0 of a product after row m-1 of the last, m=4", loop_seen, turnaround4, "-", -1);
+  t.figure("dependent product at m=4, issue to done", c4_seen, dependent4, "about 30", 30);
+  t.figure("pair period at m=4, issue to issue", c4_seen, pair4, "24", 24);
+  t.figure("product at m=16, issue to done", c16_seen, product16, "-", -1);
+  t.figure("ladder step at m=16, issue to issue", c16_seen, step16, "<= 144", 144);
+  t.figure("turnaround at m=16, idle issue cycles", slots16_seen, turnaround16, "<= 16", 16);
+  t.figure("ladder step at m=32, issue to issue", c32_seen, step32, "-", -1);
+  t.figure("single product at m=64, issue to done", c64_seen, single64, "-", -1);
   b.score.report();
-  if (!measured) std::printf("FAIL mm figures: an event was not observed\n");
-  return (measured && b.score.errors == 0) ? 0 : 1;
+  if (!t.complete) std::printf("FAIL mm figures: an event was not observed\n");
+  return (t.complete && b.score.errors == 0) ? 0 : 1;
 }
 
 // random command sequences on shared stores: lengths change from product to
@@ -868,7 +900,10 @@ int main(int argc, char** argv) {
     run_directed(b, m);
     run_subtraction(b, m);
     b.drain_stream();
-    std::printf("m=%-2d products %5ld errors %ld\n", m, b.products, b.score.errors - before);
+    long seen = b.seen_t_mul.count(m) ? b.seen_t_mul[m] : -1;
+    std::printf("m=%-2d products %5ld errors %ld T_MUL seen %ld expected %ld\n", m, b.products,
+                b.score.errors - before, seen, t_mul(m));
+    b.score.expect(seen == t_mul(m), "MUL latency observed", b.cycle);
   }
 
   // 2,047-bit modulus at m=32

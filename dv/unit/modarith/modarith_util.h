@@ -32,7 +32,7 @@ enum { FLAG_LT = 1, FLAG_EQ = 2, FLAG_CARRY = 4, FLAG_REST_NZ = 8 };
 inline long ceil4(long m) { return (m + 3) / 4; }
 inline long mm_row(long m) { return 2 * ceil4(m) > 6 ? 2 * ceil4(m) : 6; }
 inline long t_mm_load(long m) { return m + 4; }
-inline long t_mm_mul(long m) { return m * mm_row(m) + 8 + 2 * ceil4(m); }
+inline long t_mm_mul(long m) { return m * mm_row(m) + 2 * ceil4(m) + 14 - mm_row(m); }
 inline long t_mm_out(long m) { return t_mm_mul(m) + 2 * m + 2; }
 inline long t_rmodn(long m) { return 8 * m + 16; }
 inline long t_r2(long m) {

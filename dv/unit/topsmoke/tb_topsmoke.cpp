@@ -209,7 +209,7 @@ struct Bench {
 // spec latencies, written from the job timing section
 long ceil4(long m) { return (m + 3) / 4; }
 long mm_row(long m) { return std::max(2 * ceil4(m), 6L); }
-long t_mul(long m) { return m * mm_row(m) + 8 + 2 * ceil4(m); }
+long t_mul(long m) { return m * mm_row(m) + 2 * ceil4(m) + 14 - mm_row(m); }
 long t_load(long m) { return m + 4; }
 long t_probe(long m) { return m + 6; }
 long t_cmp(long m) { return 2 * m + 6; }
