@@ -489,9 +489,24 @@ Montgomery domain with the first ladder swap, runs 17 Montgomery ladder steps
 over bits 16 to 0 of e, and converts out while writing the result. The
 make target ``rsa-public-cycles`` prints the measured span per class.
 
-When jobs are queued, a job's validator starts when both its fill and the
-previous job's sequencer have finished, so its span grows by the wait, which
-depends only on the opcodes and classes of the jobs ahead of it.
+When jobs are queued, a job's validator starts in the latest of three
+cycles: t0 + T_FILL, the cycle after its fill has written its last field to
+the operand memory, and the cycle of the previous job's sequencer done (that
+job's validator start plus its T_VAL + T_SEQ). Its sequencer, release and
+drain then follow as for a single job, so the span grows by the wait. The
+fill issues its reads in the order of the operand table, the first read
+command in the latest of these cycles: the second cycle after the descriptor
+is decoded, the cycle after an operand bank is free, and, when a field it
+reads overlaps the destination or the completion area of the job ahead, the
+third cycle after the last write response of that destination or completion.
+The read address follows its command by two cycles. Each job holds one of
+the two operand banks from the start of its fill until the last write
+response of its result, or until it ends unstarted after a ring abort. The
+bank is then cleared. The clear starts three cycles after that response, or
+in the cycle after the other bank's clear ends if that is later. It clears
+the words that the job's operand layout can have written, one word a cycle,
+and lasts 386 cycles for RSA_PUBLIC. The bank is free in the cycle after it
+ends.
 
 Ordering and contention
 -----------------------
@@ -527,8 +542,10 @@ Engine abort                        Every ring is disabled, queued commands
                                     which completes as presented), jobs in
                                     flight post no record and
                                     TAIL does not advance past them, key slots
-                                    are zeroized; ABORTING clears when
-                                    DMA_IDLE is set
+                                    are zeroized; ABORTING clears when the
+                                    master is idle, the arithmetic has
+                                    finished and both operand banks are
+                                    cleared
 Fault while a result drains         The draining job's remaining beats carry
                                     zeros; it and every other job in flight
                                     post FAULT, and its destination is

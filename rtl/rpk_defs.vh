@@ -237,6 +237,7 @@
 `define RPK_LAY_PUB_SCR     11'd192
 `define RPK_LAY_PUB_W       11'd256
 `define RPK_LAY_PUB_RES     11'd320
+`define RPK_LAY_PUB_LAST    11'd383
 `define RPK_PUB_E_WORDS     2
 `define RPK_PUB_E_BITS      17
 

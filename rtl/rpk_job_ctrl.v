@@ -80,8 +80,10 @@ module rpk_job_ctrl (
     output wire                    val_start,
     input  wire                    val_done,
     input  wire [  `RPK_ERR_W-1:0] val_err,
+    input  wire                    val_drop,
     output wire                    exp_start,
     input  wire                    exp_done,
+    input  wire                    exp_drop,
     input  wire [ `RPK_GATE_W-1:0] exp_gate,
     input  wire [ `RPK_GATE_W-1:0] exp_gate_n,
     // entropy
@@ -93,6 +95,7 @@ module rpk_job_ctrl (
     input  wire                    zeroize_busy,
     output wire                    scrub_req,
     output wire                    scrub_bank,
+    output wire [ `RPK_OPM_AW-1:0] scrub_last,
     input  wire                    scrub_done
 );
 
@@ -122,46 +125,49 @@ module rpk_job_ctrl (
   localparam [AW-1:0] CPL_OFFSET = `RPK_CPL_OFFSET;
   localparam [AGE_W-1:0] FILL_FIXED = `RPK_T_FILL_BASE + 2 * (`RPK_DESC_BEATS + 1);
   localparam [AGE_W-1:0] DRAIN_FIXED = `RPK_T_DRAIN_BASE - `RPK_WR_AW_DELAY;
+  localparam integer QUIET = `RPK_T_R2(`RPK_MAX_M) + 1;
+  localparam QUIET_W = $clog2(QUIET + 1);
+  localparam [QUIET_W-1:0] QUIET_COUNT = QUIET[QUIET_W-1:0];
 
   // slot context
-  reg     [          SW-1:0] state_reg        [0:SLOTS-1];
-  reg     [          SW-1:0] state_n_reg      [0:SLOTS-1];
-  reg     [ `RPK_RING_W-1:0] ring_reg         [0:SLOTS-1];
-  reg     [  `RPK_SEQ_W-1:0] seq_reg          [0:SLOTS-1];
-  reg     [            31:0] tag_reg          [0:SLOTS-1];
-  reg     [          AW-1:0] cpl_reg          [0:SLOTS-1];
-  reg     [   `RPK_OP_W-1:0] opcode_reg       [0:SLOTS-1];
-  reg     [`RPK_CLASS_W-1:0] class_reg        [0:SLOTS-1];
-  reg                        irq_reg          [0:SLOTS-1];
-  reg     [          AW-1:0] src0_reg         [0:SLOTS-1];
-  reg     [          AW-1:0] src1_reg         [0:SLOTS-1];
-  reg     [          AW-1:0] dst_reg          [0:SLOTS-1];
-  reg     [            AW:0] src0_end_reg     [0:SLOTS-1];
-  reg     [            AW:0] src1_end_reg     [0:SLOTS-1];
-  reg     [            AW:0] dst_end_reg      [0:SLOTS-1];
-  reg     [          BW-1:0] vec_bytes_reg    [0:SLOTS-1];
-  reg     [       AGE_W-1:0] fill_time_reg    [0:SLOTS-1];
-  reg     [       AGE_W-1:0] drain_time_reg   [0:SLOTS-1];
-  reg     [       AGE_W-1:0] age_reg          [0:SLOTS-1];
-  reg     [  `RPK_ERR_W-1:0] code_reg         [0:SLOTS-1];
-  reg                        nowait_reg       [0:SLOTS-1];
-  reg                        early_reg        [0:SLOTS-1];
-  reg                        has_bank_reg     [0:SLOTS-1];
-  reg                        bank_reg         [0:SLOTS-1];
-  reg     [             1:0] fill_cmd_reg     [0:SLOTS-1];
-  reg     [             1:0] fill_rsp_reg     [0:SLOTS-1];
-  reg                        rd_err_reg       [0:SLOTS-1];
-  reg                        aborted_reg      [0:SLOTS-1];
-  reg                        faulted_reg      [0:SLOTS-1];
-  reg                        poison_reg       [0:SLOTS-1];
-  reg                        ent_used_reg     [0:SLOTS-1];
-  reg                        ent_err_reg      [0:SLOTS-1];
-  reg                        ent_fail_reg     [0:SLOTS-1];
-  reg     [  `RPK_ERR_W-1:0] val_err_reg      [0:SLOTS-1];
-  reg     [ `RPK_GATE_W-1:0] gate_reg         [0:SLOTS-1];
-  reg     [ `RPK_GATE_W-1:0] gate_n_reg       [0:SLOTS-1];
-  reg                        wr_issued_reg    [0:SLOTS-1];
-  reg                        dst_live_reg     [0:SLOTS-1];
+  reg     [          SW-1:0] state_reg         [0:SLOTS-1];
+  reg     [          SW-1:0] state_n_reg       [0:SLOTS-1];
+  reg     [ `RPK_RING_W-1:0] ring_reg          [0:SLOTS-1];
+  reg     [  `RPK_SEQ_W-1:0] seq_reg           [0:SLOTS-1];
+  reg     [            31:0] tag_reg           [0:SLOTS-1];
+  reg     [          AW-1:0] cpl_reg           [0:SLOTS-1];
+  reg     [   `RPK_OP_W-1:0] opcode_reg        [0:SLOTS-1];
+  reg     [`RPK_CLASS_W-1:0] class_reg         [0:SLOTS-1];
+  reg                        irq_reg           [0:SLOTS-1];
+  reg     [          AW-1:0] src0_reg          [0:SLOTS-1];
+  reg     [          AW-1:0] src1_reg          [0:SLOTS-1];
+  reg     [          AW-1:0] dst_reg           [0:SLOTS-1];
+  reg     [            AW:0] src0_end_reg      [0:SLOTS-1];
+  reg     [            AW:0] src1_end_reg      [0:SLOTS-1];
+  reg     [            AW:0] dst_end_reg       [0:SLOTS-1];
+  reg     [          BW-1:0] vec_bytes_reg     [0:SLOTS-1];
+  reg     [       AGE_W-1:0] fill_time_reg     [0:SLOTS-1];
+  reg     [       AGE_W-1:0] drain_time_reg    [0:SLOTS-1];
+  reg     [       AGE_W-1:0] age_reg           [0:SLOTS-1];
+  reg     [  `RPK_ERR_W-1:0] code_reg          [0:SLOTS-1];
+  reg                        nowait_reg        [0:SLOTS-1];
+  reg                        early_reg         [0:SLOTS-1];
+  reg                        has_bank_reg      [0:SLOTS-1];
+  reg                        bank_reg          [0:SLOTS-1];
+  reg     [             1:0] fill_cmd_reg      [0:SLOTS-1];
+  reg     [             1:0] fill_rsp_reg      [0:SLOTS-1];
+  reg                        rd_err_reg        [0:SLOTS-1];
+  reg                        aborted_reg       [0:SLOTS-1];
+  reg                        faulted_reg       [0:SLOTS-1];
+  reg                        poison_reg        [0:SLOTS-1];
+  reg                        ent_used_reg      [0:SLOTS-1];
+  reg                        ent_err_reg       [0:SLOTS-1];
+  reg                        ent_fail_reg      [0:SLOTS-1];
+  reg     [  `RPK_ERR_W-1:0] val_err_reg       [0:SLOTS-1];
+  reg     [ `RPK_GATE_W-1:0] gate_reg          [0:SLOTS-1];
+  reg     [ `RPK_GATE_W-1:0] gate_n_reg        [0:SLOTS-1];
+  reg                        wr_issued_reg     [0:SLOTS-1];
+  reg                        dst_live_reg      [0:SLOTS-1];
 
   reg                        claim_ptr_reg;
   reg                        head_reg;
@@ -171,7 +177,10 @@ module rpk_job_ctrl (
   reg     [             1:0] bank_busy_reg;
   reg     [             1:0] bank_dirty_reg;
   reg                        scrub_active_reg;
+  reg                        abort_cleared_reg;
   reg                        scrub_bank_reg;
+  reg                        drop_reg;
+  reg     [     QUIET_W-1:0] quiet_reg;
 
   // per-slot decisions
   wire    [       SLOTS-1:0] valid;
@@ -186,6 +195,9 @@ module rpk_job_ctrl (
   wire    [       SLOTS-1:0] rec_ready_slot;
   wire    [       SLOTS-1:0] skip;
   wire    [       SLOTS-1:0] mismatch;
+  wire    [       SLOTS-1:0] job_end;
+  wire                       drop_hit;
+  wire                       drop_end;
   wire                       arith_busy;
   wire                       start_go;
   wire                       start_slot;
@@ -262,6 +274,8 @@ module rpk_job_ctrl (
           (nowait_reg[g] || (early_reg[g] ? (age_reg[g] >= DECFAIL_ISSUE) :
                              (age_reg[g] >= drain_time_reg[g])));
       assign mismatch[g] = state_reg[g] != ~state_n_reg[g];
+      assign job_end[g] = ((state_reg[g] == S_SEQ) && exp_done && !drop_reg) ||
+          (((state_reg[g] == S_VAL) || (state_reg[g] == S_SEQ)) && drop_end && (exec_reg == g));
     end
   endgenerate
 
@@ -303,16 +317,17 @@ module rpk_job_ctrl (
   assign rd_rsp_slot = rdr_tag[1];
   assign wr_rsp_slot = wrr_tag[1];
 
-  // arithmetic, one job at a time
-  assign arith_busy = (state_reg[0] == S_VAL) || (state_reg[0] == S_SEQ) ||
-                      (state_reg[1] == S_VAL) || (state_reg[1] == S_SEQ);
+  // arithmetic, one job at a time, the next validator starting with the sequencer's done
+  assign arith_busy = (((state_reg[0] == S_VAL) || (state_reg[0] == S_SEQ)) && !job_end[0]) ||
+                      (((state_reg[1] == S_VAL) || (state_reg[1] == S_SEQ)) && !job_end[1]);
   assign start_slot = can_start[head_reg] ? head_reg : !head_reg;
   assign start_go = can_start[start_slot];
   assign exec_sel = start_go ? start_slot : exec_reg;
   assign val_start = start_go;
-  assign exp_start = val_done && (state_reg[exec_reg] == S_VAL);
-  assign grant = (exp_start || (state_reg[exec_reg] == S_SEQ)) ? `RPK_GRANT_EXP :
-                 (start_go || (state_reg[exec_reg] == S_VAL)) ? `RPK_GRANT_VAL : `RPK_GRANT_NONE;
+  assign exp_start = val_done && (state_reg[exec_reg] == S_VAL) && !drop_reg;
+  assign grant = start_go ? `RPK_GRANT_VAL :
+                 (exp_start || (state_reg[exec_reg] == S_SEQ)) ? `RPK_GRANT_EXP :
+                 (state_reg[exec_reg] == S_VAL) ? `RPK_GRANT_VAL : `RPK_GRANT_NONE;
   assign job_opcode = opcode_reg[exec_sel];
   assign job_class = class_reg[exec_sel];
   assign active_bank = active_bank_reg;
@@ -321,7 +336,8 @@ module rpk_job_ctrl (
   assign gate_clean = (exp_gate == `RPK_GATE_OPEN) && (exp_gate_n == ~`RPK_GATE_OPEN);
   assign gate_shut_code = (exp_gate == `RPK_GATE_SHUT) && (exp_gate_n == ~`RPK_GATE_SHUT);
   assign release_code =
-      (faulted_reg[exec_reg] || fault || !(gate_clean || gate_shut_code)) ? `RPK_ERR_FAULT :
+      (faulted_reg[exec_reg] || fault || drop_reg || !(gate_clean || gate_shut_code)) ?
+      `RPK_ERR_FAULT :
       (aborted_reg[exec_reg] || ring_abort[ring_reg[exec_reg]]) ? `RPK_ERR_ABORTED :
       rd_err_reg[exec_reg] ? `RPK_ERR_READ_BUS :
       (val_err_reg[exec_reg] != `RPK_ERR_OK) ? val_err_reg[exec_reg] :
@@ -396,13 +412,16 @@ module rpk_job_ctrl (
             end
           end
           S_VAL: begin
-            if (val_done) begin
+            if (job_end[s]) begin
+              state_reg[s]   <= engine_abort ? S_DEAD : S_DRAIN;
+              state_n_reg[s] <= engine_abort ? ~S_DEAD : ~S_DRAIN;
+            end else if (val_done && !drop_reg) begin
               state_reg[s]   <= S_SEQ;
               state_n_reg[s] <= ~S_SEQ;
             end
           end
           S_SEQ: begin
-            if (exp_done) begin
+            if (job_end[s]) begin
               state_reg[s]   <= engine_abort ? S_DEAD : S_DRAIN;
               state_n_reg[s] <= engine_abort ? ~S_DEAD : ~S_DRAIN;
             end
@@ -475,12 +494,12 @@ module rpk_job_ctrl (
       end
 
       // release
-      if ((state_reg[s] == S_SEQ) && exp_done && (exec_reg == s[0])) begin
+      if (job_end[s]) begin
         gate_reg[s]   <= release_open ? exp_gate : `RPK_GATE_SHUT;
         gate_n_reg[s] <= release_open ? exp_gate_n : ~`RPK_GATE_SHUT;
         code_reg[s]   <= release_code;
       end
-      if ((state_reg[s] == S_VAL) && val_done) begin
+      if ((state_reg[s] == S_VAL) && val_done && !drop_reg) begin
         val_err_reg[s] <= val_err;
       end
 
@@ -554,7 +573,7 @@ module rpk_job_ctrl (
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (rd_ar_fire && !rd_ar_tag[2] && (rd_ar_tag[1] == s[0])) begin
         age_reg[s] <= {{(AGE_W - 1) {1'b0}}, 1'b1};
-      end else if ((state_reg[s] == S_SEQ) && exp_done) begin
+      end else if (job_end[s]) begin
         age_reg[s] <= {{(AGE_W - 1) {1'b0}}, 1'b1};
       end else if (age_reg[s] != AGE_MAX) begin
         age_reg[s] <= age_reg[s] + 1'b1;
@@ -593,6 +612,9 @@ module rpk_job_ctrl (
   assign scrub_req  = scrub_go;
   assign scrub_bank = scrub_pick;
 
+  // every job writes inside its layout, so the scrub stops at the layout's end
+  assign scrub_last = `RPK_LAY_PUB_LAST;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       bank_busy_reg    <= 2'b00;
@@ -622,10 +644,40 @@ module rpk_job_ctrl (
     end
   end
 
-  // engine abort: drop both slots once the bus and the arithmetic are quiet
+  // A validator or sequencer that drops its job on a broken state pair sends no done. The job
+  // keeps the arithmetic for the longest command latency, so a command still running cannot
+  // meet the next job's first one, and then drains zeros as FAULT.
+  assign drop_hit = ((state_reg[exec_reg] == S_VAL) && val_drop) ||
+                    ((state_reg[exec_reg] == S_SEQ) && exp_drop);
+  assign drop_end = drop_reg && (quiet_reg == {QUIET_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n || abort_clear) begin
+      drop_reg  <= 1'b0;
+      quiet_reg <= {QUIET_W{1'b0}};
+    end else if (drop_end) begin
+      drop_reg <= 1'b0;
+    end else if (drop_reg) begin
+      quiet_reg <= quiet_reg - 1'b1;
+    end else if (drop_hit) begin
+      drop_reg  <= 1'b1;
+      quiet_reg <= QUIET_COUNT;
+    end
+  end
+
+  // engine abort: drop both slots once the bus and the arithmetic are quiet, and report the
+  // abort done only after both banks are clear, so a job run after it sees free banks
   assign abort_quiet = engine_abort && dma_idle && !arith_busy && !rdc_valid && !wrc_valid;
-  assign abort_clear = abort_quiet;
-  assign engine_abort_done = abort_quiet;
+  assign abort_clear = abort_quiet && !abort_cleared_reg;
+  assign engine_abort_done = abort_cleared_reg && !(|bank_dirty_reg) && !scrub_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !engine_abort) begin
+      abort_cleared_reg <= 1'b0;
+    end else if (abort_clear) begin
+      abort_cleared_reg <= 1'b1;
+    end
+  end
   assign dma_flush = engine_abort;
 
   assign ent_reserve = 1'b0;

@@ -22,6 +22,7 @@ module rpk_opmem (
     output wire [`RPK_WORD_W-1:0] k_rdata,
     input  wire                   scrub_req,
     input  wire                   scrub_bank,
+    input  wire [`RPK_OPM_AW-1:0] scrub_last,
     output wire                   scrub_busy,
     output wire                   scrub_done,
     input  wire                   zeroize,
@@ -40,6 +41,7 @@ module rpk_opmem (
   reg                    scrub_busy_reg;
   reg                    scrub_bank_reg;
   reg  [`RPK_OPM_AW-1:0] scrub_addr_reg;
+  reg  [`RPK_OPM_AW-1:0] scrub_last_reg;
   reg                    scrub_done_reg;
 
   reg                    a_read_reg;
@@ -114,6 +116,7 @@ module rpk_opmem (
       scrub_busy_reg <= 1'b0;
       scrub_bank_reg <= 1'b0;
       scrub_addr_reg <= {`RPK_OPM_AW{1'b0}};
+      scrub_last_reg <= LAST_ADDR;
       scrub_done_reg <= 1'b0;
     end else begin
       scrub_done_reg <= 1'b0;
@@ -122,10 +125,11 @@ module rpk_opmem (
           scrub_busy_reg <= 1'b1;
           scrub_bank_reg <= scrub_bank;
           scrub_addr_reg <= {`RPK_OPM_AW{1'b0}};
+          scrub_last_reg <= scrub_last;
         end
       end else if (scrub_go) begin
         scrub_addr_reg <= scrub_addr_reg + 1'b1;
-        if (scrub_addr_reg == LAST_ADDR) begin
+        if (scrub_addr_reg == scrub_last_reg) begin
           scrub_busy_reg <= 1'b0;
           scrub_done_reg <= 1'b1;
         end

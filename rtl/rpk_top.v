@@ -228,6 +228,7 @@ module rpk_top (
   wire [          `RPK_WORD_W-1:0] k_rdata;
   wire                             scrub_req;
   wire                             scrub_bank;
+  wire [          `RPK_OPM_AW-1:0] scrub_last;
   wire                             scrub_busy;
   wire                             scrub_done;
   wire                             opmem_zeroize_busy;
@@ -514,8 +515,10 @@ module rpk_top (
       .val_start        (val_start),
       .val_done         (val_done),
       .val_err          (val_err),
+      .val_drop         (val_fault_state),
       .exp_start        (exp_start),
       .exp_done         (exp_done),
+      .exp_drop         (exp_fault_state),
       .exp_gate         (exp_gate),
       .exp_gate_n       (exp_gate_n),
       .ent_reserve      (ent_reserve),
@@ -525,6 +528,7 @@ module rpk_top (
       .zeroize_busy     (opmem_zeroize_busy),
       .scrub_req        (scrub_req),
       .scrub_bank       (scrub_bank),
+      .scrub_last       (scrub_last),
       .scrub_done       (scrub_done)
   );
 
@@ -759,6 +763,7 @@ module rpk_top (
       .k_rdata       (k_rdata),
       .scrub_req     (scrub_req),
       .scrub_bank    (scrub_bank),
+      .scrub_last    (scrub_last),
       .scrub_busy    (scrub_busy),
       .scrub_done    (scrub_done),
       .zeroize       (1'b0),

@@ -225,6 +225,7 @@ module tb_expseq (
       .k_rdata       (),
       .scrub_req     (1'b0),
       .scrub_bank    (1'b0),
+      .scrub_last    ({`RPK_OPM_AW{1'b1}}),
       .scrub_busy    (opm_scrub_busy),
       .scrub_done    (opm_scrub_done),
       .zeroize       (1'b0),

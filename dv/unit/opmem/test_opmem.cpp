@@ -44,6 +44,7 @@ struct Bench {
   bool model_sbusy = false;
   int model_sbank = 0;
   long model_scount = 0;
+  long model_slast = 0;
   bool model_sdone = false;
   long sec_seen = 0;
   long ded_seen = 0;
@@ -71,6 +72,13 @@ struct Bench {
   void clear_bank(int b) {
     data[b].fill(0);
     error[b].fill(Word72());
+  }
+
+  void clear_words(int b, long last) {
+    for (long a = 0; a <= last; ++a) {
+      data[b][a] = 0;
+      error[b][a] = Word72();
+    }
   }
 
   // one clock cycle: inputs are set by the caller, this checks and predicts
@@ -181,10 +189,11 @@ struct Bench {
         model_sbusy = true;
         model_sbank = top->scrub_bank;
         model_scount = 0;
-        clear_bank(model_sbank);
+        model_slast = top->scrub_last;
+        clear_words(model_sbank, model_slast);
       }
     } else if (scrub_step) {
-      if (++model_scount == kDepth) {
+      if (++model_scount == model_slast + 1) {
         model_sbusy = false;
         model_sdone = true;
       }
@@ -257,6 +266,7 @@ struct Bench {
       if (allow_scrub && !model_sbusy && chance(0.0004)) {
         top->scrub_req = 1;
         top->scrub_bank = !act;
+        top->scrub_last = chance(0.5) ? kDepth - 1 : static_cast<int>(rng() % kDepth);
       }
       int scrub_bank = model_sbusy ? model_sbank : (top->scrub_req ? top->scrub_bank : -1);
       bool arith_ok = scrub_bank != act;
@@ -395,17 +405,21 @@ int main(int argc, char** argv) {
   top->active_bank = 0;
   bench.step();
   while (top->scrub_busy) bench.step();
-  top->scrub_req = 1;
-  top->scrub_bank = 1;
-  scrub_start = bench.cycle;
-  bench.step();
-  bench.idle();
-  while (!top->scrub_done && bench.cycle - scrub_start < 3 * kDepth) {
+  for (long last : {long(kDepth - 1), 383L, 0L}) {
+    while (top->scrub_busy) bench.step();
+    top->scrub_req = 1;
+    top->scrub_bank = 1;
+    top->scrub_last = last;
+    scrub_start = bench.cycle;
     bench.step();
+    bench.idle();
+    while (!top->scrub_done && bench.cycle - scrub_start < 3 * kDepth) {
+      bench.step();
+    }
+    scrub_cycles = bench.cycle - scrub_start - 1;
+    std::printf("scrub of %ld words: done %ld cycles after the request\n", last + 1, scrub_cycles + 1);
+    bench.score.expect(scrub_cycles == last + 1, "scrub takes one cycle a word", bench.cycle);
   }
-  scrub_cycles = bench.cycle - scrub_start - 1;
-  std::printf("scrub: done %ld cycles after the request\n", scrub_cycles + 1);
-  bench.score.expect(scrub_cycles == kDepth, "scrub takes 2048 cycles", bench.cycle);
   bench.traffic(20000, true);
 
   // zeroize in the middle of traffic

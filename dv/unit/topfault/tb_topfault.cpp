@@ -1,0 +1,356 @@
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <vector>
+
+#include <openssl/bn.h>
+
+#include "Vrpk_top.h"
+#include "Vrpk_top___024root.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kLatency = 20;
+constexpr uint64_t kWinBase = 0x100000;
+constexpr uint64_t kWinLimit = 0x200000;
+constexpr uint64_t kRingBase = 0x100000;
+constexpr uint64_t kMsg = 0x101000;
+constexpr uint64_t kKey = 0x102000;
+constexpr uint64_t kDst = 0x103000;
+constexpr int kStateIdle = 0;
+
+struct Burst {
+  uint64_t addr;
+  int beats;
+  uint64_t due;
+};
+
+struct Bench {
+  std::unique_ptr<Vrpk_top> top;
+  std::map<uint64_t, uint8_t> mem;
+  std::deque<Burst> reads;
+  std::deque<Burst> writes;
+  std::deque<uint64_t> bresp_due;
+  uint64_t cycle = 0;
+  int read_beat = 0;
+  int write_beat = 0;
+  uint64_t entropy = 0x0123456789abcdefull;
+  std::map<uint64_t, uint64_t> ar_cycle;
+  std::map<uint64_t, uint64_t> aw_first_valid;
+  int failures = 0;
+
+  Bench() : top(new Vrpk_top) {}
+
+  uint8_t peek(uint64_t a) {
+    auto it = mem.find(a);
+    return it == mem.end() ? 0 : it->second;
+  }
+
+  void step() {
+    top->clk = 0;
+    top->eval();
+
+    // memory drives its outputs from its own state only
+    top->m_axi_arready = 1;
+    top->m_axi_awready = 1;
+    top->m_axi_wready = !writes.empty();
+    bool r_ok = !reads.empty() && reads.front().due <= cycle;
+    top->m_axi_rvalid = r_ok;
+    top->m_axi_rresp = 0;
+    top->m_axi_rid = 0;
+    if (r_ok) {
+      uint64_t base = reads.front().addr + 16 * read_beat;
+      for (int w = 0; w < 4; ++w) {
+        uint32_t v = 0;
+        for (int b = 0; b < 4; ++b) v |= uint32_t(peek(base + 4 * w + b)) << (8 * b);
+        top->m_axi_rdata[w] = v;
+      }
+      top->m_axi_rlast = read_beat == reads.front().beats - 1;
+    } else {
+      top->m_axi_rlast = 0;
+    }
+    bool b_ok = !bresp_due.empty() && bresp_due.front() <= cycle;
+    top->m_axi_bvalid = b_ok;
+    top->m_axi_bresp = 0;
+    top->m_axi_bid = 0;
+    top->s_entropy_valid = 1;
+    top->s_entropy_data = entropy;
+    top->eval();
+
+    // handshakes of this cycle
+    if (top->m_axi_awvalid && !aw_first_valid.count(top->m_axi_awaddr))
+      aw_first_valid[top->m_axi_awaddr] = cycle;
+    if (top->m_axi_arvalid && top->m_axi_arready) {
+      reads.push_back({top->m_axi_araddr, int(top->m_axi_arlen) + 1, cycle + kLatency});
+      if (!ar_cycle.count(top->m_axi_araddr)) ar_cycle[top->m_axi_araddr] = cycle;
+    }
+    if (r_ok && top->m_axi_rready) {
+      if (++read_beat == reads.front().beats) {
+        reads.pop_front();
+        read_beat = 0;
+      }
+    }
+    bool w_fire = top->m_axi_wvalid && top->m_axi_wready;
+    if (top->m_axi_awvalid && top->m_axi_awready)
+      writes.push_back({top->m_axi_awaddr, int(top->m_axi_awlen) + 1, 0});
+    if (w_fire && std::getenv("TOPSMOKE_TRACE")) {
+      std::printf("cycle %llu W beat %d addr 0x%llx strb %04x data %08x%08x%08x%08x last %d\n",
+                  (unsigned long long)cycle, write_beat, (unsigned long long)writes.front().addr,
+                  unsigned(top->m_axi_wstrb), top->m_axi_wdata[3], top->m_axi_wdata[2],
+                  top->m_axi_wdata[1], top->m_axi_wdata[0], int(top->m_axi_wlast));
+    }
+    if (top->m_axi_bvalid && top->m_axi_bready && std::getenv("TOPSMOKE_TRACE"))
+      std::printf("cycle %llu B\n", (unsigned long long)cycle);
+    if (top->m_axi_awvalid && top->m_axi_awready && std::getenv("TOPSMOKE_TRACE"))
+      std::printf("cycle %llu AW addr 0x%llx len %d\n", (unsigned long long)cycle,
+                  (unsigned long long)top->m_axi_awaddr, int(top->m_axi_awlen));
+    if (w_fire) {
+      uint64_t base = writes.front().addr + 16 * write_beat;
+      for (int b = 0; b < 16; ++b)
+        if ((top->m_axi_wstrb >> b) & 1) mem[base + b] = (top->m_axi_wdata[b / 4] >> (8 * (b % 4))) & 0xff;
+      if (top->m_axi_wlast != (write_beat == writes.front().beats - 1)) {
+        std::printf("FAIL wlast on beat %d of burst at 0x%llx\n", write_beat,
+                    (unsigned long long)writes.front().addr);
+        ++failures;
+      }
+      if (++write_beat == writes.front().beats) {
+        writes.pop_front();
+        write_beat = 0;
+        bresp_due.push_back(cycle + kLatency);
+      }
+    }
+    if (b_ok && top->m_axi_bready) bresp_due.pop_front();
+    if (top->s_entropy_ready) entropy = entropy * 6364136223846793005ull + 1442695040888963407ull;
+
+    top->clk = 1;
+    top->eval();
+    ++cycle;
+  }
+
+  uint32_t lite_write(uint16_t addr, uint32_t data) {
+    top->s_axil_awaddr = addr;
+    top->s_axil_awvalid = 1;
+    top->s_axil_wdata = data;
+    top->s_axil_wstrb = 0xf;
+    top->s_axil_wvalid = 1;
+    top->s_axil_bready = 1;
+    bool aw = false, w = false;
+    for (int i = 0; i < 100; ++i) {
+      top->clk = 0;
+      top->eval();
+      bool aw_fire = !aw && top->s_axil_awready;
+      bool w_fire = !w && top->s_axil_wready;
+      bool b_fire = top->s_axil_bvalid;
+      uint32_t resp = top->s_axil_bresp;
+      step();
+      aw |= aw_fire;
+      w |= w_fire;
+      if (aw) top->s_axil_awvalid = 0;
+      if (w) top->s_axil_wvalid = 0;
+      if (b_fire) {
+        top->s_axil_bready = 0;
+        return resp;
+      }
+    }
+    std::printf("FAIL register write 0x%x timed out\n", addr);
+    ++failures;
+    return 3;
+  }
+
+  uint32_t lite_read(uint16_t addr) {
+    top->s_axil_araddr = addr;
+    top->s_axil_arvalid = 1;
+    top->s_axil_rready = 1;
+    bool ar = false;
+    for (int i = 0; i < 100; ++i) {
+      top->clk = 0;
+      top->eval();
+      bool ar_fire = !ar && top->s_axil_arready;
+      bool r_fire = top->s_axil_rvalid;
+      uint32_t data = top->s_axil_rdata;
+      step();
+      ar |= ar_fire;
+      if (ar) top->s_axil_arvalid = 0;
+      if (r_fire) {
+        top->s_axil_rready = 0;
+        return data;
+      }
+    }
+    std::printf("FAIL register read 0x%x timed out\n", addr);
+    ++failures;
+    return 0;
+  }
+
+  void put_be(uint64_t addr, const BIGNUM* v, int bytes) {
+    std::vector<uint8_t> buf(bytes);
+    BN_bn2binpad(v, buf.data(), bytes);
+    for (int i = 0; i < bytes; ++i) mem[addr + i] = buf[i];
+  }
+
+  void put_le(uint64_t addr, uint64_t v, int bytes) {
+    for (int i = 0; i < bytes; ++i) mem[addr + i] = (v >> (8 * i)) & 0xff;
+  }
+
+  uint64_t get_le(uint64_t addr, int bytes) {
+    uint64_t v = 0;
+    for (int i = 0; i < bytes; ++i) v |= uint64_t(peek(addr + i)) << (8 * i);
+    return v;
+  }
+
+  void check(bool ok, const char* what) {
+    std::printf("%s %s\n", ok ? "PASS" : "FAIL", what);
+    if (!ok) ++failures;
+  }
+};
+
+
+using Inject = void (*)(Vrpk_top___024root*);
+
+struct Case {
+  const char* name;
+  Inject inject;
+  int busy_state;  // 1 validator, 2 sequencer, 0 none
+  int delay;       // cycles into the unit's run before the flip
+};
+
+bool unit_running(Vrpk_top___024root* r, int unit) {
+  if (unit == 1) return r->rpk_top__DOT__u_validator__DOT__state_reg != kStateIdle;
+  return r->rpk_top__DOT__u_expseq__DOT__state_reg != kStateIdle;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench tb;
+  const int l = 1;
+  const int vec = 64 * l;
+  const uint16_t ring = 0x100;
+
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* n = BN_new();
+  BIGNUM* msg = BN_new();
+  BIGNUM* e = BN_new();
+  BIGNUM* expect = BN_new();
+  BIGNUM* got = BN_new();
+  BN_set_word(e, 65537);
+  BN_rand(n, 512 * l, BN_RAND_TOP_ONE, BN_RAND_BOTTOM_ODD);
+  BN_rand_range(msg, n);
+  BN_mod_exp(expect, msg, e, n, ctx);
+  tb.put_be(kMsg, msg, vec);
+  tb.put_be(kKey, n, vec);
+  tb.put_be(kKey + vec, e, 16);
+
+  // flips of a state register against its complement, then a clean job
+  const Case cases[] = {
+      {"validator state pair", [](Vrpk_top___024root* r) {
+         r->rpk_top__DOT__u_validator__DOT__state_n_reg ^= 1;
+       }, 1, 3},
+      {"sequencer state pair early", [](Vrpk_top___024root* r) {
+         r->rpk_top__DOT__u_expseq__DOT__state_n_reg ^= 1;
+       }, 2, 40},
+      {"sequencer state pair late", [](Vrpk_top___024root* r) {
+         r->rpk_top__DOT__u_expseq__DOT__state_n_reg ^= 2;
+       }, 2, 1500},
+      {"no fault", nullptr, 0, 0},
+  };
+  const int jobs = sizeof(cases) / sizeof(cases[0]);
+  for (int j = 0; j < jobs; ++j) {
+    uint64_t d = kRingBase + 64 * j;
+    tb.put_le(d + 0, 0x01, 1);
+    tb.put_le(d + 1, l, 1);
+    tb.put_le(d + 2, 0x02, 1);
+    tb.put_le(d + 4, 0xfa010000u + j, 4);
+    tb.put_le(d + 16, kMsg, 8);
+    tb.put_le(d + 24, kKey, 8);
+    tb.put_le(d + 40, kDst + 0x100 * j, 8);
+    for (int i = 0; i < vec; ++i) tb.mem[kDst + 0x100 * j + i] = 0xa5;
+  }
+
+  // reset, every input defined
+  tb.top->s_axil_awaddr = 0;
+  tb.top->s_axil_awprot = 0;
+  tb.top->s_axil_awvalid = 0;
+  tb.top->s_axil_wdata = 0;
+  tb.top->s_axil_wstrb = 0;
+  tb.top->s_axil_wvalid = 0;
+  tb.top->s_axil_bready = 0;
+  tb.top->s_axil_araddr = 0;
+  tb.top->s_axil_arprot = 0;
+  tb.top->s_axil_arvalid = 0;
+  tb.top->s_axil_rready = 0;
+  tb.top->s_key_valid = 0;
+  tb.top->s_key_slot = 0;
+  tb.top->s_key_data = 0;
+  tb.top->s_key_last = 0;
+  tb.top->rst_n = 0;
+  for (int i = 0; i < 4; ++i) tb.step();
+  tb.top->rst_n = 1;
+
+  uint32_t status = 0;
+  for (int i = 0; i < 3000 && !(status & 1); ++i) status = tb.lite_read(0x00c);
+  tb.check(status & 1, "zeroization completes");
+  tb.check(tb.lite_write(ring + 0x00, uint32_t(kRingBase)) == 0, "BASE_LO written");
+  tb.check(tb.lite_write(ring + 0x08, 3) == 0, "SIZE written");
+  tb.check(tb.lite_write(ring + 0x18, uint32_t(kWinBase)) == 0, "WIN_BASE_LO written");
+  tb.check(tb.lite_write(ring + 0x20, uint32_t(kWinLimit)) == 0, "WIN_LIMIT_LO written");
+  tb.check(tb.lite_write(ring + 0x2c, 1) == 0, "ring enable accepted");
+
+  // one job at a time, so only the injected job is in flight
+  uint32_t tail = 0;
+  for (int j = 0; j < jobs; ++j) {
+    const Case& c = cases[j];
+    tb.check(tb.lite_write(ring + 0x0c, 1) == 0, "doorbell accepted");
+    bool injected = false;
+    int running = 0;
+    for (int i = 0; i < 200000 && tail < uint32_t(j + 1); ++i) {
+      tb.step();
+      if (c.inject && !injected) {
+        running = unit_running(tb.top->rootp, c.busy_state) ? running + 1 : 0;
+        if (running == c.delay) {
+          c.inject(tb.top->rootp);
+          injected = true;
+        }
+      }
+      if ((i & 63) == 0) tail = tb.lite_read(ring + 0x14);
+    }
+    std::printf("%s:\n", c.name);
+    tb.check(tail == uint32_t(j + 1), "job completes, no hang");
+    if (c.inject) tb.check(injected, "state register flipped while its unit ran");
+
+    uint64_t d = kRingBase + 64 * j;
+    uint64_t rec = tb.get_le(d + 48, 8);
+    unsigned code = (rec >> 8) & 0xff;
+    unsigned want = c.inject ? 0x13 : 0x00;
+    std::printf("record %d: %016llx, code 0x%02x, expected 0x%02x\n", j, (unsigned long long)rec, code, want);
+    tb.check((rec & 0xff) == 1 && code == want && ((rec >> 16) & 0xffff) == uint32_t(j) &&
+                 (rec >> 32) == 0xfa010000u + j && tb.get_le(d + 56, 8) == 0,
+             "record fields");
+    std::vector<uint8_t> out(vec);
+    for (int i = 0; i < vec; ++i) out[i] = tb.peek(kDst + 0x100 * j + i);
+    if (c.inject) {
+      bool zero = true;
+      for (uint8_t b : out) zero &= b == 0;
+      tb.check(zero, "destination rewritten with zeros");
+    } else {
+      BN_bin2bn(out.data(), vec, got);
+      tb.check(BN_cmp(got, expect) == 0, "result equals m^e mod N");
+    }
+  }
+  tb.check(tb.lite_read(0x080 + 4 * 0x13) == jobs - 1, "ERRCNT[FAULT] counts the faulted jobs");
+  tb.check(tb.lite_read(0x080) == 1, "ERRCNT[0] counts the clean job");
+
+  BN_free(got);
+  BN_free(expect);
+  BN_free(e);
+  BN_free(msg);
+  BN_free(n);
+  BN_CTX_free(ctx);
+  tb.top->final();
+  std::printf("%s: %d failures\n", tb.failures ? "FAILED" : "PASSED", tb.failures);
+  return tb.failures ? 1 : 0;
+}
