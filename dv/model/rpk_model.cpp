@@ -91,7 +91,7 @@ uint64_t const_w() { return 64; }
 uint64_t rmodn(uint64_t m) { return 8 * m + 16; }
 uint64_t load(uint64_t m) { return m + 4; }
 uint64_t loadw() { return 5; }
-uint64_t mul(uint64_t m) { return m * row(m) + 8 + 2 * c4(m); }
+uint64_t mul(uint64_t m) { return m * row(m) + 2 * c4(m) + 14 - row(m); }
 uint64_t mul_out(uint64_t m) { return mul(m) + 2 * m + 2; }
 uint64_t r2(uint64_t m) { return rmodn(m) + 1 + m * (dbl(m) + 1) + load(m) + 1 + 6 * (mul(m) + 1); }
 
@@ -301,10 +301,13 @@ JobPrediction Model::predict(uint64_t desc_addr, const Window& window, const Spa
   Field cpl{desc_addr + kCplOffset, 16};
   p.cpl_lost = faults.write_error(cpl);
 
+  // nothing of a descriptor that was not read whole is trusted
   if (faults.read_error({desc_addr, kDescBytes})) {
     p.code = kDescBus;
   } else {
     p.code = decode(d, window);
+    p.tag = d.tag;
+    p.irq_done = d.flags & kFlagIrq;
   }
   if (p.code != kOk) {
     p.early = true;
@@ -320,6 +323,9 @@ JobPrediction Model::predict(uint64_t desc_addr, const Window& window, const Spa
   p.dst = {d.dst, 64 * L};
   p.read_beats = 4;
   for (auto& field : p.reads) p.read_beats += field.beats();
+  p.fill = timing::rsa_public_fill(d.cls);
+  p.val = timing::rsa_public_val(d.cls);
+  p.seq = timing::rsa_public_seq(d.cls);
   p.drain = timing::rsa_public_drain(d.cls);
   p.span = timing::rsa_public_span(d.cls);
 

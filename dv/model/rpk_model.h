@@ -58,6 +58,11 @@ constexpr uint64_t kDecFailSpan = 128;
 constexpr uint64_t kFillBase = 160;
 constexpr uint64_t kDrainBase = 96;
 
+constexpr unsigned kEntropyDepth = 32;
+constexpr uint64_t kEntropyStallBound = 2048;
+// bank clear after a job's result, "Job timing" (RSA_PUBLIC layout)
+constexpr uint64_t kBankClearCycles = 386;
+
 const char* code_name(unsigned code);
 
 struct Descriptor {
@@ -113,6 +118,11 @@ struct JobPrediction {
   uint8_t code = kOk;
   bool early = false;
   bool cpl_lost = false;
+  uint32_t tag = 0;
+  bool irq_done = false;
+  uint64_t fill = 0;
+  uint64_t val = 0;
+  uint64_t seq = 0;
   uint64_t span = 0;
   uint64_t drain = 0;
   uint64_t read_beats = 0;
@@ -147,6 +157,35 @@ uint64_t rsa_public_drain(unsigned cls);
 uint64_t rsa_public_span(unsigned cls);
 }  // namespace timing
 
+// entropy buffer occupancy, a repeated word flushes it
+class EntropyBuffer {
+ public:
+  bool full() const { return count_ >= kEntropyDepth; }
+  unsigned count() const { return count_; }
+  uint64_t flushes() const { return flushes_; }
+  void clear() {
+    count_ = 0;
+    primed_ = false;
+  }
+  void accept(uint64_t word) {
+    if (primed_ && word == last_) {
+      count_ = 0;
+      primed_ = false;
+      flushes_++;
+      return;
+    }
+    count_++;
+    last_ = word;
+    primed_ = true;
+  }
+
+ private:
+  unsigned count_ = 0;
+  bool primed_ = false;
+  uint64_t last_ = 0;
+  uint64_t flushes_ = 0;
+};
+
 // the transaction-level model of one job
 class Model {
  public:
@@ -155,6 +194,7 @@ class Model {
   std::vector<Field> write_fields(const Descriptor& desc) const;
   bool pair_field(const Descriptor& desc, Field* pair) const;
   bool implemented(uint8_t opcode) const { return opcode == kOpRsaPublic; }
+  static unsigned entropy_words(uint8_t opcode) { return opcode == kOpRsaPublic ? 0 : 1; }
 
   JobPrediction predict(uint64_t desc_addr, const Window& window, const SparseMemory& memory,
                         const BusFaults& faults) const;

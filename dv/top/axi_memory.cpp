@@ -20,6 +20,7 @@ void AxiMemory::reset() {
   responses_.clear();
   writes_open_ = 0;
   ar_waiting_ = aw_waiting_ = w_waiting_ = false;
+  r_held_ = b_held_ = false;
   aw_valid_before_ = false;
 }
 
@@ -44,9 +45,10 @@ void AxiMemory::drive(AxiResponse& out, uint64_t cycle) {
   out.rresp = kRespOkay;
   out.rid = 0;
   std::memset(out.rdata, 0, sizeof out.rdata);
+  // a response once presented stays until it is taken
   if (!reads_.empty()) {
     const ReadBurst& burst = reads_.front();
-    if (cycle >= burst.accepted + config.read_latency) {
+    if (cycle >= burst.accepted + config.read_latency && (r_held_ || !stall(config.r_stall))) {
       uint64_t addr = burst.addr + uint64_t(burst.sent) * kBeatBytes;
       out.rvalid = true;
       out.rlast = burst.sent + 1 == burst.beats;
@@ -64,7 +66,7 @@ void AxiMemory::drive(AxiResponse& out, uint64_t cycle) {
   out.bvalid = false;
   out.bresp = kRespOkay;
   out.bid = 0;
-  if (!responses_.empty() && cycle >= responses_.front().due) {
+  if (!responses_.empty() && cycle >= responses_.front().due && (b_held_ || !stall(config.b_stall))) {
     out.bvalid = true;
     out.bresp = responses_.front().resp;
   }
@@ -106,6 +108,8 @@ void AxiMemory::sample(const AxiRequest& in, const AxiResponse& out, uint64_t cy
   if (w_waiting_ && (!in.wvalid || in.wstrb != previous_.wstrb || in.wlast != previous_.wlast ||
                      std::memcmp(in.wdata, previous_.wdata, sizeof in.wdata)))
     violation(cycle, "W changed or dropped before its handshake");
+  r_held_ = out.rvalid && !in.rready;
+  b_held_ = out.bvalid && !in.bready;
   ar_waiting_ = in.arvalid && !out.arready;
   aw_waiting_ = in.awvalid && !out.awready;
   w_waiting_ = in.wvalid && !out.wready;

@@ -18,6 +18,8 @@ struct AxiMemoryConfig {
   double ar_stall = 0;
   double aw_stall = 0;
   double w_stall = 0;
+  double r_stall = 0;
+  double b_stall = 0;
   uint64_t seed = 1;
 };
 
@@ -90,6 +92,8 @@ class AxiMemory {
   bool ar_waiting_ = false;
   bool aw_waiting_ = false;
   bool w_waiting_ = false;
+  bool r_held_ = false;
+  bool b_held_ = false;
   bool aw_valid_before_ = false;
   uint64_t aw_valid_since_ = 0;
   uint64_t since_reset_ = 0;

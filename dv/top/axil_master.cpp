@@ -92,7 +92,10 @@ void AxilMaster::sample(const AxilRequest& in, const AxilResponse& out, uint64_t
   }
   // responses above only count requests from earlier cycles
   if (write_.active) {
-    if (in.awvalid && out.awready) write_.aw_done = true;
+    if (in.awvalid && out.awready) {
+      write_.aw_done = true;
+      write_accept_cycle = cycle;
+    }
     if (in.wvalid && out.wready) write_.w_done = true;
   }
   if (read_.active && in.arvalid && out.arready) {

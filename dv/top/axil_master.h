@@ -31,6 +31,7 @@ class AxilMaster {
   uint8_t read_resp = 0;
   uint32_t read_data = 0;
   uint64_t read_accept_cycle = 0;
+  uint64_t write_accept_cycle = 0;
   uint64_t read_done_cycle = 0;
   uint64_t write_done_cycle = 0;
 

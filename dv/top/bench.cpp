@@ -208,6 +208,14 @@ void Bench::tick(unsigned cycles) {
       }
     }
 
+    // the entropy buffer never takes a word while full
+    if (in_reset) {
+      entropy_buffer_.clear();
+    } else if (ent_valid_ && ent_ready_) {
+      check(!entropy_buffer_.full(), "entropy port took a word with %u words buffered", entropy_buffer_.count());
+      entropy_buffer_.accept(ent_data_);
+    }
+
     axi_.sample(axi_req_, axi_resp_, cycle_, in_reset);
     axil_.sample(axil_req_, axil_resp_, cycle_, in_reset);
     entropy_.sample(ent_ready_, in_reset);
@@ -250,6 +258,14 @@ void Bench::lose_state() {
   zeroized_seen_ = false;
   entropy_early_ = false;
   engine_aborted_ = false;
+  grant_current_ = 0;
+  grant_count_ = 0;
+  bank_owner_[0] = bank_owner_[1] = nullptr;
+  bank_free_[0] = bank_free_[1] = 0;
+  clear_end_ = 0;
+  banks_known_ = true;
+  eligibility_changes_.clear();
+  entropy_buffer_.clear();
   axil_.reset();
 }
 
@@ -341,6 +357,65 @@ void Bench::scan_beat(uint64_t addr, const uint8_t* data, const Job* job) {
   }
 }
 
+// cycle in which a queued job's validator starts
+uint64_t Bench::queued_start(const Job* job) const {
+  uint64_t start = job->t0 + job->pred.fill;
+  const Job* ahead = job->previous;
+  if (ahead && ahead->done && !ahead->pred.early) start = std::max(start, ahead->cpl_valid - ahead->pred.drain);
+  return start;
+}
+
+bool Bench::eligible(unsigned r) const {
+  const RingState& rs = rings_[r];
+  return rs.configured && rs.enabled && !rs.aborting && rs.fetch_next < rs.head;
+}
+
+void Bench::note_eligibility(unsigned r) {
+  while (!eligibility_changes_.empty() && eligibility_changes_.front().cycle + schedule_guard < cycle_)
+    eligibility_changes_.pop_front();
+  eligibility_changes_.push_back({cycle_, r, eligible(r)});
+}
+
+// the grant must follow from the eligible rings at some point of the recent register writes
+void Bench::check_grant(unsigned r, uint64_t cycle) {
+  unsigned now = 0;
+  for (unsigned q = 0; q < 4; q++) now |= eligible(q) ? 1u << q : 0;
+  std::vector<unsigned> masks{now};
+  unsigned mask = now;
+  for (auto it = eligibility_changes_.rbegin(); it != eligibility_changes_.rend(); ++it) {
+    if (it->cycle + schedule_guard < cycle) break;
+    mask = (mask & ~(1u << it->ring)) | (it->before ? 1u << it->ring : 0);
+    masks.push_back(mask);
+  }
+
+  auto grant = [this](unsigned m) -> int {
+    unsigned c = grant_current_;
+    if ((m >> c & 1) && grant_count_ < rings_[c].setup.weight) return int(c);
+    for (unsigned step = 1; step <= 4; step++)
+      if (m >> ((c + step) % 4) & 1) return int((c + step) % 4);
+    return -1;
+  };
+  bool matched = false;
+  std::string expected;
+  for (unsigned m : masks) {
+    int g = grant(m);
+    if (g < 0) continue;
+    if (unsigned(g) == r) matched = true;
+    expected += " " + std::to_string(g);
+  }
+  if (check_schedule) {
+    schedule_checks_++;
+    check(matched, "ring %u granted a fetch, the round-robin expects ring%s (current %u, %u granted in a row)", r,
+          expected.c_str(), grant_current_, grant_count_);
+  }
+  if (r == grant_current_ && grant_count_ < rings_[r].setup.weight) {
+    grant_count_++;
+  } else {
+    grant_current_ = r;
+    grant_count_ = 1;
+  }
+}
+
 bool Bench::in_window(unsigned r, uint64_t addr, uint64_t bytes) const {
   Window window{rings_[r].setup.win_base, rings_[r].setup.win_limit};
   return window.contains(addr, bytes);
@@ -357,7 +432,7 @@ void Bench::on_read_addr(uint64_t cycle, uint64_t addr, unsigned beats) {
     RingState& rs = rings_[r];
     if (!rs.configured || rs.fetch_next >= rs.head || addr != rs.desc_addr(rs.fetch_next)) continue;
     Job* job = rs.jobs[rs.fetch_next].get();
-    check(rs.enabled || cycle <= rs.disable_cycle + 2, "ring %u fetched descriptor %u while disabled", r,
+    check(rs.enabled || rs.disabling || cycle <= rs.disable_cycle + 2, "ring %u fetched descriptor %u while disabled", r,
           rs.fetch_next);
     check(!rs.aborting, "ring %u fetched descriptor %u during its abort", r, rs.fetch_next);
     check(beats <= 4, "descriptor fetch of %u beats", beats);
@@ -368,6 +443,7 @@ void Bench::on_read_addr(uint64_t cycle, uint64_t addr, unsigned beats) {
     job->previous = in_flight_.empty() ? nullptr : in_flight_.back();
     Window window{rs.setup.win_base, rs.setup.win_limit};
     job->pred = model.predict(job->desc_addr, window, reference_, axi_.faults);
+    check_grant(r, cycle);
     if (!job->pred.early && job->pred.dst_checked) reference_.write(job->pred.dst.addr, job->pred.dst_data);
     in_flight_.push_back(job);
     fetch_order_.push_back(r);
@@ -383,6 +459,7 @@ void Bench::on_read_addr(uint64_t cycle, uint64_t addr, unsigned beats) {
       if (addr < field.addr || end > field.end()) continue;
       check(in_window(job->ring, addr, end - addr), "read 0x%llx outside the window of ring %u",
             (unsigned long long)addr, job->ring);
+      if (!job->pred.early && !job->first_read && field.addr != job->desc_addr) take_bank(job, cycle);
 
       // a read that overlaps an earlier job's destination waits for its acknowledged writes
       for (Job* ahead : in_flight_) {
@@ -488,9 +565,54 @@ void Bench::on_write_resp(uint64_t cycle, uint64_t addr, uint8_t resp) {
   PendingWrite write = awaiting_b_.front();
   awaiting_b_.pop_front();
   check(write.addr == addr, "write response order");
-  if (write.kind == PendingWrite::kDestination)
+  if (write.kind == PendingWrite::kCompletion && write.job) write.job->cpl_resp = cycle;
+  if (write.kind == PendingWrite::kDestination) {
     for (uint64_t beat = write.addr; beat < write.addr + uint64_t(write.total) * kBeatBytes; beat += kBeatBytes)
       write.job->dst_acked.insert(beat);
+    bool all = true;
+    for (const Field& out : write.job->pred.writes)
+      for (uint64_t beat = out.addr; beat < out.end(); beat += kBeatBytes) all &= write.job->dst_acked.count(beat) > 0;
+    if (all) release_bank(write.job, cycle);
+  }
+}
+
+// the fill's first read command waits for a free bank and for overlapping results of the job ahead
+void Bench::take_bank(Job* job, uint64_t cycle) {
+  job->first_read = cycle;
+  int bank = -1;
+  for (int b = 0; b < 2; b++)
+    if (!bank_owner_[b] && (bank < 0 || bank_free_[b] < bank_free_[bank])) bank = b;
+  if (!check(bank >= 0, "ring %u job %u started its fill while both operand banks are held", job->ring, job->k)) return;
+  bank_owner_[bank] = job;
+  job->bank = bank;
+  uint64_t command = bank_free_[bank] + 1;
+  Job* ahead = job->previous;
+  if (ahead && !ahead->pred.early) {
+    Field cpl{ahead->desc_addr + kCplOffset, kBeatBytes};
+    for (const Field& in : job->pred.reads) {
+      for (const Field& out : ahead->pred.writes)
+        if (overlaps(in.addr, in.end(), out.addr, out.end())) command = std::max(command, ahead->result_resp + 3);
+      if (overlaps(in.addr, in.end(), cpl.addr, cpl.end())) command = std::max(command, ahead->cpl_resp + 3);
+    }
+  }
+  job->fill_earliest = command;
+  if (!banks_known_) return;
+  if (bus_log_)
+    info("ring %u job %u takes bank %d, first read command no earlier than %llu", job->ring, job->k, bank,
+         (unsigned long long)command);
+  bool exact = command > job->t0 + 100 && axi_.config.ar_stall == 0;
+  check(exact ? cycle == command + 2 : cycle >= command + 2,
+        "ring %u job %u first operand read at %llu, the bank and ordering rules give %s%llu", job->ring, job->k,
+        (unsigned long long)cycle, exact ? "" : "no earlier than ", (unsigned long long)(command + 2));
+}
+
+void Bench::release_bank(Job* job, uint64_t cycle) {
+  job->result_resp = cycle;
+  if (job->bank < 0 || bank_owner_[job->bank] != job) return;
+  uint64_t start = std::max(cycle + 3, clear_end_ + 1);
+  clear_end_ = start + kBankClearCycles - 1;
+  bank_free_[job->bank] = clear_end_ + 1;
+  bank_owner_[job->bank] = nullptr;
 }
 
 void Bench::complete(unsigned r, uint32_t k, Job* job, const uint8_t* data, uint16_t strobe) {
@@ -505,11 +627,9 @@ void Bench::complete(unsigned r, uint32_t k, Job* job, const uint8_t* data, uint
   check(record.done == 1 && rest_zero, "ring %u job %u completion record %s: DONE byte or bytes 8-15 wrong", r, k,
         hex);
   check(record.seq == uint16_t(k), "ring %u job %u completion SEQ %u", r, k, record.seq);
-  // a record for a descriptor that was never fetched cannot carry its tag
-  uint32_t tag = job->fetched ? job->desc.tag : 0;
-  bool tag_known = !job->fetched || !axi_.faults.read.count(job->desc_addr) || record.tag != 0;
-  check(!tag_known || record.tag == tag, "ring %u job %u completion TAG 0x%08x, expected 0x%08x", r, k, record.tag,
-        tag);
+  // a record for a descriptor that was never fetched, or not read whole, carries TAG 0
+  uint32_t tag = job->fetched ? job->pred.tag : 0;
+  check(record.tag == tag, "ring %u job %u completion TAG 0x%08x, expected 0x%08x", r, k, record.tag, tag);
   check(k == rs.tail, "ring %u completion for job %u while TAIL is %u", r, k, rs.tail);
 
   bool lost = false;
@@ -537,17 +657,17 @@ void Bench::complete(unsigned r, uint32_t k, Job* job, const uint8_t* data, uint
     check_job(job);
   }
 
+  // the flags of a descriptor that was never fetched are unknown to the engine
   if (lost) {
     errcnt_[kCplBus]++;
     errcnt_slack_[record.code]++;
     rs.irq_status |= reg::kIrqError;
-    if (job->desc.flags & kFlagIrq) rs.irq_slack |= reg::kIrqDone;
+    if (job->pred.irq_done) rs.irq_slack |= reg::kIrqDone;
   } else {
     errcnt_[record.code]++;
-    bool flags_lost = job->fetched && axi_.faults.read.count(job->desc_addr);
-    if ((job->desc.flags & kFlagIrq) && flags_lost)
+    if (!job->fetched && (job->desc.flags & kFlagIrq))
       rs.irq_slack |= reg::kIrqDone;
-    else if (job->desc.flags & kFlagIrq)
+    else if (job->fetched && job->pred.irq_done)
       rs.irq_status |= reg::kIrqDone;
     if (record.code != kOk) rs.irq_status |= reg::kIrqError;
   }
@@ -566,31 +686,23 @@ void Bench::check_job(Job* job) {
           job->desc.opcode, job->desc.cls, code_name(job->code), (unsigned long long)job->span,
           (unsigned long long)p.span);
   } else if (!p.early) {
-    uint64_t fill = kFillBase + 2 * p.read_beats;
-    uint64_t start = job->t0 + fill;
+    // validator start: latest of t0 + T_FILL, the end of the fill and the sequencer done of the job ahead
     Job* ahead = job->previous;
-    if (ahead && ahead->done && !ahead->pred.early) start = std::max(start, ahead->cpl_valid - ahead->pred.drain);
-    uint64_t expected = start - job->t0 + (p.span - fill);
-    bool equal = job->span == expected;
+    uint64_t started = job->cpl_valid - p.val - p.seq - p.drain;
+    uint64_t low = job->t0 + p.fill;
+    if (ahead && ahead->done && !ahead->pred.early) low = std::max(low, ahead->cpl_valid - ahead->pred.drain);
+    bool delayed = job->fill_earliest > job->t0 + 100;
+    uint64_t high = delayed ? std::max(low, job->fill_earliest + p.fill) : low;
+    bool ok = started >= low && started <= high;
     if (strict_queued_span)
-      check(equal, "ring %u job %u queued span %llu, model %llu", job->ring, job->k, (unsigned long long)job->span,
-            (unsigned long long)expected);
-    else if (!equal)
-      info("note: ring %u job %u queued span %llu, model %llu", job->ring, job->k, (unsigned long long)job->span,
-           (unsigned long long)expected);
-
-    // the wait ends no later than the completion of the job ahead
-    uint64_t latest = job->t0 + p.span;
-    if (ahead && ahead->done) latest = std::max(latest, ahead->cpl_valid + (p.span - fill));
-    bool same_page = false;
-    if (ahead)
-      for (const Field& in : p.reads)
-        for (const Field& out : ahead->pred.writes)
-          same_page |= overlaps(in.addr >> 12, (in.end() + 0xfff) >> 12, out.addr >> 12, (out.end() + 0xfff) >> 12);
-    check(job->span >= p.span && job->t0 + job->span <= latest,
-          "ring %u job %u queued span %llu outside [%llu, %llu]%s", job->ring, job->k, (unsigned long long)job->span,
-          (unsigned long long)p.span, (unsigned long long)(latest - job->t0),
-          same_page ? ", its operands share a 4 KiB page with the destination of the job ahead" : "");
+      check(ok, "ring %u job %u queued span %llu, model %llu%s%llu (validator start %+lld after t0 + T_FILL, "
+            "fill %s, ring %u job %u ahead)", job->ring, job->k, (unsigned long long)job->span,
+            (unsigned long long)(low - job->t0 + p.val + p.seq + p.drain), delayed ? " to " : "",
+            delayed ? (unsigned long long)(high - job->t0 + p.val + p.seq + p.drain) : 0ull,
+            (long long)started - (long long)(job->t0 + p.fill), delayed ? "delayed" : "not delayed",
+            ahead ? ahead->ring : 0, ahead ? ahead->k : 0);
+    else if (!ok)
+      info("note: ring %u job %u queued span %llu outside the model", job->ring, job->k, (unsigned long long)job->span);
   } else {
     check(job->span >= kDecFailSpan, "ring %u job %u early span %llu below %llu", job->ring, job->k,
           (unsigned long long)job->span, (unsigned long long)kDecFailSpan);
@@ -662,17 +774,25 @@ void Bench::configure_ring(unsigned r, const RingSetup& setup) {
 }
 
 uint8_t Bench::enable_ring(unsigned r, bool on) {
+  // the state changes when the write starts and is taken back if refused
+  RingState& rs = rings_[r];
+  bool was = rs.enabled;
+  note_eligibility(r);
+  rs.enabled = on;
+  rs.disabling = was && !on;
   uint8_t resp = write(reg::ring(r, reg::kRingCtrl), on ? reg::kEnable : 0);
-  if (resp == kRespOkay) {
-    rings_[r].enabled = on;
-    if (!on) rings_[r].disable_cycle = cycle_;
-  }
+  note_eligibility(r);
+  rs.disabling = false;
+  if (resp != kRespOkay) rs.enabled = was;
+  if (resp == kRespOkay && !on) rs.disable_cycle = cycle_;
   return resp;
 }
 
 uint8_t Bench::abort_ring(unsigned r) {
   RingState& rs = rings_[r];
+  note_eligibility(r);
   rs.aborting = true;
+  banks_known_ = false;
   for (auto& [k, job] : rs.jobs)
     if (k >= rs.tail && k < rs.head) job->abort_allowed = true;
   uint8_t resp = write(reg::ring(r, reg::kRingCtrl), reg::kAbort);
@@ -733,8 +853,11 @@ Job* Bench::place(unsigned r, const Descriptor& desc) {
 }
 
 uint8_t Bench::doorbell(unsigned r, uint32_t count) {
+  note_eligibility(r);
+  rings_[r].head += count;
   uint8_t resp = write(reg::ring(r, reg::kDoorbell), count);
-  if (resp == kRespOkay) rings_[r].head += count;
+  note_eligibility(r);
+  if (resp != kRespOkay) rings_[r].head -= count;
   return resp;
 }
 
@@ -778,6 +901,41 @@ void Bench::engine_abort() {
   engine_abort_cycle_ = cycle_;
   w_presented_at_abort_ = axi_req_.wvalid && !axi_resp_.wready;
   for (auto& rs : rings_) rs.enabled = false;
+}
+
+// jobs in flight at an engine abort posted nothing and are fetched again from TAIL
+void Bench::engine_abort_settled() {
+  check(pending_writes_.empty() && awaiting_b_.empty(), "write bursts still open after the engine abort");
+  for (Job* job : in_flight_) {
+    job->fetched = false;
+    job->first = false;
+    job->previous = nullptr;
+    job->cpl_valid = 0;
+    job->pred = JobPrediction{};
+    job->dst_count.clear();
+    job->dst_seen.clear();
+    job->dst_strobe.clear();
+    job->dst_acked.clear();
+  }
+  in_flight_.clear();
+  pending_writes_.clear();
+  awaiting_b_.clear();
+  bank_owner_[0] = bank_owner_[1] = nullptr;
+  banks_known_ = false;
+  for (auto& rs : rings_) {
+    rs.fetch_next = rs.tail;
+    rs.cpl_next = rs.tail;
+  }
+  engine_aborted_ = false;
+}
+
+uint8_t Bench::clear_errcnt(unsigned code, uint32_t value, uint8_t strobe) {
+  uint8_t resp = write(uint16_t(reg::kErrcnt + 4 * code), value, strobe);
+  if (resp == kRespOkay) {
+    errcnt_[code] = 0;
+    errcnt_slack_[code] = 0;
+  }
+  return resp;
 }
 
 bool Bench::irq_pin(unsigned r) const { return irq_ >> r & 1; }

@@ -89,12 +89,18 @@ struct Job {
   std::map<uint64_t, SparseMemory::Beat> dst_seen;
   std::map<uint64_t, uint16_t> dst_strobe;
   std::set<uint64_t> dst_acked;
+  uint64_t first_read = 0;
+  uint64_t fill_earliest = 0;
+  uint64_t result_resp = 0;
+  uint64_t cpl_resp = 0;
+  int bank = -1;
 };
 
 struct RingState {
   RingSetup setup;
   bool configured = false;
   bool enabled = false;
+  bool disabling = false;
   bool aborting = false;
   uint32_t head = 0;
   uint32_t placed = 0;
@@ -153,6 +159,8 @@ class Bench {
   bool wait_jobs(uint64_t timeout);
   bool wait_until(const std::function<bool()>& condition, uint64_t timeout);
   void engine_abort();
+  void engine_abort_settled();
+  uint8_t clear_errcnt(unsigned code, uint32_t value, uint8_t strobe = 0xf);
 
   // checks
   void check_counters();
@@ -177,8 +185,12 @@ class Bench {
   bool entropy_ready_seen_before_zeroized() const { return entropy_early_; }
   uint64_t errors() const { return errors_; }
   bool irq_pin(unsigned r) const;
-  bool strict_queued_span = false;
+  bool strict_queued_span = true;
   bool check_spans = true;
+  bool check_schedule = true;
+  uint64_t schedule_guard = 200;
+  uint64_t schedule_checks() const { return schedule_checks_; }
+  const EntropyBuffer& entropy_buffer() const { return entropy_buffer_; }
   Model model;
 
  private:
@@ -205,6 +217,10 @@ class Bench {
   void apply_outputs();
   void drive_inputs();
   bool in_window(unsigned r, uint64_t addr, uint64_t bytes) const;
+  bool eligible(unsigned r) const;
+  void note_eligibility(unsigned r);
+  void check_grant(unsigned r, uint64_t cycle);
+  uint64_t queued_start(const Job* job) const;
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vrpk_top> top_;
@@ -261,6 +277,27 @@ class Bench {
   bool engine_aborted_ = false;
   uint64_t engine_abort_cycle_ = 0;
   std::mt19937_64 rng_;
+
+  // weighted round-robin reference
+  struct EligibilityChange {
+    uint64_t cycle;
+    unsigned ring;
+    bool before;
+  };
+  unsigned grant_current_ = 0;
+  unsigned grant_count_ = 0;
+  std::deque<EligibilityChange> eligibility_changes_;
+  uint64_t schedule_checks_ = 0;
+
+  EntropyBuffer entropy_buffer_;
+
+  // operand banks, held from a fill to the last result response, then cleared
+  Job* bank_owner_[2] = {nullptr, nullptr};
+  uint64_t bank_free_[2] = {0, 0};
+  uint64_t clear_end_ = 0;
+  bool banks_known_ = true;
+  void take_bank(Job* job, uint64_t cycle);
+  void release_bank(Job* job, uint64_t cycle);
 };
 
 }  // namespace rpk

@@ -74,14 +74,30 @@ void start(Bench& bench, unsigned rings, unsigned size_log2) {
 
 RsaJob place_rsa(Bench& bench, unsigned r, unsigned cls, const RsaOperands& operands, uint8_t flags, uint32_t tag,
                  bool cross_page) {
+  uint64_t src0 = bench.alloc(r, 64 * cls, cross_page);
+  uint64_t src1 = bench.alloc(r, 64 * cls + 16, cross_page);
+  uint64_t dst = bench.alloc(r, 64 * cls, cross_page);
+  RsaJob job = place_rsa_at(bench, r, cls, operands, src0, src1, dst, flags);
+  if (tag) {
+    job.job->desc.tag = tag;
+    uint8_t bytes[kDescBytes];
+    job.job->desc.pack(bytes);
+    bench.put(job.job->desc_addr, std::vector<uint8_t>(bytes, bytes + kCplOffset));
+  }
+  return job;
+}
+
+// operands at chosen addresses, a message or key left empty keeps what memory holds
+RsaJob place_rsa_at(Bench& bench, unsigned r, unsigned cls, const RsaOperands& operands, uint64_t src0, uint64_t src1,
+                    uint64_t dst, uint8_t flags) {
   RsaJob job;
-  job.src0 = bench.alloc(r, 64 * cls, cross_page);
-  job.src1 = bench.alloc(r, 64 * cls + 16, cross_page);
-  job.dst = bench.alloc(r, 64 * cls, cross_page);
+  job.src0 = src0;
+  job.src1 = src1;
+  job.dst = dst;
   std::vector<uint8_t> key = operands.modulus;
   key.insert(key.end(), operands.exponent.begin(), operands.exponent.end());
-  bench.put(job.src0, operands.message);
-  bench.put(job.src1, key);
+  if (!operands.message.empty()) bench.put(job.src0, operands.message);
+  if (!operands.modulus.empty()) bench.put(job.src1, key);
   std::vector<uint8_t> stale(64 * cls);
   for (auto& byte : stale) byte = uint8_t(bench.rng()());
   bench.put(job.dst, stale);
@@ -90,7 +106,7 @@ RsaJob place_rsa(Bench& bench, unsigned r, unsigned cls, const RsaOperands& oper
   desc.opcode = kOpRsaPublic;
   desc.cls = uint8_t(cls);
   desc.flags = flags;
-  desc.tag = tag ? tag : uint32_t(bench.rng()());
+  desc.tag = uint32_t(bench.rng()());
   desc.src0 = job.src0;
   desc.src1 = job.src1;
   desc.dst = job.dst;

@@ -33,6 +33,8 @@ RingSetup standard_ring(unsigned r, unsigned size_log2 = 4, unsigned weight = 1)
 void start(Bench& bench, unsigned rings = 1, unsigned size_log2 = 4);
 RsaJob place_rsa(Bench& bench, unsigned r, unsigned cls, const RsaOperands& operands, uint8_t flags = 0,
                  uint32_t tag = 0, bool cross_page = false);
+RsaJob place_rsa_at(Bench& bench, unsigned r, unsigned cls, const RsaOperands& operands, uint64_t src0, uint64_t src1,
+                    uint64_t dst, uint8_t flags = 0);
 Job* place_early(Bench& bench, unsigned r, uint8_t opcode, uint8_t cls, uint8_t flags = 0, uint32_t tag = 0);
 bool run(Bench& bench, unsigned r, unsigned count, uint64_t timeout);
 uint64_t rsa_timeout(unsigned cls, unsigned jobs);

@@ -157,6 +157,36 @@ static void model_decode_and_layout() {
                      timing::rsa_public_drain(1),
          "span is the sum of its phases");
   expect(timing::row(8) == 6 && timing::row(64) == 32 && timing::c4(9) == 3, "c(m) and P(m)");
+  expect(timing::mul(8) == 60 && timing::mul(16) == 142 && timing::mul(64) == 2062, "MUL(m)");
+  expect(timing::rsa_public_span(1) == 2322 && timing::rsa_public_span(2) == 5156, "class 1 and 2 spans");
+
+  // a descriptor with a failed beat gives DESC_BUS, TAG 0 and no DONE
+  SparseMemory memory;
+  uint8_t raw_desc[kDescBytes];
+  d.pack(raw_desc);
+  memory.write(0x1000, raw_desc, kDescBytes);
+  BusFaults faults;
+  faults.read[0x1020] = 2;
+  JobPrediction p = model.predict(0x1000, Window{0, 0x10000}, memory, faults);
+  expect(p.code == kDescBus && p.early && p.tag == 0 && !p.irq_done, "DESC_BUS prediction");
+  faults.read.clear();
+  x = d;
+  x.opcode = 0x77;
+  x.pack(raw_desc);
+  memory.write(0x1000, raw_desc, kDescBytes);
+  p = model.predict(0x1000, Window{0, 0x10000}, memory, faults);
+  expect(p.code == kBadOpcode && p.tag == d.tag && p.irq_done, "early error keeps TAG and DONE");
+
+  // the entropy buffer fills to 32 and a repeated word empties it
+  EntropyBuffer buffer;
+  for (uint64_t w = 1; w <= 31; w++) buffer.accept(w);
+  expect(!buffer.full() && buffer.count() == 31, "entropy buffer below full");
+  buffer.accept(31);
+  expect(buffer.count() == 0 && buffer.flushes() == 1, "repeated word flushes");
+  buffer.accept(31);
+  expect(buffer.count() == 1, "comparison restarts after a flush");
+  for (uint64_t w = 100; w < 131; w++) buffer.accept(w);
+  expect(buffer.full(), "entropy buffer full at 32");
   printf("model class 1 span %llu, class 8 span %llu\n", (unsigned long long)span,
          (unsigned long long)timing::rsa_public_span(8));
 }

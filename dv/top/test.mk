@@ -13,6 +13,8 @@ TOP_HEADERS  := $(wildcard dv/top/*.h dv/model/*.h)
 TOP_RTL      := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/rpk_top.f rtl/macros.f 2>/dev/null)
 
 TOP_CASES    := rsa-classes rsa-chosen rsa-malformed decoder bus-errors desc-bus rings interrupts ordering \
+                overlap-windows wrr-partial wrr-midrun engine-abort-reenable errcnt-clear chained-overlap \
+                entropy-scan back-to-back reset-midjob \
                 chained latency ring-abort engine-abort reset registers ports
 TOP_MIX_SEEDS := 1 2 3 4
 

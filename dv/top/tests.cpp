@@ -828,11 +828,14 @@ void registers(Bench& b) {
 
   // doorbell rules
   b.check(b.enable_ring(r, false) == kRespOkay, "disable");
+  b.expect_read(reg::ring(r, reg::kDoorbell), 0, "DOORBELL reads 0");
   b.expect_write(reg::ring(r, reg::kDoorbell), 9, kRespSlvErr, "DOORBELL past the entry count");
   b.expect_read(reg::ring(r, reg::kHead), 0, "HEAD after a refused doorbell");
   for (unsigned i = 0; i < 3; i++) place_rsa(b, r, 1, random_rsa(b.rng(), 1), kFlagIrq);
   b.check(b.doorbell(r, 3) == kRespOkay, "DOORBELL on a disabled ring");
   b.expect_read(reg::ring(r, reg::kHead), 3, "HEAD after a doorbell");
+  for (unsigned q = 0; q < 4; q++) b.expect_read(reg::ring(q, reg::kDoorbell), 0, "DOORBELL reads 0");
+  b.expect_read(reg::kCtrl, 0, "CTRL reads 0");
   b.expect_read(reg::ring(r, reg::kRingStatus), 3u << 16, "STATUS pending on a disabled ring");
   b.expect_write(reg::ring(r, reg::kDoorbell), 6, kRespSlvErr, "DOORBELL that would pass the entry count");
   b.expect_write(reg::ring(r, reg::kSize), 4, kRespSlvErr, "SIZE with descriptors pending");
@@ -886,6 +889,19 @@ void ports(Bench& b) {
           (unsigned long long)b.keys().accepted);
   for (unsigned s = 0; s < 8; s++) b.expect_read(uint16_t(reg::kSlotStatus + 4 * s), 0, "SLOT_STATUS");
   b.info("note: entropy words delivered with repeated words: %zu", b.entropy().delivered.size());
+
+  // a DRBG that never delivers, then one that repeats every word, past the stall bound
+  for (unsigned mode = 0; mode < 2; mode++) {
+    b.entropy().stall = mode == 0 ? 1.0 : 0;
+    b.entropy().repeat = mode == 1 ? 1.0 : 0;
+    RsaJob job = place_rsa(b, 0, 2, random_rsa(b.rng(), 2));
+    run(b, 0, 1, rsa_timeout(2, 1));
+    b.check(job.job->code == kOk && job.job->span > kEntropyStallBound,
+            "RSA_PUBLIC with a %s DRBG posted %s after %llu cycles", mode ? "repeating" : "silent",
+            code_name(job.job->code), (unsigned long long)job.job->span);
+  }
+  b.check(b.entropy_buffer().flushes() > 100, "a DRBG repeating every word flushed the buffer %llu times",
+          (unsigned long long)b.entropy_buffer().flushes());
   final_checks(b);
 }
 
@@ -955,6 +971,435 @@ void random_mix(Bench& b) {
   final_checks(b);
 }
 
+// two rings whose windows share a middle part
+struct SharedWindows {
+  uint64_t own0;
+  uint64_t shared;
+  uint64_t own1;
+  uint64_t next0;
+  uint64_t next_shared;
+  uint64_t next1;
+};
+
+SharedWindows shared_windows(Bench& b, unsigned weight0 = 1, unsigned weight1 = 1) {
+  b.reset();
+  b.wait_zeroized();
+  const uint64_t span = 0x10'0000;
+  SharedWindows w;
+  w.own0 = 0x0000'2000'0000ull;
+  w.shared = w.own0 + span;
+  w.own1 = w.shared + span;
+  RingSetup r0;
+  r0.win_base = w.own0;
+  r0.win_limit = w.shared + span;
+  r0.base = w.own0 + 0x100;
+  r0.size_log2 = 4;
+  r0.weight = weight0;
+  RingSetup r1;
+  r1.win_base = w.shared;
+  r1.win_limit = w.own1 + span;
+  r1.base = w.own1 + 0x200;
+  r1.size_log2 = 4;
+  r1.weight = weight1;
+  b.configure_ring(0, r0);
+  b.configure_ring(1, r1);
+  for (unsigned r = 0; r < 2; r++) b.check(b.enable_ring(r) == kRespOkay, "ring %u enable", r);
+  w.next0 = w.own0 + 0x1000;
+  w.next_shared = w.shared + 0x1000;
+  w.next1 = w.own1 + 0x1000;
+  return w;
+}
+
+uint64_t take(uint64_t& next, uint64_t bytes) {
+  uint64_t addr = next;
+  next += (bytes + 0xff) / 0x100 * 0x100;
+  return addr;
+}
+
+// each job's accesses stay in its own ring's window where the windows overlap
+void overlap_windows(Bench& b) {
+  SharedWindows w = shared_windows(b);
+  for (unsigned round = 0; round < 3; round++) {
+    std::vector<std::pair<Job*, uint8_t>> expected;
+    for (unsigned i = 0; i < 3; i++) {
+      unsigned cls = 1 + (i + round) % 2;
+      RsaOperands op = random_rsa(b.rng(), cls);
+      uint64_t key = take(w.next_shared, 64 * cls + 16);
+      RsaJob a = place_rsa_at(b, 0, cls, op, take(w.next_shared, 64 * cls), key, take(w.next_shared, 64 * cls),
+                              kFlagIrq);
+      expected.push_back({a.job, kOk});
+      RsaOperands message{random_rsa(b.rng(), cls).message, {}, {}};
+      BIGNUM* n = from_bytes(op.modulus);
+      BIGNUM* m = from_bytes(message.message);
+      BN_CTX* ctx = BN_CTX_new();
+      BN_nnmod(m, m, n, ctx);
+      message.message = to_bytes(m, 64 * cls);
+      BN_CTX_free(ctx);
+      BN_free(n);
+      BN_free(m);
+      RsaJob shared_key = place_rsa_at(b, 1, cls, message, take(w.next1, 64 * cls), key,
+                                       take(w.next_shared, 64 * cls), kFlagIrq);
+      expected.push_back({shared_key.job, kOk});
+      RsaJob own = place_rsa_at(b, 1, cls, op, take(w.next1, 64 * cls), take(w.next1, 64 * cls + 16),
+                                take(w.next1, 64 * cls));
+      expected.push_back({own.job, kOk});
+    }
+    unsigned cls = 1;
+    RsaOperands op = random_rsa(b.rng(), cls);
+    RsaJob foreign_key = place_rsa_at(b, 0, cls, op, take(w.next0, 64), take(w.next1, 80), take(w.next_shared, 64));
+    expected.push_back({foreign_key.job, kBadPointer});
+    RsaJob foreign_dst = place_rsa_at(b, 1, cls, op, take(w.next_shared, 64), take(w.next_shared, 80),
+                                      take(w.next0, 64));
+    expected.push_back({foreign_dst.job, kBadPointer});
+    RsaJob edge = place_rsa_at(b, 1, cls, op, w.shared, take(w.next_shared, 80), take(w.next1, 64));
+    expected.push_back({edge.job, kOk});
+    RsaJob below = place_rsa_at(b, 1, cls, op, w.shared - 64, take(w.next_shared, 80), take(w.next1, 64));
+    expected.push_back({below.job, kBadPointer});
+
+    b.doorbell(0, 4);
+    b.doorbell(1, 9);
+    b.wait_jobs(rsa_timeout(2, 13));
+    for (auto& [job, code] : expected)
+      b.check(job->done && job->code == code, "round %u ring %u job %u posted %s, expected %s", round, job->ring,
+              job->k, code_name(job->code), code_name(code));
+  }
+  final_checks(b);
+}
+
+// the grant order follows the weights of the rings that are busy
+void wrr_partial(Bench& b) {
+  b.reset();
+  b.wait_zeroized();
+  const unsigned weights[4] = {4, 3, 1, 2};
+  for (unsigned r = 0; r < 4; r++) {
+    b.configure_ring(r, standard_ring(r, 6, weights[r]));
+    b.check(b.enable_ring(r) == kRespOkay, "ring %u enable", r);
+  }
+  for (unsigned i = 0; i < 30; i++) {
+    place_early(b, 1, kOpEcdsaSign, 1);
+    place_early(b, 3, 0x7f, 1);
+  }
+  b.doorbell(3, 30);
+  b.doorbell(1, 30);
+  b.wait_jobs(60 * 2000);
+
+  // runs of 3 then 2 while both rings were busy
+  const std::vector<unsigned>& order = b.fetch_order();
+  b.check(order.size() == 60, "%zu fetches, expected 60", order.size());
+  size_t index = 0;
+  while (index < order.size() && order[index] == order[0]) index++;
+  unsigned runs = 0;
+  while (index < order.size()) {
+    unsigned r = order[index];
+    size_t length = 0;
+    while (index + length < order.size() && order[index + length] == r) length++;
+    if (index + length >= order.size()) break;
+    b.check(length == weights[r], "ring %u granted %zu fetches in a row, weight %u", r, length, weights[r]);
+    runs++;
+    index += length;
+  }
+  b.check(runs >= 10, "only %u complete runs", runs);
+  b.check(b.schedule_checks() == order.size(), "%llu of %zu grants checked against the round-robin",
+          (unsigned long long)b.schedule_checks(), order.size());
+
+  // ring 2 alone, then ring 0 and ring 2
+  for (unsigned i = 0; i < 6; i++) place_early(b, 2, 0x7f, 1);
+  b.doorbell(2, 6);
+  b.wait_jobs(20000);
+  for (unsigned i = 0; i < 12; i++) {
+    place_early(b, 0, 0x7f, 1);
+    place_early(b, 2, kOpX25519, 4);
+  }
+  b.doorbell(2, 12);
+  b.doorbell(0, 12);
+  b.wait_jobs(30 * 2000);
+  b.check(b.schedule_checks() == b.fetch_order().size(), "%llu of %zu grants checked against the round-robin",
+          (unsigned long long)b.schedule_checks(), b.fetch_order().size());
+  final_checks(b);
+}
+
+// rings that become busy, idle or disabled while others are served
+void wrr_midrun(Bench& b) {
+  b.reset();
+  b.wait_zeroized();
+  const unsigned weights[4] = {2, 3, 4, 1};
+  for (unsigned r = 0; r < 4; r++) b.configure_ring(r, standard_ring(r, 6, weights[r]));
+  for (unsigned r : {1u, 3u}) b.check(b.enable_ring(r) == kRespOkay, "ring %u enable", r);
+  for (unsigned i = 0; i < 40; i++) {
+    place_early(b, 1, 0x7f, 1);
+    place_early(b, 3, kOpEcdsaSign, 2);
+  }
+  for (unsigned i = 0; i < 20; i++) {
+    place_early(b, 0, kOpEcdh, 1);
+    place_early(b, 2, 0x7f, 1);
+  }
+  b.doorbell(1, 40);
+  b.doorbell(3, 40);
+  b.doorbell(2, 20);
+  auto fetched = [&] { return b.fetch_order().size(); };
+  b.wait_until([&] { return fetched() >= 8; }, 20000);
+  b.doorbell(0, 10);
+  b.check(b.enable_ring(0) == kRespOkay, "ring 0 enable");
+  b.wait_until([&] { return fetched() >= 25; }, 20000);
+  b.check(b.enable_ring(2) == kRespOkay, "ring 2 enable");
+  b.wait_until([&] { return fetched() >= 45; }, 20000);
+  b.check(b.enable_ring(1, false) == kRespOkay, "ring 1 disable");
+  b.wait_until([&] { return fetched() >= 60; }, 20000);
+  b.doorbell(0, 10);
+  b.check(b.enable_ring(1) == kRespOkay, "ring 1 enable");
+  b.wait_jobs(120 * 2000);
+
+  // a place for the newly busy ring within one round of the others
+  const std::vector<unsigned>& order = b.fetch_order();
+  b.check(order.size() == 120, "%zu fetches, expected 120", order.size());
+  b.check(b.schedule_checks() == order.size(), "%llu of %zu grants checked against the round-robin",
+          (unsigned long long)b.schedule_checks(), order.size());
+  unsigned seen[4] = {};
+  for (unsigned r : order) seen[r]++;
+  b.check(seen[0] == 20 && seen[1] == 40 && seen[2] == 20 && seen[3] == 40, "fetches per ring %u %u %u %u", seen[0],
+          seen[1], seen[2], seen[3]);
+  final_checks(b);
+}
+
+// jobs in flight at an engine abort run again once their rings are enabled
+void engine_abort_reenable(Bench& b) {
+  AxiMemoryConfig cfg = b.memory().config;
+  cfg.read_latency = 32;
+  cfg.write_latency = 32;
+  b.memory().configure(cfg);
+  start(b, 2);
+  b.set_irq_enable(0, reg::kIrqDone | reg::kIrqError);
+  for (unsigned round = 0; round < 3; round++) {
+    std::vector<Job*> jobs;
+    RsaJob lead = place_rsa(b, 0, 2, random_rsa(b.rng(), 2), kFlagIrq);
+    jobs.push_back(lead.job);
+    jobs.push_back(place_rsa(b, 1, 1, random_rsa(b.rng(), 1), kFlagIrq).job);
+    jobs.push_back(place_rsa(b, 0, 1, random_rsa(b.rng(), 1)).job);
+    jobs.push_back(place_early(b, 0, 0x55, 1, kFlagIrq));
+    b.doorbell(0, 3);
+    b.doorbell(1, 1);
+    b.wait_until([&] { return lead.job->fetched && b.in_flight().size() == 2; }, 3000);
+    uint64_t writes = b.memory().write_bursts();
+    if (round == 0)
+      b.wait_until([&] { return b.memory().reads_outstanding() >= 2; }, 2000);
+    else if (round == 1)
+      b.wait_until([&] { return b.memory().write_bursts() > writes; }, rsa_timeout(2, 1));
+    else
+      b.tick(2500);
+    std::vector<Job*> flying(b.in_flight().begin(), b.in_flight().end());
+    b.check(flying.size() == 2, "round %u: %zu jobs in flight at the engine abort", round, flying.size());
+    uint32_t tail[2] = {b.ring(0).tail, b.ring(1).tail};
+    b.engine_abort();
+    bool idle = b.wait_until(
+        [&] {
+          uint32_t status = b.read(reg::kStatus);
+          return !(status & reg::kStatusAborting) && (status & reg::kStatusDmaIdle);
+        },
+        20000);
+    b.check(idle, "round %u: ABORTING did not clear with DMA_IDLE set", round);
+    for (unsigned r = 0; r < 2; r++) {
+      b.check(b.ring(r).tail == tail[r], "round %u: ring %u posted a record after the engine abort", round, r);
+      b.expect_read(reg::ring(r, reg::kTail), tail[r] & 0xffff, "TAIL after the engine abort");
+      b.expect_read(reg::ring(r, reg::kRingStatus), ((b.ring(r).head - tail[r]) & 0xffff) << 16,
+                    "ring STATUS after the engine abort");
+    }
+    b.engine_abort_settled();
+    for (unsigned r = 0; r < 2; r++) b.check(b.enable_ring(r) == kRespOkay, "round %u: ring %u enable", round, r);
+    b.wait_jobs(rsa_timeout(2, 4));
+    for (Job* job : flying)
+      b.check(job->done && job->code == job->pred.code && job->pred.code == kOk,
+              "round %u: ring %u job %u in flight at the abort posted %s on its second run", round, job->ring, job->k,
+              code_name(job->code));
+    for (Job* job : jobs) b.check(job->done, "round %u: ring %u job %u never completed", round, job->ring, job->k);
+    final_checks(b);
+  }
+}
+
+// any write clears one counter and leaves the others
+void errcnt_clear(Bench& b) {
+  start(b);
+  auto batch = [&] {
+    place_rsa(b, 0, 1, random_rsa(b.rng(), 1));
+    place_early(b, 0, 0x21, 1);
+    place_early(b, 0, kOpEcdh, 2);
+    RsaOperands bad = random_rsa(b.rng(), 1);
+    bad.modulus.back() &= 0xfe;
+    place_rsa(b, 0, 1, bad);
+    place_rsa(b, 0, 1, random_rsa(b.rng(), 1));
+    b.doorbell(0, 5);
+    b.wait_jobs(rsa_timeout(1, 5));
+  };
+  batch();
+  b.check_counters();
+  for (unsigned code : {unsigned(kOk), unsigned(kBadOpcode)}) {
+    b.check(b.errcnt(code) > 0, "ERRCNT[0x%02x] has nothing to clear", code);
+    b.check(b.clear_errcnt(code, 0, 0x3) == kRespSlvErr, "ERRCNT[0x%02x] write with strobes 0x3 accepted", code);
+    b.check_counters();
+  }
+  const unsigned cleared[] = {kOk, kBadOpcode, kBadModulus, kUnsupported, kCplBus, kAborted};
+  for (unsigned code : cleared) {
+    b.check(b.clear_errcnt(code, uint32_t(b.rng()())) == kRespOkay, "ERRCNT[0x%02x] clear refused", code);
+    b.expect_read(uint16_t(reg::kErrcnt + 4 * code), 0, "ERRCNT after a write");
+    b.check_counters();
+    if (code == kBadOpcode) batch();
+  }
+  batch();
+  b.check(b.clear_errcnt(kOk, 0) == kRespOkay, "ERRCNT write of 0 refused");
+  b.check(b.clear_errcnt(kUnsupported, 0xffffffff) == kRespOkay, "ERRCNT write of all ones refused");
+  b.expect_read(reg::kErrcnt + 4 * kUnsupported, 0, "ERRCNT after a write of all ones");
+  b.expect_read(reg::kErrcnt + 4 * kOk, 0, "ERRCNT after a write of 0");
+  b.expect_write(reg::kErrcnt + 4 * kCodes, 0, kRespSlvErr, "write past the last counter");
+  batch();
+  b.check_counters();
+  final_checks(b);
+}
+
+// the message of each job is the result of the job ahead on the other ring
+void chained_overlap(Bench& b) {
+  SharedWindows w = shared_windows(b);
+  for (unsigned cls : {1u, 2u, 3u}) {
+    RsaOperands op = random_rsa(b.rng(), cls, 65537);
+    uint64_t key0 = take(w.next0, 64 * cls + 16);
+    uint64_t key1 = take(w.next1, 64 * cls + 16);
+    RsaJob first = place_rsa_at(b, 0, cls, op, take(w.next0, 64 * cls), key0, take(w.next_shared, 64 * cls));
+    b.put(key1, b.get(key0, 64 * cls + 16));
+    std::vector<Job*> chain{first.job};
+    uint64_t message = first.dst;
+    for (unsigned i = 1; i < 6; i++) {
+      unsigned r = i % 2;
+      RsaOperands carried{{}, {}, {}};
+      uint64_t dst = i % 3 == 2 ? message : take(w.next_shared, 64 * cls);
+      RsaJob next = place_rsa_at(b, r, cls, carried, message, r ? key1 : key0, dst);
+      chain.push_back(next.job);
+      message = next.dst;
+    }
+    b.doorbell(0, 3);
+    b.doorbell(1, 3);
+    b.wait_jobs(rsa_timeout(cls, 6));
+    for (Job* job : chain)
+      b.check(job->done && job->code == kOk, "class %u ring %u job %u of the chain posted %s", cls, job->ring, job->k,
+              code_name(job->code));
+  }
+  final_checks(b);
+}
+
+// entropy words keep flowing during RSA jobs and never reach the bus
+void entropy_scan(Bench& b) {
+  b.entropy().repeat = 0.4;
+  b.entropy().stall = 0.1;
+  start(b, 2);
+  size_t before = b.entropy().delivered.size();
+  uint64_t beats = b.memory().write_beats();
+  for (unsigned i = 0; i < 8; i++) place_rsa(b, i % 2, 1 + i % 4, random_rsa(b.rng(), 1 + i % 4), kFlagIrq);
+  b.doorbell(0, 4);
+  b.doorbell(1, 4);
+  size_t during = 0;
+  b.wait_until([&] { return b.completed().size() >= 4; }, rsa_timeout(4, 8));
+  during = b.entropy().delivered.size() - before;
+  b.wait_jobs(rsa_timeout(4, 8));
+  size_t words = b.entropy().delivered.size() - before;
+  b.check(during > 10 * kEntropyDepth, "only %zu entropy words taken during the jobs", during);
+  b.check(b.entropy_buffer().flushes() > 10, "only %llu repeated-word flushes",
+          (unsigned long long)b.entropy_buffer().flushes());
+  b.check(b.memory().write_beats() - beats >= 8 * 4, "only %llu write beats scanned",
+          (unsigned long long)(b.memory().write_beats() - beats));
+  unsigned ok = 0;
+  for (Job* job : b.completed()) ok += job->code == kOk;
+  b.check(ok == 8, "%u of 8 jobs succeeded with entropy flowing", ok);
+  b.info("entropy words %zu, flushes %llu, write beats scanned %llu", words,
+         (unsigned long long)b.entropy_buffer().flushes(), (unsigned long long)(b.memory().write_beats() - beats));
+  final_checks(b);
+}
+
+// back-to-back jobs at both latency bounds, then with backpressure on every channel
+void back_to_back(Bench& b) {
+  start(b, 2, 5);
+  unsigned expected = 0;
+  for (unsigned latency : {1u, 32u}) {
+    for (unsigned pressure = 0; pressure < 2; pressure++) {
+      AxiMemoryConfig cfg = b.memory().config;
+      cfg.read_latency = latency;
+      cfg.write_latency = latency;
+      double p = pressure ? 0.3 : 0;
+      cfg.ar_stall = cfg.aw_stall = cfg.w_stall = cfg.r_stall = cfg.b_stall = p;
+      b.memory().configure(cfg);
+      b.axil().random_delays = pressure;
+      b.check_spans = !pressure;
+      for (unsigned i = 0; i < 6; i++)
+        place_rsa(b, 0, 1 + i % 3, random_rsa(b.rng(), 1 + i % 3), i % 2 ? kFlagIrq : 0, 0, i == 3);
+      for (unsigned i = 0; i < 3; i++) place_rsa(b, 1, 2 - i % 2, random_rsa(b.rng(), 2 - i % 2));
+      place_early(b, 1, 0x66, 1);
+      b.doorbell(0, 6);
+      b.doorbell(1, 4);
+      b.wait_jobs(rsa_timeout(3, 10) * (pressure ? 3 : 1));
+      expected += 9;
+      unsigned ok = 0;
+      for (Job* job : b.completed()) ok += job->code == kOk;
+      b.check(ok == expected, "latency %u backpressure %u: %u of %u jobs succeeded", latency, pressure, ok, expected);
+    }
+  }
+  b.check_spans = true;
+  final_checks(b);
+}
+
+// reset while one ring's job runs and the others wait, then a register access in the first cycle
+void reset_midjob(Bench& b) {
+  for (unsigned r = 0; r < 4; r++) {
+    start(b, 4);
+    RsaJob running = place_rsa(b, r, 3, random_rsa(b.rng(), 3));
+    std::vector<Job*> queued;
+    for (unsigned q = 0; q < 4; q++)
+      if (q != r) queued.push_back(place_rsa(b, q, 1, random_rsa(b.rng(), 1)).job);
+    b.doorbell(r, 1);
+    b.wait_until([&] { return running.job->fetched; }, 2000);
+    b.tick(400 + 700 * r);
+    for (unsigned q = 0; q < 4; q++)
+      if (q != r) b.doorbell(q, 1);
+    b.tick(300);
+    b.check(!running.job->done && b.in_flight().size() == 2, "ring %u: job not running with work queued", r);
+
+    b.assert_reset();
+    b.tick(2 + r);
+    b.release_reset();
+    uint64_t first = b.reset_release();
+    if (r % 2 == 0)
+      b.axil().start_read(reg::ring(r, reg::kHead));
+    else
+      b.axil().start_write(reg::ring(r, reg::kWeight), 7);
+    b.tick();
+    while (b.axil().busy() && b.cycle() < first + 100) b.tick();
+    if (r % 2 == 0) {
+      b.check(b.axil().read_accept_cycle == first, "ring %u: read in the first cycle after reset accepted at +%llu", r,
+              (unsigned long long)(b.axil().read_accept_cycle - first));
+      b.check(b.axil().read_resp == kRespOkay && b.axil().read_data == 0, "ring %u: HEAD after reset 0x%08x resp %u",
+              r, b.axil().read_data, b.axil().read_resp);
+    } else {
+      b.check(b.axil().write_accept_cycle == first, "ring %u: write in the first cycle after reset accepted at +%llu",
+              r, (unsigned long long)(b.axil().write_accept_cycle - first));
+      b.check(b.axil().write_resp == kRespOkay, "ring %u: WEIGHT write after reset answered %u", r,
+              b.axil().write_resp);
+      b.expect_read(reg::ring(r, reg::kWeight), 7, "WEIGHT written in the first cycle after reset");
+    }
+    for (unsigned q = 0; q < 4; q++) {
+      b.expect_read(reg::ring(q, reg::kHead), 0, "HEAD after reset");
+      b.expect_read(reg::ring(q, reg::kTail), 0, "TAIL after reset");
+      b.expect_read(reg::ring(q, reg::kRingStatus), 0, "ring STATUS after reset");
+      b.expect_read(reg::ring(q, reg::kIrqStatus), 0, "IRQ_STATUS after reset");
+    }
+    b.check(b.memory().reads_outstanding() == 0 && b.memory().writes_outstanding() == 0, "bursts survived reset");
+    b.wait_zeroized();
+    b.check(b.memory().last_request_cycle() < first, "ring %u: bus request after reset", r);
+    b.check_counters();
+
+    b.configure_ring(r, standard_ring(r));
+    b.check(b.enable_ring(r) == kRespOkay, "ring %u enable after reset", r);
+    RsaJob again = place_rsa(b, r, 1, random_rsa(b.rng(), 1), kFlagIrq);
+    run(b, r, 1, rsa_timeout(1, 1));
+    b.check(again.job->code == kOk, "ring %u: job after reset posted %s", r, code_name(again.job->code));
+    final_checks(b);
+  }
+}
+
 // measured span of each class next to the model
 void rsa_public_cycles(Bench& b) {
   start(b);
@@ -988,6 +1433,15 @@ const std::vector<TestCase>& test_cases() {
       {"registers", nullptr, registers},
       {"ports", nullptr, ports},
       {"random-mix", nullptr, random_mix},
+      {"overlap-windows", nullptr, overlap_windows},
+      {"wrr-partial", nullptr, wrr_partial},
+      {"wrr-midrun", nullptr, wrr_midrun},
+      {"engine-abort-reenable", nullptr, engine_abort_reenable},
+      {"errcnt-clear", nullptr, errcnt_clear},
+      {"chained-overlap", nullptr, chained_overlap},
+      {"entropy-scan", nullptr, entropy_scan},
+      {"back-to-back", nullptr, back_to_back},
+      {"reset-midjob", nullptr, reset_midjob},
       {"rsa-public-cycles", nullptr, rsa_public_cycles},
   };
   return cases;
