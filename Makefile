@@ -49,5 +49,10 @@ test:
 
 figures: $(FIGURES)
 
+# the top-level tests that carry the job path's mutants
+.PHONY: test-top-core
+test-top-core: test-top-rsa-classes test-top-decoder test-top-bus-errors test-top-ordering \
+  test-top-ring-abort test-top-interrupts
+
 clean:
 	rm -rf $(BUILD)

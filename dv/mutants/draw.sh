@@ -9,7 +9,7 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 operators=dv/mutants/operators.tsv
-control_words='(if \(|case|state|valid|ready|done|busy|count|_en|enable|grant|req|fault|flush|reserv|zeroiz|stall|take|issue|fire|last|sel|swap|step|ptr|cnt)'
+control_words='(if \(|case|cycle|phase|index|state|valid|ready|done|busy|count|_en|enable|grant|req|fault|flush|reserv|zeroiz|stall|take|issue|fire|last|sel|swap|step|ptr|cnt)'
 unit=$1
 test=$2
 control_count=$3
@@ -21,7 +21,8 @@ candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
 for file in "$@"; do
   awk -v file="$file" '
-    /^[ \t]*(\/\/|`|module|endmodule|localparam|parameter|input|output|assert|cover|property|\))/ {next}
+    /^[ \t]*(\/\/|`|module|endmodule|localparam|parameter|input|output|assert|cover|property|genvar|\))/ {next}
+    /for \(/ {next}
     /^[ \t]*$/ {next}
     {print file "\t" NR "\t" $0}
   ' "$file"

@@ -28,10 +28,15 @@ run_one() {
   rm -rf "$copy"
   mkdir -p "$copy"
   git -C "$root" archive HEAD | tar -x -C "$copy"
-  local current
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^\s*//')
-  if [ "$current" != "$old" ]; then
-    echo "$id LINE-GONE $file:$line"
+  # the line is found by its text, nearest to where it was drawn, so edits
+  # elsewhere in the file do not lose it
+  line=$(OLD="$old" LINE="$line" perl -ne '
+    BEGIN { $best = 0; $gap = 1e9 }
+    s/^\s+//; s/\s+$//;
+    if ($_ eq $ENV{OLD}) { $d = abs($. - $ENV{LINE}); if ($d < $gap) { $gap = $d; $best = $. } }
+    END { print $best }' "$copy/$file")
+  if [ "$line" = 0 ]; then
+    echo "$id LINE-GONE $file"
     return
   fi
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
