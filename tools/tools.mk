@@ -21,3 +21,12 @@ synth:
 	@mkdir -p $(SYN_BUILD)
 	set -o pipefail; TMPDIR=/tmp $(GATESYN) tools/synth.tcl rpk_top $(RTL)/rpk_top.f syn/rpk_top.sdc $(SYN_BUILD) \
 	  2>&1 | tee $(SYN_BUILD)/rpk_top.log
+
+# the top-level harness built by the team simulator's Verilator-compatible front end
+POPPY_BUILD := $(BUILD)/poppy
+TOP_TESTS   += test-top-poppy
+
+.PHONY: test-top-poppy
+test-top-poppy:
+	$(MAKE) --no-print-directory TOP_SIM="$(POPPY) verilate" BUILD=$(POPPY_BUILD) \
+	  test-top-rsa-chosen test-top-rsa-malformed
