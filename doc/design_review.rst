@@ -1,0 +1,158 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and worked only from the requirements and the plan. They worked
+concrete cases through the plan, recomputed its budgets, and reported faults
+that they could show. A second review of the plan added DR-11 to DR-16. Each
+finding below has its failing case, its severity, the fix now in the design or
+the specification, and the test or run that covers it. A cover marked
+*planned* names a test that does not exist yet, because the unit it needs is
+not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - High
+     - The quotient digit needs hi(t n_0) + lo(t n_1) from a four-stage
+       lane, an accumulate, a carry-propagate add, the z_0 W product and a
+       second add, which is an 8-cycle loop. The P-256 ladder step then comes
+       near 250 cycles and ECDSA signing near 96,000, over its target.
+     - A dedicated quotient datapath with its own t n_0 and low t n_1
+       products multiplies the carry-save z_0 by W and adds the precomputed
+       x_(i+1) y_0 W, so the loop closes in at most 6 cycles.
+     - ``mm-figures`` (loop length), ``test-mm``
+   * - DR-2
+     - High
+     - An upset in the blinding product MM(c + A_M, A_M), or an inconsistent
+       pair, gives a wrong c' or B. The check s'^e = c' still holds and
+       s = s' B is released with s^e != m.
+     - The blinding product runs on both multipliers and is compared,
+       A B^e = 1 is checked on every job, and the slot pair write-back is
+       atomic.
+     - *planned*: RSA_PRIVATE_CRT fault-injection test
+   * - DR-3
+     - High
+     - A failed inline-key job zeroes its pair area with the destination. The
+       retry runs with A_M = B_M = 0, every product is 0, the check 0^e = 0
+       passes and 0 is released as a signature.
+     - The pair area is never written with zeros. A_M and B_M outside
+       [1, N-1] poison the job. On failure the pair beats go out with every
+       strobe clear (see DR-12).
+     - ``test-dma`` (strobes-off beats); *planned*: inline-key retry test
+   * - DR-4
+     - High
+     - Two back-to-back jobs on one inline key deadlock: the second job's key
+       read waits for the first job's pair write-back, which waits for its
+       bank to drain, which waits for the swap, which waits for the second
+       job's fill.
+     - A finished job drains from its own bank at once. Only the incoming
+       fill gates a swap.
+     - ``test-top-chained``, ``test-top-back-to-back``
+   * - DR-5
+     - High
+     - A flipped exponent or scalar bit, or swap mask, keeps the DH ladder
+       invariant, the on-curve check, the X25519 relation and the ECDSA check
+       true, so a wrong result is released.
+     - The consumed bits are compared with a second read from SECDED storage,
+       the swap mask reaches the multiplier's select dual-rail and is checked
+       there, and the ECDSA check reads its inputs from SECDED copies.
+     - ``test-mm`` and ``test-expseq`` (swap-rail mismatch); *planned*:
+       bit-flip injection and the second exponent read
+   * - DR-6
+     - High
+     - Reset with a write burst half sent and reads outstanding: after reset
+       stale read data is taken as a descriptor and the remaining write beats
+       complete the old burst at a stale address.
+     - ``rst_n`` is ARESETn of both AXI interfaces, so the fabric resets too.
+       Engine abort and the alarm complete outstanding transactions and then
+       show the master idle.
+     - ``test-dma`` (flush, reset in traffic), ``test-top-reset``,
+       ``test-top-reset-midjob``, ``test-top-engine-abort``
+   * - DR-7
+     - Medium
+     - The root of trust reloads a slot while a prefetched job references it,
+       and the job copies a mix of old and new key words.
+     - A slot is invalid during a load, locked while a job holds its secret
+       fields, and carries a load generation that the key copy compares.
+     - *planned*: key store tests
+   * - DR-8
+     - Medium
+     - A CRT job with a slot key and message N + 1 copies the secret fields
+       before the validator rejects the message.
+     - Only public slot fields are copied before validation.
+     - *planned*: key store tests
+   * - DR-9
+     - Medium
+     - A fault in job J+1 zeroizes the operand memory while job J's passed
+       result is still draining. J posts success over a half-zero
+       destination, or zeroization waits for the bus.
+     - A fault fails every job in flight. Each destination is rewritten with
+       zeros from its first beat, and zeroization never waits for the bus.
+     - *planned*: fault monitor tests
+   * - DR-10
+     - Medium
+     - A public 17-step ladder with one product per multiplier moves operands
+       between the multipliers through the single-ported operand memory every
+       step, 128 serial cycles a step.
+     - Results go over a crossbar into either multiplier's stores, and each
+       ladder runs on the two contexts of one multiplier.
+     - ``test-expseq``
+   * - DR-11
+     - High
+     - A DH pair written as two bursts is cut after the first by an alarm.
+       Memory then holds (r^2, r^-x), and the retry computes g^x r^x. The
+       ladder invariant, duplicated products and exponent checks all hold, so
+       a wrong secret is released.
+     - Every DH job checks r^x' r^-x = 1 for its blinded exponent x' on the
+       idle multiplier before release, and fails with CHECK_FAILED otherwise.
+     - *planned*: DH half-updated pair test
+   * - DR-12
+     - High
+     - An inline-key job fails on a read error of B_M. The rule "unchanged
+       input pair on failure" writes back a pair that never arrived, and
+       every later job with that key fails.
+     - A failed job sends its pair-area beats with every strobe clear, so
+       memory keeps the old pair with the same beat count.
+     - ``test-dma`` (strobes-off beats); *planned*: RSA_PRIVATE_CRT with
+       SLVERR on B_M
+   * - DR-13
+     - Medium
+     - Two jobs on one slot: the second copies the secret fields while the
+       first job's refreshed pair is still draining, so both use one pair or
+       the second gets a mixed pair. A zeroize between copy and write-back
+       leaves blinding factors in a zeroized slot.
+     - A slot's pair write-back finishes before the next copy of that slot,
+       and is dropped when the slot's generation has changed.
+     - *planned*: key store ordering test
+   * - DR-14
+     - Medium
+     - A tenant keeps a slot locked from decode to write-back with a stream of
+       jobs, so a key load waits indefinitely, and a failed job never
+       releases its lock.
+     - A slot is locked only from key copy to job end, pass or fail, and a
+       waiting load goes before the next key copy.
+     - *planned*: key-port latency bound test
+   * - DR-15
+     - Medium
+     - A valid ECDSA digest at or above n is either rejected as out of range
+       or reduced, depending on reading, and one digest in 2^32 fails.
+     - The digest is exempt from the range check and is reduced modulo n in
+       sign and verify.
+     - *planned*: ECDSA tests with digests n and all ones
+   * - DR-16
+     - High
+     - A public-input rejection ends a job after a few hundred cycles instead
+       of the full schedule, so the cycle count depends on operand values.
+     - After a public-input rejection the job runs its full schedule with the
+       gate closed and completes at the normal time. Only decode errors,
+       which depend on descriptor fields alone, end early.
+     - Top-level malformed-input tests compare spans with a valid job of the
+       class (``test-top-rsa-malformed``)

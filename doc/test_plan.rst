@@ -1,0 +1,114 @@
+Test plan
+=========
+
+Verification is split between unit testbenches for the blocks whose
+behaviour is hardest to reach from the ports, and a top-level testbench that
+drives ``rpk_top`` through its AXI4, AXI4-Lite, entropy and key ports. The
+top-level model and tests are written from the interface specification alone.
+Every expected arithmetic value comes from OpenSSL's libcrypto or from the
+transaction-level model, and every run starts from random register state on a
+fixed seed with the bound SystemVerilog checkers compiled in.
+
+``make test`` runs every target below, ``make ci`` adds lint and elaboration,
+and ``dv/known_failures.txt`` lists the targets that are known to fail. Each
+of them is explained in the README's known issues.
+
+Unit testbenches
+----------------
+
+================== ===========================================================
+Target             Cover points
+================== ===========================================================
+test-common        SECDED encoder against a C++ model, every single-bit and
+                   every double-bit error position, RAM wrapper in flops and
+                   on macros, FIFO under backpressure, flush and reset
+test-opmem         Both ports against a model, corrected and uncorrectable
+                   reads, scrub and zeroization bounds, the bank-conflict
+                   assertion seen to fire in a negative run
+test-entropy       Reservation, starvation stall at exactly the bound,
+                   repeated words, zeroize, enable low, reset in traffic
+test-dma           Field sizes 16 to 512 bytes and 66, both byte orders,
+                   4 KiB splits, window refusals, SLVERR and DECERR on every
+                   command kind, closed gate, strobes-off beats, illegal gate
+                   pair, integrity mismatch, flush with bursts outstanding,
+                   reset in traffic, eight reads outstanding
+test-mm            Every product against OpenSSL at m in {4, 5, 6, 8, 9, 12,
+                   16, 24, 32, 48, 64}, the chosen operands, both outcomes of
+                   the final subtraction per m, 2,047-bit modulus, ladder
+                   chains with both swap directions, swap-rail mismatch,
+                   reset in mid-product, exact latency of every command
+test-modarith      Every lane operation at m in {4, 6, 9, 16, 32, 64}, word
+                   boundary carries and borrows, W for n0 = 1 and 2^64-1,
+                   R mod N at the class limits and curve constants, exact
+                   latencies
+test-modarith-r2   R^2 with a real multiplier for each RSA class limit and
+                   the curve moduli of 64m or 64m-1 bits
+test-modarith-wide R mod N and R^2 for P-521 and the Curve25519 order, whose
+                   bit lengths the constant unit does not reduce (known
+                   failure)
+test-expseq        RSA_PUBLIC through validator, sequencer, multipliers and
+                   operand memory for L = 1 to 8 against BN_mod_exp, every
+                   validator code and its order, exact T_VAL and T_SEQ,
+                   injected counter, state and swap-rail faults
+test-regs          Every register's reset value and access type, SLVERR
+                   rules, refusal of writes while enabled, enable refusals,
+                   doorbell overflow, W1C, counters, first-cycle access and
+                   reset in mid-transaction
+test-sched         Weighted round-robin shares under saturation and the grant
+                   order
+test-topsmoke      One RSA_PUBLIC job end to end with its exact span
+================== ===========================================================
+
+Top-level testbench
+-------------------
+
+The targets ``test-top-*`` are described in ``dv/top/README.rst``. Together
+they cover RSA_PUBLIC at every class with exact spans, the chosen messages,
+malformed inputs with spans equal to a valid job of the class, every decode
+error, bus errors on descriptor, operand, result and completion traffic,
+weighted rings, interrupts, completion order, chained jobs, ring and engine
+aborts, reset in mid-job, the register map, and the scan of every DMA write
+beat and register read for entropy and key words.
+
+Planned tests
+-------------
+
+These cases belong to units that are not built yet. Their rules are in the
+specification, and each becomes a directed top-level test when its unit is
+built.
+
+=========================================== ==================================
+Case                                        Rule under test
+=========================================== ==================================
+DH job after a pair cut short by an alarm   The pair check r^x' r^-x = 1
+(r^2, r^-x)                                 fails the job with CHECK_FAILED
+RSA_PRIVATE_CRT inline key with SLVERR on   The pair area is written with
+B_M, then a retry                           every strobe clear and the retry
+                                            succeeds
+Inline-key job failing with ENTROPY_STALL,  The pair is never zeroed and the
+then a retry                                retry succeeds
+Two jobs on one slot, zeroize between key   The second job copies the
+copy and write-back                         refreshed pair; a dropped
+                                            write-back leaves no pair in a
+                                            zeroized slot
+Stream of jobs naming slot 3 while the key  The load completes within one
+port loads slot 3                           job's span
+ECDSA sign and verify with digests n and    The digest is reduced modulo n
+all ones on P-256, P-384 and P-521          and both succeed
+ECDH with an off-curve peer point           Span equal to a valid ECDH job of
+                                            the curve, zeros, BAD_POINT
+Bit flips in datapath and sequencer         At least 99.5% of result-changing
+registers during private operations         upsets end in an error completion
+                                            with a zeroed destination
+Fixed-versus-random Welch t-test over       abs(t) below 4.5 at every index
+2,000 RSA-512 private operations
+=========================================== ==================================
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds the one-line RTL mutants, drawn with
+``dv/mutants/draw.sh`` from a fixed seed, with the test that must catch each.
+These are deliberate test bugs. ``dv/mutants/run.sh`` applies each to a copy
+of the committed tree and runs its test there. A build error or a time-out is
+reported as such and never counts as a kill.
