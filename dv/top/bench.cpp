@@ -439,6 +439,7 @@ void Bench::on_read_addr(uint64_t cycle, uint64_t addr, unsigned beats) {
     check(in_window(r, addr, beats * kBeatBytes), "descriptor fetch outside the window of ring %u", r);
     job->fetched = true;
     job->t0 = cycle;
+    for (uint64_t beat = addr; beat < end; beat += kBeatBytes) job->read_beats.insert(beat);
     job->first = in_flight_.empty();
     job->previous = in_flight_.empty() ? nullptr : in_flight_.back();
     Window window{rs.setup.win_base, rs.setup.win_limit};
@@ -452,28 +453,48 @@ void Bench::on_read_addr(uint64_t cycle, uint64_t addr, unsigned beats) {
   }
 
   // operand reads of a job in flight
-  for (Job* job : in_flight_) {
-    std::vector<Field> fields = job->pred.early ? std::vector<Field>{} : job->pred.reads;
-    fields.push_back({job->desc_addr, kDescBytes});
-    for (const Field& field : fields) {
-      if (addr < field.addr || end > field.end()) continue;
-      check(in_window(job->ring, addr, end - addr), "read 0x%llx outside the window of ring %u",
-            (unsigned long long)addr, job->ring);
-      if (!job->pred.early && !job->first_read && field.addr != job->desc_addr) take_bank(job, cycle);
-
-      // a read that overlaps an earlier job's destination waits for its acknowledged writes
-      for (Job* ahead : in_flight_) {
-        if (ahead == job) break;
-        if (ahead->pred.early) continue;
-        for (const Field& out : ahead->pred.writes) {
-          for (uint64_t beat = std::max(out.addr, addr); beat < std::min(out.end(), end); beat += kBeatBytes)
-            check(ahead->dst_acked.count(beat), "read 0x%llx of ring %u job %u passes the unacknowledged write of "
-                  "ring %u job %u at 0x%llx", (unsigned long long)addr, job->ring, job->k, ahead->ring, ahead->k,
-                  (unsigned long long)beat);
-        }
+  // every fill reads each field once and fills run in dispatch order, so a read goes to the earliest job that has not
+  // read those beats yet; a job ahead whose destination is its own source still lists that field after its read
+  Job* job = nullptr;
+  Field field;
+  for (int pass = 0; pass < 2 && !job; pass++) {
+    for (Job* candidate : in_flight_) {
+      bool unread = true;
+      for (uint64_t beat = addr; beat < end; beat += kBeatBytes) unread &= !candidate->read_beats.count(beat);
+      if (pass == 0 && !unread) continue;
+      std::vector<Field> fields = candidate->pred.early ? std::vector<Field>{} : candidate->pred.reads;
+      fields.push_back({candidate->desc_addr, kDescBytes});
+      for (const Field& candidate_field : fields) {
+        if (addr < candidate_field.addr || end > candidate_field.end()) continue;
+        job = candidate;
+        field = candidate_field;
+        break;
       }
-      return;
+      if (job) break;
     }
+  }
+
+  if (job) {
+    if (bus_log_)
+      info("%llu AR 0x%llx read by ring %u job %u, field 0x%llx", (unsigned long long)cycle,
+           (unsigned long long)addr, job->ring, job->k, (unsigned long long)field.addr);
+    for (uint64_t beat = addr; beat < end; beat += kBeatBytes) job->read_beats.insert(beat);
+    check(in_window(job->ring, addr, end - addr), "read 0x%llx outside the window of ring %u",
+          (unsigned long long)addr, job->ring);
+    if (!job->pred.early && !job->first_read && field.addr != job->desc_addr) take_bank(job, cycle);
+
+    // a read that overlaps an earlier job's destination waits for its acknowledged writes
+    for (Job* ahead : in_flight_) {
+      if (ahead == job) break;
+      if (ahead->pred.early) continue;
+      for (const Field& out : ahead->pred.writes) {
+        for (uint64_t beat = std::max(out.addr, addr); beat < std::min(out.end(), end); beat += kBeatBytes)
+          check(ahead->dst_acked.count(beat), "read 0x%llx of ring %u job %u passes the unacknowledged write of "
+                "ring %u job %u at 0x%llx", (unsigned long long)addr, job->ring, job->k, ahead->ring, ahead->k,
+                (unsigned long long)beat);
+      }
+    }
+    return;
   }
   check(false, "read 0x%llx of %u beats belongs to no job in flight", (unsigned long long)addr, beats);
 }
@@ -916,6 +937,7 @@ void Bench::engine_abort_settled() {
     job->dst_seen.clear();
     job->dst_strobe.clear();
     job->dst_acked.clear();
+    job->read_beats.clear();
   }
   in_flight_.clear();
   pending_writes_.clear();

@@ -89,6 +89,7 @@ struct Job {
   std::map<uint64_t, SparseMemory::Beat> dst_seen;
   std::map<uint64_t, uint16_t> dst_strobe;
   std::set<uint64_t> dst_acked;
+  std::set<uint64_t> read_beats;
   uint64_t first_read = 0;
   uint64_t fill_earliest = 0;
   uint64_t result_resp = 0;

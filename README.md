@@ -122,11 +122,6 @@ Each line names a feature not yet built, a missed figure or a failing test
   R mod N and R^2 are wrong for the P-521 prime and order and the Curve25519
   group order (`test-modarith-wide` fails). Those constants are meant to come
   from the curve constant table, which is not built.
-- `test-top-chained-overlap` fails: for three jobs that read the result of a
-  job on another ring through overlapping windows, the first operand read
-  comes two cycles after the cycle that the testbench derives from the
-  specification's queued-job rule. The cause, in the design or in the
-  testbench's attribution of reads to jobs, is not yet found.
 - Exact spans are specified and checked for one job in flight. Queued jobs
   follow the specification's queued-job rule, which the testbench checks
   exactly only where the fill's start is visible at the ports.
