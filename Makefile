@@ -22,7 +22,7 @@ VFLAGS     := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-s
 UNIT_TESTS :=
 TOP_TESTS  :=
 FIGURES    :=
-MUTANT_TESTS :=
+MUTANT_TESTS := mutants
 
 include $(wildcard dv/unit/*/test.mk)
 include $(wildcard dv/top/test.mk)
@@ -48,6 +48,11 @@ test:
 	@bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
 
 figures: $(FIGURES)
+
+# every mutant of dv/mutants/mutants.tsv against its catching test
+.PHONY: mutants
+mutants:
+	@bash dv/mutants/run.sh
 
 # the top-level tests that carry the job path's mutants
 .PHONY: test-top-core

@@ -311,6 +311,23 @@ struct Tb {
     }
   }
 
+  // a write command reads only its own words and writes only inside its own field
+  bool inside_write_field(uint64_t addr, uint64_t bytes) const {
+    for (const WrCmd& c : wr_wait) {
+      uint64_t size = c.record ? 16 : 16ULL * ((c.bytes + 15) / 16);
+      if (addr >= c.addr && addr + bytes <= c.addr + size) return true;
+    }
+    return false;
+  }
+  bool inside_write_words(int bank, int addr) const {
+    for (const WrCmd& c : wr_wait) {
+      if (c.record || c.bank != bank) continue;
+      int words = (c.bytes + 7) / 8;
+      if ((addr - c.word + kWords) % kWords < words) return true;
+    }
+    return false;
+  }
+
   // observe the handshakes of this cycle, before the clock edge
   void observe(bool reset) {
     if (reset) return;
@@ -359,6 +376,7 @@ struct Tb {
       score.expect(len <= 15 && (a & 15) == 0 && dut->m_axi_awsize == 4 && dut->m_axi_awburst == 1,
                    "write burst shape", cycle);
       score.expect((a & 4095) + 16ULL * (len + 1) <= 4096, "write burst within 4 KiB", cycle);
+      score.expect(inside_write_field(a, 16ULL * (len + 1)), "write burst inside a taken command's field", cycle);
       aw_q.push_back({a, len, 0, 0});
       aw_bursts++;
       wr_out++;
@@ -417,6 +435,7 @@ struct Tb {
         opm[b][a] = dut->d_wdata;
         opm_writes++;
       } else {
+        score.expect(inside_write_words(b, a), "operand read inside a taken write command's words", cycle);
         Word72 code = secded_encode(opm[b][a]);
         if (corrupt.count({b, a})) code = flip72(code, 3);
         opm_pipe[0].valid = true;

@@ -686,6 +686,8 @@ int main(int argc, char** argv) {
     if (!std::strcmp(argv[i], "+wide")) wide = true;
   }
   Tb tb(ctx, 0x6d6f64617269ULL, "modarith");
+  // a fault pulse out of reset would raise a false alarm at the fault monitor
+  tb.check(tb.faults_cmd == 0 && tb.faults_swap == 0, "no fault in the first cycle after reset");
   MmModel mm;
   mm.attach(&tb);
   check_curve_constants(tb);
