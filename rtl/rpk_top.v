@@ -311,8 +311,21 @@ module rpk_top (
   wire                             job_fault_state;
   wire                             fault_any;
   reg                              fault_reg;
+  wire                             engine_clear;
+  reg                              zeroized_reg;
 
-  assign zeroized = !opmem_zeroize_busy && !arith_zeroize_busy;
+  // the arithmetic complex is cleared with the operand memory after reset, and again when an
+  // engine abort drops the jobs in flight; ZEROIZED reports the first clear only
+  assign engine_clear = opmem_zeroize_busy || abort_clear;
+  assign zeroized = zeroized_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      zeroized_reg <= 1'b0;
+    end else if (!opmem_zeroize_busy && !arith_zeroize_busy) begin
+      zeroized_reg <= 1'b1;
+    end
+  end
 
   // Without a fault monitor every fault flag fails the jobs in flight with FAULT and a shut
   // gate, one cycle later; no alarm is raised.
@@ -777,7 +790,7 @@ module rpk_top (
       .clk            (clk),
       .rst_n          (rst_n),
       .enable         (zeroized),
-      .zeroize        (1'b0),
+      .zeroize        (opmem_zeroize_busy),
       .s_entropy_valid(s_entropy_valid),
       .s_entropy_ready(s_entropy_ready),
       .s_entropy_data (s_entropy_data),
@@ -819,7 +832,7 @@ module rpk_top (
       .mem_rdata   (mem_rdata),
       .fault_swap  (fault_swap),
       .fault_cmd   (fault_cmd),
-      .zeroize     (1'b0),
+      .zeroize     (engine_clear),
       .zeroize_busy(arith_zeroize_busy)
   );
 

@@ -70,7 +70,7 @@ run_one() {
 export -f run_one
 export table work limit
 
-printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_one {}' | sort | tee "$work/summary.txt"
+printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-$(nproc)}" -I{} bash -c 'run_one {}' | sort | tee "$work/summary.txt"
 killed=$(grep -c ' KILLED ' "$work/summary.txt")
 equivalent=$(grep -c ' EQUIVALENT ' "$work/summary.txt")
 total=$(grep -c . "$work/summary.txt")
