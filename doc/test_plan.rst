@@ -111,4 +111,17 @@ Mutants
 ``dv/mutants/draw.sh`` from a fixed seed, with the test that must catch each.
 These are deliberate test bugs. ``dv/mutants/run.sh`` applies each to a copy
 of the committed tree and runs its test there. A build error or a time-out is
-reported as such and never counts as a kill.
+reported as such and never counts as a kill. A mutant with a folder under
+``dv/mutants/proofs/`` is first proved equivalent to the committed design by
+``prove.sh``: both copies leave one common reset cycle with equal state, take
+the same inputs, and must give equal outputs in every later cycle, an
+unbounded proof with Yosys and ABC. The equivalence checkers named in the
+requirements, eqy and mcy, were not used, because eqy starts its sequential
+checks from arbitrary register values and cannot use the reload after reset
+that makes these mutants equivalent. M17 is equivalent where its error code
+is consumed (in the cycle of the validator's done), which ``observe.v`` in its
+folder states.
+
+``make mutants`` runs all 30 rows and fails unless each is killed, proved
+equivalent or waived in ``dv/mutants/waivers.txt``. The last run killed 25
+and proved 5 equivalent, with no waiver.

@@ -127,6 +127,22 @@ Each line names a feature not yet built, a missed figure or a failing test
   exactly only where the fill's start is visible at the ports.
 - The exponent bits of the ladder are a plain shift register. The second
   read from SECDED storage that the private ladder needs is not built.
+- The release decision reaches the DMA as one wire before the gate code
+  pair is rebuilt, and a completion record passes the gate on a single-rail
+  kind bit, so one upset in either can open the gate. Both are to be made
+  dual-rail together with the fault monitor.
+- A command to a busy unit, or an illegal command, is dropped with a fault
+  flag and its master waits for a done that never comes, so the engine stops
+  until reset. The fault monitor's alarm is meant to end such a job.
+- The DMA pack and beat buffers, the entropy buffer and the SRAM read
+  registers keep their last data after a job (a flush clears pointers only).
+  No port can read them, but they are not zeroized.
+- The whole instance has not been synthesized. Paths suspected long at 400
+  MHz include the accumulator read into the 257-bit resolve add of the
+  multiplier and the window compare that enables a DMA burst.
+- The multiplier's 256-bit result and load ports are tested in its unit
+  testbench but not yet wired between MM0 and MM1, because no present
+  schedule moves a result between the multipliers.
 - Coverage, formal proofs, the Welch t-test, the fault-injection campaign,
   place and route and equivalence checking have not been run.
 - `rpk_job_ctrl.v` and `rpk_dma_wr.v` are about 700 lines, above the
