@@ -198,23 +198,50 @@ module rpk_desc (
   end
 
   always @(posedge clk) begin
-    if (state_reg == S_IDLE) begin
+    if (!rst_n) begin
+      ring_reg  <= {RW{1'b0}};
+      seq_reg   <= {SW{1'b0}};
+      sweep_reg <= 1'b0;
+      tag_reg   <= 3'd0;
+    end else if (state_reg == S_IDLE) begin
       ring_reg  <= pick_ring;
       seq_reg   <= pick_seq;
-      addr_reg  <= pick_addr;
       sweep_reg <= sweep_any;
       tag_reg   <= {1'b0, slot_id, 1'b0};
     end
   end
 
-  // descriptor beats
+  // the address is used only in the claim and fetch states that follow its write
   always @(posedge clk) begin
-    if (state_reg == S_CMD) begin
+    if (state_reg == S_IDLE) begin
+      addr_reg <= pick_addr;
+    end
+  end
+
+  // descriptor beats
+  // Every job starts from zero beats, and a failed fetch drops the beats it got, so a sweep or
+  // a DESC_BUS job decodes zeros rather than an older descriptor.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_reg    <= 2'd0;
+      bus_err_reg <= 1'b0;
+      beat0_reg   <= 128'd0;
+      beat1_reg   <= 128'd0;
+      beat2_reg   <= 128'd0;
+    end else if (state_reg == S_CLAIM) begin
+      beat0_reg <= 128'd0;
+      beat1_reg <= 128'd0;
+      beat2_reg <= 128'd0;
+    end else if (state_reg == S_CMD) begin
       beat_reg    <= 2'd0;
       bus_err_reg <= 1'b0;
     end else if (state_reg == S_BEATS) begin
-      if (rdd_valid) begin
-        beat_reg <= beat_reg + 2'd1;
+      if (rdr_valid && !rdr_tag[2] && (rdr_err != `RPK_DERR_OK)) begin
+        bus_err_reg <= 1'b1;
+        beat0_reg   <= 128'd0;
+        beat1_reg   <= 128'd0;
+        beat2_reg   <= 128'd0;
+      end else if (rdd_valid) begin
         case (beat_reg)
           2'd0: beat0_reg <= rdd_data;
           2'd1: beat1_reg <= rdd_data;
@@ -222,8 +249,8 @@ module rpk_desc (
           default: ;
         endcase
       end
-      if (rdr_valid && !rdr_tag[2] && (rdr_err != `RPK_DERR_OK)) begin
-        bus_err_reg <= 1'b1;
+      if (rdd_valid) begin
+        beat_reg <= beat_reg + 2'd1;
       end
     end
   end
@@ -330,16 +357,28 @@ module rpk_desc (
 
   // decode stage 1: codes, alignment and field ends
   always @(posedge clk) begin
-    if (state_reg == S_DEC1) begin
-      op_bad_reg <= !op_known;
-      class_bad_reg <= !class_ok;
-      flags_bad_reg <= ((flags & ~`RPK_FLAGS_DEFINED) != 8'd0) ||
-          (uses_slot && (slot >= `RPK_SLOTS));
-      unsupported_reg <= !op_public;
-      used_reg <= uses;
+    if (!rst_n) begin
+      op_bad_reg      <= 1'b0;
+      class_bad_reg   <= 1'b0;
+      flags_bad_reg   <= 1'b0;
+      unsupported_reg <= 1'b0;
+      used_reg        <= {PTRS{1'b0}};
+      form_bad_reg    <= {PTRS{1'b0}};
       for (k = 0; k < PTRS; k = k + 1) begin
-        form_bad_reg[k] <= (pointer[k][3:0] != 4'd0) || (pointer[k][63:AW] != {(64 - AW) {1'b0}});
-        end_reg[k] <= {1'b0, pointer[k][AW-1:0]} + {{(AW + 1 - BW) {1'b0}}, field_bytes[k]};
+        end_reg[k] <= {(AW + 1) {1'b0}};
+      end
+    end else begin
+      if (state_reg == S_DEC1) begin
+        op_bad_reg <= !op_known;
+        class_bad_reg <= !class_ok;
+        flags_bad_reg <= ((flags & ~`RPK_FLAGS_DEFINED) != 8'd0) ||
+          (uses_slot && (slot >= `RPK_SLOTS));
+        unsupported_reg <= !op_public;
+        used_reg <= uses;
+        for (k = 0; k < PTRS; k = k + 1) begin
+          form_bad_reg[k] <= (pointer[k][3:0] != 4'd0) || (pointer[k][63:AW] != {(64 - AW) {1'b0}});
+          end_reg[k] <= {1'b0, pointer[k][AW-1:0]} + {{(AW + 1 - BW) {1'b0}}, field_bytes[k]};
+        end
       end
     end
   end
@@ -359,7 +398,9 @@ module rpk_desc (
   assign pointer_bad = |outside;
 
   always @(posedge clk) begin
-    if (state_reg == S_DEC2) begin
+    if (!rst_n) begin
+      err_reg <= `RPK_ERR_OK;
+    end else if (state_reg == S_DEC2) begin
       if (bus_err_reg) begin
         err_reg <= `RPK_ERR_DESC_BUS;
       end else if (op_bad_reg) begin

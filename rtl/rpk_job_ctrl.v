@@ -181,6 +181,10 @@ module rpk_job_ctrl (
   reg                        scrub_bank_reg;
   reg                        drop_reg;
   reg     [     QUIET_W-1:0] quiet_reg;
+  reg                        rd_hold_reg;
+  reg                        rd_hold_slot_reg;
+  reg                        wr_hold_reg;
+  reg                        wr_hold_slot_reg;
 
   // per-slot decisions
   wire    [       SLOTS-1:0] valid;
@@ -202,8 +206,10 @@ module rpk_job_ctrl (
   wire                       start_go;
   wire                       start_slot;
   wire                       exec_sel;
+  wire                       fill_pick;
   wire                       fill_slot;
   wire                       fill_go;
+  wire                       drain_pick;
   wire                       drain_slot;
   wire                       drain_go;
   wire                       alloc_bank;
@@ -299,8 +305,12 @@ module rpk_job_ctrl (
   assign alloc_bank = bank_free[0] ? 1'b0 : 1'b1;
 
   // fill commands, oldest filling slot first
-  assign fill_slot = can_fill[head_reg] ? head_reg : !head_reg;
-  assign fill_go = can_fill[fill_slot];
+  // A presented command keeps its slot and stays valid until accepted. Its hazard cannot come
+  // back, because the older job's destination never turns live again.
+  assign fill_pick = can_fill[head_reg] ? head_reg : !head_reg;
+  assign fill_slot = rd_hold_reg ? rd_hold_slot_reg : fill_pick;
+  // an engine abort flushes the dma engine, so a presented command may be withdrawn
+  assign fill_go = rd_hold_reg ? !engine_abort : can_fill[fill_slot];
   assign rdc_valid = fill_go;
   assign rdc_ring = ring_reg[fill_slot];
   assign rdc_bank = bank_reg[fill_slot];
@@ -347,11 +357,13 @@ module rpk_job_ctrl (
   assign release_open = release_code == `RPK_ERR_OK;
 
   // result drain, one write command at a time
-  assign drain_slot = ((state_reg[head_reg] == S_DRAIN) || (state_reg[head_reg] == S_ZERO)) ?
+  assign drain_pick = ((state_reg[head_reg] == S_DRAIN) || (state_reg[head_reg] == S_ZERO)) ?
       head_reg : !head_reg;
+  assign drain_slot = wr_hold_reg ? wr_hold_slot_reg : drain_pick;
   assign drain_go = ((state_reg[drain_slot] == S_DRAIN) || (state_reg[drain_slot] == S_ZERO)) &&
       !wr_issued_reg[drain_slot] && !engine_abort;
-  assign wrc_valid = drain_go;
+  // an engine abort flushes the dma engine, so a presented command may be withdrawn
+  assign wrc_valid = wr_hold_reg ? !engine_abort : drain_go;
   assign wrc_ring = ring_reg[drain_slot];
   assign wrc_addr = dst_reg[drain_slot];
   assign wrc_bytes = vec_bytes_reg[drain_slot];
@@ -454,26 +466,98 @@ module rpk_job_ctrl (
     end
   end
 
-  // slot fields
+  // slot control fields
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        ring_reg[s]       <= {`RPK_RING_W{1'b0}};
+        irq_reg[s]        <= 1'b0;
+        nowait_reg[s]     <= 1'b0;
+        dst_live_reg[s]   <= 1'b0;
+        code_reg[s]       <= `RPK_ERR_OK;
+        opcode_reg[s]     <= {`RPK_OP_W{1'b0}};
+        class_reg[s]      <= {`RPK_CLASS_W{1'b0}};
+        early_reg[s]      <= 1'b0;
+        fill_time_reg[s]  <= {AGE_W{1'b0}};
+        drain_time_reg[s] <= {AGE_W{1'b0}};
+        ent_used_reg[s]   <= 1'b0;
+        gate_reg[s]       <= `RPK_GATE_SHUT;
+        gate_n_reg[s]     <= ~`RPK_GATE_SHUT;
+        val_err_reg[s]    <= `RPK_ERR_OK;
+        wr_issued_reg[s]  <= 1'b0;
+      end
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (claim && (claim_ptr_reg == s[0])) begin
+          ring_reg[s]     <= claim_ring;
+          nowait_reg[s]   <= claim_sweep;
+          dst_live_reg[s] <= 1'b0;
+          code_reg[s]     <= `RPK_ERR_OK;
+          irq_reg[s]      <= 1'b0;
+        end
+        if (load && (claim_ptr_reg != s[0]) && (state_reg[s] == S_FETCH)) begin
+          opcode_reg[s] <= load_opcode;
+          class_reg[s] <= load_class;
+          irq_reg[s] <= load_flags[`RPK_FLAG_IRQ];
+          code_reg[s] <= load_err;
+          early_reg[s] <= load_err != `RPK_ERR_OK;
+          dst_live_reg[s] <= load_err == `RPK_ERR_OK;
+          // read beats: descriptor, message, modulus and exponent
+          fill_time_reg[s] <= FILL_FIXED + {{(AGE_W - 8) {1'b0}}, load_class[3:0], 4'd0};
+          drain_time_reg[s] <= DRAIN_FIXED + {{(AGE_W - 7) {1'b0}}, load_class[3:0], 3'd0};
+          ent_used_reg[s] <= 1'b0;
+        end
+        if (skip[s]) begin
+          nowait_reg[s]   <= 1'b1;
+          dst_live_reg[s] <= 1'b0;
+        end
+
+        // release
+        if (job_end[s]) begin
+          gate_reg[s]   <= release_open ? exp_gate : `RPK_GATE_SHUT;
+          gate_n_reg[s] <= release_open ? exp_gate_n : ~`RPK_GATE_SHUT;
+          code_reg[s]   <= release_code;
+        end
+        if ((state_reg[s] == S_VAL) && val_done && !drop_reg) begin
+          val_err_reg[s] <= val_err;
+        end
+
+        // drain results
+        if ((state_reg[s] == S_DRAIN) || (state_reg[s] == S_ZERO)) begin
+          if (wrc_valid && (drain_slot == s[0]) && wrc_ready) begin
+            wr_issued_reg[s] <= 1'b1;
+          end else if (wrr_valid && !wrr_tag[2] && (wr_rsp_slot == s[0])) begin
+            wr_issued_reg[s] <= 1'b0;
+            if (code_reg[s] == `RPK_ERR_OK) begin
+              if (wrr_err == `RPK_DERR_INTEGRITY) begin
+                code_reg[s] <= `RPK_ERR_INTEGRITY;
+              end else if (wrr_err != `RPK_DERR_OK) begin
+                code_reg[s] <= `RPK_ERR_WRITE_BUS;
+              end
+            end
+            if (drain_end[s]) begin
+              dst_live_reg[s] <= 1'b0;
+            end
+          end
+        end else begin
+          wr_issued_reg[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Addresses and record fields are left without reset. Every use is qualified by the slot's
+  // state, and they are written at claim and at the descriptor's load before that state is
+  // entered.
   always @(posedge clk) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (claim && (claim_ptr_reg == s[0])) begin
-        ring_reg[s]     <= claim_ring;
-        seq_reg[s]      <= claim_seq;
-        cpl_reg[s]      <= claim_addr + CPL_OFFSET;
-        nowait_reg[s]   <= claim_sweep;
-        dst_live_reg[s] <= 1'b0;
-        code_reg[s]     <= `RPK_ERR_OK;
-        tag_reg[s]      <= 32'd0;
-        irq_reg[s]      <= 1'b0;
+        seq_reg[s] <= claim_seq;
+        cpl_reg[s] <= claim_addr + CPL_OFFSET;
+        tag_reg[s] <= 32'd0;
       end
       if (load && (claim_ptr_reg != s[0]) && (state_reg[s] == S_FETCH)) begin
-        opcode_reg[s] <= load_opcode;
-        class_reg[s] <= load_class;
-        irq_reg[s] <= load_flags[`RPK_FLAG_IRQ];
         tag_reg[s] <= load_tag;
-        code_reg[s] <= load_err;
-        early_reg[s] <= load_err != `RPK_ERR_OK;
         src0_reg[s] <= load_src0;
         src1_reg[s] <= load_src1;
         dst_reg[s] <= load_dst;
@@ -482,102 +566,99 @@ module rpk_job_ctrl (
             {{(AW + 1 - BW) {1'b0}}, E_BYTES};
         dst_end_reg[s] <= {1'b0, load_dst} + {{(AW - 9) {1'b0}}, load_class[3:0], 6'd0};
         vec_bytes_reg[s] <= {3'b000, load_class[3:0], 6'd0};
-        dst_live_reg[s] <= load_err == `RPK_ERR_OK;
-        // read beats: descriptor, message, modulus and exponent
-        fill_time_reg[s] <= FILL_FIXED + {{(AGE_W - 8) {1'b0}}, load_class[3:0], 4'd0};
-        drain_time_reg[s] <= DRAIN_FIXED + {{(AGE_W - 7) {1'b0}}, load_class[3:0], 3'd0};
-        ent_used_reg[s] <= 1'b0;
-      end
-      if (skip[s]) begin
-        nowait_reg[s]   <= 1'b1;
-        dst_live_reg[s] <= 1'b0;
-      end
-
-      // release
-      if (job_end[s]) begin
-        gate_reg[s]   <= release_open ? exp_gate : `RPK_GATE_SHUT;
-        gate_n_reg[s] <= release_open ? exp_gate_n : ~`RPK_GATE_SHUT;
-        code_reg[s]   <= release_code;
-      end
-      if ((state_reg[s] == S_VAL) && val_done && !drop_reg) begin
-        val_err_reg[s] <= val_err;
-      end
-
-      // drain results
-      if ((state_reg[s] == S_DRAIN) || (state_reg[s] == S_ZERO)) begin
-        if (drain_go && (drain_slot == s[0]) && wrc_ready) begin
-          wr_issued_reg[s] <= 1'b1;
-        end else if (wrr_valid && !wrr_tag[2] && (wr_rsp_slot == s[0])) begin
-          wr_issued_reg[s] <= 1'b0;
-          if (code_reg[s] == `RPK_ERR_OK) begin
-            if (wrr_err == `RPK_DERR_INTEGRITY) begin
-              code_reg[s] <= `RPK_ERR_INTEGRITY;
-            end else if (wrr_err != `RPK_DERR_OK) begin
-              code_reg[s] <= `RPK_ERR_WRITE_BUS;
-            end
-          end
-          if (drain_end[s]) begin
-            dst_live_reg[s] <= 1'b0;
-          end
-        end
-      end else begin
-        wr_issued_reg[s] <= 1'b0;
       end
     end
   end
 
   // fill progress, errors and flags
   always @(posedge clk) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      if (state_reg[s] == S_FETCH) begin
+    if (!rst_n) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
         fill_cmd_reg[s] <= 2'd0;
         fill_rsp_reg[s] <= 2'd0;
         rd_err_reg[s]   <= 1'b0;
         has_bank_reg[s] <= 1'b0;
+        bank_reg[s]     <= 1'b0;
         aborted_reg[s]  <= 1'b0;
         faulted_reg[s]  <= 1'b0;
         poison_reg[s]   <= 1'b0;
         ent_err_reg[s]  <= 1'b0;
         ent_fail_reg[s] <= 1'b0;
       end
-      if (alloc_go[s]) begin
-        has_bank_reg[s] <= 1'b1;
-        bank_reg[s]     <= alloc_bank;
-      end
-      if (fill_go && (fill_slot == s[0]) && rdc_ready) begin
-        fill_cmd_reg[s] <= fill_cmd_reg[s] + 2'd1;
-      end
-      if (rd_rsp_fill && (rd_rsp_slot == s[0]) && valid[s]) begin
-        fill_rsp_reg[s] <= fill_rsp_reg[s] + 2'd1;
-        if (rdr_err != `RPK_DERR_OK) begin
-          rd_err_reg[s] <= 1'b1;
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (state_reg[s] == S_FETCH) begin
+          fill_cmd_reg[s] <= 2'd0;
+          fill_rsp_reg[s] <= 2'd0;
+          rd_err_reg[s]   <= 1'b0;
+          has_bank_reg[s] <= 1'b0;
+          aborted_reg[s]  <= 1'b0;
+          faulted_reg[s]  <= 1'b0;
+          poison_reg[s]   <= 1'b0;
+          ent_err_reg[s]  <= 1'b0;
+          ent_fail_reg[s] <= 1'b0;
         end
-      end
-      if (ring_abort[ring_reg[s]] && ((state_reg[s] == S_FETCH) || (state_reg[s] == S_FILL) ||
-          (state_reg[s] == S_READY) || (state_reg[s] == S_VAL) || (state_reg[s] == S_SEQ) ||
-          ((state_reg[s] == S_WAITREC) && early_reg[s]))) begin
-        aborted_reg[s] <= 1'b1;
-      end
-      if (valid[s] && (state_reg[s] != S_REC) && fault) begin
-        faulted_reg[s] <= 1'b1;
-      end
-      if (((state_reg[s] == S_VAL) || (state_reg[s] == S_SEQ)) && ent_used_reg[s]) begin
-        ent_err_reg[s]  <= ent_err_reg[s] || ent_stall;
-        ent_fail_reg[s] <= ent_fail_reg[s] || ent_fail;
+        if (alloc_go[s]) begin
+          has_bank_reg[s] <= 1'b1;
+          bank_reg[s]     <= alloc_bank;
+        end
+        if (fill_go && (fill_slot == s[0]) && rdc_ready) begin
+          fill_cmd_reg[s] <= fill_cmd_reg[s] + 2'd1;
+        end
+        if (rd_rsp_fill && (rd_rsp_slot == s[0]) && valid[s]) begin
+          fill_rsp_reg[s] <= fill_rsp_reg[s] + 2'd1;
+          if (rdr_err != `RPK_DERR_OK) begin
+            rd_err_reg[s] <= 1'b1;
+          end
+        end
+        if (ring_abort[ring_reg[s]] && ((state_reg[s] == S_FETCH) || (state_reg[s] == S_FILL) ||
+            (state_reg[s] == S_READY) || (state_reg[s] == S_VAL) || (state_reg[s] == S_SEQ) ||
+            ((state_reg[s] == S_WAITREC) && early_reg[s]))) begin
+          aborted_reg[s] <= 1'b1;
+        end
+        if (valid[s] && (state_reg[s] != S_REC) && fault) begin
+          faulted_reg[s] <= 1'b1;
+        end
+        if (((state_reg[s] == S_VAL) || (state_reg[s] == S_SEQ)) && ent_used_reg[s]) begin
+          ent_err_reg[s]  <= ent_err_reg[s] || ent_stall;
+          ent_fail_reg[s] <= ent_fail_reg[s] || ent_fail;
+        end
       end
     end
   end
 
   // job age, from t0 and again from release
+  // an idle slot's age is saturated, as after a long wait
   always @(posedge clk) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      if (rd_ar_fire && !rd_ar_tag[2] && (rd_ar_tag[1] == s[0])) begin
-        age_reg[s] <= {{(AGE_W - 1) {1'b0}}, 1'b1};
-      end else if (job_end[s]) begin
-        age_reg[s] <= {{(AGE_W - 1) {1'b0}}, 1'b1};
-      end else if (age_reg[s] != AGE_MAX) begin
-        age_reg[s] <= age_reg[s] + 1'b1;
+    if (!rst_n) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        age_reg[s] <= AGE_MAX;
       end
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (rd_ar_fire && !rd_ar_tag[2] && (rd_ar_tag[1] == s[0])) begin
+          age_reg[s] <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+        end else if (job_end[s]) begin
+          age_reg[s] <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+        end else if (age_reg[s] != AGE_MAX) begin
+          age_reg[s] <= age_reg[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // held commands
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_hold_reg      <= 1'b0;
+      rd_hold_slot_reg <= 1'b0;
+      wr_hold_reg      <= 1'b0;
+      wr_hold_slot_reg <= 1'b0;
+    end else begin
+      rd_hold_reg      <= rdc_valid && !rdc_ready;
+      rd_hold_slot_reg <= fill_slot;
+      wr_hold_reg      <= wrc_valid && !wrc_ready;
+      wr_hold_slot_reg <= drain_slot;
     end
   end
 

@@ -10,11 +10,29 @@ module rpk_job_ctrl_chk (
     input logic        exp_start,
     input logic        rdc_valid,
     input logic        rdc_ready,
+    input logic [ 1:0] rdc_ring,
     input logic [47:0] rdc_addr,
+    input logic [12:0] rdc_bytes,
+    input logic        rdc_bank,
+    input logic [10:0] rdc_word,
+    input logic        rdc_le,
+    input logic [ 2:0] rdc_tag,
+    input logic        rd_hold,
+    input logic        fill_open,
     input logic        wrc_valid,
     input logic        wrc_ready,
+    input logic [ 1:0] wrc_ring,
+    input logic [47:0] wrc_addr,
+    input logic [12:0] wrc_bytes,
+    input logic        wrc_bank,
+    input logic [10:0] wrc_word,
+    input logic        wrc_le,
     input logic [ 7:0] wrc_gate,
     input logic [ 7:0] wrc_gate_n,
+    input logic        wrc_keep,
+    input logic [ 2:0] wrc_tag,
+    input logic        wr_hold,
+    input logic        drain_open,
     input logic        rec_valid,
     input logic        rec_ready,
     input logic        turn,
@@ -47,11 +65,19 @@ module rpk_job_ctrl_chk (
   a_rdc_hold :
   assert property (@(posedge clk) disable iff (!rst_n || engine_abort)
                    rdc_valid && !rdc_ready |=> rdc_valid && $stable(
-      rdc_addr
+      {rdc_ring, rdc_addr, rdc_bytes, rdc_bank, rdc_word, rdc_le, rdc_tag}
   ));
   a_wrc_hold :
   assert property (@(posedge clk) disable iff (!rst_n || engine_abort)
-                   wrc_valid && !wrc_ready |=> wrc_valid);
+                   wrc_valid && !wrc_ready |=> wrc_valid && $stable(
+      {wrc_ring, wrc_addr, wrc_bytes, wrc_bank, wrc_word, wrc_le, wrc_gate, wrc_gate_n, wrc_keep, wrc_tag}
+  ));
+
+  // a held command is one the slot would still present, so the hold never hides a hazard
+  a_rdc_hold_open :
+  assert property (@(posedge clk) disable iff (!rst_n || engine_abort) rd_hold |-> fill_open);
+  a_wrc_hold_open :
+  assert property (@(posedge clk) disable iff (!rst_n || engine_abort) wr_hold |-> drain_open);
 
   // release codes only as a consistent pair
   a_gate_pair :
@@ -85,11 +111,29 @@ bind rpk_job_ctrl rpk_job_ctrl_chk u_job_ctrl_chk (
     .exp_start   (exp_start),
     .rdc_valid   (rdc_valid),
     .rdc_ready   (rdc_ready),
+    .rdc_ring    (rdc_ring),
     .rdc_addr    (rdc_addr),
+    .rdc_bytes   (rdc_bytes),
+    .rdc_bank    (rdc_bank),
+    .rdc_word    (rdc_word),
+    .rdc_le      (rdc_le),
+    .rdc_tag     (rdc_tag),
+    .rd_hold     (rd_hold_reg),
+    .fill_open   (can_fill[fill_slot]),
     .wrc_valid   (wrc_valid),
     .wrc_ready   (wrc_ready),
+    .wrc_ring    (wrc_ring),
+    .wrc_addr    (wrc_addr),
+    .wrc_bytes   (wrc_bytes),
+    .wrc_bank    (wrc_bank),
+    .wrc_word    (wrc_word),
+    .wrc_le      (wrc_le),
     .wrc_gate    (wrc_gate),
     .wrc_gate_n  (wrc_gate_n),
+    .wrc_keep    (wrc_keep),
+    .wrc_tag     (wrc_tag),
+    .wr_hold     (wr_hold_reg),
+    .drain_open  (drain_go),
     .rec_valid   (rec_valid),
     .rec_ready   (rec_ready),
     .turn        (turn_reg),
