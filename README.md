@@ -4,9 +4,11 @@ Richmond-PKA is a hardened public-key engine in Verilog-2005. Jobs arrive as
 64-byte descriptors in four rings in system memory. The engine fetches them
 and their operands over a 128-bit AXI4 master into a two-bank operand memory
 with SECDED, runs them on two radix-2^64 Montgomery multipliers and a modular
-arithmetic unit, and writes the result and a completion record back. Every
-cycle count depends only on the opcode and the length class, and a job whose
-checks fail writes zeros over its destination.
+arithmetic unit, and writes the result and a completion record back. A job's
+cycle count depends only on its opcode and length class, and a job whose
+checks fail writes zeros over its destination. This release runs the RSA
+public operation; the private, DH and ECC operations are specified in
+doc/interface.rst but not yet built.
 
 ```
    s_axil ──► rpk_regs ──► ring_sched ──► rpk_desc ──► rpk_job_ctrl ──► rpk_cpl
@@ -49,8 +51,9 @@ make ci
 ```
 
 runs lint (Verilator `-Wall` and slang on each shipped build), elaboration
-through the synthesizer's lint, and every unit and top-level test, and ends
-with a `N passed, N failed` line. `make lint`, `make test` and `make elab` run
+through the synthesizer's lint, every unit and top-level test, and the 30
+one-line RTL mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, each
+applied to a copy of the tree), and ends with a `N passed, N failed` line. `make lint`, `make test` and `make elab` run
 the parts, and `make figures` prints the measured figures. Tool-specific
 commands live in [tools/](tools/README.rst).
 
