@@ -6,6 +6,8 @@ foreach name {AO INVBUF OA SIMPLE} {
   read_liberty [glob $lib_dir/asap7sc7p5t_${name}_RVT_SS_nldm_*.lib*]
 }
 read_liberty [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
+# SRAM macros come last, since the first library sets the units
+read_liberty $lib_dir/fakeram7_2048x39.lib
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 set files {}
