@@ -97,6 +97,12 @@ Synthesis of the multiplier alone at 400 MHz, ASAP7 slow corner (`make
 synth-mm`): 328,462 cells, of which 58,446 are registers, 47,788 um^2, and a
 worst setup slack of -50.6 ps (from `op_n_reg` into a 16x16 tile of lane 2).
 
+Synthesis of the whole instance at the same corner (`make synth`): 422,716
+cells, of which 79,822 are registers, 75,441 um^2, and a worst setup slack of
+-156.2 ps (from `w_reg` of MM0 into its quotient datapath). The second
+multiplier is removed by synthesis in this build, because no present schedule
+sends it a command, so this figure holds one multiplier.
+
 The requirements' targets for the RSA-2048 CRT private operation (180,000
 cycles), P-256 ECDSA signing (90,000 cycles), the Welch t-test and fault
 detection are not measured yet, because those operations are not built.
@@ -116,8 +122,10 @@ Each line names a feature not yet built, a missed figure or a failing test
   in flight with FAULT and a zeroed destination, but raises no alarm, does not
   zeroize the engine and does not stop dispatch.
 - The multiplier misses 400 MHz at the slow corner by 50.6 ps after two
-  attempts at the RTL (`make synth-mm`, best worst slack -50.6 ps). The
-  whole instance has not been synthesized (`make synth` not run).
+  attempts at the RTL (`make synth-mm`, best worst slack -50.6 ps), and the
+  whole instance by 156.2 ps on a path of the same multiplier (`make synth`,
+  run once). The synthesizer's own layout estimate reports both as met, but
+  its timing report does not.
 - The m=4 dependent product takes 34 cycles (plan about 30) and a new pair
   starts every 35 cycles (plan 24), because commands to one multiplier do not
   overlap. The ECC budget rests on these figures.
@@ -140,8 +148,8 @@ Each line names a feature not yet built, a missed figure or a failing test
 - The DMA pack and beat buffers, the entropy buffer and the SRAM read
   registers keep their last data after a job (a flush clears pointers only).
   No port can read them, but they are not zeroized.
-- The whole instance has not been synthesized. Paths suspected long at 400
-  MHz include the accumulator read into the 257-bit resolve add of the
+- Paths suspected long at 400 MHz, besides those the synthesis reports,
+  include the accumulator read into the 257-bit resolve add of the
   multiplier and the window compare that enables a DMA burst.
 - The multiplier's 256-bit result and load ports are tested in its unit
   testbench but not yet wired between MM0 and MM1, because no present
