@@ -23,12 +23,14 @@ UNIT_TESTS :=
 TOP_TESTS  :=
 FIGURES    :=
 MUTANT_TESTS := mutants
+# binaries that several test targets share, built once before they run
+TEST_PREREQS :=
 
 include $(wildcard dv/unit/*/test.mk)
 include $(wildcard dv/top/test.mk)
 include $(wildcard tools/*.mk)
 
-.PHONY: all ci lint test elab figures clean $(addprefix lint-,$(BUILDS))
+.PHONY: all ci lint test elab figures clean test-prereqs $(addprefix lint-,$(BUILDS))
 
 all: lint test elab
 
@@ -48,6 +50,8 @@ test:
 	@bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
 
 figures: $(FIGURES)
+
+test-prereqs: $(TEST_PREREQS)
 
 # every mutant of dv/mutants/mutants.tsv against its catching test
 .PHONY: mutants

@@ -176,3 +176,91 @@ done. The release decision is taken in the cycle of the sequencer's done
 (``t_rel``). The completion's write address is first presented at
 ``t_rel + T_DRAIN``, or after the last write response of the job's result if
 that is later.
+
+Private operations
+------------------
+
+The private operations share one job layout, so the fill, the validator, the
+sequencer and the drain agree on every vector's place. DH_MODEXP keeps its
+prime in N, its exponent in E and its pair in AM and BM.
+
+============ ======= ========================================================
+Vector       Word    Contents
+============ ======= ========================================================
+MSG          0       Message c, or the DH base
+N            64      Modulus N, or the DH prime P
+E            128     Public exponent (one word), or the DH exponent x
+P            192     Prime p
+Q            256     Prime q
+DP           320     d_p
+DQ           384     d_q
+QINV         448     q_inv
+AM           512     A_M, or r_M
+BM           576     B_M, or s_M
+RES          640     Result
+AM_NEW       704     Refreshed A_M or r_M
+BM_NEW       768     Refreshed B_M or s_M
+ENT          832     Entropy words of the job
+SCR          896     Scratch of the validator and the sequencer, to word 2047
+============ ======= ========================================================
+
+The fill writes the input vectors of an inline key, and the drain sends RES
+to DST and AM_NEW and BM_NEW to the key block's pair area. A job that fails
+sends the pair area with every strobe clear.
+
+Entropy words
+~~~~~~~~~~~~~
+
+The job controller reserves the job's entropy words when it dispatches the
+job (two for RSA_PRIVATE_CRT, one for DH_MODEXP). The sequencer moves them
+into the operand memory with ``LANE_ENT`` on lane 0, which writes m words
+popped from the entropy buffer to d .. d+m-1 in m + 6 cycles. A word that is
+not there is written as zero and nothing is popped. Such a job has already
+failed with ENTROPY_STALL, because the lane command comes later than the
+stall bound after dispatch.
+
+Key store on the command port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The key store is unit ``RPK_UNIT_KEY`` of the command port. It answers every
+command with ``done`` exactly ``RPK_T_KEY(w)`` cycles after the issue, where w
+is the number of words the operation moves, whatever the key source, slot or
+data. It writes and reads the active bank through its own client port of
+``rpk_arith`` (``key_mem_en``, ``key_mem_we``, ``key_mem_addr``,
+``key_mem_wdata``, with the shared read data), one word a cycle.
+
+============ ================= =============================================
+Operation    Words w           Effect for a slot key
+============ ================= =============================================
+KEY_PUB      8L + 1            N to word 64 .., e to word 128
+KEY_SEC      36L               p, q, d_p, d_q, q_inv, A_M, B_M to their
+                               vectors when ``cmd_imm`` is 1, the fixed
+                               value 1 in every word position when it is 0
+KEY_PAIR     16L               AM_NEW and BM_NEW into the slot's shadow pair
+============ ================= =============================================
+
+For an inline key the key store moves nothing and only counts. The job
+controller gives it the job's slot, key source and the slot's load generation
+recorded at decode. KEY_PUB and KEY_SEC set ``key_err`` with their done when
+the slot is not valid, holds another type or class, or has changed generation,
+and the job then fails with KEY_SLOT. KEY_SEC locks the slot until the job
+ends. The shadow pair is selected by ``pair_commit`` from the job controller
+when the job passed and dropped by ``pair_drop`` otherwise.
+
+The validator issues KEY_PUB first, then the public checks, then KEY_SEC with
+``cmd_imm`` set only when every public check passed, then the secret checks.
+When a public check fails it also replaces every inline secret vector by the
+same fixed values with masked selects, in the cycles in which a passing job
+runs the same commands, so that no secret value enters a multiplier. Its
+``err`` carries the public code, and ``poison`` is set when a secret check
+fails, which ends the job with CHECK_FAILED. The exponentiation sequencer
+issues KEY_PAIR after the refreshed pair is in AM_NEW and BM_NEW.
+
+Fault monitor
+~~~~~~~~~~~~~
+
+Every unit reports its faults as one-cycle flags, grouped by cause
+(``RPK_CAUSE_*``). The fault monitor latches the first cause, raises
+``alarm``, and holds ``zeroize`` high until every store reports itself clear.
+The job controller closes the release gate of every job in flight, posts
+FAULT for each and stops dispatch until reset.

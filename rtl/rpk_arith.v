@@ -134,6 +134,8 @@ module rpk_arith (
   assign unit_done[`RPK_UNIT_LANE0] = done_lane0;
   assign unit_done[`RPK_UNIT_LANE1] = done_lane1;
   assign unit_done[`RPK_UNIT_CONST] = done_const;
+  // the key store answers its own commands outside the complex
+  assign unit_done[`RPK_UNIT_KEY] = 1'b0;
 
   assign rsp_flags = done_lane0 ? rsp0_flags : rsp1_flags;
   assign rsp_w0 = done_lane0 ? rsp0_w0 : rsp1_w0;

@@ -163,7 +163,8 @@
 `define RPK_UNIT_LANE0      3'd2
 `define RPK_UNIT_LANE1      3'd3
 `define RPK_UNIT_CONST      3'd4
-`define RPK_UNITS           5
+`define RPK_UNIT_KEY        3'd5
+`define RPK_UNITS           6
 `define RPK_CMDOP_W         4
 
 // command bus grant
@@ -198,6 +199,7 @@
 `define RPK_LANE_DBL        4'd7
 `define RPK_LANE_PROBE      4'd8
 `define RPK_LANE_CONST      4'd9
+`define RPK_LANE_ENT        4'd10
 
 // constant unit operations
 `define RPK_CONST_W         4'd0
@@ -277,5 +279,42 @@
 `define RPK_CAUSE_GATE      8'h05
 `define RPK_CAUSE_PARITY    8'h06
 `define RPK_CAUSE_CMD       8'h07
+
+// private operation layout, word addresses in a bank
+// inputs are filled by the dma, outputs drained by it, the rest is scratch
+`define RPK_LAY_PRV_MSG     11'd0
+`define RPK_LAY_PRV_N       11'd64
+`define RPK_LAY_PRV_E       11'd128
+`define RPK_LAY_PRV_P       11'd192
+`define RPK_LAY_PRV_Q       11'd256
+`define RPK_LAY_PRV_DP      11'd320
+`define RPK_LAY_PRV_DQ      11'd384
+`define RPK_LAY_PRV_QINV    11'd448
+`define RPK_LAY_PRV_AM      11'd512
+`define RPK_LAY_PRV_BM      11'd576
+`define RPK_LAY_PRV_RES     11'd640
+`define RPK_LAY_PRV_AM_NEW  11'd704
+`define RPK_LAY_PRV_BM_NEW  11'd768
+`define RPK_LAY_PRV_ENT     11'd832
+`define RPK_LAY_PRV_SCR     11'd896
+`define RPK_LAY_PRV_LAST    11'd2047
+// dh reuses the crt slots: P in N, x in E, r_M in AM, s_M in BM
+`define RPK_ENT_WORDS_CRT   6'd2
+`define RPK_ENT_WORDS_DH    6'd1
+
+// result moves between the multipliers and the field register port
+
+// key store unit on the command port; w is the number of words moved
+`define RPK_KEY_PUB         4'd0
+`define RPK_KEY_SEC         4'd1
+`define RPK_KEY_PAIR        4'd2
+`define RPK_T_KEY(w)        ((w) + 6)
+`define RPK_KEY_PUB_WORDS(l)  (8 * (l) + 1)
+`define RPK_KEY_SEC_WORDS(l)  (36 * (l))
+`define RPK_KEY_PAIR_WORDS(l) (16 * (l))
+
+// fault monitor
+
+// exponentiation sequencer
 
 `endif

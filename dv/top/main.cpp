@@ -12,7 +12,7 @@ int main(int argc, char** argv) {
     if (!strncmp(argv[i], "+test=", 6)) name = argv[i] + 6;
     if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 0);
   }
-  for (const rpk::TestCase& test : rpk::test_cases()) {
+  for (const rpk::TestCase& test : rpk::all_test_cases()) {
     if (test.name != name) continue;
     rpk::BenchOptions options;
     options.seed = seed;
@@ -23,7 +23,7 @@ int main(int argc, char** argv) {
     return bench.finish();
   }
   fprintf(stderr, "unknown test '%s'; tests:", name.c_str());
-  for (const rpk::TestCase& test : rpk::test_cases()) fprintf(stderr, " %s", test.name.c_str());
+  for (const rpk::TestCase& test : rpk::all_test_cases()) fprintf(stderr, " %s", test.name.c_str());
   fprintf(stderr, "\n");
   return 2;
 }

@@ -8,7 +8,8 @@ TOP_RUNFLAGS ?= +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +seed=$(TOP_
 TOP_CHECKERS ?= $(wildcard dv/checkers/*.sv)
 
 TOP_HARNESS  := dv/top/main.cpp dv/top/tests.cpp dv/top/jobs.cpp dv/top/bench.cpp \
-                dv/top/axi_memory.cpp dv/top/axil_master.cpp dv/model/rpk_model.cpp
+                dv/top/axi_memory.cpp dv/top/axil_master.cpp dv/model/rpk_model.cpp \
+                dv/top/tests_private.cpp dv/top/tests_keys.cpp
 TOP_HEADERS  := $(wildcard dv/top/*.h dv/model/*.h)
 TOP_RTL      := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/rpk_top.f rtl/macros.f 2>/dev/null)
 
@@ -18,6 +19,11 @@ TOP_CASES    := rsa-classes rsa-chosen rsa-malformed decoder bus-errors desc-bus
                 chained latency ring-abort engine-abort reset registers ports
 TOP_MIX_SEEDS := 1 2 3 4
 
+# private-operation and key-store cases keep their own lists
+-include dv/top/private.mk
+-include dv/top/keys.mk
+
+TEST_PREREQS += $(TOP_BIN) $(TOP_DIR)/selftest
 TOP_TESTS    += test-top-selftest $(addprefix test-top-,$(TOP_CASES)) \
                 $(addprefix test-top-random-mix-,$(TOP_MIX_SEEDS))
 FIGURES      += rsa-public-cycles

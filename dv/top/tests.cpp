@@ -1447,4 +1447,11 @@ const std::vector<TestCase>& test_cases() {
   return cases;
 }
 
+std::vector<TestCase> all_test_cases() {
+  std::vector<TestCase> all = test_cases();
+  for (const TestCase& test : private_test_cases()) all.push_back(test);
+  for (const TestCase& test : key_test_cases()) all.push_back(test);
+  return all;
+}
+
 }  // namespace rpk

@@ -15,5 +15,8 @@ struct TestCase {
 };
 
 const std::vector<TestCase>& test_cases();
+const std::vector<TestCase>& private_test_cases();
+const std::vector<TestCase>& key_test_cases();
+std::vector<TestCase> all_test_cases();
 
 }  // namespace rpk

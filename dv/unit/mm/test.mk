@@ -11,6 +11,8 @@ $(BUILD)/mm/Vrpk_mm: rtl/rpk_mm.f $(shell sed -n 's|^rtl/|rtl/|p' rtl/rpk_mm.f) 
 	  -CFLAGS -I$(ROOT)/dv/unit/common \
 	  >$(BUILD)/mm/build.log 2>&1 || { tail -n 40 $(BUILD)/mm/build.log; exit 1; }
 
+TEST_PREREQS += $(BUILD)/mm/Vrpk_mm
+
 test-mm: $(BUILD)/mm/Vrpk_mm
 	$(BUILD)/mm/Vrpk_mm +verilator+rand+reset+2 +verilator+seed+21
 	$(BUILD)/mm/Vrpk_mm +verilator+rand+reset+2 +verilator+seed+23 +mmseed=0x6d6d0002

@@ -22,6 +22,8 @@ $(BUILD)/modarith/r2/Vtb_r2: rtl/rpk_modarith.f rtl/rpk_mm.f $(wildcard rtl/rpk_
 
 .PHONY: test-modarith test-modarith-r2 test-modarith-wide modarith-figures
 
+TEST_PREREQS += $(BUILD)/modarith/unit/Vrpk_modarith $(BUILD)/modarith/r2/Vtb_r2
+
 test-modarith: $(BUILD)/modarith/unit/Vrpk_modarith
 	$(BUILD)/modarith/unit/Vrpk_modarith +verilator+rand+reset+2 +verilator+seed+21
 

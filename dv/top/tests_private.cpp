@@ -1,0 +1,10 @@
+#include "tests.h"
+
+namespace rpk {
+
+const std::vector<TestCase>& private_test_cases() {
+  static const std::vector<TestCase> cases = {};
+  return cases;
+}
+
+}  // namespace rpk
