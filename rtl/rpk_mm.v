@@ -40,21 +40,23 @@ module rpk_mm (
   // control
   wire [`RPK_CMDOP_W-1:0] op_reg;
   wire [  `RPK_SEL_W-1:0] sel_reg;
-  wire [             1:0] yone_reg;
   wire                    swap_t_reg;
   wire                    swap_f_reg;
-  wire [             4:0] groups_reg;
   wire [            63:0] word_mask_reg;
   wire                    xin_accept;
   wire                    start_valid;
   wire                    start_ctx;
+  wire [             1:0] start_one;
   wire                    issue_valid;
   wire                    issue_ctx;
   wire [             5:0] issue_row;
   wire [             3:0] issue_group;
+  wire [             4:0] issue_groups;
   wire                    issue_first_row;
   wire                    issue_last_row;
   wire                    issue_last_group;
+  wire [             1:0] issue_yone;
+  wire [            63:0] issue_word_mask;
   wire                    read_valid;
   wire [ `RPK_OPM_AW-1:0] read_addr;
   wire                    clear_valid;
@@ -90,22 +92,24 @@ module rpk_mm (
       .done            (done),
       .fault_cmd       (fault_cmd),
       .xin_accept      (xin_accept),
-      .op_reg          (op_reg),
       .sel_reg         (sel_reg),
-      .yone_reg        (yone_reg),
-      .swap_t_reg      (swap_t_reg),
-      .swap_f_reg      (swap_f_reg),
-      .groups_reg      (groups_reg),
-      .word_mask_reg   (word_mask_reg),
       .start_valid     (start_valid),
       .start_ctx       (start_ctx),
+      .start_one       (start_one),
       .issue_valid     (issue_valid),
       .issue_ctx       (issue_ctx),
       .issue_row       (issue_row),
       .issue_group     (issue_group),
+      .issue_groups    (issue_groups),
       .issue_first_row (issue_first_row),
       .issue_last_row  (issue_last_row),
       .issue_last_group(issue_last_group),
+      .issue_yone      (issue_yone),
+      .issue_word_mask (issue_word_mask),
+      .op_reg          (op_reg),
+      .swap_t_reg      (swap_t_reg),
+      .swap_f_reg      (swap_f_reg),
+      .word_mask_reg   (word_mask_reg),
       .read_valid      (read_valid),
       .read_addr       (read_addr),
       .clear_valid     (clear_valid),
@@ -186,47 +190,68 @@ module rpk_mm (
   reg [255:0] op_y_reg;
   reg [255:0] op_n_reg;
   reg [63:0] op_t_reg;
-  reg [63:0] op_x_next_reg;
   reg [63:0] t_row_a_reg;
   reg [63:0] t_row_b_reg;
   wire [63:0] quot_a;
   wire [63:0] quot_b;
 
+  // the quotient has its own copies, loaded for group 0 only, so that the
+  // lane operands drive the lane tiles alone
+  reg [63:0] quot_t_reg;
+  reg [63:0] quot_x_reg;
+  reg [127:0] quot_y_reg;
+  reg [127:0] quot_n_reg;
+  reg [63:0] quot_x_next_reg;
+
   wire [STORE_W-1:0] x_words = issue_ctx ? xb_words : xa_words;
   wire [STORE_W-1:0] y_words = issue_ctx ? yb_words : ya_words;
   wire [5:0] next_row = issue_row + 6'd1;
-  wire y_one = issue_ctx ? yone_reg[1] : yone_reg[0];
+  wire y_one = issue_ctx ? issue_yone[1] : issue_yone[0];
   wire [255:0] group_mask;
   wire [255:0] y_quad = y_one ? {255'd0, issue_group == 4'd0} :
                                 y_words[256*issue_group+:256] & group_mask;
+  wire [255:0] n_quad = n_words[256*issue_group+:256] & group_mask;
+  wire [63:0] x_word = x_words[64*issue_row+:64];
+  wire group0 = issue_group == 4'd0;
+  wire [63:0] row_t = issue_ctx ? t_row_b_reg : t_row_a_reg;
+  wire [63:0] new_t = issue_ctx ? quot_b : quot_a;
+  wire [63:0] t_word = group0 ? new_t : row_t;
 
   genvar q;
   generate
     for (q = 0; q < 4; q = q + 1) begin : g_group_mask
-      assign group_mask[64*q+:64] = {64{word_mask_reg[{issue_group, 2'd0}+q]}};
+      assign group_mask[64*q+:64] = {64{issue_word_mask[{issue_group, 2'd0}+q]}};
     end
   endgenerate
 
   always @(posedge clk) begin
     if (zeroize) begin
-      op_x_reg      <= 64'd0;
-      op_y_reg      <= 256'd0;
-      op_n_reg      <= 256'd0;
-      op_t_reg      <= 64'd0;
-      op_x_next_reg <= 64'd0;
-      t_row_a_reg   <= 64'd0;
-      t_row_b_reg   <= 64'd0;
-    end else if (issue_valid) begin
-      op_x_reg      <= x_words[64*issue_row+:64];
-      op_x_next_reg <= issue_last_row ? 64'd0 : x_words[64*next_row+:64];
-      op_y_reg      <= y_quad;
-      op_n_reg      <= n_words[256*issue_group+:256] & group_mask;
-      if (issue_group == 4'd0) begin
-        op_t_reg <= issue_ctx ? quot_b : quot_a;
+      op_x_reg        <= 64'd0;
+      op_y_reg        <= 256'd0;
+      op_n_reg        <= 256'd0;
+      op_t_reg        <= 64'd0;
+      t_row_a_reg     <= 64'd0;
+      t_row_b_reg     <= 64'd0;
+      quot_t_reg      <= 64'd0;
+      quot_x_reg      <= 64'd0;
+      quot_y_reg      <= 128'd0;
+      quot_n_reg      <= 128'd0;
+      quot_x_next_reg <= 64'd0;
+    end else begin
+      if (issue_valid) begin
+        op_x_reg <= x_word;
+        op_y_reg <= y_quad;
+        op_n_reg <= n_quad;
+        op_t_reg <= t_word;
+      end
+      if (issue_valid && group0) begin
+        quot_t_reg      <= new_t;
+        quot_x_reg      <= x_word;
+        quot_y_reg      <= y_quad[127:0];
+        quot_n_reg      <= n_quad[127:0];
+        quot_x_next_reg <= issue_last_row ? 64'd0 : x_words[64*next_row+:64];
         if (issue_ctx) t_row_b_reg <= quot_b;
         else t_row_a_reg <= quot_a;
-      end else begin
-        op_t_reg <= issue_ctx ? t_row_b_reg : t_row_a_reg;
       end
     end
   end
@@ -236,6 +261,7 @@ module rpk_mm (
   reg           pipe_valid     [1:PIPE];
   reg           pipe_ctx       [1:PIPE];
   reg     [3:0] pipe_group     [1:PIPE];
+  reg     [4:0] pipe_groups    [1:PIPE];
   reg           pipe_first_row [1:PIPE];
   reg           pipe_last_row  [1:PIPE];
   reg           pipe_last_group[1:PIPE];
@@ -247,6 +273,7 @@ module rpk_mm (
         pipe_valid[k]      <= 1'b0;
         pipe_ctx[k]        <= 1'b0;
         pipe_group[k]      <= 4'd0;
+        pipe_groups[k]     <= 5'd0;
         pipe_first_row[k]  <= 1'b0;
         pipe_last_row[k]   <= 1'b0;
         pipe_last_group[k] <= 1'b0;
@@ -255,6 +282,7 @@ module rpk_mm (
       pipe_valid[1]      <= issue_valid;
       pipe_ctx[1]        <= issue_ctx;
       pipe_group[1]      <= issue_group;
+      pipe_groups[1]     <= issue_groups;
       pipe_first_row[1]  <= issue_first_row;
       pipe_last_row[1]   <= issue_last_row;
       pipe_last_group[1] <= issue_last_group;
@@ -262,6 +290,7 @@ module rpk_mm (
         pipe_valid[k]      <= pipe_valid[k-1];
         pipe_ctx[k]        <= pipe_ctx[k-1];
         pipe_group[k]      <= pipe_group[k-1];
+        pipe_groups[k]     <= pipe_groups[k-1];
         pipe_first_row[k]  <= pipe_first_row[k-1];
         pipe_last_row[k]   <= pipe_last_row[k-1];
         pipe_last_group[k] <= pipe_last_group[k-1];
@@ -302,8 +331,14 @@ module rpk_mm (
   wire [ 2:0] carry0_b;
   wire [63:0] sum1_b;
   wire [ 2:0] carry1_b;
-  wire [63:0] start_y0 = start_ctx ? yb_words[63:0] : ya_words[63:0];
-  wire [63:0] start_x0 = start_ctx ? xb_words[63:0] : xa_words[63:0];
+  // a product issued in the cycle of the previous write-back takes its
+  // first words from the write-back
+  wire [63:0] forward_x0 = writeback_data[`RPK_SEL_XA*STORE_W+:64];
+  wire [63:0] forward_y0 = writeback_data[`RPK_SEL_YA*STORE_W+:64];
+  wire [63:0] start_x0_a = writeback ? forward_x0 : xa_words[63:0];
+  wire [63:0] start_y0_a = writeback ? forward_y0 : ya_words[63:0];
+  wire [63:0] start_y0 = start_ctx ? yb_words[63:0] : start_y0_a;
+  wire [63:0] start_x0 = start_ctx ? xb_words[63:0] : start_x0_a;
 
   rpk_mm_quot u_quot (
       .clk         (clk),
@@ -314,17 +349,17 @@ module rpk_mm (
       .start_ctx   (start_ctx),
       .start_y0    (start_y0),
       .start_x0    (start_x0),
-      .start_one   (yone_reg),
-      .row_valid   (pipe_valid[1] && pipe_group[1] == 4'd0),
+      .start_one   (start_one),
+      .row_valid   (pipe_valid[1] && pipe_group[1] == 4'd0 && !pipe_last_row[1]),
       .row_ctx     (pipe_ctx[1]),
       .row_first   (pipe_first_row[1]),
-      .t           (op_t_reg),
-      .x           (op_x_reg),
-      .y0          (op_y_reg[63:0]),
-      .y1          (op_y_reg[127:64]),
-      .n0          (op_n_reg[63:0]),
-      .n1          (op_n_reg[127:64]),
-      .x_next      (op_x_next_reg),
+      .t           (quot_t_reg),
+      .x           (quot_x_reg),
+      .y0          (quot_y_reg[63:0]),
+      .y1          (quot_y_reg[127:64]),
+      .n0          (quot_n_reg[63:0]),
+      .n1          (quot_n_reg[127:64]),
+      .x_next      (quot_x_next_reg),
       .acc_sum0_a  (sum0_a),
       .acc_carry0_a(carry0_a),
       .acc_sum1_a  (sum1_a),
@@ -422,7 +457,8 @@ module rpk_mm (
       .write_last   (pipe_last_group[5]),
       .write_sum    (acc_sum_reg),
       .write_carry  (acc_carry_reg),
-      .group_count  (groups_reg),
+      .acc_count    (pipe_groups[4]),
+      .res_count    (pipe_groups[PIPE]),
       .acc_ctx      (acc_ctx),
       .acc_group    (pipe_group[4]),
       .acc_sum      (acc_read_sum),

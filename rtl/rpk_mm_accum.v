@@ -8,8 +8,9 @@ module rpk_mm_accum (
     input  wire         write_last,
     input  wire [319:0] write_sum,
     input  wire [ 17:0] write_carry,
-    // column 4c above the last group
-    input  wire [  4:0] group_count,
+    // group count c of the product at each read, for column 4c above its last group
+    input  wire [  4:0] acc_count,
+    input  wire [  4:0] res_count,
     // accumulate read
     input  wire         acc_ctx,
     input  wire [  3:0] acc_group,
@@ -133,31 +134,45 @@ module rpk_mm_accum (
   endgenerate
 
   // column 4c, c from 1 to 16
-  reg [63:0] top_sum_a;
-  reg [2:0] top_carry_a;
-  reg [63:0] top_sum_b;
-  reg [2:0] top_carry_b;
+  reg [63:0] acc_top_sum_a;
+  reg [2:0] acc_top_carry_a;
+  reg [63:0] acc_top_sum_b;
+  reg [2:0] acc_top_carry_b;
+  reg [63:0] res_top_sum_a;
+  reg [2:0] res_top_carry_a;
+  reg [63:0] res_top_sum_b;
+  reg [2:0] res_top_carry_b;
 
   integer c;
   always @(*) begin
-    top_sum_a   = sum64_a_reg;
-    top_carry_a = carry64_a_reg;
-    top_sum_b   = sum64_b_reg;
-    top_carry_b = carry64_b_reg;
+    acc_top_sum_a   = sum64_a_reg;
+    acc_top_carry_a = carry64_a_reg;
+    acc_top_sum_b   = sum64_b_reg;
+    acc_top_carry_b = carry64_b_reg;
+    res_top_sum_a   = sum64_a_reg;
+    res_top_carry_a = carry64_a_reg;
+    res_top_sum_b   = sum64_b_reg;
+    res_top_carry_b = carry64_b_reg;
     for (c = 1; c < 16; c = c + 1) begin
-      if ({27'd0, group_count} == c) begin
-        top_sum_a   = sum_a_reg[4*c];
-        top_carry_a = carry_a_reg[4*c];
-        top_sum_b   = sum_b_reg[4*c];
-        top_carry_b = carry_b_reg[4*c];
+      if ({27'd0, acc_count} == c) begin
+        acc_top_sum_a   = sum_a_reg[4*c];
+        acc_top_carry_a = carry_a_reg[4*c];
+        acc_top_sum_b   = sum_b_reg[4*c];
+        acc_top_carry_b = carry_b_reg[4*c];
+      end
+      if ({27'd0, res_count} == c) begin
+        res_top_sum_a   = sum_a_reg[4*c];
+        res_top_carry_a = carry_a_reg[4*c];
+        res_top_sum_b   = sum_b_reg[4*c];
+        res_top_carry_b = carry_b_reg[4*c];
       end
     end
   end
 
-  assign acc_top_sum = acc_ctx ? top_sum_b : top_sum_a;
-  assign acc_top_carry = acc_ctx ? top_carry_b : top_carry_a;
-  assign res_top_sum = res_ctx ? top_sum_b : top_sum_a;
-  assign res_top_carry = res_ctx ? top_carry_b : top_carry_a;
+  assign acc_top_sum = acc_ctx ? acc_top_sum_b : acc_top_sum_a;
+  assign acc_top_carry = acc_ctx ? acc_top_carry_b : acc_top_carry_a;
+  assign res_top_sum = res_ctx ? res_top_sum_b : res_top_sum_a;
+  assign res_top_carry = res_ctx ? res_top_carry_b : res_top_carry_a;
 
   assign sum0_a = sum_a_reg[0];
   assign carry0_a = carry_a_reg[0];

@@ -19,25 +19,28 @@ module rpk_mm_ctrl (
     output wire                    done,
     output wire                    fault_cmd,
     output wire                    xin_accept,
-    // command held for its duration
-    output reg  [`RPK_CMDOP_W-1:0] op_reg,
+    // load targets
     output reg  [  `RPK_SEL_W-1:0] sel_reg,
-    output reg  [             1:0] yone_reg,
-    output reg                     swap_t_reg,
-    output reg                     swap_f_reg,
-    output reg  [             4:0] groups_reg,
-    output reg  [            63:0] word_mask_reg,
     // first quotient, context A in the issue cycle and B in the next
     output wire                    start_valid,
     output wire                    start_ctx,
+    output wire [             1:0] start_one,
     // column groups
     output wire                    issue_valid,
     output wire                    issue_ctx,
     output wire [             5:0] issue_row,
     output wire [             3:0] issue_group,
+    output wire [             4:0] issue_groups,
     output wire                    issue_first_row,
     output wire                    issue_last_row,
     output wire                    issue_last_group,
+    output wire [             1:0] issue_yone,
+    output wire [            63:0] issue_word_mask,
+    // tail of the product that resolves
+    output reg  [`RPK_CMDOP_W-1:0] op_reg,
+    output reg                     swap_t_reg,
+    output reg                     swap_f_reg,
+    output reg  [            63:0] word_mask_reg,
     // operand memory reads and writes, one cycle ahead of the port
     output wire                    read_valid,
     output wire [ `RPK_OPM_AW-1:0] read_addr,
@@ -71,9 +74,11 @@ module rpk_mm_ctrl (
   wire [5:0] in_groups = {1'b0, cmd_m[6:2]} + {5'd0, cmd_m[1:0] != 2'd0};
   wire [6:0] in_period = ({in_groups, 1'b0} > 7'd6) ? {in_groups, 1'b0} : 7'd6;
   wire [CYC_W-1:0] in_rows = {5'd0, cmd_m} * {5'd0, in_period};
+  wire [CYC_W-1:0] in_span = in_rows - {5'd0, in_period};
   wire [CYC_W-1:0] in_t_mul = in_rows + LAST_CHUNK_TAIL + {5'd0, in_groups, 1'b0} - {5'd0, in_period};
-  wire in_product = (cmd_op == `RPK_MM_MUL) || (cmd_op == `RPK_MM_LADDER) ||
-                    (cmd_op == `RPK_MM_MUL_OUT);
+  wire [CYC_W-1:0] in_t_out = in_t_mul + {4'd0, cmd_m, 1'b0} + 12'd2;
+  wire in_out = cmd_op == `RPK_MM_MUL_OUT;
+  wire in_product = (cmd_op == `RPK_MM_MUL) || (cmd_op == `RPK_MM_LADDER) || in_out;
   wire in_legal = (cmd_op == `RPK_MM_LOADW) ||
                   ((cmd_op == `RPK_MM_LOAD) && cmd_m != 7'd0 && cmd_m <= 7'd64) ||
                   (in_product && cmd_m >= 7'd4 && cmd_m <= 7'd64);
@@ -83,96 +88,223 @@ module rpk_mm_ctrl (
     case (cmd_op)
       `RPK_MM_LOAD:    in_end = `RPK_T_MM_LOAD({5'd0, cmd_m});
       `RPK_MM_LOADW:   in_end = `RPK_T_MM_LOADW;
-      `RPK_MM_MUL_OUT: in_end = in_t_mul + {4'd0, cmd_m, 1'b0} + 12'd2;
+      `RPK_MM_MUL_OUT: in_end = in_t_out;
       default:         in_end = in_t_mul;
     endcase
   end
 
-  reg busy_reg;
-  reg fault_cmd_reg;
-  reg [CYC_W-1:0] cycle_reg;
-  reg [CYC_W-1:0] end_reg;
-  reg [CYC_W-1:0] t_mul_reg;
-  reg [5:0] period_reg;
-  reg [`RPK_M_W-1:0] m_reg;
-  reg [`RPK_OPM_AW-1:0] a_reg;
-  reg [`RPK_OPM_AW-1:0] b_reg;
-  reg [`RPK_OPM_AW-1:0] d_reg;
+  // the last cycle in which a product reads its result, counted from its issue
+  wire [CYC_W-1:0] in_final = in_out ? in_t_out : in_t_mul + {5'd0, in_groups, 1'b0} - 12'd1;
 
-  wire accept = cmd_valid && !busy_reg && in_legal;
-  wire product = (op_reg == `RPK_MM_MUL) || (op_reg == `RPK_MM_LADDER) || (op_reg == `RPK_MM_MUL_OUT);
-  wire is_load = op_reg == `RPK_MM_LOAD;
-  wire is_loadw = op_reg == `RPK_MM_LOADW;
-  wire finish = busy_reg && (cycle_reg == end_reg);
+  // issue rule
+  reg [CYC_W-1:0] idle_count_reg;
+  reg [CYC_W-1:0] row_count_reg;
+  reg [CYC_W-1:0] final_count_reg;
+  reg out_last_reg;
+  reg fault_cmd_reg;
+
+  wire may_follow = idle_count_reg <= 12'd1;
+  wire            may_overlap = out_last_reg && row_count_reg <= 12'd1 &&
+                                (in_span + ROW_START + 12'd1 >= final_count_reg);
+  wire accept = cmd_valid && in_legal && (may_follow || (in_product && may_overlap));
+  wire accept_product = accept && in_product;
+  wire accept_load = accept && !in_product;
 
   always @(posedge clk) begin
     if (!rst_n || zeroize) begin
-      busy_reg      <= 1'b0;
-      fault_cmd_reg <= 1'b0;
-      cycle_reg     <= {CYC_W{1'b0}};
+      idle_count_reg  <= {CYC_W{1'b0}};
+      row_count_reg   <= {CYC_W{1'b0}};
+      final_count_reg <= {CYC_W{1'b0}};
+      out_last_reg    <= 1'b0;
+      fault_cmd_reg   <= 1'b0;
     end else begin
-      fault_cmd_reg <= (cmd_valid && (busy_reg || !in_legal)) ||
-                       (xin_valid && (busy_reg || cmd_valid));
+      fault_cmd_reg <= (cmd_valid && !accept) || (xin_valid && (busy || cmd_valid));
       if (accept) begin
-        busy_reg  <= 1'b1;
-        cycle_reg <= 12'd1;
-      end else if (finish) begin
-        busy_reg <= 1'b0;
-      end else if (busy_reg) begin
-        cycle_reg <= cycle_reg + 12'd1;
+        idle_count_reg  <= in_end;
+        row_count_reg   <= in_product ? in_rows : {CYC_W{1'b0}};
+        final_count_reg <= in_product ? in_final : {CYC_W{1'b0}};
+        out_last_reg    <= in_out;
+      end else begin
+        if (idle_count_reg != {CYC_W{1'b0}}) idle_count_reg <= idle_count_reg - 12'd1;
+        if (row_count_reg != {CYC_W{1'b0}}) row_count_reg <= row_count_reg - 12'd1;
+        if (final_count_reg != {CYC_W{1'b0}}) final_count_reg <= final_count_reg - 12'd1;
       end
     end
   end
 
-  integer j;
+  // loads, one at a time
+  reg                    load_on_reg;
+  reg                    load_word_reg;
+  reg  [            6:0] load_cycle_reg;
+  reg  [            6:0] load_end_reg;
+  reg  [   `RPK_M_W-1:0] load_m_reg;
+  reg  [`RPK_OPM_AW-1:0] a_reg;
+
+  wire                   load_finish = load_on_reg && (load_cycle_reg == load_end_reg);
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      op_reg        <= `RPK_MM_LOADW;
-      m_reg         <= 7'd0;
-      a_reg         <= {`RPK_OPM_AW{1'b0}};
-      b_reg         <= {`RPK_OPM_AW{1'b0}};
-      d_reg         <= {`RPK_OPM_AW{1'b0}};
-      sel_reg       <= {`RPK_SEL_W{1'b0}};
-      yone_reg      <= 2'd0;
-      swap_t_reg    <= 1'b0;
-      swap_f_reg    <= 1'b1;
-      groups_reg    <= 5'd0;
-      period_reg    <= 6'd0;
-      end_reg       <= {CYC_W{1'b0}};
-      t_mul_reg     <= {CYC_W{1'b0}};
-      word_mask_reg <= 64'd0;
-    end else if (accept) begin
-      op_reg     <= cmd_op;
-      m_reg      <= cmd_m;
-      a_reg      <= cmd_a;
-      b_reg      <= cmd_b;
-      d_reg      <= cmd_d;
-      sel_reg    <= cmd_sel;
-      yone_reg   <= cmd_yone;
-      swap_t_reg <= cmd_swap_t;
-      swap_f_reg <= cmd_swap_f;
-      groups_reg <= in_groups[4:0];
-      period_reg <= in_period[5:0];
-      end_reg    <= in_end;
-      t_mul_reg  <= in_t_mul;
-      for (j = 0; j < 64; j = j + 1) word_mask_reg[j] <= j < cmd_m;
+    if (!rst_n || zeroize) begin
+      load_on_reg    <= 1'b0;
+      load_word_reg  <= 1'b0;
+      load_cycle_reg <= 7'd0;
+      load_end_reg   <= 7'd0;
+      load_m_reg     <= 7'd0;
+      a_reg          <= {`RPK_OPM_AW{1'b0}};
+      sel_reg        <= {`RPK_SEL_W{1'b0}};
+    end else if (accept_load) begin
+      load_on_reg    <= 1'b1;
+      load_word_reg  <= cmd_op == `RPK_MM_LOADW;
+      load_cycle_reg <= 7'd1;
+      load_end_reg   <= in_end[6:0];
+      load_m_reg     <= cmd_m;
+      a_reg          <= cmd_a;
+      sel_reg        <= cmd_sel;
+    end else if (load_finish) begin
+      load_on_reg <= 1'b0;
+    end else if (load_on_reg) begin
+      load_cycle_reg <= load_cycle_reg + 7'd1;
     end
   end
 
-  // row schedule, 2c issue slots and then idle up to the row period P
-  reg        sched_on_reg;
-  reg  [5:0] phase_reg;
-  reg  [5:0] row_reg;
+  wire [6:0] load_write = LOAD_WRITE[6:0];
+  wire is_load = load_on_reg && !load_word_reg;
+  wire is_loadw = load_on_reg && load_word_reg;
 
-  wire       row_end = phase_reg == period_reg - 6'd1;
-  wire       last_row = row_reg == m_reg[5:0] - 6'd1;
+  assign clear_valid = is_load && load_cycle_reg == 7'd1;
+  assign read_valid = (is_load && load_cycle_reg >= 7'd1 && load_cycle_reg <= load_m_reg) ||
+                      (is_loadw && load_cycle_reg == 7'd1);
+  assign read_addr = a_reg + {4'd0, load_cycle_reg} - 11'd1;
+  assign load_valid = is_load && load_cycle_reg >= load_write &&
+                      load_cycle_reg < load_m_reg + load_write;
+  assign load_index = load_cycle_reg[5:0] - load_write[5:0];
+  assign loadw_valid = is_loadw && load_cycle_reg == load_write;
+
+  // product accepted, waiting for its first row
+  reg     [`RPK_CMDOP_W-1:0] next_op_reg;
+  reg     [             5:0] next_m_reg;
+  reg     [ `RPK_OPM_AW-1:0] next_b_reg;
+  reg     [ `RPK_OPM_AW-1:0] next_d_reg;
+  reg     [             1:0] next_yone_reg;
+  reg                        next_swap_t_reg;
+  reg                        next_swap_f_reg;
+  reg     [             4:0] next_groups_reg;
+  reg     [             5:0] next_period_reg;
+  reg     [       CYC_W-1:0] next_span_reg;
+  reg     [       CYC_W-1:0] next_t_mul_reg;
+  reg     [       CYC_W-1:0] next_end_reg;
+  reg     [            63:0] next_word_mask_reg;
+  reg     [             2:0] start_count_reg;
+  reg                        start_b_reg;
+
+  integer                    j;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_op_reg        <= `RPK_MM_MUL;
+      next_m_reg         <= 6'd0;
+      next_b_reg         <= {`RPK_OPM_AW{1'b0}};
+      next_d_reg         <= {`RPK_OPM_AW{1'b0}};
+      next_yone_reg      <= 2'd0;
+      next_swap_t_reg    <= 1'b0;
+      next_swap_f_reg    <= 1'b1;
+      next_groups_reg    <= 5'd0;
+      next_period_reg    <= 6'd0;
+      next_span_reg      <= {CYC_W{1'b0}};
+      next_t_mul_reg     <= {CYC_W{1'b0}};
+      next_end_reg       <= {CYC_W{1'b0}};
+      next_word_mask_reg <= 64'd0;
+    end else if (accept_product) begin
+      next_op_reg     <= cmd_op;
+      next_m_reg      <= cmd_m[5:0];
+      next_b_reg      <= cmd_b;
+      next_d_reg      <= cmd_d;
+      next_yone_reg   <= cmd_yone;
+      next_swap_t_reg <= cmd_swap_t;
+      next_swap_f_reg <= cmd_swap_f;
+      next_groups_reg <= in_groups[4:0];
+      next_period_reg <= in_period[5:0];
+      next_span_reg   <= in_span;
+      next_t_mul_reg  <= in_t_mul;
+      next_end_reg    <= in_end;
+      for (j = 0; j < 64; j = j + 1) next_word_mask_reg[j] <= j < cmd_m;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || zeroize) begin
+      start_count_reg <= 3'd0;
+      start_b_reg     <= 1'b0;
+    end else begin
+      start_b_reg <= accept_product;
+      if (accept_product) start_count_reg <= 3'd1;
+      else if (start_count_reg != 3'd0) start_count_reg <= start_count_reg + 3'd1;
+    end
+  end
+
+  wire row_begin = start_count_reg == ROW_START[2:0];
+
+  assign start_valid = accept_product || start_b_reg;
+  assign start_ctx   = start_b_reg;
+  assign start_one   = next_yone_reg;
+
+  // row schedule, 2c issue slots and then idle up to the row period P
+  reg  [`RPK_CMDOP_W-1:0] row_op_reg;
+  reg  [             5:0] row_m_reg;
+  reg  [ `RPK_OPM_AW-1:0] row_b_reg;
+  reg  [ `RPK_OPM_AW-1:0] row_d_reg;
+  reg  [             1:0] row_yone_reg;
+  reg                     row_swap_t_reg;
+  reg                     row_swap_f_reg;
+  reg  [             4:0] row_groups_reg;
+  reg  [             5:0] row_period_reg;
+  reg  [       CYC_W-1:0] row_span_reg;
+  reg  [       CYC_W-1:0] row_t_mul_reg;
+  reg  [       CYC_W-1:0] row_end_reg;
+  reg  [            63:0] row_word_mask_reg;
+  reg                     sched_on_reg;
+  reg  [             5:0] phase_reg;
+  reg  [             5:0] row_reg;
+
+  wire                    row_end = phase_reg == row_period_reg - 6'd1;
+  wire                    last_row = row_reg == row_m_reg - 6'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_op_reg        <= `RPK_MM_MUL;
+      row_m_reg         <= 6'd0;
+      row_b_reg         <= {`RPK_OPM_AW{1'b0}};
+      row_d_reg         <= {`RPK_OPM_AW{1'b0}};
+      row_yone_reg      <= 2'd0;
+      row_swap_t_reg    <= 1'b0;
+      row_swap_f_reg    <= 1'b1;
+      row_groups_reg    <= 5'd0;
+      row_period_reg    <= 6'd0;
+      row_span_reg      <= {CYC_W{1'b0}};
+      row_t_mul_reg     <= {CYC_W{1'b0}};
+      row_end_reg       <= {CYC_W{1'b0}};
+      row_word_mask_reg <= 64'd0;
+    end else if (row_begin) begin
+      row_op_reg        <= next_op_reg;
+      row_m_reg         <= next_m_reg;
+      row_b_reg         <= next_b_reg;
+      row_d_reg         <= next_d_reg;
+      row_yone_reg      <= next_yone_reg;
+      row_swap_t_reg    <= next_swap_t_reg;
+      row_swap_f_reg    <= next_swap_f_reg;
+      row_groups_reg    <= next_groups_reg;
+      row_period_reg    <= next_period_reg;
+      row_span_reg      <= next_span_reg;
+      row_t_mul_reg     <= next_t_mul_reg;
+      row_end_reg       <= next_end_reg;
+      row_word_mask_reg <= next_word_mask_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || zeroize) begin
       sched_on_reg <= 1'b0;
       phase_reg    <= 6'd0;
       row_reg      <= 6'd0;
-    end else if (busy_reg && product && cycle_reg == ROW_START) begin
+    end else if (row_begin) begin
       sched_on_reg <= 1'b1;
       phase_reg    <= 6'd0;
       row_reg      <= 6'd0;
@@ -187,28 +319,71 @@ module rpk_mm_ctrl (
     end
   end
 
-  assign issue_valid      = sched_on_reg && (phase_reg < {groups_reg, 1'b0});
+  assign issue_valid      = sched_on_reg && (phase_reg < {row_groups_reg, 1'b0});
   assign issue_ctx        = phase_reg[0];
   assign issue_group      = phase_reg[4:1];
+  assign issue_groups     = row_groups_reg;
   assign issue_row        = row_reg;
   assign issue_first_row  = row_reg == 6'd0;
   assign issue_last_row   = last_row;
-  assign issue_last_group = {1'b0, phase_reg[4:1]} == groups_reg - 5'd1;
+  assign issue_last_group = {1'b0, phase_reg[4:1]} == row_groups_reg - 5'd1;
+  assign issue_yone       = row_yone_reg;
+  assign issue_word_mask  = row_word_mask_reg;
 
-  assign start_valid      = accept ? in_product : (busy_reg && product && cycle_reg == 12'd1);
-  assign start_ctx        = busy_reg;
+  // tail, from the first slot of the last row to done; the cycle count is
+  // kept from the issue so that every event sits at its latency
+  wire tail_begin = sched_on_reg && last_row && phase_reg == 6'd0;
 
-  // loads
-  wire [CYC_W-1:0] m_wide = {5'd0, m_reg};
+  reg busy_reg;
+  reg [CYC_W-1:0] cycle_reg;
+  reg [CYC_W-1:0] end_reg;
+  reg [CYC_W-1:0] t_mul_reg;
+  reg [5:0] m_reg;
+  reg [`RPK_OPM_AW-1:0] b_reg;
+  reg [`RPK_OPM_AW-1:0] d_reg;
+  reg [4:0] groups_reg;
 
-  assign clear_valid = busy_reg && is_load && cycle_reg == 12'd1;
-  assign read_valid = busy_reg && ((is_load && cycle_reg >= 12'd1 && cycle_reg <= m_wide) ||
-                                   (is_loadw && cycle_reg == 12'd1));
-  assign read_addr = a_reg + cycle_reg[`RPK_OPM_AW-1:0] - 11'd1;
-  assign load_valid = busy_reg && is_load && cycle_reg >= LOAD_WRITE &&
-                      cycle_reg < m_wide + LOAD_WRITE;
-  assign load_index = cycle_reg[5:0] - LOAD_WRITE[5:0];
-  assign loadw_valid = busy_reg && is_loadw && cycle_reg == LOAD_WRITE;
+  wire finish = busy_reg && (cycle_reg == end_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || zeroize) begin
+      busy_reg  <= 1'b0;
+      cycle_reg <= {CYC_W{1'b0}};
+    end else if (tail_begin) begin
+      busy_reg  <= 1'b1;
+      cycle_reg <= row_span_reg + ROW_START + 12'd2;
+    end else if (finish) begin
+      busy_reg <= 1'b0;
+    end else if (busy_reg) begin
+      cycle_reg <= cycle_reg + 12'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_reg        <= `RPK_MM_MUL;
+      m_reg         <= 6'd0;
+      b_reg         <= {`RPK_OPM_AW{1'b0}};
+      d_reg         <= {`RPK_OPM_AW{1'b0}};
+      groups_reg    <= 5'd0;
+      swap_t_reg    <= 1'b0;
+      swap_f_reg    <= 1'b1;
+      end_reg       <= {CYC_W{1'b0}};
+      t_mul_reg     <= {CYC_W{1'b0}};
+      word_mask_reg <= 64'd0;
+    end else if (tail_begin) begin
+      op_reg        <= row_op_reg;
+      m_reg         <= row_m_reg;
+      b_reg         <= row_b_reg;
+      d_reg         <= row_d_reg;
+      groups_reg    <= row_groups_reg;
+      swap_t_reg    <= row_swap_t_reg;
+      swap_f_reg    <= row_swap_f_reg;
+      end_reg       <= row_end_reg;
+      t_mul_reg     <= row_t_mul_reg;
+      word_mask_reg <= row_word_mask_reg;
+    end
+  end
 
   wire writes_back = busy_reg && (op_reg == `RPK_MM_MUL || op_reg == `RPK_MM_LADDER);
 
@@ -230,7 +405,7 @@ module rpk_mm_ctrl (
       out_ctx_reg   <= 1'b0;
       out_index_reg <= 6'd0;
     end else if (out_on_reg) begin
-      if (out_index_reg == m_reg[5:0] - 6'd1) begin
+      if (out_index_reg == m_reg - 6'd1) begin
         out_index_reg <= 6'd0;
         out_ctx_reg   <= 1'b1;
         if (out_ctx_reg) out_on_reg <= 1'b0;
@@ -255,7 +430,7 @@ module rpk_mm_ctrl (
       stream_on_reg   <= 1'b0;
       stream_beat_reg <= 6'd0;
       stream_end_reg  <= 6'd0;
-    end else if (busy_reg && product && cycle_reg == t_mul_reg - 12'd1) begin
+    end else if (busy_reg && cycle_reg == t_mul_reg - 12'd1) begin
       stream_on_reg   <= 1'b1;
       stream_beat_reg <= 6'd0;
       stream_end_reg  <= {groups_reg, 1'b0} - 6'd1;
@@ -269,9 +444,9 @@ module rpk_mm_ctrl (
   assign stream_ctx   = stream_beat_reg[0];
   assign stream_quad  = stream_beat_reg[4:1];
 
-  assign busy         = busy_reg;
-  assign done         = finish;
+  assign busy         = idle_count_reg != {CYC_W{1'b0}};
+  assign done         = finish || load_finish;
   assign fault_cmd    = fault_cmd_reg;
-  assign xin_accept   = xin_valid && !busy_reg && !cmd_valid;
+  assign xin_accept   = xin_valid && !busy && !cmd_valid;
 
 endmodule

@@ -33,21 +33,39 @@ module rpk_mm_quot (
     output wire [63:0] quot_b
 );
 
-  // first quotient as x0 * (y0 * W). A context that multiplies by one takes
-  // W itself, chosen a cycle later so that no command input reaches the tiles
+  // first quotient as (x0 y0) W, with x0 y0 left in carry-save form for the
+  // W tiles of stage 3, and y0 W for the later rows resolved a cycle after
+  // its carry-save sum. A context that multiplies by one takes x0 and W
+  // itself, chosen after the tiles so that no command input reaches them
+  wire [511:0] xy_start_tiles;
   wire [511:0] yw_tiles;
+  reg  [511:0] xy_start_tile_reg;
   reg  [511:0] yw_tile_reg;
+  wire [895:0] xy_start_rows;
   wire [895:0] yw_rows;
-  wire [ 63:0] yw_sum;
-  wire [ 63:0] yw_carry;
+  wire [ 63:0] xy_start_sum;
+  wire [ 63:0] xy_start_carry;
+  wire [ 63:0] yw_csa_sum;
+  wire [ 63:0] yw_csa_carry;
+  reg  [ 63:0] start_sum_reg;
+  reg  [ 63:0] start_carry_reg;
+  reg  [ 63:0] yw_sum_reg;
+  reg  [ 63:0] yw_carry_reg;
   reg  [ 63:0] yw_a_reg;
   reg  [ 63:0] yw_b_reg;
   reg  [ 63:0] start_x0_reg;
-  reg  [ 63:0] start_x1_reg;
   reg          start1_valid_reg;
   reg          start1_ctx_reg;
   reg          start2_valid_reg;
   reg          start2_ctx_reg;
+
+  rpk_mm_tiles #(
+      .LOW(1)
+  ) u_xy_start_tiles (
+      .a    (start_x0),
+      .b    (start_y0),
+      .tiles(xy_start_tiles)
+  );
 
   rpk_mm_tiles #(
       .LOW(1)
@@ -57,9 +75,31 @@ module rpk_mm_quot (
       .tiles(yw_tiles)
   );
 
+  rpk_mm_rows u_xy_start_rows (
+      .tiles(xy_start_tile_reg),
+      .rows (xy_start_rows)
+  );
+
   rpk_mm_rows u_yw_rows (
       .tiles(yw_tile_reg),
       .rows (yw_rows)
+  );
+
+  rpk_mm_csa #(
+      .WIDTH(64),
+      .COUNT(7)
+  ) u_xy_start_csa (
+      .operands({
+        xy_start_rows[128*6+:64],
+        xy_start_rows[128*5+:64],
+        xy_start_rows[128*4+:64],
+        xy_start_rows[128*3+:64],
+        xy_start_rows[128*2+:64],
+        xy_start_rows[128*1+:64],
+        xy_start_rows[128*0+:64]
+      }),
+      .sum(xy_start_sum),
+      .carry(xy_start_carry)
   );
 
   rpk_mm_csa #(
@@ -75,8 +115,8 @@ module rpk_mm_quot (
         yw_rows[128*1+:64],
         yw_rows[128*0+:64]
       }),
-      .sum(yw_sum),
-      .carry(yw_carry)
+      .sum(yw_csa_sum),
+      .carry(yw_csa_carry)
   );
 
   always @(posedge clk) begin
@@ -93,21 +133,35 @@ module rpk_mm_quot (
     end
   end
 
+  wire        start1_one = start1_ctx_reg ? start_one[1] : start_one[0];
+  wire [63:0] yw_sum = yw_sum_reg;
+  wire [63:0] yw_carry = yw_carry_reg;
+
   always @(posedge clk) begin
     if (zeroize) begin
-      yw_tile_reg  <= 512'd0;
-      start_x0_reg <= 64'd0;
-      start_x1_reg <= 64'd0;
-      yw_a_reg     <= 64'd0;
-      yw_b_reg     <= 64'd0;
+      xy_start_tile_reg <= 512'd0;
+      yw_tile_reg       <= 512'd0;
+      start_x0_reg      <= 64'd0;
+      start_sum_reg     <= 64'd0;
+      start_carry_reg   <= 64'd0;
+      yw_sum_reg        <= 64'd0;
+      yw_carry_reg      <= 64'd0;
+      yw_a_reg          <= 64'd0;
+      yw_b_reg          <= 64'd0;
     end else begin
       if (start_valid) begin
-        yw_tile_reg  <= yw_tiles;
-        start_x0_reg <= start_x0;
+        xy_start_tile_reg <= xy_start_tiles;
+        yw_tile_reg       <= yw_tiles;
+        start_x0_reg      <= start_x0;
       end
       if (start1_valid_reg) begin
-        start_x1_reg <= start_x0_reg;
-        if (start1_ctx_reg) yw_b_reg <= start_one[1] ? w : yw_sum + yw_carry;
+        start_sum_reg   <= start1_one ? start_x0_reg : xy_start_sum;
+        start_carry_reg <= start1_one ? 64'd0 : xy_start_carry;
+        yw_sum_reg      <= yw_csa_sum;
+        yw_carry_reg    <= yw_csa_carry;
+      end
+      if (start2_valid_reg) begin
+        if (start2_ctx_reg) yw_b_reg <= start_one[1] ? w : yw_sum + yw_carry;
         else yw_a_reg <= start_one[0] ? w : yw_sum + yw_carry;
       end
     end
@@ -246,9 +300,9 @@ module rpk_mm_quot (
   reg          q3_ctx_reg;
 
   assign low_nonzero = !start2_valid_reg && (column_sum_reg[63:0] != 64'd0);
-  assign high_sum    = start2_valid_reg ? 64'd0 : column_sum_reg[127:64];
-  assign high_carry  = start2_valid_reg ? 64'd0 : column_high_carry_reg;
-  assign next_x      = start2_valid_reg ? start_x1_reg : x_next2_reg;
+  assign high_sum    = start2_valid_reg ? start_sum_reg : column_sum_reg[127:64];
+  assign high_carry  = start2_valid_reg ? start_carry_reg : column_high_carry_reg;
+  assign next_x      = start2_valid_reg ? 64'd0 : x_next2_reg;
   assign next_ctx    = start2_valid_reg ? start2_ctx_reg : q2_ctx_reg;
   assign next_yw     = next_ctx ? yw_b_reg : yw_a_reg;
 
@@ -318,6 +372,9 @@ module rpk_mm_quot (
   wire unused_halves = ^{
     yw_rows[895:832], yw_rows[767:704], yw_rows[639:576], yw_rows[511:448],
     yw_rows[383:320], yw_rows[255:192], yw_rows[127:64],
+    xy_start_rows[895:832], xy_start_rows[767:704], xy_start_rows[639:576],
+    xy_start_rows[511:448], xy_start_rows[383:320], xy_start_rows[255:192],
+    xy_start_rows[127:64],
     tn1_rows[895:832], tn1_rows[767:704], tn1_rows[639:576], tn1_rows[511:448],
     tn1_rows[383:320], tn1_rows[255:192], tn1_rows[127:64],
     xy1_rows[895:832], xy1_rows[767:704], xy1_rows[639:576], xy1_rows[511:448],

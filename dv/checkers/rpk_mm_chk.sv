@@ -20,6 +20,8 @@ module rpk_mm_chk (
     input logic                    zeroize_busy
 );
 
+  localparam int SLOTS = 4;
+
   function automatic int unsigned latency(input logic [`RPK_CMDOP_W-1:0] op, input int unsigned m);
     case (op)
       `RPK_MM_LOAD:    return `RPK_T_MM_LOAD(m);
@@ -28,34 +30,6 @@ module rpk_mm_chk (
       default:         return `RPK_T_MM_MUL(m);
     endcase
   endfunction
-
-  logic        active;
-  logic        ladder_mismatch;
-  logic        swap_seen;
-  int unsigned count;
-  int unsigned finish;
-
-  wire         accepted = cmd_valid && !busy;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || zeroize) begin
-      active          <= 1'b0;
-      ladder_mismatch <= 1'b0;
-      swap_seen       <= 1'b0;
-      count           <= 0;
-      finish          <= 0;
-    end else if (accepted && !illegal(cmd_op, cmd_m)) begin
-      active          <= 1'b1;
-      count           <= 1;
-      finish          <= latency(cmd_op, int'(cmd_m));
-      ladder_mismatch <= (cmd_op == `RPK_MM_LADDER) && (cmd_swap_t == cmd_swap_f);
-      swap_seen       <= 1'b0;
-    end else begin
-      if (active) count <= count + 1;
-      if (done) active <= 1'b0;
-      if (fault_swap) swap_seen <= 1'b1;
-    end
-  end
 
   function automatic logic illegal(input logic [`RPK_CMDOP_W-1:0] op, input logic [6:0] m);
     case (op)
@@ -66,22 +40,98 @@ module rpk_mm_chk (
     endcase
   endfunction
 
-  // done is one cycle, exactly at the latency of the accepted command
+  function automatic logic product(input logic [`RPK_CMDOP_W-1:0] op);
+    return op == `RPK_MM_MUL || op == `RPK_MM_LADDER || op == `RPK_MM_MUL_OUT;
+  endfunction
+
+  // issue rule, in cycles from the issue of a MUL_OUT
+  int unsigned now;
+  int unsigned last_due;
+  int unsigned out_rows_end;
+  int unsigned out_final;
+  logic        out_last;
+  logic [SLOTS-1:0] slot_on;
+  int unsigned slot_due[SLOTS];
+  logic [SLOTS-1:0] slot_swap;
+  int unsigned slot_swap_due[SLOTS];
+
+  int unsigned in_rows;
+  int unsigned in_first_slot_of_last_row;
+  logic        follow_ok;
+  logic        overlap_ok;
+  logic        accepted;
+  logic        due_now;
+  logic        swap_now;
+  int          free_slot;
+
+  always_comb begin
+    in_rows = int'(cmd_m) * `RPK_MM_ROW(int'(cmd_m));
+    in_first_slot_of_last_row = now + 5 + in_rows - `RPK_MM_ROW(int'(cmd_m));
+    follow_ok = now >= last_due;
+    overlap_ok = out_last && now >= out_rows_end && in_first_slot_of_last_row > out_final;
+    accepted = cmd_valid && !illegal(cmd_op, cmd_m) &&
+               (follow_ok || (product(cmd_op) && overlap_ok));
+    due_now = 1'b0;
+    swap_now = 1'b0;
+    free_slot = -1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_on[s] && slot_due[s] == now) due_now = 1'b1;
+      if (slot_on[s] && slot_swap[s] && slot_swap_due[s] == now) swap_now = 1'b1;
+      if ((!slot_on[s] || slot_due[s] <= now) && free_slot < 0) free_slot = s;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || zeroize) begin
+      now          <= 0;
+      last_due     <= 0;
+      out_rows_end <= 0;
+      out_final    <= 0;
+      out_last     <= 1'b0;
+      slot_on      <= '0;
+      slot_swap    <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_due[s]      <= 0;
+        slot_swap_due[s] <= 0;
+      end
+    end else begin
+      now <= now + 1;
+      for (int s = 0; s < SLOTS; s++) if (slot_on[s] && slot_due[s] <= now) slot_on[s] <= 1'b0;
+      if (accepted && free_slot >= 0) begin
+        slot_on[free_slot]       <= 1'b1;
+        slot_due[free_slot]      <= now + latency(cmd_op, int'(cmd_m));
+        slot_swap[free_slot]     <= cmd_op == `RPK_MM_LADDER && cmd_swap_t == cmd_swap_f;
+        slot_swap_due[free_slot] <= now + `RPK_T_MM_MUL(int'(cmd_m));
+      end
+      if (accepted) begin
+        last_due     <= now + latency(cmd_op, int'(cmd_m));
+        out_last     <= cmd_op == `RPK_MM_MUL_OUT;
+        out_rows_end <= now + in_rows;
+        out_final    <= now + `RPK_T_MM_OUT(int'(cmd_m));
+      end
+    end
+  end
+
+  // never more commands in flight than the rule allows
+  a_slots :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) accepted |-> free_slot >= 0);
+
+  // done is one cycle, exactly at the latency of each accepted command
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
   a_done_time :
-  assert property (@(posedge clk) disable iff (!rst_n || zeroize) done |-> active && count == finish);
-  a_done_due :
-  assert property (@(posedge clk) disable iff (!rst_n || zeroize)
-                   active && count == finish |-> done);
-  a_busy_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || zeroize) busy && !done |=> busy);
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) done == due_now);
   a_busy_active :
-  assert property (@(posedge clk) disable iff (!rst_n || zeroize) busy == active);
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) busy == (last_due != 0 && now <= last_due));
 
-  // a command or a crossbar load to a busy unit is flagged
-  a_cmd_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || zeroize) cmd_valid && busy |=> fault_cmd);
+  // a command that breaks the issue rule or is illegal, or a crossbar load to
+  // a busy unit, is dropped and flagged
+  a_cmd_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize)
+                   cmd_valid && !accepted |=> fault_cmd);
+  a_cmd_fault_cause :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize)
+                   fault_cmd |-> $past(cmd_valid && !accepted) || $past(xin_valid && (busy || cmd_valid)));
   a_xin_busy :
   assert property (@(posedge clk) disable iff (!rst_n || zeroize) xin_valid && busy |=> fault_cmd);
 
@@ -91,14 +141,9 @@ module rpk_mm_chk (
   a_mem_we :
   assert property (@(posedge clk) disable iff (!rst_n) mem_we |-> mem_en);
 
-  // a swap fault only for a ladder whose rails were equal, and at most once
-  a_swap_cause :
-  assert property (@(posedge clk) disable iff (!rst_n || zeroize) fault_swap |-> ladder_mismatch);
-  a_swap_once :
-  assert property (@(posedge clk) disable iff (!rst_n || zeroize) fault_swap |-> !swap_seen);
-  a_swap_due :
-  assert property (@(posedge clk) disable iff (!rst_n || zeroize)
-                   done && ladder_mismatch |-> swap_seen || fault_swap);
+  // a swap fault exactly with the write-back of a ladder whose rails were equal
+  a_swap_time :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) fault_swap == swap_now);
 
   // zeroization
   a_zeroize_stop :

@@ -157,12 +157,25 @@ struct Bench {
       yb = Vec(kWords, 0);
   uint64_t w = 0;
 
-  // command in flight
+  // commands in flight, each with its done cycle
+  struct Pending {
+    long issue;
+    long done;
+    int op;
+    int m;
+    int out_a;
+    int out_b;
+    Vec a, b;
+  };
+  std::vector<Pending> inflight;
   bool pending = false;
-  int pending_op = 0;
-  int pending_m = 0;
-  long issue_cycle = 0;
-  long done_cycle = 0;
+  // issue rule: the last accepted command
+  long last_issue = 0;
+  long last_done = 0;
+  int last_op = LOAD;
+  int last_m = 1;
+  long overlapped = 0;
+  long forwarded = 0;
   std::map<int, long> seen_t_mul;
   long fault_cmd_cycle = -1;
   bool swap_fault_expected = false;
@@ -241,15 +254,26 @@ struct Bench {
       }
     }
 
-    // done exactly at the latency
-    if (top->done) {
-      score.expect(pending && cycle == done_cycle, "done only at the command latency", cycle);
-      if (pending && (pending_op == MUL || pending_op == LADDER)) seen_t_mul[pending_m] = cycle - issue_cycle;
-      pending = false;
-    } else if (pending && cycle == done_cycle) {
-      score.expect(false, "done missing at the command latency", cycle);
-      pending = false;
+    // done exactly at the latency of each command in flight
+    bool due = false;
+    for (size_t k = 0; k < inflight.size();) {
+      const Pending& p = inflight[k];
+      if (p.done == cycle) {
+        due = true;
+        if (p.op == MUL || p.op == LADDER) seen_t_mul[p.m] = cycle - p.issue;
+        if (p.op == MUL_OUT) {
+          bool ok = true;
+          for (int j = 0; j < p.m; j++) ok = ok && mem[p.out_a + j] == p.a[j] && mem[p.out_b + j] == p.b[j];
+          score.expect(ok, "MUL_OUT words in the operand memory", cycle);
+        }
+        inflight.erase(inflight.begin() + static_cast<long>(k));
+      } else {
+        k++;
+      }
     }
+    score.expect(top->done == due, top->done ? "done only at the command latency" : "done missing at the command latency",
+                 cycle);
+    pending = !inflight.empty();
 
     score.expect(top->fault_cmd == (cycle == fault_cmd_cycle), "fault_cmd pulse", cycle);
 
@@ -315,6 +339,33 @@ struct Bench {
     while (pending) tick();
   }
 
+  void wait_until(long at) {
+    while (cycle < at) tick();
+  }
+
+  static bool is_product(int op) { return op == MUL || op == LADDER || op == MUL_OUT; }
+
+  // the issue rule: any command at the previous done; a product after a
+  // MUL_OUT when its rows follow the previous rows and its last row comes
+  // after the previous product's done
+  long earliest(int op, int m) const {
+    long at = last_done;
+    if (is_product(op) && last_op == MUL_OUT) {
+      long rows = last_issue + static_cast<long>(last_m) * period(last_m);
+      long final_read = last_issue + latency(MUL_OUT, last_m);
+      long last_row = final_read + 1 - 5 - static_cast<long>(m - 1) * period(m);
+      at = std::min(at, std::max(rows, last_row));
+    }
+    return at;
+  }
+
+  void forget_commands() {
+    inflight.clear();
+    pending = false;
+    last_done = 0;
+    last_op = LOAD;
+  }
+
   // issue in the next cycle; returns the issue cycle
   long issue(int op, int m, int a, int b, int d, int sel, int swap_t, int swap_f, int yone) {
     top->cmd_valid = 1;
@@ -328,11 +379,16 @@ struct Bench {
     top->cmd_swap_f = swap_f;
     top->cmd_yone = yone;
     long at = cycle;
+    score.expect(at >= earliest(op, m), "command issued within the issue rule", at);
+    if (at < last_done) overlapped++;
+    if (at == last_done && (last_op == MUL || last_op == LADDER) && is_product(op)) forwarded++;
+    Pending p{at, at + latency(op, m), op, m, d, b, Vec(), Vec()};
+    inflight.push_back(p);
     pending = true;
-    pending_op = op;
-    pending_m = m;
-    issue_cycle = at;
-    done_cycle = at + latency(op, m);
+    last_issue = at;
+    last_done = at + latency(op, m);
+    last_op = op;
+    last_m = m;
     commands++;
     tick();
     top->cmd_valid = 0;
@@ -412,6 +468,8 @@ struct Bench {
     products++;
 
     long at = issue(op, m, 0, out_b, out_a, 0, swap_t, swap_f, yone);
+    inflight.back().a = r.a.out;
+    inflight.back().b = r.b.out;
     long first = at + t_mul(m) + 1;
     for (int j = 0; j < 2 * groups(m); j++) {
       Beat bt;
@@ -440,14 +498,7 @@ struct Bench {
       xb = u;
       yb = u;
     }
-    if (wait) {
-      wait_done();
-      if (op == MUL_OUT) {
-        bool ok = true;
-        for (int j = 0; j < m; j++) ok = ok && mem[out_a + j] == r.a.out[j] && mem[out_b + j] == r.b.out[j];
-        score.expect(ok, "MUL_OUT words in the operand memory", cycle);
-      }
-    }
+    if (wait) wait_done();
     return r;
   }
 
@@ -604,7 +655,7 @@ void run_reset(Bench& b, int m) {
   b.issue(MUL, m, 0, 0, 0, 0, 0, 1, 0);
   for (long k = 0; k < t_mul(m) / 2; k++) b.tick();
   b.top->rst_n = 0;
-  b.pending = false;
+  b.forget_commands();
   b.beats.clear();
   b.tick();
   b.tick();
@@ -662,7 +713,7 @@ void run_zeroize(Bench& b, int m) {
   b.issue(MUL, m, 0, 0, 0, 0, 0, 1, 0);
   for (long k = 0; k < t_mul(m) / 3; k++) b.tick();
   b.top->zeroize = 1;
-  b.pending = false;
+  b.forget_commands();
   b.beats.clear();
   b.tick();
   b.top->zeroize = 0;
@@ -713,6 +764,94 @@ void run_mixed_m(Bench& b) {
   b.drain_stream();
 }
 
+// commands at the earliest cycle of the issue rule or after a random gap:
+// independent MUL_OUT pairs overlapped, dependent MUL and LADDER products at
+// the previous done, and loads of fresh operands between them
+void run_overlap(Bench& b, int m, int count) {
+  Vec nv = random_modulus(m, (rng() % 2 == 0) ? 0 : 1 + static_cast<int>(rng() % 5));
+  b.modulus(nv, m);
+  b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
+  long before = b.overlapped;
+  long forwarded = b.forwarded;
+  for (int k = 0; k < count; k++) {
+    // the first four are an independent pair after an independent pair and
+    // a dependent product after a dependent product, with no gap
+    int choice = (k < 2) ? 1 : (k < 4) ? 6 : static_cast<int>(rng() % 10);
+    long gap = (k >= 4 && rng() % 3 == 0) ? static_cast<long>(rng() % 12) : 0;
+    if (choice == 0) {
+      int sel = 2 << (rng() % 4);
+      if (rng() % 2) sel |= 2 << (rng() % 4);
+      Vec v = below(nv, m);
+      b.wait_until(b.earliest(LOAD, m) + gap);
+      for (int j = 0; j < m; j++) b.mem[1024 + j] = v[j];
+      b.issue(LOAD, m, 1024, 0, 0, sel, 0, 1, 0);
+      for (int bit = 1; bit <= SEL_YB; bit <<= 1)
+        if (sel & bit) *b.store(bit) = truncate(v, m);
+      continue;
+    }
+    int op = (choice < 5) ? MUL_OUT : (choice < 8) ? MUL : LADDER;
+    int yone = (rng() % 6 == 0) ? static_cast<int>(rng() % 4) : 0;
+    int s = static_cast<int>(rng() % 2);
+    b.wait_until(b.earliest(op, m) + gap);
+    int out = 1100 + 128 * (k % 3);
+    b.product(op, m, yone, s, !s, out, out + 64, false);
+  }
+  b.wait_done();
+  b.drain_stream();
+  b.score.expect(b.overlapped > before, "some command overlapped the one before", b.cycle);
+  b.score.expect(b.forwarded > forwarded, "some product took a forwarded result", b.cycle);
+}
+
+// MUL_OUT products of different lengths back to back, so that the rule
+// waits for a long product's output words before a short one resolves
+void run_overlap_lengths(Bench& b, int count) {
+  const int lengths[] = {4, 6, 9, 16, 32, 64};
+  Vec nv = random_modulus(64);
+  b.modulus(nv, 64);
+  b.operands(random_vec(64), random_vec(64), random_vec(64), random_vec(64), 64);
+  for (int k = 0; k < count; k++) {
+    int m = lengths[rng() % 6];
+    int op = (rng() % 4 == 0) ? MUL : MUL_OUT;
+    long gap = (rng() % 3 == 0) ? static_cast<long>(rng() % 8) : 0;
+    b.wait_until(b.earliest(op, m) + gap);
+    b.product(op, m, 0, 0, 1, 1100 + 128 * (k % 3), 1164 + 128 * (k % 3), false);
+  }
+  b.wait_done();
+  b.drain_stream();
+}
+
+// a command one cycle ahead of the issue rule is dropped with fault_cmd, and
+// the commands in flight finish unchanged
+void run_rule_faults(Bench& b, int m) {
+  Vec nv = random_modulus(m);
+  b.modulus(nv, m);
+  b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
+  const int early_ops[] = {MUL, MUL_OUT, LOAD, LOADW};
+  for (int first : {MUL, MUL_OUT, LADDER}) {
+    for (int early : early_ops) {
+      b.product(first, m, 0, 1, 0, 1200, 1300, false);
+      long at = b.earliest(early, m) - 1;
+      b.wait_until(at);
+      b.top->cmd_valid = 1;
+      b.top->cmd_op = early;
+      b.top->cmd_m = m;
+      b.top->cmd_sel = SEL_XA;
+      b.fault_cmd_cycle = b.cycle + 1;
+      b.tick();
+      b.top->cmd_valid = 0;
+      b.tick();
+      b.fault_cmd_cycle = -1;
+      // the rule still allows the dropped command at its own earliest cycle
+      if (early == MUL || early == MUL_OUT) {
+        b.wait_until(b.earliest(early, m));
+        b.product(early, m, 0, 0, 1, 1200, 1300, false);
+      }
+      b.wait_done();
+    }
+  }
+  b.drain_stream();
+}
+
 // figures, measured from the simulation
 struct Probe {
   std::vector<long> row_a;
@@ -741,7 +880,9 @@ struct Chain {
   std::vector<long> done;
 };
 
-// back-to-back products, each issued in the cycle after the previous done
+// back-to-back products, each issued at the earliest cycle of the issue
+// rule: a MUL or LADDER at the previous done, a MUL_OUT one row schedule
+// after the previous MUL_OUT
 Chain chain(Bench& b, Probe& p, int op, int m, int count) {
   Chain c;
   Vec nv = random_modulus(m);
@@ -749,14 +890,25 @@ Chain chain(Bench& b, Probe& p, int op, int m, int count) {
   b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
   p = Probe();
   for (int k = 0; k < count; k++) {
-    b.product(op, m, 0, k & 1, !(k & 1), 1200, 1300, false);
-    c.issued.push_back(b.cycle - 1);
-    while (b.pending) {
+    while (b.cycle < b.earliest(op, m)) {
       bool d = b.top->done;
       long now = b.cycle;
       probe_tick(b, p);
       if (d) c.done.push_back(now);
     }
+    // the issue cycle itself can carry the previous done
+    b.top->clk = 0;
+    b.top->eval();
+    sample(b, p);
+    if (b.top->done) c.done.push_back(b.cycle);
+    c.issued.push_back(b.cycle);
+    b.product(op, m, 0, k & 1, !(k & 1), 1200 + 64 * (k & 1), 1400 + 64 * (k & 1), false);
+  }
+  while (b.pending) {
+    bool d = b.top->done;
+    long now = b.cycle;
+    probe_tick(b, p);
+    if (d) c.done.push_back(now);
   }
   for (int k = 0; k < 40; k++) probe_tick(b, p);
   return c;
@@ -787,7 +939,8 @@ int run_figures(Bench& b) {
 
   Chain c4 = chain(b, p, MUL, 4, 4);
   long loop = 0, row_period = 0, turnaround4 = 0;
-  bool loop_seen = p.row_a.size() == 4 * 4;
+  // the last row of a product computes no quotient
+  bool loop_seen = p.row_a.size() == 4 * 3;
   for (size_t i = 0; i + 1 < p.row_a.size(); i++) {
     // quotient t_(i+1) becomes available after t_i entered the quotient path
     long after = -1;
@@ -803,8 +956,12 @@ int run_figures(Bench& b) {
     turnaround4 = std::max(turnaround4, gap);
   }
   bool c4_seen = c4.done.size() == 4 && c4.issued.size() == 4;
-  long dependent4 = c4_seen ? c4.done[0] - c4.issued[0] : 0;
-  long pair4 = c4_seen ? c4.issued[1] - c4.issued[0] : 0;
+  long dependent4 = c4_seen ? c4.issued[1] - c4.issued[0] : 0;
+  long latency4 = c4_seen ? c4.done[0] - c4.issued[0] : 0;
+
+  Chain o4 = chain(b, p, MUL_OUT, 4, 4);
+  bool o4_seen = o4.done.size() == 4 && o4.issued.size() == 4;
+  long pair4 = o4_seen ? o4.issued[1] - o4.issued[0] : 0;
 
   Chain c16 = chain(b, p, LADDER, 16, 3);
   bool c16_seen = c16.done.size() == 3 && c16.issued.size() == 3;
@@ -817,24 +974,37 @@ int run_figures(Bench& b) {
   for (size_t i = 0; i + 1 < p.issues.size(); i++)
     turnaround16 = std::max(turnaround16, p.issues[i + 1] - p.issues[i] - 1);
 
+  Chain o16 = chain(b, p, MUL_OUT, 16, 2);
+  bool o16_seen = o16.done.size() == 2 && o16.issued.size() == 2;
+  long pair16 = o16_seen ? o16.issued[1] - o16.issued[0] : 0;
+
   Chain c32 = chain(b, p, LADDER, 32, 2);
   bool c32_seen = c32.done.size() == 2 && c32.issued.size() == 2;
   long step32 = c32_seen ? c32.issued[1] - c32.issued[0] : 0;
 
-  Chain c64 = chain(b, p, MUL, 64, 1);
-  bool c64_seen = c64.done.size() == 1 && c64.issued.size() == 1;
+  Chain c64 = chain(b, p, MUL, 64, 2);
+  bool c64_seen = c64.done.size() == 2 && c64.issued.size() == 2;
   long single64 = c64_seen ? c64.done[0] - c64.issued[0] : 0;
+  long step64 = c64_seen ? c64.issued[1] - c64.issued[0] : 0;
+
+  Chain o64 = chain(b, p, MUL_OUT, 64, 2);
+  bool o64_seen = o64.done.size() == 2 && o64.issued.size() == 2;
+  long pair64 = o64_seen ? o64.issued[1] - o64.issued[0] : 0;
 
   t.figure("quotient loop t_i -> t_(i+1), cycles", loop_seen, loop, "<= 6 (aim 5)", 6);
   t.figure("row period at m=4, cycles", loop_seen, row_period, "6", 6);
   t.figure("row 0 of a product after row m-1 of the last, m=4", loop_seen, turnaround4, "-", -1);
-  t.figure("dependent product at m=4, issue to done", c4_seen, dependent4, "about 30", 30);
-  t.figure("pair period at m=4, issue to issue", c4_seen, pair4, "24", 24);
+  t.figure("dependent product at m=4, issue to issue", c4_seen, dependent4, "about 30", 30);
+  t.figure("product at m=4, issue to done", c4_seen, latency4, "-", -1);
+  t.figure("pair period at m=4, MUL_OUT to MUL_OUT", o4_seen, pair4, "24", 24);
   t.figure("product at m=16, issue to done", c16_seen, product16, "-", -1);
   t.figure("ladder step at m=16, issue to issue", c16_seen, step16, "<= 144", 144);
   t.figure("turnaround at m=16, idle issue cycles", slots16_seen, turnaround16, "<= 16", 16);
+  t.figure("pair period at m=16, MUL_OUT to MUL_OUT", o16_seen, pair16, "-", -1);
   t.figure("ladder step at m=32, issue to issue", c32_seen, step32, "-", -1);
   t.figure("single product at m=64, issue to done", c64_seen, single64, "-", -1);
+  t.figure("dependent product at m=64, issue to issue", c64_seen, step64, "-", -1);
+  t.figure("pair period at m=64, MUL_OUT to MUL_OUT", o64_seen, pair64, "-", -1);
   b.score.report();
   if (!t.complete) std::printf("FAIL mm figures: an event was not observed\n");
   return (t.complete && b.score.errors == 0) ? 0 : 1;
@@ -926,6 +1096,12 @@ int main(int argc, char** argv) {
   run_loopback(b, 6);
   run_loopback(b, 16);
   run_mixed_m(b);
+  for (int m : {4, 6, 9, 16, 32, 64}) {
+    int count = m <= 16 ? 60 : m <= 32 ? 12 : 6;
+    run_overlap(b, m, quick ? 6 : count);
+    run_rule_faults(b, m);
+  }
+  run_overlap_lengths(b, quick ? 6 : 40);
   run_sequence(b, quick ? 40 : 400);
   b.drain_stream();
 
@@ -935,7 +1111,8 @@ int main(int argc, char** argv) {
                 entry.second[0]);
     b.score.expect(both, "both outcomes of the final subtraction", b.cycle);
   }
-  std::printf("%ld commands, %ld products, %ld cycles\n", b.commands, b.products, b.cycle);
+  std::printf("%ld commands, %ld products, %ld overlapped, %ld forwarded, %ld cycles\n", b.commands, b.products,
+              b.overlapped, b.forwarded, b.cycle);
   b.score.report();
   b.top->final();
 #if VM_COVERAGE
