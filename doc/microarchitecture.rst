@@ -110,6 +110,38 @@ the multiplier named by ``cmd_sel[0]``, and six ``MM_MUL`` squarings, each
 issued in the cycle after the previous one's done. The multiplier must already
 hold N and W.
 
+Multiplier issue rule
+~~~~~~~~~~~~~~~~~~~~~
+
+A multiplier accepts its next command in the cycle of the previous command's
+done, and a product also earlier when the previous command was a MUL_OUT.
+Every command keeps its latency, whatever came before it. Dones come in issue
+order and never in adjacent cycles.
+
+=================== ============ ===============================================
+Previous command    Next command Earliest issue
+=================== ============ ===============================================
+any, issued at I    any          I + T, the cycle of the previous done
+MUL_OUT(m) at I     MUL,         the later of I + m P(m) (``RPK_MM_ROWS``) and
+                    LADDER or    the first cycle in which the next product's
+                    MUL_OUT(m')  last row, 5 + (m'-1) P(m') cycles after its
+                                 issue (``RPK_MM_LAST_ROW``), starts after
+                                 I + MUL_OUT(m)
+=================== ============ ===============================================
+
+For products of one length the second bound is implied by the first, so
+MUL_OUT products of length m can start every m P(m) cycles (24 at m = 4, 128
+at m = 16). A product issued in the cycle of a MUL or LADDER done reads the
+written-back X and Y stores, and its first words are taken from the
+write-back itself. A product that overlaps a MUL_OUT reads the stores as that
+MUL_OUT left them, because MUL_OUT writes nothing back. LOAD and LOADW follow
+the first line only. A crossbar load (``xin_valid``) needs an idle unit, with
+``busy`` low and no command in the same cycle.
+
+A command that breaks the rule, like an illegal one, is dropped, the
+commands in flight finish unchanged, and ``fault_cmd`` pulses in the next
+cycle. The dropped command never returns a done.
+
 Operand memory
 --------------
 

@@ -221,6 +221,10 @@
 `define RPK_T_MM_LOADW      5
 `define RPK_T_MM_MUL(m)     ((m) * `RPK_MM_ROW(m) + 2 * `RPK_CEIL4(m) + 14 - `RPK_MM_ROW(m))
 `define RPK_T_MM_OUT(m)     (`RPK_T_MM_MUL(m) + 2 * (m) + 2)
+// multiplier issue rule, a product after a MUL_OUT: its row schedule and the
+// cycle of the first slot of its last row, both from the issue
+`define RPK_MM_ROWS(m)      ((m) * `RPK_MM_ROW(m))
+`define RPK_MM_LAST_ROW(m)  (5 + ((m) - 1) * `RPK_MM_ROW(m))
 `define RPK_T_LANE_3(m)     (4 * (m) + 6)
 `define RPK_T_LANE_2(m)     (3 * (m) + 6)
 `define RPK_T_LANE_1(m)     (2 * (m) + 6)

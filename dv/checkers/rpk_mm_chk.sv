@@ -65,8 +65,8 @@ module rpk_mm_chk (
   int          free_slot;
 
   always_comb begin
-    in_rows = int'(cmd_m) * `RPK_MM_ROW(int'(cmd_m));
-    in_first_slot_of_last_row = now + 5 + in_rows - `RPK_MM_ROW(int'(cmd_m));
+    in_rows = `RPK_MM_ROWS(int'(cmd_m));
+    in_first_slot_of_last_row = now + `RPK_MM_LAST_ROW(int'(cmd_m));
     follow_ok = now >= last_due;
     overlap_ok = out_last && now >= out_rows_end && in_first_slot_of_last_row > out_final;
     accepted = cmd_valid && !illegal(cmd_op, cmd_m) &&
