@@ -114,14 +114,16 @@ Multiplier issue rule
 ~~~~~~~~~~~~~~~~~~~~~
 
 A multiplier accepts its next command in the cycle of the previous command's
-done, and a product also earlier when the previous command was a MUL_OUT.
-Every command keeps its latency, whatever came before it. Dones come in issue
+done, a product after a LADDER one cycle later, and a product after a
+MUL_OUT also earlier. Every command keeps its latency, whatever came before it. Dones come in issue
 order and never in adjacent cycles.
 
 =================== ============ ===============================================
 Previous command    Next command Earliest issue
 =================== ============ ===============================================
 any, issued at I    any          I + T, the cycle of the previous done
+LADDER(m) at I      MUL, LADDER  I + T + 1
+                    or MUL_OUT
 MUL_OUT(m) at I     MUL,         the later of I + m P(m) (``RPK_MM_ROWS``) and
                     LADDER or    the first cycle in which the next product's
                     MUL_OUT(m')  last row, 5 + (m'-1) P(m') cycles after its
@@ -131,12 +133,15 @@ MUL_OUT(m) at I     MUL,         the later of I + m P(m) (``RPK_MM_ROWS``) and
 
 For products of one length the second bound is implied by the first, so
 MUL_OUT products of length m can start every m P(m) cycles (24 at m = 4, 128
-at m = 16). A product issued in the cycle of a MUL or LADDER done reads the
-written-back X and Y stores, and its first words are taken from the
-write-back itself. A product that overlaps a MUL_OUT reads the stores as that
-MUL_OUT left them, because MUL_OUT writes nothing back. LOAD and LOADW follow
-the first line only. A crossbar load (``xin_valid``) needs an idle unit, with
-``busy`` low and no command in the same cycle.
+at m = 16). A product issued in the cycle of a MUL done reads the
+written-back X and Y stores, and its first words are forwarded from a
+register that takes word 0 of A in the cycle before, when A is final. After a
+LADDER the swap needs the final borrow of B, which is registered only in the
+done cycle, so the next product reads the stores a cycle later. A product
+that overlaps a MUL_OUT reads the stores as that MUL_OUT left them, because
+MUL_OUT writes nothing back. LOAD and LOADW follow the first line only. A
+crossbar load (``xin_valid``) needs an idle unit, with ``busy`` low and no
+command in the same cycle.
 
 A command that breaks the rule, like an illegal one, is dropped, the
 commands in flight finish unchanged, and ``fault_cmd`` pulses in the next

@@ -324,27 +324,32 @@ module rpk_mm (
 
   // quotient
   wire [63:0] sum0_a;
-  wire [2:0] carry0_a;
+  wire [ 2:0] carry0_a;
   wire [63:0] sum1_a;
-  wire [2:0] carry1_a;
+  wire [ 2:0] carry1_a;
   wire [63:0] sum0_b;
-  wire [2:0] carry0_b;
+  wire [ 2:0] carry0_b;
   wire [63:0] sum1_b;
-  wire [2:0] carry1_b;
-  // a product issued in the cycle of the previous write-back takes its
-  // first words from the write-back, selected by a register so that the
-  // latency compare stays off the tile inputs
-  wire [63:0] forward_x0 = writeback_data[`RPK_SEL_XA*STORE_W+:64];
-  wire [63:0] forward_y0 = writeback_data[`RPK_SEL_YA*STORE_W+:64];
-  reg forward_reg;
+  wire [ 2:0] carry1_b;
+  // a product issued in the cycle of a MUL write-back takes its first words
+  // from a register loaded with word 0 of A a cycle earlier, when A is final.
+  // After a LADDER the swap waits for B's final borrow, so the next product
+  // follows a cycle later and reads the stores
+  reg         forward_reg;
+  reg  [63:0] forward_word_reg;
 
   always @(posedge clk) begin
     if (!rst_n || zeroize) forward_reg <= 1'b0;
-    else forward_reg <= writeback_next;
+    else forward_reg <= writeback_next && !ladder;
   end
 
-  wire [63:0] start_x0_a = forward_reg ? forward_x0 : xa_words[63:0];
-  wire [63:0] start_y0_a = forward_reg ? forward_y0 : ya_words[63:0];
+  always @(posedge clk) begin
+    if (zeroize) forward_word_reg <= 64'd0;
+    else if (writeback_next && !ladder) forward_word_reg <= result_a[63:0];
+  end
+
+  wire [63:0] start_x0_a = forward_reg ? forward_word_reg : xa_words[63:0];
+  wire [63:0] start_y0_a = forward_reg ? forward_word_reg : ya_words[63:0];
   wire [63:0] start_y0 = start_ctx ? yb_words[63:0] : start_y0_a;
   wire [63:0] start_x0 = start_ctx ? xb_words[63:0] : start_x0_a;
 

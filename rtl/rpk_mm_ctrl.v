@@ -101,9 +101,12 @@ module rpk_mm_ctrl (
   reg [CYC_W-1:0] row_count_reg;
   reg [CYC_W-1:0] final_count_reg;
   reg out_last_reg;
+  reg ladder_last_reg;
   reg fault_cmd_reg;
 
-  wire may_follow = idle_count_reg <= 12'd1;
+  // a product after a LADDER waits a cycle past its done for the swapped stores
+  wire may_follow = (in_product && ladder_last_reg) ? idle_count_reg == {CYC_W{1'b0}} :
+                                                      idle_count_reg <= 12'd1;
   wire            may_overlap = out_last_reg && row_count_reg <= 12'd1 &&
                                 (in_span + ROW_START + 12'd1 >= final_count_reg);
   wire accept = cmd_valid && in_legal && (may_follow || (in_product && may_overlap));
@@ -116,6 +119,7 @@ module rpk_mm_ctrl (
       row_count_reg   <= {CYC_W{1'b0}};
       final_count_reg <= {CYC_W{1'b0}};
       out_last_reg    <= 1'b0;
+      ladder_last_reg <= 1'b0;
       fault_cmd_reg   <= 1'b0;
     end else begin
       fault_cmd_reg <= (cmd_valid && !accept) || (xin_valid && (busy || cmd_valid));
@@ -124,6 +128,7 @@ module rpk_mm_ctrl (
         row_count_reg   <= in_product ? in_rows : {CYC_W{1'b0}};
         final_count_reg <= in_product ? in_final : {CYC_W{1'b0}};
         out_last_reg    <= in_out;
+        ladder_last_reg <= cmd_op == `RPK_MM_LADDER;
       end else begin
         if (idle_count_reg != {CYC_W{1'b0}}) idle_count_reg <= idle_count_reg - 12'd1;
         if (row_count_reg != {CYC_W{1'b0}}) row_count_reg <= row_count_reg - 12'd1;

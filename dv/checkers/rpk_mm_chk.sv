@@ -44,12 +44,13 @@ module rpk_mm_chk (
     return op == `RPK_MM_MUL || op == `RPK_MM_LADDER || op == `RPK_MM_MUL_OUT;
   endfunction
 
-  // issue rule, in cycles from the issue of a MUL_OUT
+  // issue rule
   int unsigned now;
   int unsigned last_due;
   int unsigned out_rows_end;
   int unsigned out_final;
   logic        out_last;
+  logic        ladder_last;
   logic [SLOTS-1:0] slot_on;
   int unsigned slot_due[SLOTS];
   logic [SLOTS-1:0] slot_swap;
@@ -67,7 +68,7 @@ module rpk_mm_chk (
   always_comb begin
     in_rows = `RPK_MM_ROWS(int'(cmd_m));
     in_first_slot_of_last_row = now + `RPK_MM_LAST_ROW(int'(cmd_m));
-    follow_ok = now >= last_due;
+    follow_ok = (product(cmd_op) && ladder_last) ? now > last_due : now >= last_due;
     overlap_ok = out_last && now >= out_rows_end && in_first_slot_of_last_row > out_final;
     accepted = cmd_valid && !illegal(cmd_op, cmd_m) &&
                (follow_ok || (product(cmd_op) && overlap_ok));
@@ -88,6 +89,7 @@ module rpk_mm_chk (
       out_rows_end <= 0;
       out_final    <= 0;
       out_last     <= 1'b0;
+      ladder_last  <= 1'b0;
       slot_on      <= '0;
       slot_swap    <= '0;
       for (int s = 0; s < SLOTS; s++) begin
@@ -106,6 +108,7 @@ module rpk_mm_chk (
       if (accepted) begin
         last_due     <= now + latency(cmd_op, int'(cmd_m));
         out_last     <= cmd_op == `RPK_MM_MUL_OUT;
+        ladder_last  <= cmd_op == `RPK_MM_LADDER;
         out_rows_end <= now + in_rows;
         out_final    <= now + `RPK_T_MM_OUT(int'(cmd_m));
       end

@@ -345,11 +345,11 @@ struct Bench {
 
   static bool is_product(int op) { return op == MUL || op == LADDER || op == MUL_OUT; }
 
-  // the issue rule: any command at the previous done; a product after a
-  // MUL_OUT when its rows follow the previous rows and its last row comes
-  // after the previous product's done
+  // the issue rule: any command at the previous done, a product after a
+  // LADDER a cycle later; a product after a MUL_OUT when its rows follow the
+  // previous rows and its last row comes after the previous product's done
   long earliest(int op, int m) const {
-    long at = last_done;
+    long at = (is_product(op) && last_op == LADDER) ? last_done + 1 : last_done;
     if (is_product(op) && last_op == MUL_OUT) {
       long rows = last_issue + static_cast<long>(last_m) * period(last_m);
       long final_read = last_issue + latency(MUL_OUT, last_m);
@@ -381,7 +381,7 @@ struct Bench {
     long at = cycle;
     score.expect(at >= earliest(op, m), "command issued within the issue rule", at);
     if (at < last_done) overlapped++;
-    if (at == last_done && (last_op == MUL || last_op == LADDER) && is_product(op)) forwarded++;
+    if (at == last_done && last_op == MUL && is_product(op)) forwarded++;
     Pending p{at, at + latency(op, m), op, m, d, b, Vec(), Vec()};
     inflight.push_back(p);
     pending = true;
@@ -881,8 +881,8 @@ struct Chain {
 };
 
 // back-to-back products, each issued at the earliest cycle of the issue
-// rule: a MUL or LADDER at the previous done, a MUL_OUT one row schedule
-// after the previous MUL_OUT
+// rule: a MUL at the previous done, a LADDER a cycle later, a MUL_OUT one row
+// schedule after the previous MUL_OUT
 Chain chain(Bench& b, Probe& p, int op, int m, int count) {
   Chain c;
   Vec nv = random_modulus(m);
