@@ -133,6 +133,22 @@ module rpk_mm_quot (
     end
   end
 
+  // the W tiles of stage 3 take their own copies of W, loaded at the start
+  // of every product one cycle apart so that synthesis keeps both, to split
+  // the fanout of W over three sets of tiles
+  reg [63:0] w_sum_reg;
+  reg [63:0] w_carry_reg;
+
+  always @(posedge clk) begin
+    if (zeroize) begin
+      w_sum_reg   <= 64'd0;
+      w_carry_reg <= 64'd0;
+    end else begin
+      if (start_valid) w_sum_reg <= w;
+      if (start1_valid_reg) w_carry_reg <= w;
+    end
+  end
+
   wire        start1_one = start1_ctx_reg ? start_one[1] : start_one[0];
   wire [63:0] yw_sum = yw_sum_reg;
   wire [63:0] yw_carry = yw_carry_reg;
@@ -310,7 +326,7 @@ module rpk_mm_quot (
       .LOW(1)
   ) u_sw (
       .a    (high_sum),
-      .b    (w),
+      .b    (w_sum_reg),
       .tiles(sw_tiles)
   );
 
@@ -318,7 +334,7 @@ module rpk_mm_quot (
       .LOW(1)
   ) u_cw (
       .a    (high_carry),
-      .b    (w),
+      .b    (w_carry_reg),
       .tiles(cw_tiles)
   );
 
@@ -365,7 +381,7 @@ module rpk_mm_quot (
     end
   endgenerate
 
-  assign quot_terms[64*21+:64] = low_nonzero_reg ? w : 64'd0;
+  assign quot_terms[64*21+:64] = low_nonzero_reg ? w_carry_reg : 64'd0;
 
   // high halves of the low products and the low half of the carry word are
   // not needed
