@@ -396,17 +396,16 @@ module rpk_mm_ctrl (
   assign writeback_next = writes_back && cycle_reg == t_mul_reg - 12'd1;
 
   // output words of MUL_OUT, A then B
-  reg       out_on_reg;
-  reg       out_ctx_reg;
-  reg [5:0] out_index_reg;
+  reg        out_on_reg;
+  reg        out_ctx_reg;
+  reg  [5:0] out_index_reg;
 
+  wire       out_begin = busy_reg && op_reg == `RPK_MM_MUL_OUT && cycle_reg == t_mul_reg - 12'd1;
+
+  // reset and the start of the words clear the same registers
   always @(posedge clk) begin
-    if (!rst_n || zeroize) begin
-      out_on_reg    <= 1'b0;
-      out_ctx_reg   <= 1'b0;
-      out_index_reg <= 6'd0;
-    end else if (busy_reg && op_reg == `RPK_MM_MUL_OUT && cycle_reg == t_mul_reg - 12'd1) begin
-      out_on_reg    <= 1'b1;
+    if (!rst_n || zeroize || out_begin) begin
+      out_on_reg    <= rst_n && !zeroize;
       out_ctx_reg   <= 1'b0;
       out_index_reg <= 6'd0;
     end else if (out_on_reg) begin
