@@ -73,6 +73,8 @@
 `define RPK_DESC_BYTES      64
 `define RPK_DESC_BEATS      4
 `define RPK_CPL_OFFSET      48
+`define RPK_BYTES_W         13
+`define RPK_TAG_W           32
 
 // completion record
 `define RPK_CPL_DONE        0
@@ -247,6 +249,14 @@
 `define RPK_T_FILL_BASE     160
 `define RPK_T_DRAIN_BASE    96
 `define RPK_T_DECFAIL       128
+`define RPK_AGE_W           12
+`define RPK_STEP_W          4
+// operand read beats after the descriptor, and result write beats, per unit of class
+`define RPK_READ_L_PUB      8
+`define RPK_READ_L_CRT      26
+`define RPK_READ_L_DH       20
+`define RPK_WRITE_L_PUB     4
+`define RPK_WRITE_L_PRV     12
 
 // release gate codes, carried with their complement
 `define RPK_GATE_W          8

@@ -35,6 +35,12 @@ rtl/rpk_arith.v
 rtl/rpk_regs.v
 rtl/rpk_ring_sched.v
 rtl/rpk_desc.v
+rtl/rpk_job_addr.v
+rtl/rpk_job_release.v
+rtl/rpk_job_fill.v
+rtl/rpk_job_drain.v
+rtl/rpk_job_banks.v
+rtl/rpk_job_record.v
 rtl/rpk_job_ctrl.v
 rtl/rpk_cpl.v
 rtl/rpk_dma_cmd_mux.v

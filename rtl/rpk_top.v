@@ -300,12 +300,23 @@ module rpk_top (
 
   // entropy
   wire                             ent_reserve;
+  wire                             ent_cancel;
   wire [                      5:0] ent_reserve_words;
   wire                             ent_reserved;
   wire                             ent_words_ready;
   wire [           `RPK_ENT_W-1:0] ent_pop_data;
   wire                             ent_stall;
   wire                             ent_fail;
+
+  // key store
+  wire [          `RPK_SLOT_W-1:0] key_slot;
+  wire                             key_inline;
+  wire [                      7:0] key_type;
+  wire [         `RPK_CLASS_W-1:0] key_class;
+  wire [                     15:0] key_gen;
+  wire                             key_end;
+  wire                             pair_commit;
+  wire                             pair_drop;
 
   // faults
   wire                             job_fault_state;
@@ -475,7 +486,9 @@ module rpk_top (
       .load_opcode      (load_opcode),
       .load_class       (load_class),
       .load_flags       (load_flags),
+      .load_slot        (load_slot[`RPK_SLOT_W-1:0]),
       .load_tag         (load_tag),
+      .load_keyptr      (load_keyptr),
       .load_src0        (load_src0),
       .load_src1        (load_src1),
       .load_dst         (load_dst),
@@ -528,14 +541,27 @@ module rpk_top (
       .val_start        (val_start),
       .val_done         (val_done),
       .val_err          (val_err),
+      .val_poison       (1'b0),
       .val_drop         (val_fault_state),
       .exp_start        (exp_start),
       .exp_done         (exp_done),
       .exp_drop         (exp_fault_state),
       .exp_gate         (exp_gate),
       .exp_gate_n       (exp_gate_n),
+      .slot_status      ({(`RPK_SLOTS * 32) {1'b0}}),
+      .key_slot         (key_slot),
+      .key_inline       (key_inline),
+      .key_type         (key_type),
+      .key_class        (key_class),
+      .key_gen          (key_gen),
+      .key_end          (key_end),
+      .pair_commit      (pair_commit),
+      .pair_drop        (pair_drop),
+      .key_err          (1'b0),
       .ent_reserve      (ent_reserve),
       .ent_reserve_words(ent_reserve_words),
+      .ent_cancel       (ent_cancel),
+      .ent_reserved     (ent_reserved),
       .ent_stall        (ent_stall),
       .ent_fail         (ent_fail),
       .zeroize_busy     (opmem_zeroize_busy),
@@ -796,7 +822,7 @@ module rpk_top (
       .s_entropy_data (s_entropy_data),
       .reserve        (ent_reserve),
       .reserve_words  (ent_reserve_words),
-      .cancel         (1'b0),
+      .cancel         (ent_cancel),
       .reserved       (ent_reserved),
       .words_ready    (ent_words_ready),
       .pop            (1'b0),
@@ -941,8 +967,9 @@ module rpk_top (
       .rsp_wtop     (rsp_wtop)
   );
 
-  wire unused_top = ^{s_key_valid, s_key_slot, s_key_data, s_key_last, load_slot, load_keyptr,
+  wire unused_top = ^{s_key_valid, s_key_slot, s_key_data, s_key_last, load_slot[7:3],
                       load_src2, wr_aw_fire, wr_aw_tag, k_rdata, scrub_busy, sec_corrected,
-                      ent_reserved, ent_words_ready, ent_pop_data, cpl_busy};
+                      ent_words_ready, ent_pop_data, cpl_busy, key_slot, key_inline, key_type,
+                      key_class, key_gen, key_end, pair_commit, pair_drop};
 
 endmodule

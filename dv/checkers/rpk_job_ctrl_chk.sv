@@ -17,8 +17,6 @@ module rpk_job_ctrl_chk (
     input logic [10:0] rdc_word,
     input logic        rdc_le,
     input logic [ 2:0] rdc_tag,
-    input logic        rd_hold,
-    input logic        fill_open,
     input logic        wrc_valid,
     input logic        wrc_ready,
     input logic [ 1:0] wrc_ring,
@@ -31,8 +29,6 @@ module rpk_job_ctrl_chk (
     input logic [ 7:0] wrc_gate_n,
     input logic        wrc_keep,
     input logic [ 2:0] wrc_tag,
-    input logic        wr_hold,
-    input logic        drain_open,
     input logic        rec_valid,
     input logic        rec_ready,
     input logic        turn,
@@ -73,12 +69,6 @@ module rpk_job_ctrl_chk (
       {wrc_ring, wrc_addr, wrc_bytes, wrc_bank, wrc_word, wrc_le, wrc_gate, wrc_gate_n, wrc_keep, wrc_tag}
   ));
 
-  // a held command is one the slot would still present, so the hold never hides a hazard
-  a_rdc_hold_open :
-  assert property (@(posedge clk) disable iff (!rst_n || engine_abort) rd_hold |-> fill_open);
-  a_wrc_hold_open :
-  assert property (@(posedge clk) disable iff (!rst_n || engine_abort) wr_hold |-> drain_open);
-
   // release codes only as a consistent pair
   a_gate_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,8 +108,6 @@ bind rpk_job_ctrl rpk_job_ctrl_chk u_job_ctrl_chk (
     .rdc_word    (rdc_word),
     .rdc_le      (rdc_le),
     .rdc_tag     (rdc_tag),
-    .rd_hold     (rd_hold_reg),
-    .fill_open   (can_fill[fill_slot]),
     .wrc_valid   (wrc_valid),
     .wrc_ready   (wrc_ready),
     .wrc_ring    (wrc_ring),
@@ -132,11 +120,39 @@ bind rpk_job_ctrl rpk_job_ctrl_chk u_job_ctrl_chk (
     .wrc_gate_n  (wrc_gate_n),
     .wrc_keep    (wrc_keep),
     .wrc_tag     (wrc_tag),
-    .wr_hold     (wr_hold_reg),
-    .drain_open  (drain_go),
     .rec_valid   (rec_valid),
     .rec_ready   (rec_ready),
     .turn        (turn_reg),
     .engine_abort(engine_abort),
     .fault_state (fault_state)
+);
+
+// a held command is one the slot would still present, so the hold never hides a hazard
+module rpk_job_hold_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic engine_abort,
+    input logic hold,
+    input logic open
+);
+
+  a_hold_open :
+  assert property (@(posedge clk) disable iff (!rst_n || engine_abort) hold |-> open);
+
+endmodule
+
+bind rpk_job_fill rpk_job_hold_chk u_fill_hold_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .engine_abort(engine_abort),
+    .hold        (hold_reg),
+    .open        (can[slot])
+);
+
+bind rpk_job_drain rpk_job_hold_chk u_drain_hold_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .engine_abort(engine_abort),
+    .hold        (hold_reg),
+    .open        (go)
 );

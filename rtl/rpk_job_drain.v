@@ -1,0 +1,135 @@
+`include "rpk_defs.vh"
+
+module rpk_job_drain (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     engine_abort,
+    input  wire                     head,
+    input  wire [              1:0] draining,
+    input  wire [              1:0] zero,
+    input  wire [              1:0] released,
+    input  wire [              1:0] failed,
+    input  wire [2*`RPK_STEP_W-1:0] count,
+    input  wire [2*`RPK_RING_W-1:0] ring,
+    input  wire [              1:0] bank,
+    input  wire [2*`RPK_GATE_W-1:0] gate,
+    input  wire [2*`RPK_GATE_W-1:0] gate_n,
+    output wire                     wrc_valid,
+    input  wire                     wrc_ready,
+    output wire [  `RPK_RING_W-1:0] wrc_ring,
+    output wire                     wrc_bank,
+    output wire                     wrc_le,
+    output wire [  `RPK_GATE_W-1:0] wrc_gate,
+    output wire [  `RPK_GATE_W-1:0] wrc_gate_n,
+    output wire [  `RPK_SLOT_W-1:0] wrc_tag,
+    input  wire                     wrr_valid,
+    input  wire [              1:0] wrr_err,
+    input  wire [  `RPK_SLOT_W-1:0] wrr_tag,
+    output wire                     slot,
+    output wire [  `RPK_STEP_W-1:0] step,
+    output wire                     slot_zero,
+    output wire                     take,
+    output wire [              1:0] response,
+    output wire [              1:0] last,
+    output wire [              1:0] finished
+);
+
+  localparam SLOTS = 2;
+  localparam GW = `RPK_GATE_W;
+  localparam STEP_W = `RPK_STEP_W;
+  localparam [STEP_W-1:0] STEP_ONE = 1;
+
+  reg     [STEP_W-1:0] cmd_reg       [0:SLOTS-1];
+  reg     [STEP_W-1:0] rsp_reg       [0:SLOTS-1];
+  reg                  issued_reg    [0:SLOTS-1];
+  reg                  redo_reg      [0:SLOTS-1];
+  reg                  hold_reg;
+  reg                  hold_slot_reg;
+
+  wire    [ SLOTS-1:0] total_last;
+  wire                 pick;
+  wire                 go;
+  wire                 slot_open;
+
+  integer              s;
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : gen_slot
+      // a rewrite sends the destination only
+      wire [STEP_W-1:0] total = zero[g] ? STEP_ONE : count[g*STEP_W+:STEP_W];
+      wire open_gate = gate[g*GW+:GW] == `RPK_GATE_OPEN;
+
+      assign total_last[g] = cmd_reg[g] == total - STEP_ONE;
+      assign response[g] = draining[g] && wrr_valid && !wrr_tag[2] && (wrr_tag[1] == g);
+      assign last[g] = response[g] && (rsp_reg[g] == total - STEP_ONE);
+      // a fault or a failed check on the way out rewrites the destination
+      assign finished[g] = last[g] && !(released[g] && open_gate &&
+          ((wrr_err == `RPK_DERR_INTEGRITY) || redo_reg[g] || failed[g]));
+    end
+  endgenerate
+
+  // the commands of one slot back to back, the older slot first
+  assign pick = draining[head] ? head : !head;
+  assign slot = hold_reg ? hold_slot_reg : pick;
+  assign go = draining[slot] && !issued_reg[slot] && !engine_abort;
+  assign slot_zero = zero[slot];
+  assign step = cmd_reg[slot];
+  assign slot_open = released[slot];
+
+  // an engine abort flushes the dma engine, so a presented command may be withdrawn
+  assign wrc_valid = hold_reg ? !engine_abort : go;
+  assign take = wrc_valid && wrc_ready;
+  assign wrc_ring = slot ? ring[`RPK_RING_W+:`RPK_RING_W] : ring[0+:`RPK_RING_W];
+  assign wrc_bank = bank[slot];
+  assign wrc_le = 1'b0;
+  assign wrc_gate = slot_open ? (slot ? gate[GW+:GW] : gate[0+:GW]) : `RPK_GATE_SHUT;
+  assign wrc_gate_n = slot_open ? (slot ? gate_n[GW+:GW] : gate_n[0+:GW]) : ~`RPK_GATE_SHUT;
+  assign wrc_tag = {1'b0, slot, slot_zero};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        cmd_reg[s]    <= {STEP_W{1'b0}};
+        rsp_reg[s]    <= {STEP_W{1'b0}};
+        issued_reg[s] <= 1'b0;
+        redo_reg[s]   <= 1'b0;
+      end
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (!draining[s] || last[s]) begin
+          cmd_reg[s]    <= {STEP_W{1'b0}};
+          rsp_reg[s]    <= {STEP_W{1'b0}};
+          issued_reg[s] <= 1'b0;
+          redo_reg[s]   <= 1'b0;
+        end else begin
+          if (take && (slot == s[0])) begin
+            cmd_reg[s] <= cmd_reg[s] + STEP_ONE;
+            if (total_last[s]) begin
+              issued_reg[s] <= 1'b1;
+            end
+          end
+          if (response[s]) begin
+            rsp_reg[s] <= rsp_reg[s] + STEP_ONE;
+            if (wrr_err == `RPK_DERR_INTEGRITY) begin
+              redo_reg[s] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg      <= 1'b0;
+      hold_slot_reg <= 1'b0;
+    end else begin
+      hold_reg      <= wrc_valid && !wrc_ready;
+      hold_slot_reg <= slot;
+    end
+  end
+
+  wire unused_tag = wrr_tag[0];
+
+endmodule

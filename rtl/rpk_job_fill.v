@@ -1,0 +1,115 @@
+`include "rpk_defs.vh"
+
+module rpk_job_fill (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     engine_abort,
+    input  wire                     head,
+    input  wire [              1:0] restart,
+    input  wire [              1:0] open,
+    input  wire [              1:0] valid,
+    input  wire [2*`RPK_STEP_W-1:0] count,
+    input  wire [2*`RPK_RING_W-1:0] ring,
+    input  wire [              1:0] bank,
+    output wire                     rdc_valid,
+    input  wire                     rdc_ready,
+    output wire [  `RPK_RING_W-1:0] rdc_ring,
+    output wire                     rdc_bank,
+    output wire                     rdc_le,
+    output wire [  `RPK_SLOT_W-1:0] rdc_tag,
+    input  wire                     rdr_valid,
+    input  wire [              1:0] rdr_err,
+    input  wire [  `RPK_SLOT_W-1:0] rdr_tag,
+    output wire                     slot,
+    output wire [  `RPK_STEP_W-1:0] step,
+    output wire                     take,
+    output wire [              1:0] issued,
+    output wire [              1:0] done,
+    output wire [              1:0] read_err
+);
+
+  localparam SLOTS = 2;
+  localparam STEP_W = `RPK_STEP_W;
+  localparam [STEP_W-1:0] STEP_ONE = 1;
+
+  reg     [STEP_W-1:0] cmd_reg       [0:SLOTS-1];
+  reg     [STEP_W-1:0] rsp_reg       [0:SLOTS-1];
+  reg                  err_reg       [0:SLOTS-1];
+  reg                  hold_reg;
+  reg                  hold_slot_reg;
+
+  wire    [ SLOTS-1:0] can;
+  wire                 pick;
+  wire                 go;
+  wire                 rsp;
+
+  integer              s;
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : gen_slot
+      assign can[g] = open[g] && !engine_abort && !issued[g];
+      assign issued[g] = cmd_reg[g] == count[g*STEP_W+:STEP_W];
+      assign done[g] = rsp_reg[g] == count[g*STEP_W+:STEP_W];
+      assign read_err[g] = err_reg[g];
+    end
+  endgenerate
+
+  // oldest filling slot first
+  // A presented command keeps its slot and stays valid until accepted. Its hazard cannot come
+  // back, because the older job's destination never turns live again.
+  assign pick = can[head] ? head : !head;
+  assign slot = hold_reg ? hold_slot_reg : pick;
+  // an engine abort flushes the dma engine, so a presented command may be withdrawn
+  assign go = hold_reg ? !engine_abort : can[slot];
+  assign take = go && rdc_ready;
+  assign step = cmd_reg[slot];
+
+  assign rdc_valid = go;
+  assign rdc_ring = slot ? ring[`RPK_RING_W+:`RPK_RING_W] : ring[0+:`RPK_RING_W];
+  assign rdc_bank = bank[slot];
+  assign rdc_le = 1'b0;
+  assign rdc_tag = {1'b1, slot, 1'b0};
+
+  assign rsp = rdr_valid && rdr_tag[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        cmd_reg[s] <= {STEP_W{1'b0}};
+        rsp_reg[s] <= {STEP_W{1'b0}};
+        err_reg[s] <= 1'b0;
+      end
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (restart[s]) begin
+          cmd_reg[s] <= {STEP_W{1'b0}};
+          rsp_reg[s] <= {STEP_W{1'b0}};
+          err_reg[s] <= 1'b0;
+        end
+        if (take && (slot == s[0])) begin
+          cmd_reg[s] <= cmd_reg[s] + STEP_ONE;
+        end
+        if (rsp && (rdr_tag[1] == s[0]) && valid[s]) begin
+          rsp_reg[s] <= rsp_reg[s] + STEP_ONE;
+          if (rdr_err != `RPK_DERR_OK) begin
+            err_reg[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg      <= 1'b0;
+      hold_slot_reg <= 1'b0;
+    end else begin
+      hold_reg      <= go && !rdc_ready;
+      hold_slot_reg <= slot;
+    end
+  end
+
+  wire unused_tag = rdr_tag[0];
+
+endmodule
