@@ -7,5 +7,6 @@ rtl/rpk_dma_unpack.v
 rtl/rpk_release_gate.v
 rtl/rpk_dma_opm_arb.v
 rtl/rpk_dma_rd.v
+rtl/rpk_dma_wr_data.v
 rtl/rpk_dma_wr.v
 rtl/rpk_dma.v

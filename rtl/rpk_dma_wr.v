@@ -51,209 +51,151 @@ module rpk_dma_wr (
   localparam OUT_W = 4;
   localparam WORDS_W = 11;
   localparam [OUT_W-1:0] OUT_MAX = `RPK_AXI_MAX_OUTST;
-  localparam [4:0] BURST_MAX = `RPK_AXI_MAX_BURST;
-  localparam LAT = `RPK_RD_LAT + 1;
-  localparam FIELD_W = 1 + 1 + `RPK_OPM_AW + 13;
-  localparam BURST_W = 1 + 4 + 1 + 1 + 2 * `RPK_GATE_W + `RPK_AXI_DW;
-  localparam END_W = BURSTS_W + 2 + `RPK_SLOT_W;
-  localparam INFO_W = `RPK_AXI_SW + 1 + 1 + 1 + 1 + 1 + 2 * `RPK_GATE_W + 3 + 1;
-  localparam BEAT_W = 3 * `RPK_CODE_W + 3 + INFO_W;
+  localparam BYTES_W = 13;
+  localparam LEN_W = $clog2(`RPK_AXI_MAX_BURST);
+  localparam DERR_W = 2;
+  localparam [LEN_W:0] BURST_MAX = `RPK_AXI_MAX_BURST;
+  localparam [BYTES_W-1:0] BEAT_BYTES = `RPK_AXI_SW;
+  localparam [LEN_W:0] ONE_BEAT = 1;
+  localparam FIELD_W = 1 + 1 + `RPK_OPM_AW + BYTES_W;
+  localparam BURST_W = 1 + LEN_W + 1 + 1 + 2 * `RPK_GATE_W + `RPK_AXI_DW;
+  localparam END_W = BURSTS_W + DERR_W + `RPK_SLOT_W;
   localparam BURST_DEPTH = 4;
   localparam END_DEPTH = 8;
-  localparam BEAT_DEPTH = 4;
-  localparam [2:0] BEAT_SLOTS = BEAT_DEPTH;
   localparam [1:0] SLOT_PRIME = 2'd0;
   localparam [1:0] SLOT_FIRST = 2'd1;
   localparam [1:0] SLOT_SECOND = 2'd2;
 
   // command register
-  reg                                 cmd_valid_reg;
-  reg     [          `RPK_RING_W-1:0] cmd_ring_reg;
-  reg     [          `RPK_AXI_AW-1:0] cmd_addr_reg;
-  reg     [              BEATS_W-1:0] cmd_beats_reg;
-  reg     [                     12:0] cmd_bytes_reg;
-  reg                                 cmd_le_reg;
-  reg                                 cmd_kind_reg;
-  reg     [          `RPK_AXI_DW-1:0] cmd_record_reg;
-  reg                                 cmd_bank_reg;
-  reg     [          `RPK_OPM_AW-1:0] cmd_word_reg;
-  reg     [          `RPK_GATE_W-1:0] cmd_gate_reg;
-  reg     [          `RPK_GATE_W-1:0] cmd_gate_n_reg;
-  reg                                 cmd_keep_reg;
-  reg     [          `RPK_SLOT_W-1:0] cmd_tag_reg;
-  reg                                 cmd_first_reg;
-  reg     [             BURSTS_W-1:0] cmd_bursts_reg;
+  reg                              cmd_valid_reg;
+  reg  [          `RPK_RING_W-1:0] cmd_ring_reg;
+  reg  [          `RPK_AXI_AW-1:0] cmd_addr_reg;
+  reg  [              BEATS_W-1:0] cmd_beats_reg;
+  reg  [              BYTES_W-1:0] cmd_bytes_reg;
+  reg                              cmd_le_reg;
+  reg                              cmd_kind_reg;
+  reg  [          `RPK_AXI_DW-1:0] cmd_record_reg;
+  reg                              cmd_bank_reg;
+  reg  [          `RPK_OPM_AW-1:0] cmd_word_reg;
+  reg  [          `RPK_GATE_W-1:0] cmd_gate_reg;
+  reg  [          `RPK_GATE_W-1:0] cmd_gate_n_reg;
+  reg                              cmd_keep_reg;
+  reg  [          `RPK_SLOT_W-1:0] cmd_tag_reg;
+  reg                              cmd_first_reg;
+  reg  [             BURSTS_W-1:0] cmd_bursts_reg;
 
   // write address
-  reg                                 aw_valid_reg;
-  reg     [          `RPK_AXI_AW-1:0] aw_addr_reg;
-  reg     [                      3:0] aw_len_reg;
-  reg                                 aw_first_reg;
-  reg     [          `RPK_SLOT_W-1:0] aw_tag_reg;
-  reg     [                OUT_W-1:0] out_count_reg;
-  reg     [                OUT_W-1:0] aw_credit_reg;
+  reg                              aw_valid_reg;
+  reg  [          `RPK_AXI_AW-1:0] aw_addr_reg;
+  reg  [                LEN_W-1:0] aw_len_reg;
+  reg                              aw_first_reg;
+  reg  [          `RPK_SLOT_W-1:0] aw_tag_reg;
+  reg  [                OUT_W-1:0] out_count_reg;
+  reg  [                OUT_W-1:0] aw_credit_reg;
 
   // operand reader
-  reg                                 rb_valid_reg;
-  reg     [                      1:0] rb_slot_reg;
-  reg     [                      4:0] rb_beats_reg;
-  reg                                 rb_burst_first_reg;
-  reg                                 rb_cmd_first_reg;
-  reg                                 rb_kind_reg;
-  reg                                 rb_keep_reg;
-  reg     [          `RPK_GATE_W-1:0] rb_gate_reg;
-  reg     [          `RPK_GATE_W-1:0] rb_gate_n_reg;
-  reg     [          `RPK_AXI_DW-1:0] rb_record_reg;
-  reg                                 rc_le_reg;
-  reg                                 rc_bank_reg;
-  reg     [                      2:0] rc_pad_reg;
-  reg     [              WORDS_W-1:0] rc_words_reg;
-  reg     [              WORDS_W-1:0] rc_index_reg;
-  reg     [          `RPK_OPM_AW-1:0] rc_addr_reg;
-  reg     [                     12:0] rc_left_reg;
+  reg                              rb_valid_reg;
+  reg  [                      1:0] rb_slot_reg;
+  reg  [                  LEN_W:0] rb_beats_reg;
+  reg                              rb_burst_first_reg;
+  reg                              rb_cmd_first_reg;
+  reg                              rb_kind_reg;
+  reg                              rb_keep_reg;
+  reg  [          `RPK_GATE_W-1:0] rb_gate_reg;
+  reg  [          `RPK_GATE_W-1:0] rb_gate_n_reg;
+  reg  [          `RPK_AXI_DW-1:0] rb_record_reg;
+  reg                              rc_le_reg;
+  reg                              rc_bank_reg;
+  reg  [                      2:0] rc_pad_reg;
+  reg  [              WORDS_W-1:0] rc_words_reg;
+  reg  [              WORDS_W-1:0] rc_index_reg;
+  reg  [          `RPK_OPM_AW-1:0] rc_addr_reg;
+  reg  [              BYTES_W-1:0] rc_left_reg;
 
-  // read latency line
-  reg     [                  LAT-1:0] dl_valid_reg;
-  reg     [                      1:0] dl_slot_reg         [0:LAT-1];
-  reg                                 dl_read_reg         [0:LAT-1];
-  reg     [          `RPK_WORD_W-1:0] dl_literal_reg      [0:LAT-1];
-  reg     [               INFO_W-1:0] dl_info_reg         [0:LAT-1];
-
-  // beat assembly
-  reg     [          `RPK_CODE_W-1:0] as_carry_reg;
-  reg                                 as_carry_chk_reg;
-  reg     [          `RPK_CODE_W-1:0] as_first_reg;
-  reg                                 as_first_chk_reg;
-
-  // last stage before the write data
-  reg                                 w_valid_reg;
-  reg     [          `RPK_CODE_W-1:0] w_code_0_reg;
-  reg     [          `RPK_CODE_W-1:0] w_code_1_reg;
-  reg     [          `RPK_CODE_W-1:0] w_code_2_reg;
-  reg     [                      2:0] w_chk_reg;
-  reg     [          `RPK_AXI_SW-1:0] w_strb_reg;
-  reg                                 w_last_reg;
-  reg                                 w_burst_first_reg;
-  reg                                 w_cmd_first_reg;
-  reg                                 w_kind_reg;
-  reg                                 w_keep_reg;
-  reg     [          `RPK_GATE_W-1:0] w_gate_reg;
-  reg     [          `RPK_GATE_W-1:0] w_gate_n_reg;
-  reg     [                      2:0] w_pad_reg;
-  reg                                 w_le_reg;
-  reg                                 w_kill_reg;
-  reg                                 int_sticky_reg;
-  reg                                 kill_sticky_reg;
-  reg                                 fault_gate_reg;
 
   // write responses
-  reg     [             BURSTS_W-1:0] b_count_reg;
-  reg                                 b_bus_reg;
-  reg                                 b_int_reg;
-  reg                                 b_kill_reg;
-  reg                                 wrr_valid_reg;
-  reg     [                      1:0] wrr_err_reg;
-  reg     [          `RPK_SLOT_W-1:0] wrr_tag_reg;
+  reg  [             BURSTS_W-1:0] b_count_reg;
+  reg                              b_bus_reg;
+  reg                              b_int_reg;
+  reg                              b_kill_reg;
+  reg                              wrr_valid_reg;
+  reg  [               DERR_W-1:0] wrr_err_reg;
+  reg  [          `RPK_SLOT_W-1:0] wrr_tag_reg;
 
-  wire                                accept;
-  wire    [                     12:0] bytes_in;
-  wire    [              BEATS_W-1:0] beats_in;
-  wire    [          `RPK_AXI_AW-1:0] ring_base;
-  wire    [          `RPK_AXI_AW-1:0] ring_limit;
-  wire    [          `RPK_AXI_AW-1:0] last_beat_addr;
-  wire                                inside_field;
-  wire                                inside_last;
-  wire    [                      8:0] to_edge;
-  wire    [                      4:0] cap_beats;
-  wire    [                      4:0] len_beats;
-  wire                                last_burst;
-  wire                                aw_free;
-  wire                                out_room;
-  wire                                refuse;
-  wire                                issue;
-  wire                                retire;
-  wire    [                      1:0] retire_code;
-  wire                                aw_fire;
+  wire                             accept;
+  wire [              BYTES_W-1:0] bytes_in;
+  wire [              BEATS_W-1:0] beats_in;
+  wire [          `RPK_AXI_AW-1:0] ring_base;
+  wire [          `RPK_AXI_AW-1:0] ring_limit;
+  wire [          `RPK_AXI_AW-1:0] last_beat_addr;
+  wire                             inside_field;
+  wire                             inside_last;
+  wire [                      8:0] to_edge;
+  wire [                  LEN_W:0] cap_beats;
+  wire [                  LEN_W:0] len_beats;
+  wire                             last_burst;
+  wire                             aw_free;
+  wire                             out_room;
+  wire                             refuse;
+  wire                             issue;
+  wire                             retire;
+  wire [               DERR_W-1:0] retire_code;
+  wire                             aw_fire;
 
-  wire                                burst_s_ready;
-  wire                                burst_m_valid;
-  wire                                burst_pop;
-  wire    [              BURST_W-1:0] burst_s_data;
-  wire    [              BURST_W-1:0] burst_m_data;
-  wire    [$clog2(BURST_DEPTH+1)-1:0] unused_burst_count;
-  wire                                bq_first;
-  wire    [                      3:0] bq_len;
-  wire                                bq_kind;
-  wire                                bq_keep;
-  wire    [          `RPK_GATE_W-1:0] bq_gate;
-  wire    [          `RPK_GATE_W-1:0] bq_gate_n;
-  wire    [          `RPK_AXI_DW-1:0] bq_payload;
-  wire                                bq_le;
-  wire                                bq_bank;
-  wire    [          `RPK_OPM_AW-1:0] bq_word;
-  wire    [                     12:0] bq_bytes;
-  wire    [              WORDS_W-1:0] bq_words;
+  wire                             burst_s_ready;
+  wire                             burst_m_valid;
+  wire                             burst_pop;
+  wire [              BURST_W-1:0] burst_s_data;
+  wire [              BURST_W-1:0] burst_m_data;
+  wire [$clog2(BURST_DEPTH+1)-1:0] unused_burst_count;
+  wire                             bq_first;
+  wire [                LEN_W-1:0] bq_len;
+  wire                             bq_kind;
+  wire                             bq_keep;
+  wire [          `RPK_GATE_W-1:0] bq_gate;
+  wire [          `RPK_GATE_W-1:0] bq_gate_n;
+  wire [          `RPK_AXI_DW-1:0] bq_payload;
+  wire                             bq_le;
+  wire                             bq_bank;
+  wire [          `RPK_OPM_AW-1:0] bq_word;
+  wire [              BYTES_W-1:0] bq_bytes;
+  wire [              WORDS_W-1:0] bq_words;
 
-  wire                                end_s_ready;
-  wire                                end_m_valid;
-  wire                                end_push;
-  wire    [                END_W-1:0] end_s_data;
-  wire    [                END_W-1:0] end_m_data;
-  wire    [  $clog2(END_DEPTH+1)-1:0] unused_end_count;
-  wire    [             BURSTS_W-1:0] end_bursts;
-  wire    [                      1:0] end_code;
-  wire    [          `RPK_SLOT_W-1:0] end_tag;
+  wire                             end_s_ready;
+  wire                             end_m_valid;
+  wire                             end_push;
+  wire [                END_W-1:0] end_s_data;
+  wire [                END_W-1:0] end_m_data;
+  wire [  $clog2(END_DEPTH+1)-1:0] unused_end_count;
+  wire [             BURSTS_W-1:0] end_bursts;
+  wire [               DERR_W-1:0] end_code;
+  wire [          `RPK_SLOT_W-1:0] end_tag;
 
-  wire                                slot_read;
-  wire                                slot_needs_room;
-  wire    [                      3:0] beats_pending;
-  wire                                beat_room;
-  wire                                slot_fire;
-  wire                                slot_burst_end;
-  wire    [          `RPK_WORD_W-1:0] slot_literal;
-  wire    [          `RPK_AXI_SW-1:0] slot_strb;
-  wire    [               INFO_W-1:0] slot_info;
-  reg     [                      1:0] pending_second;
-  integer                             s;
+  wire                             slot_read;
+  wire                             slot_needs_room;
+  wire                             beat_room;
+  wire                             burst_start;
+  wire                             mark_valid;
+  wire                             mark_int;
+  wire                             mark_kill;
+  wire                             data_busy;
+  wire                             slot_fire;
+  wire                             slot_burst_end;
+  wire [          `RPK_WORD_W-1:0] slot_literal;
+  wire [          `RPK_AXI_SW-1:0] slot_strb;
 
-  wire    [          `RPK_CODE_W-1:0] dl_code;
-  wire                                as_push;
-  wire                                unused_beat_s_ready;
-  wire                                beat_m_valid;
-  wire                                beat_pop;
-  wire    [               BEAT_W-1:0] beat_s_data;
-  wire    [               BEAT_W-1:0] beat_m_data;
-  wire    [ $clog2(BEAT_DEPTH+1)-1:0] beat_count;
-  wire                                bt_burst_first;
-  wire                                w_fire;
-  wire                                w_load;
-
-  wire    [                      2:0] code_bad;
-  wire    [          `RPK_WORD_W-1:0] unused_data_0;
-  wire    [          `RPK_WORD_W-1:0] unused_data_1;
-  wire    [          `RPK_WORD_W-1:0] unused_data_2;
-  wire    [          `RPK_CODE_W-1:0] unused_fixed_0;
-  wire    [          `RPK_CODE_W-1:0] unused_fixed_1;
-  wire    [          `RPK_CODE_W-1:0] unused_fixed_2;
-  wire    [                      2:0] single_err;
-  wire    [                      2:0] double_err;
-  wire                                int_now;
-  wire                                kill_now;
-  wire    [          `RPK_AXI_DW-1:0] beat_data;
-  wire                                gate_illegal;
-
-  wire                                unused_int_s_ready;
-  wire                                unused_int_m_valid;
-  wire    [                      1:0] int_m_data;
-  wire    [  $clog2(END_DEPTH+1)-1:0] unused_int_count;
-  wire                                b_fire;
-  wire                                unused_bresp_low;
-  wire                                resp_due;
+  wire                             unused_int_s_ready;
+  wire                             unused_int_m_valid;
+  wire [                      1:0] int_m_data;
+  wire [  $clog2(END_DEPTH+1)-1:0] unused_int_count;
+  wire                             b_fire;
+  wire                             unused_bresp_low;
+  wire                             resp_due;
 
   // command intake; a record is always one 16-byte beat
   assign wrc_ready = rst_n && !cmd_valid_reg;
   assign accept = wrc_valid && wrc_ready;
-  assign bytes_in = wrc_kind ? 13'd16 : wrc_bytes;
+  assign bytes_in = wrc_kind ? BEAT_BYTES : wrc_bytes;
   assign beats_in = bytes_in[12:4] + {{(BEATS_W - 1) {1'b0}}, |bytes_in[3:0]};
 
   // window of the command's ring, checked once over all of its beats
@@ -271,7 +213,7 @@ module rpk_dma_wr (
 
   rpk_dma_window u_window_last (
       .addr     (last_beat_addr),
-      .bytes    (13'd16),
+      .bytes    (BEAT_BYTES),
       .win_base (ring_base),
       .win_limit(ring_limit),
       .in_window(inside_last)
@@ -279,8 +221,8 @@ module rpk_dma_wr (
 
   // burst split at 16 beats and at 4 KiB
   assign to_edge = 9'd256 - {1'b0, cmd_addr_reg[11:4]};
-  assign cap_beats = (cmd_beats_reg > {{(BEATS_W - 5) {1'b0}}, BURST_MAX}) ? BURST_MAX : cmd_beats_reg[4:0];
-  assign len_beats = ({4'h0, cap_beats} > to_edge) ? to_edge[4:0] : cap_beats;
+  assign cap_beats = (cmd_beats_reg > {{(BEATS_W - 5) {1'b0}}, BURST_MAX}) ? BURST_MAX : cmd_beats_reg[LEN_W:0];
+  assign len_beats = ({4'h0, cap_beats} > to_edge) ? to_edge[LEN_W:0] : cap_beats;
   assign last_burst = cmd_beats_reg == {{(BEATS_W - 5) {1'b0}}, len_beats};
 
   // the first burst is issued in the cycle after the command is taken
@@ -294,7 +236,7 @@ module rpk_dma_wr (
 
   assign burst_s_data = {
     cmd_first_reg,
-    len_beats[3:0] - 4'd1,
+    len_beats[LEN_W-1:0] - 1'b1,
     cmd_kind_reg,
     cmd_keep_reg,
     cmd_gate_reg,
@@ -357,7 +299,7 @@ module rpk_dma_wr (
   always @(posedge clk) begin
     if (issue) begin
       aw_addr_reg  <= cmd_addr_reg;
-      aw_len_reg   <= len_beats[3:0] - 4'd1;
+      aw_len_reg   <= len_beats[LEN_W-1:0] - 1'b1;
       aw_first_reg <= cmd_first_reg;
       aw_tag_reg   <= cmd_tag_reg;
     end
@@ -374,16 +316,16 @@ module rpk_dma_wr (
       end else if (!issue && b_fire) begin
         out_count_reg <= out_count_reg - 1'b1;
       end
-      if (aw_fire && !(w_load && bt_burst_first)) begin
+      if (aw_fire && !burst_start) begin
         aw_credit_reg <= aw_credit_reg + 1'b1;
-      end else if (!aw_fire && w_load && bt_burst_first) begin
+      end else if (!aw_fire && burst_start) begin
         aw_credit_reg <= aw_credit_reg - 1'b1;
       end
     end
   end
 
   assign m_axi_awaddr  = aw_addr_reg;
-  assign m_axi_awlen   = {4'h0, aw_len_reg};
+  assign m_axi_awlen   = {{(8 - LEN_W) {1'b0}}, aw_len_reg};
   assign m_axi_awvalid = rst_n && aw_valid_reg;
   assign wr_aw_fire    = aw_fire && aw_first_reg;
   assign wr_aw_tag     = aw_tag_reg;
@@ -429,41 +371,19 @@ module rpk_dma_wr (
   assign slot_read = !rb_kind_reg && (rc_index_reg < rc_words_reg) && !drop;
   assign slot_needs_room = rb_slot_reg == SLOT_SECOND;
 
-  always @(*) begin
-    pending_second = 2'd0;
-    for (s = 0; s < LAT; s = s + 1) begin
-      pending_second = pending_second + {1'b0, dl_valid_reg[s] && (dl_slot_reg[s] == SLOT_SECOND)};
-    end
-  end
-
-  assign beats_pending = {1'b0, beat_count} + {2'b00, pending_second};
-  assign beat_room = beats_pending < {1'b0, BEAT_SLOTS};
-
   assign drain_req = rb_valid_reg && slot_read && (!slot_needs_room || beat_room);
   assign drain_bank = rc_bank_reg;
   assign drain_addr = rc_addr_reg;
   assign slot_fire = rb_valid_reg && (!slot_needs_room || beat_room) && (!slot_read || drain_gnt);
-  assign slot_burst_end = slot_fire && slot_needs_room && (rb_beats_reg == 5'd1);
+  assign slot_burst_end = slot_fire && slot_needs_room && (rb_beats_reg == ONE_BEAT);
   assign burst_pop = burst_m_valid && (!rb_valid_reg || slot_burst_end);
 
   assign slot_literal = !rb_kind_reg ? {`RPK_WORD_W{1'b0}} :
                         (rb_slot_reg == SLOT_PRIME) ? rb_record_reg[`RPK_WORD_W-1:0] :
                         (rb_slot_reg == SLOT_FIRST) ? rb_record_reg[`RPK_AXI_DW-1:`RPK_WORD_W] :
                         {`RPK_WORD_W{1'b0}};
-  assign slot_strb = (rb_kind_reg || (rc_left_reg >= 13'd16)) ? {`RPK_AXI_SW{1'b1}} :
+  assign slot_strb = (rb_kind_reg || (rc_left_reg >= BEAT_BYTES)) ? {`RPK_AXI_SW{1'b1}} :
                      ~({`RPK_AXI_SW{1'b1}} << rc_left_reg[3:0]);
-  assign slot_info = {
-    slot_strb,
-    rb_beats_reg == 5'd1,
-    rb_burst_first_reg,
-    rb_cmd_first_reg,
-    rb_kind_reg,
-    rb_keep_reg,
-    rb_gate_reg,
-    rb_gate_n_reg,
-    rb_kind_reg ? 3'd0 : rc_pad_reg,
-    rb_kind_reg || rc_le_reg
-  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -478,7 +398,7 @@ module rpk_dma_wr (
   always @(posedge clk) begin
     if (burst_pop) begin
       rb_slot_reg        <= bq_first ? SLOT_PRIME : SLOT_FIRST;
-      rb_beats_reg       <= {1'b0, bq_len} + 5'd1;
+      rb_beats_reg       <= {1'b0, bq_len} + ONE_BEAT;
       rb_burst_first_reg <= 1'b1;
       rb_cmd_first_reg   <= bq_first;
       rb_kind_reg        <= bq_kind;
@@ -489,7 +409,7 @@ module rpk_dma_wr (
     end else if (slot_fire) begin
       if (rb_slot_reg == SLOT_SECOND) begin
         rb_slot_reg        <= SLOT_FIRST;
-        rb_beats_reg       <= rb_beats_reg - 5'd1;
+        rb_beats_reg       <= rb_beats_reg - ONE_BEAT;
         rb_burst_first_reg <= 1'b0;
         rb_cmd_first_reg   <= 1'b0;
       end else if (rb_slot_reg == SLOT_FIRST) begin
@@ -513,172 +433,46 @@ module rpk_dma_wr (
       rc_index_reg <= rc_index_reg + 1'b1;
       rc_addr_reg  <= rc_le_reg ? rc_addr_reg + 1'b1 : rc_addr_reg - 1'b1;
       if (slot_needs_room) begin
-        rc_left_reg <= (rc_left_reg >= 13'd16) ? rc_left_reg - 13'd16 : 13'd0;
+        rc_left_reg <= (rc_left_reg >= BEAT_BYTES) ? rc_left_reg - BEAT_BYTES : {BYTES_W{1'b0}};
       end
     end
   end
 
-  // words return RPK_RD_LAT cycles after the registered port request
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dl_valid_reg <= {LAT{1'b0}};
-    end else begin
-      dl_valid_reg <= {dl_valid_reg[LAT-2:0], slot_fire};
-    end
-  end
-
-  always @(posedge clk) begin
-    dl_slot_reg[0]    <= rb_slot_reg;
-    dl_read_reg[0]    <= slot_read;
-    dl_literal_reg[0] <= slot_literal;
-    dl_info_reg[0]    <= slot_info;
-    for (s = 1; s < LAT; s = s + 1) begin
-      dl_slot_reg[s]    <= dl_slot_reg[s-1];
-      dl_read_reg[s]    <= dl_read_reg[s-1];
-      dl_literal_reg[s] <= dl_literal_reg[s-1];
-      dl_info_reg[s]    <= dl_info_reg[s-1];
-    end
-  end
-
-  // beat assembly, codewords keep their check bits up to the last stage
-  assign dl_code = dl_read_reg[LAT-1] ? d_rcode : {{`RPK_ECC_W{1'b0}}, dl_literal_reg[LAT-1]};
-  assign as_push = dl_valid_reg[LAT-1] && (dl_slot_reg[LAT-1] == SLOT_SECOND);
-
-  always @(posedge clk) begin
-    if (dl_valid_reg[LAT-1] && (dl_slot_reg[LAT-1] != SLOT_FIRST)) begin
-      as_carry_reg     <= dl_code;
-      as_carry_chk_reg <= dl_read_reg[LAT-1];
-    end
-    if (dl_valid_reg[LAT-1] && (dl_slot_reg[LAT-1] == SLOT_FIRST)) begin
-      as_first_reg     <= dl_code;
-      as_first_chk_reg <= dl_read_reg[LAT-1];
-    end
-  end
-
-  assign beat_s_data = {
-    as_carry_reg,
-    as_first_reg,
-    dl_code,
-    dl_read_reg[LAT-1],
-    as_first_chk_reg,
-    as_carry_chk_reg,
-    dl_info_reg[LAT-1]
-  };
-
-  rpk_fifo #(
-      .WIDTH(BEAT_W),
-      .DEPTH(BEAT_DEPTH)
-  ) u_beat_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (1'b0),
-      .s_valid(as_push),
-      .s_ready(unused_beat_s_ready),
-      .s_data (beat_s_data),
-      .m_valid(beat_m_valid),
-      .m_ready(beat_pop),
-      .m_data (beat_m_data),
-      .count  (beat_count)
+  // latency line, beat assembly and the last stage before the write data
+  rpk_dma_wr_data u_data (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .drop            (drop),
+      .slot_fire       (slot_fire),
+      .slot_first      (rb_slot_reg == SLOT_FIRST),
+      .slot_second     (rb_slot_reg == SLOT_SECOND),
+      .slot_read       (slot_read),
+      .slot_literal    (slot_literal),
+      .slot_strb       (slot_strb),
+      .slot_last       (rb_beats_reg == ONE_BEAT),
+      .slot_burst_first(rb_burst_first_reg),
+      .slot_cmd_first  (rb_cmd_first_reg),
+      .slot_kind       (rb_kind_reg),
+      .slot_keep       (rb_keep_reg),
+      .slot_gate       (rb_gate_reg),
+      .slot_gate_n     (rb_gate_n_reg),
+      .slot_pad        (rb_kind_reg ? 3'd0 : rc_pad_reg),
+      .slot_le         (rb_kind_reg || rc_le_reg),
+      .d_rcode         (d_rcode),
+      .beat_room       (beat_room),
+      .aw_credit       (aw_credit_reg != {OUT_W{1'b0}}),
+      .burst_start     (burst_start),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .mark_valid      (mark_valid),
+      .mark_int        (mark_int),
+      .mark_kill       (mark_kill),
+      .fault_gate      (fault_gate),
+      .busy            (data_busy)
   );
-
-  // a burst's data waits for its address handshake
-  assign bt_burst_first = beat_m_data[INFO_W-`RPK_AXI_SW-2];
-  assign w_fire = m_axi_wvalid && m_axi_wready;
-  assign w_load   = beat_m_valid && (!w_valid_reg || m_axi_wready) &&
-                    (!bt_burst_first || (aw_credit_reg != {OUT_W{1'b0}}));
-  assign beat_pop = w_load;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      w_valid_reg <= 1'b0;
-    end else if (w_load) begin
-      w_valid_reg <= 1'b1;
-    end else if (m_axi_wready) begin
-      w_valid_reg <= 1'b0;
-    end
-  end
-
-  // beats loaded after a flush carry no data and no strobes; a beat already
-  // presented stays as it is, as the write channel requires
-  always @(posedge clk) begin
-    if (w_load) begin
-      {w_code_0_reg, w_code_1_reg, w_code_2_reg, w_chk_reg, w_strb_reg, w_last_reg, w_burst_first_reg,
-       w_cmd_first_reg, w_kind_reg, w_keep_reg, w_gate_reg, w_gate_n_reg, w_pad_reg, w_le_reg} <= beat_m_data;
-      w_kill_reg <= drop;
-    end
-  end
-
-  rpk_secded_dec u_check_0 (
-      .code      (w_code_0_reg),
-      .data      (unused_data_0),
-      .code_fixed(unused_fixed_0),
-      .single_err(single_err[0]),
-      .double_err(double_err[0])
-  );
-
-  rpk_secded_dec u_check_1 (
-      .code      (w_code_1_reg),
-      .data      (unused_data_1),
-      .code_fixed(unused_fixed_1),
-      .single_err(single_err[1]),
-      .double_err(double_err[1])
-  );
-
-  rpk_secded_dec u_check_2 (
-      .code      (w_code_2_reg),
-      .data      (unused_data_2),
-      .code_fixed(unused_fixed_2),
-      .single_err(single_err[2]),
-      .double_err(double_err[2])
-  );
-
-  // any non-zero syndrome here means the word changed after correction
-  assign code_bad = w_chk_reg & (single_err | double_err);
-  assign int_now  = (|code_bad) || (!w_cmd_first_reg && int_sticky_reg);
-  assign kill_now = w_kill_reg || (!w_burst_first_reg && kill_sticky_reg);
-
-  rpk_dma_unpack u_unpack (
-      .word_0(w_code_0_reg[`RPK_WORD_W-1:0]),
-      .word_1(w_code_1_reg[`RPK_WORD_W-1:0]),
-      .word_2(w_code_2_reg[`RPK_WORD_W-1:0]),
-      .pad   (w_pad_reg),
-      .le    (w_le_reg),
-      .strb  (w_strb_reg),
-      .beat  (beat_data)
-  );
-
-  rpk_release_gate u_gate (
-      .gate    (w_gate_reg),
-      .gate_n  (w_gate_n_reg),
-      .record  (w_kind_reg),
-      .keep    (w_keep_reg),
-      .kill    (w_kill_reg),
-      .zero    (int_now),
-      .data_in (beat_data),
-      .strb_in (w_strb_reg),
-      .data_out(m_axi_wdata),
-      .strb_out(m_axi_wstrb),
-      .illegal (gate_illegal)
-  );
-
-  assign m_axi_wvalid = rst_n && w_valid_reg;
-  assign m_axi_wlast  = w_last_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      int_sticky_reg  <= 1'b0;
-      kill_sticky_reg <= 1'b0;
-      fault_gate_reg  <= 1'b0;
-    end else begin
-      if (w_fire) begin
-        int_sticky_reg  <= int_now;
-        kill_sticky_reg <= kill_now;
-      end
-      fault_gate_reg <= w_fire && w_cmd_first_reg && !w_kind_reg && gate_illegal;
-    end
-  end
-
-  assign fault_gate = fault_gate_reg;
 
   // per-burst integrity and flush marks, read back with the burst's response
   rpk_fifo #(
@@ -688,9 +482,9 @@ module rpk_dma_wr (
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (1'b0),
-      .s_valid(w_fire && m_axi_wlast),
+      .s_valid(mark_valid),
       .s_ready(unused_int_s_ready),
-      .s_data ({int_now, kill_now}),
+      .s_data ({mark_int, mark_kill}),
       .m_valid(unused_int_m_valid),
       .m_ready(b_fire),
       .m_data (int_m_data),
@@ -744,6 +538,6 @@ module rpk_dma_wr (
   assign wrr_tag = wrr_tag_reg;
 
   assign idle = !cmd_valid_reg && !aw_valid_reg && (out_count_reg == {OUT_W{1'b0}}) && !burst_m_valid &&
-                !rb_valid_reg && (dl_valid_reg == {LAT{1'b0}}) && !beat_m_valid && !w_valid_reg && !end_m_valid;
+                !rb_valid_reg && !data_busy && !end_m_valid;
 
 endmodule

@@ -312,9 +312,9 @@ bind rpk_dma rpk_dma_chk u_dma_chk (
     .wr_cmd_valid (u_wr.cmd_valid_reg),
     .wr_refuse    (u_wr.refuse),
     .drop         (drop),
-    .int_push     (u_wr.w_fire && m_axi_wlast),
+    .int_push     (u_wr.mark_valid),
     .int_room     (u_wr.unused_int_s_ready),
     .int_valid    (u_wr.unused_int_m_valid),
-    .beat_push    (u_wr.as_push),
-    .beat_room    (u_wr.unused_beat_s_ready)
+    .beat_push    (u_wr.u_data.as_push),
+    .beat_room    (u_wr.u_data.unused_beat_s_ready)
 );

@@ -1,0 +1,303 @@
+`include "rpk_defs.vh"
+
+module rpk_dma_wr_data (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   drop,
+    input  wire                   slot_fire,
+    input  wire                   slot_first,
+    input  wire                   slot_second,
+    input  wire                   slot_read,
+    input  wire [`RPK_WORD_W-1:0] slot_literal,
+    input  wire [`RPK_AXI_SW-1:0] slot_strb,
+    input  wire                   slot_last,
+    input  wire                   slot_burst_first,
+    input  wire                   slot_cmd_first,
+    input  wire                   slot_kind,
+    input  wire                   slot_keep,
+    input  wire [`RPK_GATE_W-1:0] slot_gate,
+    input  wire [`RPK_GATE_W-1:0] slot_gate_n,
+    input  wire [            2:0] slot_pad,
+    input  wire                   slot_le,
+    input  wire [`RPK_CODE_W-1:0] d_rcode,
+    output wire                   beat_room,
+    input  wire                   aw_credit,
+    output wire                   burst_start,
+    output wire [`RPK_AXI_DW-1:0] m_axi_wdata,
+    output wire [`RPK_AXI_SW-1:0] m_axi_wstrb,
+    output wire                   m_axi_wlast,
+    output wire                   m_axi_wvalid,
+    input  wire                   m_axi_wready,
+    output wire                   mark_valid,
+    output wire                   mark_int,
+    output wire                   mark_kill,
+    output wire                   fault_gate,
+    output wire                   busy
+);
+
+  localparam LAT = `RPK_RD_LAT + 1;
+  localparam PAD_W = 3;
+  localparam INFO_W = `RPK_AXI_SW + 5 + 2 * `RPK_GATE_W + PAD_W + 1;
+  localparam BEAT_W = 3 * `RPK_CODE_W + 3 + INFO_W;
+  localparam BEAT_DEPTH = 4;
+  localparam COUNT_W = $clog2(BEAT_DEPTH + 1);
+  localparam [COUNT_W:0] BEAT_SLOTS = BEAT_DEPTH;
+  localparam [COUNT_W:0] ONE = 1;
+
+  // read latency line
+  reg     [        LAT-1:0] dl_valid_reg;
+  reg     [        LAT-1:0] dl_first_reg;
+  reg     [        LAT-1:0] dl_second_reg;
+  reg     [        LAT-1:0] dl_read_reg;
+  reg     [`RPK_WORD_W-1:0] dl_literal_reg      [0:LAT-1];
+  reg     [     INFO_W-1:0] dl_info_reg         [0:LAT-1];
+
+  // beat assembly
+  reg     [`RPK_CODE_W-1:0] as_carry_reg;
+  reg                       as_carry_chk_reg;
+  reg     [`RPK_CODE_W-1:0] as_first_reg;
+  reg                       as_first_chk_reg;
+
+  // last stage before the write data
+  reg                       w_valid_reg;
+  reg     [`RPK_CODE_W-1:0] w_code_0_reg;
+  reg     [`RPK_CODE_W-1:0] w_code_1_reg;
+  reg     [`RPK_CODE_W-1:0] w_code_2_reg;
+  reg     [            2:0] w_chk_reg;
+  reg     [`RPK_AXI_SW-1:0] w_strb_reg;
+  reg                       w_last_reg;
+  reg                       w_burst_first_reg;
+  reg                       w_cmd_first_reg;
+  reg                       w_kind_reg;
+  reg                       w_keep_reg;
+  reg     [`RPK_GATE_W-1:0] w_gate_reg;
+  reg     [`RPK_GATE_W-1:0] w_gate_n_reg;
+  reg     [      PAD_W-1:0] w_pad_reg;
+  reg                       w_le_reg;
+  reg                       w_kill_reg;
+  reg                       int_sticky_reg;
+  reg                       kill_sticky_reg;
+  reg                       fault_gate_reg;
+
+  reg     [      COUNT_W:0] pending_second;
+  integer                   s;
+
+  wire    [     INFO_W-1:0] slot_info;
+  wire    [`RPK_CODE_W-1:0] dl_code;
+  wire                      as_push;
+  wire                      unused_beat_s_ready;
+  wire                      beat_m_valid;
+  wire                      beat_pop;
+  wire    [     BEAT_W-1:0] beat_s_data;
+  wire    [     BEAT_W-1:0] beat_m_data;
+  wire    [    COUNT_W-1:0] beat_count;
+  wire                      bt_burst_first;
+  wire                      w_fire;
+  wire                      w_load;
+
+  wire    [            2:0] code_bad;
+  wire    [`RPK_WORD_W-1:0] unused_data_0;
+  wire    [`RPK_WORD_W-1:0] unused_data_1;
+  wire    [`RPK_WORD_W-1:0] unused_data_2;
+  wire    [`RPK_CODE_W-1:0] unused_fixed_0;
+  wire    [`RPK_CODE_W-1:0] unused_fixed_1;
+  wire    [`RPK_CODE_W-1:0] unused_fixed_2;
+  wire    [            2:0] single_err;
+  wire    [            2:0] double_err;
+  wire                      int_now;
+  wire                      kill_now;
+  wire    [`RPK_AXI_DW-1:0] beat_data;
+  wire                      gate_illegal;
+
+  assign slot_info = {
+    slot_strb,
+    slot_last,
+    slot_burst_first,
+    slot_cmd_first,
+    slot_kind,
+    slot_keep,
+    slot_gate,
+    slot_gate_n,
+    slot_pad,
+    slot_le
+  };
+
+  // second words in the latency line still need a beat slot
+  always @(*) begin
+    pending_second = {(COUNT_W + 1) {1'b0}};
+    for (s = 0; s < LAT; s = s + 1) begin
+      pending_second = pending_second + ((dl_valid_reg[s] && dl_second_reg[s]) ? ONE : {(COUNT_W + 1) {1'b0}});
+    end
+  end
+
+  assign beat_room = ({1'b0, beat_count} + pending_second) < BEAT_SLOTS;
+
+  // words return RPK_RD_LAT cycles after the registered port request
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dl_valid_reg <= {LAT{1'b0}};
+    end else begin
+      dl_valid_reg <= {dl_valid_reg[LAT-2:0], slot_fire};
+    end
+  end
+
+  always @(posedge clk) begin
+    dl_first_reg      <= {dl_first_reg[LAT-2:0], slot_first};
+    dl_second_reg     <= {dl_second_reg[LAT-2:0], slot_second};
+    dl_read_reg       <= {dl_read_reg[LAT-2:0], slot_read};
+    dl_literal_reg[0] <= slot_literal;
+    dl_info_reg[0]    <= slot_info;
+    for (s = 1; s < LAT; s = s + 1) begin
+      dl_literal_reg[s] <= dl_literal_reg[s-1];
+      dl_info_reg[s]    <= dl_info_reg[s-1];
+    end
+  end
+
+  // beat assembly, codewords keep their check bits up to the last stage
+  assign dl_code = dl_read_reg[LAT-1] ? d_rcode : {{`RPK_ECC_W{1'b0}}, dl_literal_reg[LAT-1]};
+  assign as_push = dl_valid_reg[LAT-1] && dl_second_reg[LAT-1];
+
+  always @(posedge clk) begin
+    if (dl_valid_reg[LAT-1] && !dl_first_reg[LAT-1]) begin
+      as_carry_reg     <= dl_code;
+      as_carry_chk_reg <= dl_read_reg[LAT-1];
+    end
+    if (dl_valid_reg[LAT-1] && dl_first_reg[LAT-1]) begin
+      as_first_reg     <= dl_code;
+      as_first_chk_reg <= dl_read_reg[LAT-1];
+    end
+  end
+
+  assign beat_s_data = {
+    as_carry_reg,
+    as_first_reg,
+    dl_code,
+    dl_read_reg[LAT-1],
+    as_first_chk_reg,
+    as_carry_chk_reg,
+    dl_info_reg[LAT-1]
+  };
+
+  rpk_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beat_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (1'b0),
+      .s_valid(as_push),
+      .s_ready(unused_beat_s_ready),
+      .s_data (beat_s_data),
+      .m_valid(beat_m_valid),
+      .m_ready(beat_pop),
+      .m_data (beat_m_data),
+      .count  (beat_count)
+  );
+
+  // a burst's data waits for its address handshake
+  assign bt_burst_first = beat_m_data[INFO_W-`RPK_AXI_SW-2];
+  assign w_fire = m_axi_wvalid && m_axi_wready;
+  assign w_load = beat_m_valid && (!w_valid_reg || m_axi_wready) && (!bt_burst_first || aw_credit);
+  assign beat_pop = w_load;
+  assign burst_start = w_load && bt_burst_first;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid_reg <= 1'b0;
+    end else if (w_load) begin
+      w_valid_reg <= 1'b1;
+    end else if (m_axi_wready) begin
+      w_valid_reg <= 1'b0;
+    end
+  end
+
+  // beats loaded after a flush carry no data and no strobes; a beat already
+  // presented stays as it is, as the write channel requires
+  always @(posedge clk) begin
+    if (w_load) begin
+      {w_code_0_reg, w_code_1_reg, w_code_2_reg, w_chk_reg, w_strb_reg, w_last_reg, w_burst_first_reg,
+       w_cmd_first_reg, w_kind_reg, w_keep_reg, w_gate_reg, w_gate_n_reg, w_pad_reg, w_le_reg} <= beat_m_data;
+      w_kill_reg <= drop;
+    end
+  end
+
+  rpk_secded_dec u_check_0 (
+      .code      (w_code_0_reg),
+      .data      (unused_data_0),
+      .code_fixed(unused_fixed_0),
+      .single_err(single_err[0]),
+      .double_err(double_err[0])
+  );
+
+  rpk_secded_dec u_check_1 (
+      .code      (w_code_1_reg),
+      .data      (unused_data_1),
+      .code_fixed(unused_fixed_1),
+      .single_err(single_err[1]),
+      .double_err(double_err[1])
+  );
+
+  rpk_secded_dec u_check_2 (
+      .code      (w_code_2_reg),
+      .data      (unused_data_2),
+      .code_fixed(unused_fixed_2),
+      .single_err(single_err[2]),
+      .double_err(double_err[2])
+  );
+
+  // any non-zero syndrome here means the word changed after correction
+  assign code_bad = w_chk_reg & (single_err | double_err);
+  assign int_now  = (|code_bad) || (!w_cmd_first_reg && int_sticky_reg);
+  assign kill_now = w_kill_reg || (!w_burst_first_reg && kill_sticky_reg);
+
+  rpk_dma_unpack u_unpack (
+      .word_0(w_code_0_reg[`RPK_WORD_W-1:0]),
+      .word_1(w_code_1_reg[`RPK_WORD_W-1:0]),
+      .word_2(w_code_2_reg[`RPK_WORD_W-1:0]),
+      .pad   (w_pad_reg),
+      .le    (w_le_reg),
+      .strb  (w_strb_reg),
+      .beat  (beat_data)
+  );
+
+  rpk_release_gate u_gate (
+      .gate    (w_gate_reg),
+      .gate_n  (w_gate_n_reg),
+      .record  (w_kind_reg),
+      .keep    (w_keep_reg),
+      .kill    (w_kill_reg),
+      .zero    (int_now),
+      .data_in (beat_data),
+      .strb_in (w_strb_reg),
+      .data_out(m_axi_wdata),
+      .strb_out(m_axi_wstrb),
+      .illegal (gate_illegal)
+  );
+
+  assign m_axi_wvalid = rst_n && w_valid_reg;
+  assign m_axi_wlast  = w_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      int_sticky_reg  <= 1'b0;
+      kill_sticky_reg <= 1'b0;
+      fault_gate_reg  <= 1'b0;
+    end else begin
+      if (w_fire) begin
+        int_sticky_reg  <= int_now;
+        kill_sticky_reg <= kill_now;
+      end
+      fault_gate_reg <= w_fire && w_cmd_first_reg && !w_kind_reg && gate_illegal;
+    end
+  end
+
+  assign fault_gate = fault_gate_reg;
+
+  // integrity and flush marks of a burst's last beat
+  assign mark_valid = w_fire && m_axi_wlast;
+  assign mark_int = int_now;
+  assign mark_kill = kill_now;
+
+  assign busy = (dl_valid_reg != {LAT{1'b0}}) || beat_m_valid || w_valid_reg;
+
+endmodule
