@@ -5,3 +5,4 @@ rtl/rpk_secded_dec.v
 rtl/rpk_fifo.v
 rtl/rpk_opmem.v
 rtl/rpk_entropy.v
+rtl/rpk_fault_mon.v

@@ -313,7 +313,8 @@
 `define RPK_KEY_SEC_WORDS(l)  (36 * (l))
 `define RPK_KEY_PAIR_WORDS(l) (16 * (l))
 
-// fault monitor
+// fault monitor, zeroize held at least this many cycles, then until no store is busy
+`define RPK_FM_HOLD_MIN     2
 
 // exponentiation sequencer
 

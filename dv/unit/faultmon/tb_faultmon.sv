@@ -1,0 +1,48 @@
+`include "rpk_defs.vh"
+
+module tb_faultmon (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire [             6:0] flags,
+    output wire                    alarm,
+    output wire [`RPK_CAUSE_W-1:0] alarm_cause,
+    output wire                    zeroize,
+    input  wire                    zeroize_busy,
+    input  wire                    upset_en,
+    input  wire [             2:0] upset_sel,
+    input  wire [             2:0] upset_bit
+);
+
+  rpk_fault_mon u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fault_state  (flags[6]),
+      .fault_counter(flags[5]),
+      .fault_swap   (flags[4]),
+      .fault_ecc    (flags[3]),
+      .fault_gate   (flags[2]),
+      .fault_parity (flags[1]),
+      .fault_cmd    (flags[0]),
+      .alarm        (alarm),
+      .alarm_cause  (alarm_cause),
+      .zeroize      (zeroize),
+      .zeroize_busy (zeroize_busy)
+  );
+
+  // single-event upsets land between clock edges, one register bit at a time
+  always @(negedge clk) begin
+    if (upset_en) begin
+      case (upset_sel)
+        3'd0: u_dut.alarm_reg <= !u_dut.alarm_reg;
+        3'd1: u_dut.alarm_n_reg <= !u_dut.alarm_n_reg;
+        3'd2: u_dut.cause_reg[upset_bit] <= !u_dut.cause_reg[upset_bit];
+        3'd3: u_dut.cause_n_reg[upset_bit] <= !u_dut.cause_n_reg[upset_bit];
+        3'd4: u_dut.zeroize_reg <= !u_dut.zeroize_reg;
+        3'd5: u_dut.zeroize_n_reg <= !u_dut.zeroize_n_reg;
+        3'd6: u_dut.hold_reg[0] <= !u_dut.hold_reg[0];
+        default: u_dut.hold_n_reg[0] <= !u_dut.hold_n_reg[0];
+      endcase
+    end
+  end
+
+endmodule
