@@ -206,6 +206,13 @@ void test_upsets(Tb& tb) {
                       "idle upset raises a STATE alarm and zeroizes", tb.cycle);
       tb.run_zeroize(pick(0, 20));
 
+      // an upset in the same cycle as another cause is the lower code
+      tb.reset();
+      tb.step(1u << pick(1, 6), false, reg, b);
+      tb.step();
+      tb.score.expect(tb.dut->alarm_cause == kCauseState, "upset wins over a flag of the same cycle", tb.cycle);
+      tb.run_zeroize(pick(0, 5));
+
       tb.reset();
       tb.step(1u << 5);
       tb.run_zeroize(pick(0, 20));
