@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/rpk_fifo.v
+rtl/rpk_secded_enc.v
 rtl/rpk_secded_dec.v
 rtl/rpk_dma_window.v
 rtl/rpk_dma_pack.v

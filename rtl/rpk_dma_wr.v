@@ -13,6 +13,7 @@ module rpk_dma_wr (
     input  wire [                      12:0] wrc_bytes,
     input  wire                              wrc_le,
     input  wire                              wrc_kind,
+    input  wire                              wrc_kind_n,
     input  wire [           `RPK_AXI_DW-1:0] wrc_record,
     input  wire                              wrc_bank,
     input  wire [           `RPK_OPM_AW-1:0] wrc_word,
@@ -58,7 +59,7 @@ module rpk_dma_wr (
   localparam [BYTES_W-1:0] BEAT_BYTES = `RPK_AXI_SW;
   localparam [LEN_W:0] ONE_BEAT = 1;
   localparam FIELD_W = 1 + 1 + `RPK_OPM_AW + BYTES_W;
-  localparam BURST_W = 1 + LEN_W + 1 + 1 + 2 * `RPK_GATE_W + `RPK_AXI_DW;
+  localparam BURST_W = 1 + LEN_W + 1 + 2 + 1 + 2 * `RPK_GATE_W + `RPK_AXI_DW;
   localparam END_W = BURSTS_W + DERR_W + `RPK_SLOT_W;
   localparam BURST_DEPTH = 4;
   localparam END_DEPTH = 8;
@@ -74,6 +75,7 @@ module rpk_dma_wr (
   reg  [              BYTES_W-1:0] cmd_bytes_reg;
   reg                              cmd_le_reg;
   reg                              cmd_kind_reg;
+  reg  [                      1:0] cmd_kind_pair_reg;
   reg  [          `RPK_AXI_DW-1:0] cmd_record_reg;
   reg                              cmd_bank_reg;
   reg  [          `RPK_OPM_AW-1:0] cmd_word_reg;
@@ -100,6 +102,7 @@ module rpk_dma_wr (
   reg                              rb_burst_first_reg;
   reg                              rb_cmd_first_reg;
   reg                              rb_kind_reg;
+  reg  [                      1:0] rb_kind_pair_reg;
   reg                              rb_keep_reg;
   reg  [          `RPK_GATE_W-1:0] rb_gate_reg;
   reg  [          `RPK_GATE_W-1:0] rb_gate_n_reg;
@@ -151,6 +154,8 @@ module rpk_dma_wr (
   wire                             bq_first;
   wire [                LEN_W-1:0] bq_len;
   wire                             bq_kind;
+  wire [                      1:0] bq_kind_pair;
+  wire                             record_in;
   wire                             bq_keep;
   wire [          `RPK_GATE_W-1:0] bq_gate;
   wire [          `RPK_GATE_W-1:0] bq_gate_n;
@@ -195,7 +200,8 @@ module rpk_dma_wr (
   // command intake; a record is always one 16-byte beat
   assign wrc_ready = rst_n && !cmd_valid_reg;
   assign accept = wrc_valid && wrc_ready;
-  assign bytes_in = wrc_kind ? BEAT_BYTES : wrc_bytes;
+  assign record_in = wrc_kind && !wrc_kind_n;
+  assign bytes_in = record_in ? BEAT_BYTES : wrc_bytes;
   assign beats_in = bytes_in[12:4] + {{(BEATS_W - 1) {1'b0}}, |bytes_in[3:0]};
 
   // window of the command's ring, checked once over all of its beats
@@ -238,6 +244,7 @@ module rpk_dma_wr (
     cmd_first_reg,
     len_beats[LEN_W-1:0] - 1'b1,
     cmd_kind_reg,
+    cmd_kind_pair_reg,
     cmd_keep_reg,
     cmd_gate_reg,
     cmd_gate_n_reg,
@@ -260,21 +267,22 @@ module rpk_dma_wr (
 
   always @(posedge clk) begin
     if (accept) begin
-      cmd_ring_reg   <= wrc_ring;
-      cmd_addr_reg   <= wrc_addr;
-      cmd_beats_reg  <= beats_in;
-      cmd_bytes_reg  <= bytes_in;
-      cmd_le_reg     <= wrc_le;
-      cmd_kind_reg   <= wrc_kind;
-      cmd_record_reg <= wrc_record;
-      cmd_bank_reg   <= wrc_bank;
-      cmd_word_reg   <= wrc_word;
-      cmd_gate_reg   <= wrc_gate;
-      cmd_gate_n_reg <= wrc_gate_n;
-      cmd_keep_reg   <= wrc_keep;
-      cmd_tag_reg    <= wrc_tag;
-      cmd_first_reg  <= 1'b1;
-      cmd_bursts_reg <= {BURSTS_W{1'b0}};
+      cmd_ring_reg      <= wrc_ring;
+      cmd_addr_reg      <= wrc_addr;
+      cmd_beats_reg     <= beats_in;
+      cmd_bytes_reg     <= bytes_in;
+      cmd_le_reg        <= wrc_le;
+      cmd_kind_reg      <= record_in;
+      cmd_kind_pair_reg <= {wrc_kind, wrc_kind_n};
+      cmd_record_reg    <= wrc_record;
+      cmd_bank_reg      <= wrc_bank;
+      cmd_word_reg      <= wrc_word;
+      cmd_gate_reg      <= wrc_gate;
+      cmd_gate_n_reg    <= wrc_gate_n;
+      cmd_keep_reg      <= wrc_keep;
+      cmd_tag_reg       <= wrc_tag;
+      cmd_first_reg     <= 1'b1;
+      cmd_bursts_reg    <= {BURSTS_W{1'b0}};
     end else if (issue) begin
       cmd_addr_reg   <= cmd_addr_reg + {{(`RPK_AXI_AW - 9) {1'b0}}, len_beats, 4'h0};
       cmd_beats_reg  <= cmd_beats_reg - {{(BEATS_W - 5) {1'b0}}, len_beats};
@@ -362,7 +370,7 @@ module rpk_dma_wr (
       .count  (unused_end_count)
   );
 
-  assign {bq_first, bq_len, bq_kind, bq_keep, bq_gate, bq_gate_n, bq_payload} = burst_m_data;
+  assign {bq_first, bq_len, bq_kind, bq_kind_pair, bq_keep, bq_gate, bq_gate_n, bq_payload} = burst_m_data;
   assign {bq_le, bq_bank, bq_word, bq_bytes} = bq_payload[FIELD_W-1:0];
   assign bq_words = bq_bytes[12:3] + {{(WORDS_W - 1) {1'b0}}, |bq_bytes[2:0]};
   assign {end_bursts, end_code, end_tag} = end_m_data;
@@ -402,6 +410,7 @@ module rpk_dma_wr (
       rb_burst_first_reg <= 1'b1;
       rb_cmd_first_reg   <= bq_first;
       rb_kind_reg        <= bq_kind;
+      rb_kind_pair_reg   <= bq_kind_pair;
       rb_keep_reg        <= bq_keep;
       rb_gate_reg        <= bq_gate;
       rb_gate_n_reg      <= bq_gate_n;
@@ -452,7 +461,8 @@ module rpk_dma_wr (
       .slot_last       (rb_beats_reg == ONE_BEAT),
       .slot_burst_first(rb_burst_first_reg),
       .slot_cmd_first  (rb_cmd_first_reg),
-      .slot_kind       (rb_kind_reg),
+      .slot_kind       (rb_kind_pair_reg[1]),
+      .slot_kind_n     (rb_kind_pair_reg[0]),
       .slot_keep       (rb_keep_reg),
       .slot_gate       (rb_gate_reg),
       .slot_gate_n     (rb_gate_n_reg),

@@ -14,6 +14,7 @@ module rpk_dma_wr_data (
     input  wire                   slot_burst_first,
     input  wire                   slot_cmd_first,
     input  wire                   slot_kind,
+    input  wire                   slot_kind_n,
     input  wire                   slot_keep,
     input  wire [`RPK_GATE_W-1:0] slot_gate,
     input  wire [`RPK_GATE_W-1:0] slot_gate_n,
@@ -37,8 +38,8 @@ module rpk_dma_wr_data (
 
   localparam LAT = `RPK_RD_LAT + 1;
   localparam PAD_W = 3;
-  localparam INFO_W = `RPK_AXI_SW + 5 + 2 * `RPK_GATE_W + PAD_W + 1;
-  localparam BEAT_W = 3 * `RPK_CODE_W + 3 + INFO_W;
+  localparam INFO_W = `RPK_AXI_SW + 6 + 2 * `RPK_GATE_W + PAD_W + 1;
+  localparam BEAT_W = 3 * `RPK_CODE_W + INFO_W;
   localparam BEAT_DEPTH = 4;
   localparam COUNT_W = $clog2(BEAT_DEPTH + 1);
   localparam [COUNT_W:0] BEAT_SLOTS = BEAT_DEPTH;
@@ -54,21 +55,20 @@ module rpk_dma_wr_data (
 
   // beat assembly
   reg     [`RPK_CODE_W-1:0] as_carry_reg;
-  reg                       as_carry_chk_reg;
   reg     [`RPK_CODE_W-1:0] as_first_reg;
-  reg                       as_first_chk_reg;
 
   // last stage before the write data
   reg                       w_valid_reg;
   reg     [`RPK_CODE_W-1:0] w_code_0_reg;
   reg     [`RPK_CODE_W-1:0] w_code_1_reg;
   reg     [`RPK_CODE_W-1:0] w_code_2_reg;
-  reg     [            2:0] w_chk_reg;
   reg     [`RPK_AXI_SW-1:0] w_strb_reg;
   reg                       w_last_reg;
   reg                       w_burst_first_reg;
   reg                       w_cmd_first_reg;
   reg                       w_kind_reg;
+  reg                       w_kind_n_reg;
+  reg                       gate_fault_seen_reg;
   reg                       w_keep_reg;
   reg     [`RPK_GATE_W-1:0] w_gate_reg;
   reg     [`RPK_GATE_W-1:0] w_gate_n_reg;
@@ -83,6 +83,7 @@ module rpk_dma_wr_data (
   integer                   s;
 
   wire    [     INFO_W-1:0] slot_info;
+  wire    [`RPK_CODE_W-1:0] literal_code;
   wire    [`RPK_CODE_W-1:0] dl_code;
   wire                      as_push;
   wire                      unused_beat_s_ready;
@@ -115,6 +116,7 @@ module rpk_dma_wr_data (
     slot_burst_first,
     slot_cmd_first,
     slot_kind,
+    slot_kind_n,
     slot_keep,
     slot_gate,
     slot_gate_n,
@@ -153,30 +155,26 @@ module rpk_dma_wr_data (
     end
   end
 
-  // beat assembly, codewords keep their check bits up to the last stage
-  assign dl_code = dl_read_reg[LAT-1] ? d_rcode : {{`RPK_ECC_W{1'b0}}, dl_literal_reg[LAT-1]};
+  // beat assembly, codewords keep their check bits up to the last stage and
+  // record words are encoded here so that every word of a beat is checked
+  rpk_secded_enc u_literal_enc (
+      .data(dl_literal_reg[LAT-1]),
+      .code(literal_code)
+  );
+
+  assign dl_code = dl_read_reg[LAT-1] ? d_rcode : literal_code;
   assign as_push = dl_valid_reg[LAT-1] && dl_second_reg[LAT-1];
 
   always @(posedge clk) begin
     if (dl_valid_reg[LAT-1] && !dl_first_reg[LAT-1]) begin
-      as_carry_reg     <= dl_code;
-      as_carry_chk_reg <= dl_read_reg[LAT-1];
+      as_carry_reg <= dl_code;
     end
     if (dl_valid_reg[LAT-1] && dl_first_reg[LAT-1]) begin
-      as_first_reg     <= dl_code;
-      as_first_chk_reg <= dl_read_reg[LAT-1];
+      as_first_reg <= dl_code;
     end
   end
 
-  assign beat_s_data = {
-    as_carry_reg,
-    as_first_reg,
-    dl_code,
-    dl_read_reg[LAT-1],
-    as_first_chk_reg,
-    as_carry_chk_reg,
-    dl_info_reg[LAT-1]
-  };
+  assign beat_s_data = {as_carry_reg, as_first_reg, dl_code, dl_info_reg[LAT-1]};
 
   rpk_fifo #(
       .WIDTH(BEAT_W),
@@ -215,8 +213,8 @@ module rpk_dma_wr_data (
   // presented stays as it is, as the write channel requires
   always @(posedge clk) begin
     if (w_load) begin
-      {w_code_0_reg, w_code_1_reg, w_code_2_reg, w_chk_reg, w_strb_reg, w_last_reg, w_burst_first_reg,
-       w_cmd_first_reg, w_kind_reg, w_keep_reg, w_gate_reg, w_gate_n_reg, w_pad_reg, w_le_reg} <= beat_m_data;
+      {w_code_0_reg, w_code_1_reg, w_code_2_reg, w_strb_reg, w_last_reg, w_burst_first_reg, w_cmd_first_reg,
+       w_kind_reg, w_kind_n_reg, w_keep_reg, w_gate_reg, w_gate_n_reg, w_pad_reg, w_le_reg} <= beat_m_data;
       w_kill_reg <= drop;
     end
   end
@@ -246,7 +244,7 @@ module rpk_dma_wr_data (
   );
 
   // any non-zero syndrome here means the word changed after correction
-  assign code_bad = w_chk_reg & (single_err | double_err);
+  assign code_bad = single_err | double_err;
   assign int_now  = (|code_bad) || (!w_cmd_first_reg && int_sticky_reg);
   assign kill_now = w_kill_reg || (!w_burst_first_reg && kill_sticky_reg);
 
@@ -263,7 +261,8 @@ module rpk_dma_wr_data (
   rpk_release_gate u_gate (
       .gate    (w_gate_reg),
       .gate_n  (w_gate_n_reg),
-      .record  (w_kind_reg),
+      .kind    (w_kind_reg),
+      .kind_n  (w_kind_n_reg),
       .keep    (w_keep_reg),
       .kill    (w_kill_reg),
       .zero    (int_now),
@@ -279,15 +278,18 @@ module rpk_dma_wr_data (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      int_sticky_reg  <= 1'b0;
-      kill_sticky_reg <= 1'b0;
-      fault_gate_reg  <= 1'b0;
+      int_sticky_reg      <= 1'b0;
+      kill_sticky_reg     <= 1'b0;
+      gate_fault_seen_reg <= 1'b0;
+      fault_gate_reg      <= 1'b0;
     end else begin
       if (w_fire) begin
-        int_sticky_reg  <= int_now;
-        kill_sticky_reg <= kill_now;
+        int_sticky_reg      <= int_now;
+        kill_sticky_reg     <= kill_now;
+        gate_fault_seen_reg <= gate_illegal && (w_cmd_first_reg || gate_fault_seen_reg);
       end
-      fault_gate_reg <= w_fire && w_cmd_first_reg && !w_kind_reg && gate_illegal;
+      // one flag per command, and again for a pair that goes bad within one
+      fault_gate_reg <= w_fire && gate_illegal && (w_cmd_first_reg || !gate_fault_seen_reg);
     end
   end
 

@@ -3,7 +3,8 @@
 module rpk_release_gate (
     input  wire [`RPK_GATE_W-1:0] gate,
     input  wire [`RPK_GATE_W-1:0] gate_n,
-    input  wire                   record,
+    input  wire                   kind,
+    input  wire                   kind_n,
     input  wire                   keep,
     input  wire                   kill,
     input  wire                   zero,
@@ -16,16 +17,22 @@ module rpk_release_gate (
 
   wire open_code;
   wire shut_code;
+  wire record;
+  wire field;
   wire pass;
 
   assign open_code = (gate == `RPK_GATE_OPEN) && (gate_n == `RPK_GATE_SHUT);
   assign shut_code = (gate == `RPK_GATE_SHUT) && (gate_n == `RPK_GATE_OPEN);
-  assign illegal   = !open_code && !shut_code;
+
+  // a kind pair that is not complementary is a field behind a closed gate
+  assign record = kind && !kind_n;
+  assign field = !kind && kind_n;
+  assign illegal = !(record || field) || (field && !open_code && !shut_code);
 
   // completion records carry no secret, so they pass whatever the gate holds
-  assign pass      = record || open_code;
+  assign pass = record || (field && open_code);
 
-  assign data_out  = (pass && !kill && !zero) ? data_in : {`RPK_AXI_DW{1'b0}};
-  assign strb_out  = (kill || (!pass && keep)) ? {`RPK_AXI_SW{1'b0}} : strb_in;
+  assign data_out = (pass && !kill && !zero) ? data_in : {`RPK_AXI_DW{1'b0}};
+  assign strb_out = (kill || (!pass && keep)) ? {`RPK_AXI_SW{1'b0}} : strb_in;
 
 endmodule

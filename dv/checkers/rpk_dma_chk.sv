@@ -46,7 +46,12 @@ module rpk_dma_chk (
     input wire                              int_room,
     input wire                              int_valid,
     input wire                              beat_push,
-    input wire                              beat_room
+    input wire                              beat_room,
+    input wire [           `RPK_GATE_W-1:0] last_gate,
+    input wire [           `RPK_GATE_W-1:0] last_gate_n,
+    input wire                              last_kind,
+    input wire                              last_kind_n,
+    input wire                              last_code_bad
 );
 
   localparam CNT_W = 8;
@@ -268,6 +273,19 @@ module rpk_dma_chk (
   assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_room)
   else $error("dma_chk: beat queue overflow");
 
+  // the last register decides: data leaves only for a record pair or a field
+  // pair with the open code, and never with a bad syndrome
+  a_gate_last :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && (m_axi_wdata != {`RPK_AXI_DW{1'b0}}) |->
+                   (last_kind && !last_kind_n) ||
+                   (!last_kind && last_kind_n && (last_gate == `RPK_GATE_OPEN) && (last_gate_n == `RPK_GATE_SHUT)))
+  else $error("dma_chk: write data past a closed gate");
+
+  a_integrity_last :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && last_code_bad |->
+                   (m_axi_wdata == {`RPK_AXI_DW{1'b0}}))
+  else $error("dma_chk: write data with a bad syndrome in the last register");
+
 endmodule
 
 bind rpk_dma rpk_dma_chk u_dma_chk (
@@ -316,5 +334,10 @@ bind rpk_dma rpk_dma_chk u_dma_chk (
     .int_room     (u_wr.unused_int_s_ready),
     .int_valid    (u_wr.unused_int_m_valid),
     .beat_push    (u_wr.u_data.as_push),
-    .beat_room    (u_wr.u_data.unused_beat_s_ready)
+    .beat_room    (u_wr.u_data.unused_beat_s_ready),
+    .last_gate    (u_wr.u_data.w_gate_reg),
+    .last_gate_n  (u_wr.u_data.w_gate_n_reg),
+    .last_kind    (u_wr.u_data.w_kind_reg),
+    .last_kind_n  (u_wr.u_data.w_kind_n_reg),
+    .last_code_bad(|u_wr.u_data.code_bad)
 );

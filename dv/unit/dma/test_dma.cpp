@@ -87,6 +87,9 @@ struct WrCmd {
   uint8_t gate = kGateOpen;
   uint8_t gate_n = kGateShut;
   bool keep = false;
+  // a kind pair that is not complementary, both rails at kind_value
+  bool kind_bad = false;
+  bool kind_value = false;
   int tag = 0;
   int expect = kDerrOk;
 };
@@ -117,7 +120,8 @@ struct Tb {
   std::vector<uint64_t> opm[2];
   std::vector<uint64_t> want_opm[2];
   std::set<std::pair<int, int>> loose_words;
-  std::set<std::pair<int, int>> corrupt;
+  // codeword bits flipped on the way back from the operand memory
+  std::map<std::pair<int, int>, std::vector<int>> corrupt;
 
   uint64_t win_base[kRings] = {};
   uint64_t win_limit[kRings] = {};
@@ -293,7 +297,8 @@ struct Tb {
       dut->wrc_addr = c.addr;
       dut->wrc_bytes = c.bytes;
       dut->wrc_le = c.le;
-      dut->wrc_kind = c.record;
+      dut->wrc_kind = c.kind_bad ? c.kind_value : c.record;
+      dut->wrc_kind_n = c.kind_bad ? c.kind_value : !c.record;
       for (int w = 0; w < 4; w++) {
         uint32_t v = 0;
         for (int k = 0; k < 4; k++) v |= static_cast<uint32_t>(c.rec[4 * w + k]) << (8 * k);
@@ -437,7 +442,9 @@ struct Tb {
       } else {
         score.expect(inside_write_words(b, a), "operand read inside a taken write command's words", cycle);
         Word72 code = secded_encode(opm[b][a]);
-        if (corrupt.count({b, a})) code = flip72(code, 3);
+        auto bad = corrupt.find({b, a});
+        if (bad != corrupt.end())
+          for (int bit : bad->second) code = flip72(code, bit);
         opm_pipe[0].valid = true;
         opm_pipe[0].code = code;
         opm_reads++;
@@ -575,7 +582,7 @@ struct Tb {
       for (size_t k = 0; k < words.size(); k++) words[k] = want_opm[c.bank][(c.word + k) % kWords];
       bytes = words_to_field(words, n, c.le);
     }
-    bool open = c.record || (c.gate == kGateOpen && c.gate_n == kGateShut);
+    bool open = !c.kind_bad && (c.record || (c.gate == kGateOpen && c.gate_n == kGateShut));
     if (c.expect == kDerrIntegrity) {
       for (int i = 0; i < n; i++) loose_bytes.insert(c.addr + i);
     } else if (c.expect != kDerrWindow) {
@@ -891,7 +898,7 @@ void test_gate(Tb& tb) {
   tb.check_memories("gate");
 
   // integrity: word 1020 of bank 1 comes back with a flipped bit
-  tb.corrupt.insert({1, 1020});
+  tb.corrupt[{1, 1020}] = {3};
   WrCmd bad;
   bad.ring = 3;
   bad.bank = 1;
@@ -921,6 +928,120 @@ void test_gate(Tb& tb) {
   tb.score.expect(ok, "integrity: beats before the bad word intact, the rest zero", tb.cycle);
   tb.check_memories("integrity");
   tb.corrupt.clear();
+}
+
+// a kind pair that is not complementary writes the field's beats behind a closed gate
+void test_kind_pair(Tb& tb) {
+  std::printf("kind pair\n");
+  tb.reset();
+  open_windows(tb);
+  uint64_t base = tb.win_base[2];
+  tb.fill_opm(0, 600, 64);
+  for (uint64_t a = base; a < base + 0x2000; a++) tb.poke(a, static_cast<uint8_t>(rng()));
+  long faults0 = tb.fault_pulses;
+  WrCmd w;
+  w.ring = 2;
+  w.kind_bad = true;
+  w.kind_value = true;
+  w.bank = 0;
+  w.word = 600;
+  w.bytes = 100;
+  w.addr = base;
+  w.tag = tag();
+  tb.expect_write(w);
+  w.kind_value = false;
+  w.keep = true;
+  w.addr = base + 0x400;
+  w.tag = tag();
+  tb.expect_write(w);
+  w.kind_value = true;
+  w.keep = false;
+  w.bytes = 16;
+  for (int k = 0; k < 16; k++) w.rec[k] = static_cast<uint8_t>(rng());
+  w.addr = base + 0x800;
+  w.tag = tag();
+  tb.expect_write(w);
+  // good commands on either side still pass
+  WrCmd rec;
+  rec.ring = 2;
+  rec.record = true;
+  for (int k = 0; k < 16; k++) rec.rec[k] = static_cast<uint8_t>(rng());
+  rec.gate = kGateShut;
+  rec.gate_n = kGateOpen;
+  rec.addr = base + 0xc00;
+  rec.tag = tag();
+  tb.expect_write(rec);
+  WrCmd f;
+  f.ring = 2;
+  f.bank = 0;
+  f.word = 600;
+  f.bytes = 100;
+  f.addr = base + 0x1000;
+  f.tag = tag();
+  tb.expect_write(f);
+  tb.run_until_done();
+  tb.score.expect(tb.fault_pulses == faults0 + 3, "each bad kind pair pulses fault_gate once", tb.cycle);
+  tb.check_memories("kind pair");
+}
+
+// words that change after correction fail the command in the last register
+void test_integrity_last(Tb& tb) {
+  std::printf("integrity in the last register\n");
+  tb.reset();
+  open_windows(tb);
+  uint64_t base = tb.win_base[0];
+  tb.fill_opm(0, 1200, 160);
+  for (uint64_t a = base; a < base + 0x4000; a++) tb.poke(a, static_cast<uint8_t>(rng()));
+  struct Case {
+    int word;
+    int bytes;
+    std::vector<int> bits;
+    const char* what;
+  };
+  const Case cases[] = {{9, 256, {3, 40}, "double error"},
+                        {14, 256, {66}, "check bit"},
+                        {0, 64, {7}, "first word"},
+                        {31, 256, {63, 71}, "last word"}};
+  int n = 0;
+  for (const Case& c : cases) {
+    int first = 1200 + 40 * n;
+    tb.corrupt[{0, first + c.word}] = c.bits;
+    WrCmd bad;
+    bad.bank = 0;
+    bad.word = first;
+    bad.bytes = c.bytes;
+    bad.le = true;
+    bad.addr = base + 0x800 * n;
+    bad.expect = kDerrIntegrity;
+    bad.tag = tag();
+    tb.expect_write(bad);
+    WrCmd good = bad;
+    good.word = 1200 + 40 * n + 200;
+    tb.fill_opm(0, good.word, 32);
+    good.addr = base + 0x800 * n + 0x400;
+    good.expect = kDerrOk;
+    good.tag = tag();
+    tb.expect_write(good);
+    tb.run_until_done();
+    // the bad word's beat and every later one are zero, beats two or more ahead are intact
+    std::vector<uint64_t> words((c.bytes + 7) / 8);
+    for (size_t k = 0; k < words.size(); k++) words[k] = tb.opm[0][first + k];
+    auto bytes = words_to_field(words, c.bytes, true);
+    int bad_beat = c.word / 2;
+    bool ok = true;
+    for (int i = 0; i < c.bytes; i++) {
+      int beat = i / 16;
+      uint8_t seen = tb.mem_byte(bad.addr + i);
+      if (beat >= bad_beat && seen != 0) ok = false;
+      if (beat < bad_beat - 1 && seen != bytes[i]) ok = false;
+    }
+    char what[96];
+    std::snprintf(what, sizeof what, "integrity, %s: zeros from the bad word's beat", c.what);
+    tb.score.expect(ok, what, tb.cycle);
+    tb.check_memories(c.what);
+    tb.corrupt.clear();
+    n++;
+  }
 }
 
 // eight reads outstanding, and fill and drain at once
@@ -1096,6 +1217,8 @@ int main(int argc, char** argv) {
   test_windows(tb);
   test_bus_errors(tb);
   test_gate(tb);
+  test_kind_pair(tb);
+  test_integrity_last(tb);
   test_concurrency(tb);
   test_flush(tb);
   test_reset(tb);
