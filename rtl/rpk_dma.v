@@ -82,8 +82,11 @@ module rpk_dma (
     output wire [           `RPK_WORD_W-1:0] d_wdata,
     input  wire [           `RPK_CODE_W-1:0] d_rcode,
     input  wire                              flush,
+    input  wire                              zeroize,
+    output wire                              zeroize_busy,
     output wire                              idle,
-    output wire                              fault_gate
+    output wire                              fault_gate,
+    output wire                              fault_state
 );
 
   localparam [2:0] AXI_SIZE_16 = 3'd4;
@@ -92,6 +95,8 @@ module rpk_dma (
   reg                     hold_reg;
 
   wire                    drop;
+  wire                    rd_fault_state;
+  wire                    wr_fault_state;
   wire                    rd_idle;
   wire                    wr_idle;
   wire                    fill_req;
@@ -106,8 +111,9 @@ module rpk_dma (
   wire [`RPK_AXI_IDW-1:0] unused_bid;
   wire [`RPK_AXI_IDW-1:0] unused_rid;
 
-  // a flush holds until everything issued before it has completed
-  assign drop = flush || hold_reg;
+  // a flush or zeroize holds until everything issued before it has completed
+  assign drop = flush || zeroize || hold_reg;
+  assign fault_state = rd_fault_state || wr_fault_state;
   assign idle = rd_idle && wr_idle;
 
   always @(posedge clk) begin
@@ -136,6 +142,7 @@ module rpk_dma (
       .clk          (clk),
       .rst_n        (rst_n),
       .drop         (drop),
+      .zeroize      (zeroize),
       .win_base     (win_base),
       .win_limit    (win_limit),
       .rdc_valid    (rdc_valid),
@@ -169,13 +176,15 @@ module rpk_dma (
       .fill_bank    (fill_bank),
       .fill_addr    (fill_addr),
       .fill_data    (fill_data),
-      .idle         (rd_idle)
+      .idle         (rd_idle),
+      .fault_state  (rd_fault_state)
   );
 
   rpk_dma_wr u_wr (
       .clk          (clk),
       .rst_n        (rst_n),
       .drop         (drop),
+      .zeroize      (zeroize),
       .win_base     (win_base),
       .win_limit    (win_limit),
       .wrc_valid    (wrc_valid),
@@ -216,6 +225,8 @@ module rpk_dma (
       .drain_addr   (drain_addr),
       .d_rcode      (d_rcode),
       .fault_gate   (fault_gate),
+      .fault_state  (wr_fault_state),
+      .zeroize_busy (zeroize_busy),
       .idle         (wr_idle)
   );
 

@@ -4,6 +4,7 @@ module rpk_dma_rd (
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire                              drop,
+    input  wire                              zeroize,
     input  wire [`RPK_RINGS*`RPK_AXI_AW-1:0] win_base,
     input  wire [`RPK_RINGS*`RPK_AXI_AW-1:0] win_limit,
     input  wire                              rdc_valid,
@@ -37,7 +38,8 @@ module rpk_dma_rd (
     output wire                              fill_bank,
     output wire [           `RPK_OPM_AW-1:0] fill_addr,
     output wire [           `RPK_WORD_W-1:0] fill_data,
-    output wire                              idle
+    output wire                              idle,
+    output wire                              fault_state
 );
 
   localparam BEATS_W = 10;
@@ -51,6 +53,8 @@ module rpk_dma_rd (
   localparam BEAT_W = 1 + 2 + 1 + 1 + 1 + CTX_W + `RPK_AXI_DW;
   localparam CTX_DEPTH = 8;
   localparam BEAT_DEPTH = 4;
+  localparam CTL_W = 5;
+  localparam [CTL_W-1:0] CTL_RESET = 5'b00100;
 
   // command register
   reg                             cmd_valid_reg;
@@ -98,6 +102,10 @@ module rpk_dma_rd (
   reg                             cs_err_reg;
   reg                             cs_flushed_reg;
 
+  // control state and its complement
+  reg  [               CTL_W-1:0] ctl_n_reg;
+  reg                             fault_state_reg;
+
   // responses
   reg                             rdr_valid_reg;
   reg  [                     1:0] rdr_err_reg;
@@ -106,6 +114,13 @@ module rpk_dma_rd (
   reg  [         `RPK_AXI_DW-1:0] rdd_data_reg;
 
   wire                            accept;
+  wire                            cmd_valid_next;
+  wire                            ar_valid_next;
+  wire                            first_beat_next;
+  wire                            pk_valid_next;
+  wire                            pk_phase_next;
+  wire [               CTL_W-1:0] ctl;
+  wire [               CTL_W-1:0] ctl_next;
   wire                            unused_rresp_low;
   wire [             BEATS_W-1:0] beats_in;
   wire [         `RPK_AXI_AW-1:0] ring_base;
@@ -148,9 +163,13 @@ module rpk_dma_rd (
   wire                            beat_m_valid;
   wire                            beat_push;
   wire                            beat_pop;
+  wire [         `RPK_AXI_DW-1:0] beat_data;
   wire [              BEAT_W-1:0] beat_s_data;
   wire [              BEAT_W-1:0] beat_m_data;
   wire [$clog2(BEAT_DEPTH+1)-1:0] unused_beat_count;
+  wire                            unused_beat_zeroize_busy;
+  wire                            unused_ctx_zeroize_busy;
+  wire                            unused_end_zeroize_busy;
 
   wire                            bf_token;
   wire [                     1:0] bf_code;
@@ -227,15 +246,7 @@ module rpk_dma_rd (
   assign end_push = (issue && last_burst) || retire;
   assign end_s_data = retire ? {cmd_bursts_reg, retire_code} : {cmd_bursts_reg + 1'b1, `RPK_DERR_OK};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_valid_reg <= 1'b0;
-    end else if (accept) begin
-      cmd_valid_reg <= 1'b1;
-    end else if ((issue && last_burst) || retire) begin
-      cmd_valid_reg <= 1'b0;
-    end
-  end
+  assign cmd_valid_next = accept || (cmd_valid_reg && !((issue && last_burst) || retire));
 
   always @(posedge clk) begin
     if (accept) begin
@@ -259,15 +270,7 @@ module rpk_dma_rd (
   end
 
   // address channel
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ar_valid_reg <= 1'b0;
-    end else if (issue) begin
-      ar_valid_reg <= 1'b1;
-    end else if (m_axi_arready) begin
-      ar_valid_reg <= 1'b0;
-    end
-  end
+  assign ar_valid_next = issue || (ar_valid_reg && !m_axi_arready);
 
   always @(posedge clk) begin
     if (issue) begin
@@ -299,32 +302,36 @@ module rpk_dma_rd (
       .WIDTH(CTX_W),
       .DEPTH(CTX_DEPTH)
   ) u_ctx_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (1'b0),
-      .s_valid(ctx_push),
-      .s_ready(ctx_s_ready),
-      .s_data (ctx_s_data),
-      .m_valid(ctx_m_valid),
-      .m_ready(token_push),
-      .m_data (ctx_m_data),
-      .count  (unused_ctx_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (1'b0),
+      .zeroize     (1'b0),
+      .zeroize_busy(unused_ctx_zeroize_busy),
+      .s_valid     (ctx_push),
+      .s_ready     (ctx_s_ready),
+      .s_data      (ctx_s_data),
+      .m_valid     (ctx_m_valid),
+      .m_ready     (token_push),
+      .m_data      (ctx_m_data),
+      .count       (unused_ctx_count)
   );
 
   rpk_fifo #(
       .WIDTH(END_W),
       .DEPTH(CTX_DEPTH)
   ) u_end_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (1'b0),
-      .s_valid(end_push),
-      .s_ready(end_s_ready),
-      .s_data (end_s_data),
-      .m_valid(end_m_valid),
-      .m_ready(token_push),
-      .m_data (end_m_data),
-      .count  (unused_end_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (1'b0),
+      .zeroize     (1'b0),
+      .zeroize_busy(unused_end_zeroize_busy),
+      .s_valid     (end_push),
+      .s_ready     (end_s_ready),
+      .s_data      (end_s_data),
+      .m_valid     (end_m_valid),
+      .m_ready     (token_push),
+      .m_data      (end_m_data),
+      .count       (unused_end_count)
   );
 
   assign end_bursts = end_m_data[END_W-1:2];
@@ -338,39 +345,42 @@ module rpk_dma_rd (
   assign r_fire = m_axi_rvalid && m_axi_rready;
   assign unused_rresp_low = m_axi_rresp[0];
   assign beat_push = token_push || r_fire;
+
+  // read data that arrives after a flush is dropped, so only zeros are kept
+  assign beat_data = drop ? {`RPK_AXI_DW{1'b0}} : m_axi_rdata;
   assign beat_s_data = {
-    token_push, end_code, m_axi_rresp[1], drop, first_beat_reg, ctx_m_data, m_axi_rdata
+    token_push, end_code, m_axi_rresp[1], drop, first_beat_reg, ctx_m_data, beat_data
   };
+
+  assign first_beat_next = token_push || (first_beat_reg && !r_fire);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       done_bursts_reg <= {BURSTS_W{1'b0}};
-      first_beat_reg  <= 1'b1;
     end else if (token_push) begin
       done_bursts_reg <= {BURSTS_W{1'b0}};
-      first_beat_reg  <= 1'b1;
-    end else if (r_fire) begin
-      first_beat_reg <= 1'b0;
-      if (m_axi_rlast) begin
-        done_bursts_reg <= done_bursts_reg + 1'b1;
-      end
+    end else if (r_fire && m_axi_rlast) begin
+      done_bursts_reg <= done_bursts_reg + 1'b1;
     end
   end
 
   rpk_fifo #(
-      .WIDTH(BEAT_W),
-      .DEPTH(BEAT_DEPTH)
+      .WIDTH (BEAT_W),
+      .DEPTH (BEAT_DEPTH),
+      .ZERO_W(`RPK_AXI_DW)
   ) u_beat_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (1'b0),
-      .s_valid(beat_push),
-      .s_ready(beat_s_ready),
-      .s_data (beat_s_data),
-      .m_valid(beat_m_valid),
-      .m_ready(beat_pop),
-      .m_data (beat_m_data),
-      .count  (unused_beat_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (1'b0),
+      .zeroize     (zeroize),
+      .zeroize_busy(unused_beat_zeroize_busy),
+      .s_valid     (beat_push),
+      .s_ready     (beat_s_ready),
+      .s_data      (beat_s_data),
+      .m_valid     (beat_m_valid),
+      .m_ready     (beat_pop),
+      .m_data      (beat_m_data),
+      .count       (unused_beat_count)
   );
 
   assign {bf_token, bf_code, bf_err, bf_flushed, bf_first, bf_desc, bf_le, bf_bank, bf_word,
@@ -420,15 +430,8 @@ module rpk_dma_rd (
                      (cs_le_reg && (cs_index_reg == cs_words_reg - 1'b1)) ? (packed_word & top_mask) :
                      packed_word;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pk_valid_reg <= 1'b0;
-    end else if (beat_pop) begin
-      pk_valid_reg <= 1'b1;
-    end else if (pk_done) begin
-      pk_valid_reg <= 1'b0;
-    end
-  end
+  assign pk_valid_next = beat_pop || (pk_valid_reg && !pk_done);
+  assign pk_phase_next = pk_phase_reg ^ pk_step;
 
   always @(posedge clk) begin
     if (beat_pop) begin
@@ -438,20 +441,41 @@ module rpk_dma_rd (
       pk_flushed_reg <= bf_flushed;
       pk_desc_reg    <= bf_desc;
       pk_tag_reg     <= bf_tag;
-      pk_data_reg    <= bf_data;
     end
   end
+
+  always @(posedge clk) begin
+    if (zeroize) begin
+      pk_data_reg <= {`RPK_AXI_DW{1'b0}};
+    end else if (beat_pop) begin
+      pk_data_reg <= bf_data;
+    end
+  end
+
+  // control state, each bit with its complement
+  assign ctl = {cmd_valid_reg, ar_valid_reg, first_beat_reg, pk_valid_reg, pk_phase_reg};
+  assign ctl_next = {cmd_valid_next, ar_valid_next, first_beat_next, pk_valid_next, pk_phase_next};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      {cmd_valid_reg, ar_valid_reg, first_beat_reg, pk_valid_reg, pk_phase_reg} <= CTL_RESET;
+      ctl_n_reg <= ~CTL_RESET;
+      fault_state_reg <= 1'b0;
+    end else begin
+      {cmd_valid_reg, ar_valid_reg, first_beat_reg, pk_valid_reg, pk_phase_reg} <= ctl_next;
+      ctl_n_reg <= ~ctl_next;
+      fault_state_reg <= ctl != ~ctl_n_reg;
+    end
+  end
+
+  assign fault_state = fault_state_reg;
 
   // per-command packer state
   always @(posedge clk) begin
     if (!rst_n) begin
-      pk_phase_reg   <= 1'b0;
       cs_err_reg     <= 1'b0;
       cs_flushed_reg <= 1'b0;
     end else begin
-      if (pk_step) begin
-        pk_phase_reg <= !pk_phase_reg;
-      end
       if (beat_pop && bf_first) begin
         cs_err_reg     <= 1'b0;
         cs_flushed_reg <= 1'b0;
@@ -466,7 +490,9 @@ module rpk_dma_rd (
   end
 
   always @(posedge clk) begin
-    if (beat_pop && !bf_token) begin
+    if (zeroize) begin
+      pk_carry_reg <= {(`RPK_WORD_W - 8) {1'b0}};
+    end else if (beat_pop && !bf_token) begin
       pk_carry_reg <= bf_first ? {(`RPK_WORD_W - 8) {1'b0}} : pk_data_reg[`RPK_AXI_DW-1:`RPK_WORD_W+8];
     end
     if (beat_pop && bf_first) begin
@@ -499,7 +525,9 @@ module rpk_dma_rd (
       rdr_err_reg <= (pk_code_reg != `RPK_DERR_OK) ? pk_code_reg :
                      (cs_err_reg || cs_flushed_reg) ? `RPK_DERR_BUS : `RPK_DERR_OK;
     end
-    if (pk_valid_reg && pk_desc_reg) begin
+    if (zeroize) begin
+      rdd_data_reg <= {`RPK_AXI_DW{1'b0}};
+    end else if (pk_valid_reg && pk_desc_reg) begin
       rdd_data_reg <= pk_zero ? {`RPK_AXI_DW{1'b0}} : pk_data_reg;
     end
   end

@@ -4,6 +4,7 @@ module rpk_dma_wr (
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire                              drop,
+    input  wire                              zeroize,
     input  wire [`RPK_RINGS*`RPK_AXI_AW-1:0] win_base,
     input  wire [`RPK_RINGS*`RPK_AXI_AW-1:0] win_limit,
     input  wire                              wrc_valid,
@@ -44,6 +45,8 @@ module rpk_dma_wr (
     output wire [           `RPK_OPM_AW-1:0] drain_addr,
     input  wire [           `RPK_CODE_W-1:0] d_rcode,
     output wire                              fault_gate,
+    output wire                              fault_state,
+    output wire                              zeroize_busy,
     output wire                              idle
 );
 
@@ -66,6 +69,8 @@ module rpk_dma_wr (
   localparam [1:0] SLOT_PRIME = 2'd0;
   localparam [1:0] SLOT_FIRST = 2'd1;
   localparam [1:0] SLOT_SECOND = 2'd2;
+  localparam CTL_W = 5;
+  localparam [CTL_W-1:0] CTL_RESET = {3'b000, SLOT_PRIME};
 
   // command register
   reg                              cmd_valid_reg;
@@ -116,6 +121,10 @@ module rpk_dma_wr (
   reg  [              BYTES_W-1:0] rc_left_reg;
 
 
+  // control state and its complement
+  reg  [                CTL_W-1:0] ctl_n_reg;
+  reg                              fault_state_reg;
+
   // write responses
   reg  [             BURSTS_W-1:0] b_count_reg;
   reg                              b_bus_reg;
@@ -126,6 +135,16 @@ module rpk_dma_wr (
   reg  [          `RPK_SLOT_W-1:0] wrr_tag_reg;
 
   wire                             accept;
+  wire                             cmd_valid_next;
+  wire                             aw_valid_next;
+  wire                             rb_valid_next;
+  reg  [                      1:0] rb_slot_next;
+  wire [                CTL_W-1:0] ctl;
+  wire [                CTL_W-1:0] ctl_next;
+  wire                             data_fault_state;
+  wire                             unused_burst_zeroize_busy;
+  wire                             unused_end_zeroize_busy;
+  wire                             unused_int_zeroize_busy;
   wire [              BYTES_W-1:0] bytes_in;
   wire [              BEATS_W-1:0] beats_in;
   wire [          `RPK_AXI_AW-1:0] ring_base;
@@ -255,15 +274,7 @@ module rpk_dma_wr (
   assign end_s_data = retire ? {cmd_bursts_reg, retire_code, cmd_tag_reg} :
                       {cmd_bursts_reg + 1'b1, `RPK_DERR_OK, cmd_tag_reg};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_valid_reg <= 1'b0;
-    end else if (accept) begin
-      cmd_valid_reg <= 1'b1;
-    end else if ((issue && last_burst) || retire) begin
-      cmd_valid_reg <= 1'b0;
-    end
-  end
+  assign cmd_valid_next = accept || (cmd_valid_reg && !((issue && last_burst) || retire));
 
   always @(posedge clk) begin
     if (accept) begin
@@ -274,7 +285,6 @@ module rpk_dma_wr (
       cmd_le_reg        <= wrc_le;
       cmd_kind_reg      <= record_in;
       cmd_kind_pair_reg <= {wrc_kind, wrc_kind_n};
-      cmd_record_reg    <= wrc_record;
       cmd_bank_reg      <= wrc_bank;
       cmd_word_reg      <= wrc_word;
       cmd_gate_reg      <= wrc_gate;
@@ -291,18 +301,19 @@ module rpk_dma_wr (
     end
   end
 
+  // records are not secret, but are cleared with the other buffers
+  always @(posedge clk) begin
+    if (zeroize) begin
+      cmd_record_reg <= {`RPK_AXI_DW{1'b0}};
+    end else if (accept) begin
+      cmd_record_reg <= wrc_record;
+    end
+  end
+
   // address channel
   assign aw_fire = m_axi_awvalid && m_axi_awready;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_valid_reg <= 1'b0;
-    end else if (issue) begin
-      aw_valid_reg <= 1'b1;
-    end else if (m_axi_awready) begin
-      aw_valid_reg <= 1'b0;
-    end
-  end
+  assign aw_valid_next = issue || (aw_valid_reg && !m_axi_awready);
 
   always @(posedge clk) begin
     if (issue) begin
@@ -339,35 +350,40 @@ module rpk_dma_wr (
   assign wr_aw_tag     = aw_tag_reg;
 
   rpk_fifo #(
-      .WIDTH(BURST_W),
-      .DEPTH(BURST_DEPTH)
+      .WIDTH (BURST_W),
+      .DEPTH (BURST_DEPTH),
+      .ZERO_W(`RPK_AXI_DW)
   ) u_burst_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (1'b0),
-      .s_valid(issue),
-      .s_ready(burst_s_ready),
-      .s_data (burst_s_data),
-      .m_valid(burst_m_valid),
-      .m_ready(burst_pop),
-      .m_data (burst_m_data),
-      .count  (unused_burst_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (1'b0),
+      .zeroize     (zeroize),
+      .zeroize_busy(unused_burst_zeroize_busy),
+      .s_valid     (issue),
+      .s_ready     (burst_s_ready),
+      .s_data      (burst_s_data),
+      .m_valid     (burst_m_valid),
+      .m_ready     (burst_pop),
+      .m_data      (burst_m_data),
+      .count       (unused_burst_count)
   );
 
   rpk_fifo #(
       .WIDTH(END_W),
       .DEPTH(END_DEPTH)
   ) u_end_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (1'b0),
-      .s_valid(end_push),
-      .s_ready(end_s_ready),
-      .s_data (end_s_data),
-      .m_valid(end_m_valid),
-      .m_ready(resp_due),
-      .m_data (end_m_data),
-      .count  (unused_end_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (1'b0),
+      .zeroize     (1'b0),
+      .zeroize_busy(unused_end_zeroize_busy),
+      .s_valid     (end_push),
+      .s_ready     (end_s_ready),
+      .s_data      (end_s_data),
+      .m_valid     (end_m_valid),
+      .m_ready     (resp_due),
+      .m_data      (end_m_data),
+      .count       (unused_end_count)
   );
 
   assign {bq_first, bq_len, bq_kind, bq_kind_pair, bq_keep, bq_gate, bq_gate_n, bq_payload} = burst_m_data;
@@ -393,19 +409,45 @@ module rpk_dma_wr (
   assign slot_strb = (rb_kind_reg || (rc_left_reg >= BEAT_BYTES)) ? {`RPK_AXI_SW{1'b1}} :
                      ~({`RPK_AXI_SW{1'b1}} << rc_left_reg[3:0]);
 
+  assign rb_valid_next = burst_pop || (rb_valid_reg && !slot_burst_end);
+
+  always @(*) begin
+    rb_slot_next = rb_slot_reg;
+    if (burst_pop) begin
+      rb_slot_next = bq_first ? SLOT_PRIME : SLOT_FIRST;
+    end else if (slot_fire) begin
+      rb_slot_next = (rb_slot_reg == SLOT_FIRST) ? SLOT_SECOND : SLOT_FIRST;
+    end
+  end
+
+  // control state, each bit with its complement
+  assign ctl = {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg};
+  assign ctl_next = {cmd_valid_next, aw_valid_next, rb_valid_next, rb_slot_next};
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      rb_valid_reg <= 1'b0;
+      {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg} <= CTL_RESET;
+      ctl_n_reg <= ~CTL_RESET;
+      fault_state_reg <= 1'b0;
+    end else begin
+      {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg} <= ctl_next;
+      ctl_n_reg <= ~ctl_next;
+      fault_state_reg <= (ctl != ~ctl_n_reg) || data_fault_state;
+    end
+  end
+
+  assign fault_state = fault_state_reg;
+
+  always @(posedge clk) begin
+    if (zeroize) begin
+      rb_record_reg <= {`RPK_AXI_DW{1'b0}};
     end else if (burst_pop) begin
-      rb_valid_reg <= 1'b1;
-    end else if (slot_burst_end) begin
-      rb_valid_reg <= 1'b0;
+      rb_record_reg <= bq_payload;
     end
   end
 
   always @(posedge clk) begin
     if (burst_pop) begin
-      rb_slot_reg        <= bq_first ? SLOT_PRIME : SLOT_FIRST;
       rb_beats_reg       <= {1'b0, bq_len} + ONE_BEAT;
       rb_burst_first_reg <= 1'b1;
       rb_cmd_first_reg   <= bq_first;
@@ -414,17 +456,11 @@ module rpk_dma_wr (
       rb_keep_reg        <= bq_keep;
       rb_gate_reg        <= bq_gate;
       rb_gate_n_reg      <= bq_gate_n;
-      rb_record_reg      <= bq_payload;
     end else if (slot_fire) begin
       if (rb_slot_reg == SLOT_SECOND) begin
-        rb_slot_reg        <= SLOT_FIRST;
         rb_beats_reg       <= rb_beats_reg - ONE_BEAT;
         rb_burst_first_reg <= 1'b0;
         rb_cmd_first_reg   <= 1'b0;
-      end else if (rb_slot_reg == SLOT_FIRST) begin
-        rb_slot_reg <= SLOT_SECOND;
-      end else begin
-        rb_slot_reg <= SLOT_FIRST;
       end
     end
   end
@@ -452,6 +488,7 @@ module rpk_dma_wr (
       .clk             (clk),
       .rst_n           (rst_n),
       .drop            (drop),
+      .zeroize         (zeroize),
       .slot_fire       (slot_fire),
       .slot_first      (rb_slot_reg == SLOT_FIRST),
       .slot_second     (rb_slot_reg == SLOT_SECOND),
@@ -481,6 +518,8 @@ module rpk_dma_wr (
       .mark_int        (mark_int),
       .mark_kill       (mark_kill),
       .fault_gate      (fault_gate),
+      .fault_state     (data_fault_state),
+      .zeroize_busy    (zeroize_busy),
       .busy            (data_busy)
   );
 
@@ -489,16 +528,18 @@ module rpk_dma_wr (
       .WIDTH(2),
       .DEPTH(END_DEPTH)
   ) u_int_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (1'b0),
-      .s_valid(mark_valid),
-      .s_ready(unused_int_s_ready),
-      .s_data ({mark_int, mark_kill}),
-      .m_valid(unused_int_m_valid),
-      .m_ready(b_fire),
-      .m_data (int_m_data),
-      .count  (unused_int_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (1'b0),
+      .zeroize     (1'b0),
+      .zeroize_busy(unused_int_zeroize_busy),
+      .s_valid     (mark_valid),
+      .s_ready     (unused_int_s_ready),
+      .s_data      ({mark_int, mark_kill}),
+      .m_valid     (unused_int_m_valid),
+      .m_ready     (b_fire),
+      .m_data      (int_m_data),
+      .count       (unused_int_count)
   );
 
   // write responses, answered after the last burst of a command

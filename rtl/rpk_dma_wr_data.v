@@ -4,6 +4,7 @@ module rpk_dma_wr_data (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   drop,
+    input  wire                   zeroize,
     input  wire                   slot_fire,
     input  wire                   slot_first,
     input  wire                   slot_second,
@@ -33,13 +34,16 @@ module rpk_dma_wr_data (
     output wire                   mark_int,
     output wire                   mark_kill,
     output wire                   fault_gate,
+    output wire                   fault_state,
+    output wire                   zeroize_busy,
     output wire                   busy
 );
 
   localparam LAT = `RPK_RD_LAT + 1;
   localparam PAD_W = 3;
   localparam INFO_W = `RPK_AXI_SW + 6 + 2 * `RPK_GATE_W + PAD_W + 1;
-  localparam BEAT_W = 3 * `RPK_CODE_W + INFO_W;
+  localparam CODES_W = 3 * `RPK_CODE_W;
+  localparam BEAT_W = CODES_W + INFO_W;
   localparam BEAT_DEPTH = 4;
   localparam COUNT_W = $clog2(BEAT_DEPTH + 1);
   localparam [COUNT_W:0] BEAT_SLOTS = BEAT_DEPTH;
@@ -50,8 +54,8 @@ module rpk_dma_wr_data (
   reg     [        LAT-1:0] dl_first_reg;
   reg     [        LAT-1:0] dl_second_reg;
   reg     [        LAT-1:0] dl_read_reg;
-  reg     [`RPK_WORD_W-1:0] dl_literal_reg      [0:LAT-1];
-  reg     [     INFO_W-1:0] dl_info_reg         [0:LAT-1];
+  reg     [`RPK_WORD_W-1:0] dl_literal_reg           [0:LAT-1];
+  reg     [     INFO_W-1:0] dl_info_reg              [0:LAT-1];
 
   // beat assembly
   reg     [`RPK_CODE_W-1:0] as_carry_reg;
@@ -59,6 +63,9 @@ module rpk_dma_wr_data (
 
   // last stage before the write data
   reg                       w_valid_reg;
+  reg                       w_valid_n_reg;
+  reg                       fault_state_reg;
+  reg                       wipe_pend_reg;
   reg     [`RPK_CODE_W-1:0] w_code_0_reg;
   reg     [`RPK_CODE_W-1:0] w_code_1_reg;
   reg     [`RPK_CODE_W-1:0] w_code_2_reg;
@@ -95,6 +102,10 @@ module rpk_dma_wr_data (
   wire                      bt_burst_first;
   wire                      w_fire;
   wire                      w_load;
+  wire                      w_valid_next;
+  wire                      w_hold;
+  wire                      wipe;
+  wire                      unused_beat_zeroize_busy;
 
   wire    [            2:0] code_bad;
   wire    [`RPK_WORD_W-1:0] unused_data_0;
@@ -144,14 +155,24 @@ module rpk_dma_wr_data (
   end
 
   always @(posedge clk) begin
-    dl_first_reg      <= {dl_first_reg[LAT-2:0], slot_first};
-    dl_second_reg     <= {dl_second_reg[LAT-2:0], slot_second};
-    dl_read_reg       <= {dl_read_reg[LAT-2:0], slot_read};
-    dl_literal_reg[0] <= slot_literal;
-    dl_info_reg[0]    <= slot_info;
+    dl_first_reg   <= {dl_first_reg[LAT-2:0], slot_first};
+    dl_second_reg  <= {dl_second_reg[LAT-2:0], slot_second};
+    dl_read_reg    <= {dl_read_reg[LAT-2:0], slot_read};
+    dl_info_reg[0] <= slot_info;
     for (s = 1; s < LAT; s = s + 1) begin
-      dl_literal_reg[s] <= dl_literal_reg[s-1];
-      dl_info_reg[s]    <= dl_info_reg[s-1];
+      dl_info_reg[s] <= dl_info_reg[s-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (s = 0; s < LAT; s = s + 1) begin
+      if (zeroize) begin
+        dl_literal_reg[s] <= {`RPK_WORD_W{1'b0}};
+      end else if (s == 0) begin
+        dl_literal_reg[s] <= slot_literal;
+      end else begin
+        dl_literal_reg[s] <= dl_literal_reg[s-1];
+      end
     end
   end
 
@@ -162,62 +183,100 @@ module rpk_dma_wr_data (
       .code(literal_code)
   );
 
-  assign dl_code = dl_read_reg[LAT-1] ? d_rcode : literal_code;
+  // words still returning after a flush are not kept
+  assign dl_code = (dl_read_reg[LAT-1] && !drop) ? d_rcode : literal_code;
   assign as_push = dl_valid_reg[LAT-1] && dl_second_reg[LAT-1];
 
   always @(posedge clk) begin
-    if (dl_valid_reg[LAT-1] && !dl_first_reg[LAT-1]) begin
-      as_carry_reg <= dl_code;
-    end
-    if (dl_valid_reg[LAT-1] && dl_first_reg[LAT-1]) begin
-      as_first_reg <= dl_code;
+    if (zeroize) begin
+      as_carry_reg <= {`RPK_CODE_W{1'b0}};
+      as_first_reg <= {`RPK_CODE_W{1'b0}};
+    end else begin
+      if (dl_valid_reg[LAT-1] && !dl_first_reg[LAT-1]) begin
+        as_carry_reg <= dl_code;
+      end
+      if (dl_valid_reg[LAT-1] && dl_first_reg[LAT-1]) begin
+        as_first_reg <= dl_code;
+      end
     end
   end
 
-  assign beat_s_data = {as_carry_reg, as_first_reg, dl_code, dl_info_reg[LAT-1]};
+  assign beat_s_data = {dl_info_reg[LAT-1], as_carry_reg, as_first_reg, dl_code};
 
   rpk_fifo #(
-      .WIDTH(BEAT_W),
-      .DEPTH(BEAT_DEPTH)
+      .WIDTH (BEAT_W),
+      .DEPTH (BEAT_DEPTH),
+      .ZERO_W(CODES_W)
   ) u_beat_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (1'b0),
-      .s_valid(as_push),
-      .s_ready(unused_beat_s_ready),
-      .s_data (beat_s_data),
-      .m_valid(beat_m_valid),
-      .m_ready(beat_pop),
-      .m_data (beat_m_data),
-      .count  (beat_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (1'b0),
+      .zeroize     (zeroize),
+      .zeroize_busy(unused_beat_zeroize_busy),
+      .s_valid     (as_push),
+      .s_ready     (unused_beat_s_ready),
+      .s_data      (beat_s_data),
+      .m_valid     (beat_m_valid),
+      .m_ready     (beat_pop),
+      .m_data      (beat_m_data),
+      .count       (beat_count)
   );
 
   // a burst's data waits for its address handshake
-  assign bt_burst_first = beat_m_data[INFO_W-`RPK_AXI_SW-2];
+  assign bt_burst_first = beat_m_data[BEAT_W-`RPK_AXI_SW-2];
   assign w_fire = m_axi_wvalid && m_axi_wready;
   assign w_load = beat_m_valid && (!w_valid_reg || m_axi_wready) && (!bt_burst_first || aw_credit);
   assign beat_pop = w_load;
   assign burst_start = w_load && bt_burst_first;
 
+  assign w_valid_next = w_load || (w_valid_reg && !m_axi_wready);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      w_valid_reg <= 1'b0;
-    end else if (w_load) begin
-      w_valid_reg <= 1'b1;
-    end else if (m_axi_wready) begin
-      w_valid_reg <= 1'b0;
+      w_valid_reg     <= 1'b0;
+      w_valid_n_reg   <= 1'b1;
+      fault_state_reg <= 1'b0;
+    end else begin
+      w_valid_reg     <= w_valid_next;
+      w_valid_n_reg   <= !w_valid_next;
+      fault_state_reg <= w_valid_reg == w_valid_n_reg;
     end
   end
+
+  assign fault_state = fault_state_reg;
 
   // beats loaded after a flush carry no data and no strobes; a beat already
   // presented stays as it is, as the write channel requires
   always @(posedge clk) begin
     if (w_load) begin
-      {w_code_0_reg, w_code_1_reg, w_code_2_reg, w_strb_reg, w_last_reg, w_burst_first_reg, w_cmd_first_reg,
-       w_kind_reg, w_kind_n_reg, w_keep_reg, w_gate_reg, w_gate_n_reg, w_pad_reg, w_le_reg} <= beat_m_data;
+      {w_strb_reg, w_last_reg, w_burst_first_reg, w_cmd_first_reg, w_kind_reg, w_kind_n_reg, w_keep_reg,
+       w_gate_reg, w_gate_n_reg, w_pad_reg, w_le_reg} <= beat_m_data[BEAT_W-1:CODES_W];
       w_kill_reg <= drop;
     end
   end
+
+  // a zeroize clears the codewords at once, or after the handshake of a beat
+  // that was already presented
+  assign w_hold = w_valid_reg && !m_axi_wready;
+  assign wipe   = zeroize || wipe_pend_reg;
+
+  always @(posedge clk) begin
+    if (w_load) begin
+      {w_code_0_reg, w_code_1_reg, w_code_2_reg} <= drop ? {CODES_W{1'b0}} : beat_m_data[CODES_W-1:0];
+    end else if (wipe && !w_hold) begin
+      {w_code_0_reg, w_code_1_reg, w_code_2_reg} <= {CODES_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wipe_pend_reg <= 1'b0;
+    end else begin
+      wipe_pend_reg <= wipe && w_hold;
+    end
+  end
+
+  assign zeroize_busy = wipe_pend_reg;
 
   rpk_secded_dec u_check_0 (
       .code      (w_code_0_reg),

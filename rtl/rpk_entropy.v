@@ -38,6 +38,7 @@ module rpk_entropy (
   wire                  repeated;
   wire                  flush;
   wire                  take;
+  wire                  unused_fifo_zeroize_busy;
 
   // input handshake and repetition check
   assign s_entropy_ready = rst_n && enable && !zeroize && fifo_ready;
@@ -68,16 +69,18 @@ module rpk_entropy (
       .WIDTH(`RPK_ENT_W),
       .DEPTH(`RPK_ENT_DEPTH)
   ) u_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (flush),
-      .s_valid(accept && !repeated),
-      .s_ready(fifo_ready),
-      .s_data (s_entropy_data),
-      .m_valid(fifo_valid),
-      .m_ready(take),
-      .m_data (fifo_data),
-      .count  (fifo_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .zeroize     (zeroize),
+      .zeroize_busy(unused_fifo_zeroize_busy),
+      .s_valid     (accept && !repeated),
+      .s_ready     (fifo_ready),
+      .s_data      (s_entropy_data),
+      .m_valid     (fifo_valid),
+      .m_ready     (take),
+      .m_data      (fifo_data),
+      .count       (fifo_count)
   );
 
   // reservation, the timer counts the cycles since the reserve pulse

@@ -1,10 +1,13 @@
 module rpk_fifo #(
-    parameter WIDTH = 64,
-    parameter DEPTH = 32
+    parameter WIDTH  = 64,
+    parameter DEPTH  = 32,
+    parameter ZERO_W = WIDTH
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       flush,
+    input  wire                       zeroize,
+    output wire                       zeroize_busy,
     input  wire                       s_valid,
     output wire                       s_ready,
     input  wire [          WIDTH-1:0] s_data,
@@ -25,13 +28,23 @@ module rpk_fifo #(
   reg  [CNT_W-1:0] count_reg;
   wire             push;
   wire             pop;
+  wire [WIDTH-1:0] keep_mask;
+  wire             empty_all;
+
+  // zeroize clears the low ZERO_W bits of an entry and keeps the rest
+  genvar k;
+  generate
+    for (k = 0; k < WIDTH; k = k + 1) begin : gen_keep
+      assign keep_mask[k] = k >= ZERO_W;
+    end
+  endgenerate
 
   assign push  = s_valid && s_ready;
   assign pop   = m_valid && m_ready;
   assign count = count_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || flush || empty_all) begin
       count_reg <= {CNT_W{1'b0}};
     end else if (push && !pop) begin
       count_reg <= count_reg + 1'b1;
@@ -45,6 +58,7 @@ module rpk_fifo #(
       reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
       reg [PTR_W-1:0] wr_ptr_reg;
       reg [PTR_W-1:0] rd_ptr_reg;
+      integer e;
 
       always @(posedge clk) begin
         if (!rst_n || flush) begin
@@ -60,20 +74,32 @@ module rpk_fifo #(
         end
       end
 
+      // a zeroize takes one cycle and also covers a word pushed with it
       always @(posedge clk) begin
-        if (push) begin
-          mem_reg[wr_ptr_reg] <= s_data;
+        for (e = 0; e < DEPTH; e = e + 1) begin
+          if (push && (wr_ptr_reg == e[PTR_W-1:0])) begin
+            mem_reg[e] <= zeroize ? (s_data & keep_mask) : s_data;
+          end else if (zeroize) begin
+            mem_reg[e] <= mem_reg[e] & keep_mask;
+          end
         end
       end
 
+      assign zeroize_busy = 1'b0;
+      assign empty_all = 1'b0;
       assign s_ready = count_reg != FULL;
       assign m_valid = count_reg != {CNT_W{1'b0}};
-      assign m_data  = mem_reg[rd_ptr_reg];
+      assign m_data = mem_reg[rd_ptr_reg];
     end else begin : gen_ram
       // The single-port RAM takes one access a cycle, so a read and a write
       // alternate. Words pass the RAM while it is empty and the two-entry
       // output buffer has room.
       localparam [1:0] OUT_DEPTH = 2'd2;
+
+      // A RAM row cannot be cleared in part, so zeroize empties the FIFO as well.
+      if (ZERO_W != WIDTH) begin : gen_partial_zero
+        rpk_fifo_ram_needs_whole_zeroize u_unsupported ();
+      end
 
       reg  [PTR_W-1:0] wr_ptr_reg;
       reg  [PTR_W-1:0] rd_ptr_reg;
@@ -82,7 +108,13 @@ module rpk_fifo #(
       reg  [      1:0] out_count_reg;
       reg  [WIDTH-1:0] out_head_reg;
       reg  [WIDTH-1:0] out_next_reg;
+      reg              zeroize_seen_reg;
+      reg              wipe_busy_reg;
+      reg              wipe_read_reg;
+      reg  [PTR_W-1:0] wipe_addr_reg;
 
+      wire             wiping;
+      wire             drop_all;
       wire             ram_empty;
       wire             read_issue;
       wire             bypass;
@@ -92,6 +124,11 @@ module rpk_fifo #(
       wire [WIDTH-1:0] ram_rdata;
       wire             ram_valid;
       wire             unused_ram_valid;
+
+      assign wiping = zeroize || wipe_busy_reg;
+      assign drop_all = flush || wiping;
+      assign empty_all = wiping;
+      assign zeroize_busy = wipe_busy_reg;
 
       assign ram_empty = ram_count_reg == {CNT_W{1'b0}};
       assign read_issue = !ram_empty && ((out_count_reg + {1'b0, pending_reg}) < OUT_DEPTH);
@@ -106,18 +143,46 @@ module rpk_fifo #(
           .DEPTH(DEPTH)
       ) u_ram (
           .clk  (clk),
-          .rst_n(rst_n),
-          .en   (read_issue || ram_write),
-          .we   (ram_write),
-          .addr (ram_write ? wr_ptr_reg : rd_ptr_reg),
-          .wdata(s_data),
+          .rst_n  (rst_n),
+          .zeroize(wiping),
+          .en   (wipe_busy_reg || read_issue || ram_write),
+          .we   (wipe_busy_reg ? !wipe_read_reg : ram_write),
+          .addr (wipe_busy_reg ? wipe_addr_reg : ram_write ? wr_ptr_reg : rd_ptr_reg),
+          .wdata(wipe_busy_reg ? {WIDTH{1'b0}} : s_data),
           .rdata(ram_rdata),
           .valid(ram_valid)
       );
 
+      // zeros over every word, then one read so that the macro's output holds zeros
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          zeroize_seen_reg <= 1'b0;
+          wipe_busy_reg    <= 1'b0;
+          wipe_read_reg    <= 1'b0;
+          wipe_addr_reg    <= {PTR_W{1'b0}};
+        end else begin
+          zeroize_seen_reg <= zeroize;
+          if (zeroize && !zeroize_seen_reg) begin
+            wipe_busy_reg <= 1'b1;
+            wipe_read_reg <= 1'b0;
+            wipe_addr_reg <= {PTR_W{1'b0}};
+          end else if (wipe_busy_reg) begin
+            if (wipe_read_reg) begin
+              wipe_busy_reg <= 1'b0;
+              wipe_read_reg <= 1'b0;
+            end else if (wipe_addr_reg == LAST) begin
+              wipe_read_reg <= 1'b1;
+              wipe_addr_reg <= {PTR_W{1'b0}};
+            end else begin
+              wipe_addr_reg <= wipe_addr_reg + 1'b1;
+            end
+          end
+        end
+      end
+
       // ram pointers
       always @(posedge clk) begin
-        if (!rst_n || flush) begin
+        if (!rst_n || drop_all) begin
           wr_ptr_reg    <= {PTR_W{1'b0}};
           rd_ptr_reg    <= {PTR_W{1'b0}};
           ram_count_reg <= {CNT_W{1'b0}};
@@ -140,7 +205,7 @@ module rpk_fifo #(
 
       // output buffer
       always @(posedge clk) begin
-        if (!rst_n || flush) begin
+        if (!rst_n || drop_all) begin
           out_count_reg <= 2'd0;
         end else if (insert && !pop) begin
           out_count_reg <= out_count_reg + 2'd1;
@@ -150,7 +215,10 @@ module rpk_fifo #(
       end
 
       always @(posedge clk) begin
-        if (pop) begin
+        if (wiping) begin
+          out_head_reg <= {WIDTH{1'b0}};
+          out_next_reg <= {WIDTH{1'b0}};
+        end else if (pop) begin
           out_head_reg <= (insert && out_count_reg == 2'd1) ? insert_data : out_next_reg;
           if (insert && out_count_reg == 2'd2) begin
             out_next_reg <= insert_data;
@@ -164,7 +232,7 @@ module rpk_fifo #(
         end
       end
 
-      assign s_ready = (count_reg != FULL) && !read_issue;
+      assign s_ready = (count_reg != FULL) && !read_issue && !wiping;
       assign m_valid = out_count_reg != 2'd0;
       assign m_data  = out_head_reg;
     end

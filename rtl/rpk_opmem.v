@@ -37,6 +37,8 @@ module rpk_opmem (
   localparam [`RPK_OPM_AW-1:0] LAST_ADDR = LAST_INDEX[`RPK_OPM_AW-1:0];
 
   reg                    zeroize_busy_reg;
+  reg                    zeroize_read_reg;
+  reg                    zeroize_seen_reg;
   reg  [`RPK_OPM_AW-1:0] zeroize_addr_reg;
   reg                    scrub_busy_reg;
   reg                    scrub_bank_reg;
@@ -94,19 +96,30 @@ module rpk_opmem (
                                   (|(arith_hit & dma_hit)) ||
                                   (scrub_busy_reg && scrub_blocked));
 
-  // zeroization of both banks
+  // zeroization of both banks, started by reset or a rising zeroize; a last
+  // read of a zeroed word leaves zeros in the macros' output latches
   always @(posedge clk) begin
     if (!rst_n) begin
       zeroize_busy_reg <= 1'b1;
+      zeroize_read_reg <= 1'b0;
+      zeroize_seen_reg <= 1'b0;
       zeroize_addr_reg <= {`RPK_OPM_AW{1'b0}};
-    end else if (zeroize_busy_reg) begin
-      zeroize_addr_reg <= zeroize_addr_reg + 1'b1;
-      if (zeroize_addr_reg == LAST_ADDR) begin
-        zeroize_busy_reg <= 1'b0;
+    end else begin
+      zeroize_seen_reg <= zeroize;
+      if (zeroize_busy_reg) begin
+        if (zeroize_read_reg) begin
+          zeroize_busy_reg <= 1'b0;
+          zeroize_read_reg <= 1'b0;
+        end else begin
+          zeroize_addr_reg <= zeroize_addr_reg + 1'b1;
+          if (zeroize_addr_reg == LAST_ADDR) begin
+            zeroize_read_reg <= 1'b1;
+          end
+        end
+      end else if (zeroize && !zeroize_seen_reg) begin
+        zeroize_busy_reg <= 1'b1;
+        zeroize_addr_reg <= {`RPK_OPM_AW{1'b0}};
       end
-    end else if (zeroize) begin
-      zeroize_busy_reg <= 1'b1;
-      zeroize_addr_reg <= {`RPK_OPM_AW{1'b0}};
     end
   end
 
@@ -155,7 +168,7 @@ module rpk_opmem (
         wdata = {`RPK_WORD_W{1'b0}};
         if (zeroize_busy_reg) begin
           en   = 1'b1;
-          we   = 1'b1;
+          we   = !zeroize_read_reg;
           addr = zeroize_addr_reg;
         end else if (a_go && (active_bank == b)) begin
           en    = 1'b1;
@@ -188,14 +201,15 @@ module rpk_opmem (
           .WIDTH(`RPK_CODE_W),
           .DEPTH(`RPK_OPM_DEPTH)
       ) u_ram (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (en),
-          .we   (we),
-          .addr (addr),
-          .wdata(wcode),
-          .rdata(rcode),
-          .valid(bank_valid[b])
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .zeroize(clearing),
+          .en     (en),
+          .we     (we),
+          .addr   (addr),
+          .wdata  (wcode),
+          .rdata  (rcode),
+          .valid  (bank_valid[b])
       );
 
       rpk_secded_dec u_dec (

@@ -4,6 +4,7 @@ module rpk_ram_sp #(
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
+    input  wire                     zeroize,
     input  wire                     en,
     input  wire                     we,
     input  wire [$clog2(DEPTH)-1:0] addr,
@@ -46,13 +47,17 @@ module rpk_ram_sp #(
         if (en && we) begin
           mem_reg[addr] <= wdata;
         end
-        if (en && !we) begin
+        if (zeroize) begin
+          rdata_reg <= {WIDTH{1'b0}};
+        end else if (en && !we) begin
           rdata_reg <= mem_reg[addr];
         end
       end
 
       assign rdata = rdata_reg;
     end else if (USE_TILES) begin : gen_macro
+      // the macro's output latch is cleared by the owner's read of a zeroed word
+      wire unused_zeroize;
       wire [ROW_W-1:0] row;
       reg [ROW_W-1:0] row_reg;
       wire [COLS*TILE_W-1:0] wide_wdata;
@@ -71,6 +76,7 @@ module rpk_ram_sp #(
       end
 
       // unused top bits of the last column are written as zero
+      assign unused_zeroize = zeroize;
       assign wide_wdata = {{(COLS * TILE_W - WIDTH) {1'b0}}, wdata};
 
       genvar r;

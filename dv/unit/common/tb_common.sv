@@ -1,6 +1,7 @@
 module tb_common (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        ram_zeroize,
     input  wire        ram_flop_en,
     input  wire        ram_flop_we,
     input  wire [11:0] ram_flop_addr,
@@ -20,6 +21,8 @@ module tb_common (
     output wire [71:0] ram_deep_rdata,
     output wire        ram_deep_valid,
     input  wire        fifo_small_flush,
+    input  wire        fifo_small_zeroize,
+    output wire        fifo_small_zeroize_busy,
     input  wire        fifo_small_s_valid,
     output wire        fifo_small_s_ready,
     input  wire [71:0] fifo_small_s_data,
@@ -28,6 +31,8 @@ module tb_common (
     output wire [71:0] fifo_small_m_data,
     output wire [11:0] fifo_small_count,
     input  wire        fifo_odd_flush,
+    input  wire        fifo_odd_zeroize,
+    output wire        fifo_odd_zeroize_busy,
     input  wire        fifo_odd_s_valid,
     output wire        fifo_odd_s_ready,
     input  wire [71:0] fifo_odd_s_data,
@@ -36,6 +41,8 @@ module tb_common (
     output wire [71:0] fifo_odd_m_data,
     output wire [11:0] fifo_odd_count,
     input  wire        fifo_large_flush,
+    input  wire        fifo_large_zeroize,
+    output wire        fifo_large_zeroize_busy,
     input  wire        fifo_large_s_valid,
     output wire        fifo_large_s_ready,
     input  wire [71:0] fifo_large_s_data,
@@ -60,6 +67,7 @@ module tb_common (
   ) u_ram_flop (
       .clk  (clk),
       .rst_n(rst_n),
+      .zeroize(ram_zeroize),
       .en   (ram_flop_en),
       .we   (ram_flop_we),
       .addr (ram_flop_addr[5:0]),
@@ -78,6 +86,7 @@ module tb_common (
   ) u_ram_macro (
       .clk  (clk),
       .rst_n(rst_n),
+      .zeroize(ram_zeroize),
       .en   (ram_macro_en),
       .we   (ram_macro_we),
       .addr (ram_macro_addr[10:0]),
@@ -96,6 +105,7 @@ module tb_common (
   ) u_ram_deep (
       .clk  (clk),
       .rst_n(rst_n),
+      .zeroize(ram_zeroize),
       .en   (ram_deep_en),
       .we   (ram_deep_we),
       .addr (ram_deep_addr[11:0]),
@@ -113,16 +123,18 @@ module tb_common (
       .WIDTH(16),
       .DEPTH(8)
   ) u_fifo_small (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (fifo_small_flush),
-      .s_valid(fifo_small_s_valid),
-      .s_ready(fifo_small_s_ready),
-      .s_data (fifo_small_s_data[15:0]),
-      .m_valid(fifo_small_m_valid),
-      .m_ready(fifo_small_m_ready),
-      .m_data (fifo_small_m_data_raw),
-      .count  (fifo_small_count_raw)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (fifo_small_flush),
+      .zeroize     (fifo_small_zeroize),
+      .zeroize_busy(fifo_small_zeroize_busy),
+      .s_valid     (fifo_small_s_valid),
+      .s_ready     (fifo_small_s_ready),
+      .s_data      (fifo_small_s_data[15:0]),
+      .m_valid     (fifo_small_m_valid),
+      .m_ready     (fifo_small_m_ready),
+      .m_data      (fifo_small_m_data_raw),
+      .count       (fifo_small_count_raw)
   );
 
   assign fifo_small_m_data = {{56{1'b0}}, fifo_small_m_data_raw};
@@ -135,16 +147,18 @@ module tb_common (
       .WIDTH(8),
       .DEPTH(5)
   ) u_fifo_odd (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (fifo_odd_flush),
-      .s_valid(fifo_odd_s_valid),
-      .s_ready(fifo_odd_s_ready),
-      .s_data (fifo_odd_s_data[7:0]),
-      .m_valid(fifo_odd_m_valid),
-      .m_ready(fifo_odd_m_ready),
-      .m_data (fifo_odd_m_data_raw),
-      .count  (fifo_odd_count_raw)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (fifo_odd_flush),
+      .zeroize     (fifo_odd_zeroize),
+      .zeroize_busy(fifo_odd_zeroize_busy),
+      .s_valid     (fifo_odd_s_valid),
+      .s_ready     (fifo_odd_s_ready),
+      .s_data      (fifo_odd_s_data[7:0]),
+      .m_valid     (fifo_odd_m_valid),
+      .m_ready     (fifo_odd_m_ready),
+      .m_data      (fifo_odd_m_data_raw),
+      .count       (fifo_odd_count_raw)
   );
 
   assign fifo_odd_m_data = {{64{1'b0}}, fifo_odd_m_data_raw};
@@ -157,16 +171,18 @@ module tb_common (
       .WIDTH(72),
       .DEPTH(2048)
   ) u_fifo_large (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (fifo_large_flush),
-      .s_valid(fifo_large_s_valid),
-      .s_ready(fifo_large_s_ready),
-      .s_data (fifo_large_s_data[71:0]),
-      .m_valid(fifo_large_m_valid),
-      .m_ready(fifo_large_m_ready),
-      .m_data (fifo_large_m_data_raw),
-      .count  (fifo_large_count_raw)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (fifo_large_flush),
+      .zeroize     (fifo_large_zeroize),
+      .zeroize_busy(fifo_large_zeroize_busy),
+      .s_valid     (fifo_large_s_valid),
+      .s_ready     (fifo_large_s_ready),
+      .s_data      (fifo_large_s_data[71:0]),
+      .m_valid     (fifo_large_m_valid),
+      .m_ready     (fifo_large_m_ready),
+      .m_data      (fifo_large_m_data_raw),
+      .count       (fifo_large_count_raw)
   );
 
   assign fifo_large_m_data = fifo_large_m_data_raw;

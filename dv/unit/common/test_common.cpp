@@ -10,6 +10,7 @@ namespace {
 std::mt19937_64 rng(0x5eed0001);
 
 bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; }
+int pick(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
 
 Word72 random72(int width) {
   Word72 w;
@@ -83,6 +84,8 @@ struct FifoAgent {
   int depth;
   bool flops;
   CData* flush;
+  CData* zeroize;
+  CData* zeroize_busy;
   CData* s_valid;
   CData* s_ready;
   VlWide<3>* s_data;
@@ -99,11 +102,17 @@ struct FifoAgent {
   long pops = 0;
   long full_seen = 0;
   bool flush_now = false;
+  int zeroize_left = 0;
+  double p_zeroize = 0.0003;
+  long zeroizes = 0;
+  long zero_words_seen = 0;
 
-  FifoAgent(const char* name, int w, int d, CData* f, CData* sv, CData* sr, VlWide<3>* sd, CData* mv,
-            CData* mr, VlWide<3>* md, SData* c)
-      : score(name), width(w), depth(d), flops(w * d <= 4096), flush(f), s_valid(sv), s_ready(sr),
-        s_data(sd), m_valid(mv), m_ready(mr), m_data(md), count(c) {}
+  FifoAgent(const char* name, int w, int d, CData* f, CData* z, CData* zb, CData* sv, CData* sr,
+            VlWide<3>* sd, CData* mv, CData* mr, VlWide<3>* md, SData* c)
+      : score(name), width(w), depth(d), flops(w * d <= 4096), flush(f), zeroize(z), zeroize_busy(zb),
+        s_valid(sv), s_ready(sr), s_data(sd), m_valid(mv), m_ready(mr), m_data(md), count(c) {
+    if (!flops) p_zeroize = 0.00004;
+  }
 
   void drive(bool in_reset, bool force_push) {
     if (in_reset) {
@@ -111,6 +120,8 @@ struct FifoAgent {
       *s_valid = static_cast<CData>(rng() & 1);
       *m_ready = static_cast<CData>(rng() & 1);
       *flush = 0;
+      *zeroize = 0;
+      zeroize_left = 0;
       put72(*s_data, random72(width));
       return;
     }
@@ -123,6 +134,13 @@ struct FifoAgent {
     *m_ready = chance(p_out);
     flush_now = chance(0.0005);
     *flush = flush_now;
+    // zeroize is held for one to three cycles, as the fault monitor may hold it
+    if (zeroize_left == 0 && chance(p_zeroize)) {
+      zeroize_left = pick(1, 3);
+      zeroizes++;
+    }
+    *zeroize = zeroize_left > 0;
+    if (zeroize_left > 0) zeroize_left--;
   }
 
   // called with the inputs applied and before the clock edge
@@ -146,7 +164,10 @@ struct FifoAgent {
     bool pop = *m_valid && *m_ready;
     if (*m_valid && !board.empty()) {
       score.expect(get72(*m_data) == board.front(), "data order", cycle);
+      if (pop && board.front() == Word72()) zero_words_seen++;
     }
+    if (!flops && *zeroize_busy) score.expect(!*s_ready && !*m_valid, "no transfer while wiping", cycle);
+    if (flops) score.expect(!*zeroize_busy, "flop fifo never busy", cycle);
     if (flush_now) {
       board.clear();
       return;
@@ -159,6 +180,14 @@ struct FifoAgent {
       board.push_back(source_data);
       source_valid = false;
       pushes++;
+    }
+    // a flop fifo keeps its words as zeros, a ram fifo empties itself
+    if (*zeroize) {
+      if (flops) {
+        for (Word72& w : board) w = Word72();
+      } else {
+        board.clear();
+      }
     }
   }
 };
@@ -243,16 +272,19 @@ int main(int argc, char** argv) {
                                  &top->ram_deep_valid));
 
   std::vector<std::unique_ptr<FifoAgent>> fifos;
-  fifos.emplace_back(new FifoAgent("fifo 16x8", 16, 8, &top->fifo_small_flush,
+  fifos.emplace_back(new FifoAgent("fifo 16x8", 16, 8, &top->fifo_small_flush, &top->fifo_small_zeroize,
+                                   &top->fifo_small_zeroize_busy,
                                    &top->fifo_small_s_valid, &top->fifo_small_s_ready,
                                    &top->fifo_small_s_data, &top->fifo_small_m_valid,
                                    &top->fifo_small_m_ready, &top->fifo_small_m_data,
                                    &top->fifo_small_count));
-  fifos.emplace_back(new FifoAgent("fifo 8x5", 8, 5, &top->fifo_odd_flush, &top->fifo_odd_s_valid,
+  fifos.emplace_back(new FifoAgent("fifo 8x5", 8, 5, &top->fifo_odd_flush, &top->fifo_odd_zeroize,
+                                   &top->fifo_odd_zeroize_busy, &top->fifo_odd_s_valid,
                                    &top->fifo_odd_s_ready, &top->fifo_odd_s_data,
                                    &top->fifo_odd_m_valid, &top->fifo_odd_m_ready,
                                    &top->fifo_odd_m_data, &top->fifo_odd_count));
-  fifos.emplace_back(new FifoAgent("fifo 72x2048", 72, 2048, &top->fifo_large_flush,
+  fifos.emplace_back(new FifoAgent("fifo 72x2048", 72, 2048, &top->fifo_large_flush, &top->fifo_large_zeroize,
+                                   &top->fifo_large_zeroize_busy,
                                    &top->fifo_large_s_valid, &top->fifo_large_s_ready,
                                    &top->fifo_large_s_data, &top->fifo_large_m_valid,
                                    &top->fifo_large_m_ready, &top->fifo_large_m_data,
@@ -284,6 +316,7 @@ int main(int argc, char** argv) {
     }
 
     top->rst_n = !in_reset;
+    top->ram_zeroize = 0;
     for (auto& r : rams) r->drive(in_reset, first_after_reset, cycle);
     for (auto& f : fifos) {
       f->p_in = phase[0];
@@ -305,9 +338,36 @@ int main(int argc, char** argv) {
     top->clk = 1;
     top->eval();
   }
+  // a zeroize clears the flop ram's read register
+  Score ram_zero("ram zeroize");
+  top->ram_flop_en = 1;
+  top->ram_flop_we = 1;
+  top->ram_flop_addr = 5;
+  Word72 pattern;
+  pattern.lo = 0xbeef;
+  put72(top->ram_flop_wdata, pattern);
+  top->clk = 0;
+  top->eval();
+  top->clk = 1;
+  top->eval();
+  top->ram_flop_we = 0;
+  top->clk = 0;
+  top->eval();
+  top->clk = 1;
+  top->eval();
+  ram_zero.expect(get72(top->ram_flop_rdata) == pattern, "word read back before the zeroize", cycles);
+  top->ram_flop_en = 0;
+  top->ram_zeroize = 1;
+  top->clk = 0;
+  top->eval();
+  top->clk = 1;
+  top->eval();
+  ram_zero.expect(get72(top->ram_flop_rdata) == Word72(), "read register cleared by zeroize", cycles);
+  top->ram_zeroize = 0;
   top->final();
 
-  long errors = secded.errors;
+  long errors = secded.errors + ram_zero.errors;
+  ram_zero.report();
   secded.report();
   for (auto& r : rams) {
     r->score.report();
@@ -321,9 +381,13 @@ int main(int argc, char** argv) {
   for (size_t i = 0; i < fifos.size(); i++) {
     auto& f = fifos[i];
     f->score.report();
-    std::printf("  %ld pushes, %ld pops, %ld cycles full, streaming %.3f words a cycle\n",
+    std::printf("  %ld pushes, %ld pops, %ld cycles full, streaming %.3f words a cycle, %ld zeroizes, %ld zero words popped\n",
                 f->pushes, f->pops, f->full_seen,
-                static_cast<double>(streaming_pushes[i]) / streaming_cycles);
+                static_cast<double>(streaming_pushes[i]) / streaming_cycles, f->zeroizes, f->zero_words_seen);
+    if (f->zeroizes < 2 || (f->flops && f->zero_words_seen == 0)) {
+      std::printf("FAIL %s: zeroize not exercised\n", f->score.name);
+      errors++;
+    }
     errors += f->score.errors;
     if (f->full_seen == 0) {
       std::printf("FAIL %s: never filled\n", f->score.name);

@@ -162,7 +162,10 @@ struct Tb {
   long rd_done = 0, wr_done = 0;
   long fault_pulses = 0;
   bool flush = false;
+  bool zeroize = false;
   long flush_cycle = -1;
+  long state_faults = 0;
+  long zeroize_busy_cycles = 0;
 
   // write address timing
   bool wr_quiet_take = false;
@@ -231,6 +234,7 @@ struct Tb {
     dut->rst_n = reset ? 0 : 1;
     put_window();
     dut->flush = flush;
+    dut->zeroize = zeroize;
     dut->m_axi_arready = !reset && chance(p_arready);
     dut->m_axi_awready = !reset && chance(p_awready);
     dut->m_axi_wready = !reset && chance(p_wready);
@@ -502,6 +506,8 @@ struct Tb {
       }
     }
     if (dut->fault_gate) fault_pulses++;
+    if (dut->fault_state) state_faults++;
+    if (dut->zeroize_busy) zeroize_busy_cycles++;
     prev_arvalid = dut->m_axi_arvalid;
     prev_arready = dut->m_axi_arready;
     prev_araddr = dut->m_axi_araddr;
@@ -535,6 +541,7 @@ struct Tb {
     wr_todo.clear();
     wr_wait.clear();
     flush = false;
+    zeroize = false;
     flush_cycle = -1;
     wr_quiet_take = false;
     for (int i = 0; i < cycles; i++) step(true);
@@ -1225,6 +1232,7 @@ int main(int argc, char** argv) {
   std::printf("  write address delay checked %ld times, %ld read and %ld write bursts, %ld cycles\n",
               tb.aw_delay_checks, tb.ar_bursts, tb.aw_bursts, tb.cycle);
   tb.score.expect(tb.aw_delay_checks > 0, "write address delay was exercised", tb.cycle);
+  tb.score.expect(tb.state_faults == 0, "no state fault in normal operation", tb.cycle);
   tb.score.report();
   tb.dut->final();
   if (tb.score.errors != 0) {

@@ -33,8 +33,16 @@ module tb_opmem (
     input  wire                   inject_en,
     input  wire                   inject_bank,
     input  wire [`RPK_OPM_AW-1:0] inject_addr,
-    input  wire [`RPK_CODE_W-1:0] inject_mask
+    input  wire [`RPK_CODE_W-1:0] inject_mask,
+    output wire [       4*39-1:0] macro_latch
 );
+
+  assign macro_latch = {
+    u_dut.gen_bank[1].u_ram.gen_macro.gen_row[0].gen_col[1].u_macro.rd_out,
+    u_dut.gen_bank[1].u_ram.gen_macro.gen_row[0].gen_col[0].u_macro.rd_out,
+    u_dut.gen_bank[0].u_ram.gen_macro.gen_row[0].gen_col[1].u_macro.rd_out,
+    u_dut.gen_bank[0].u_ram.gen_macro.gen_row[0].gen_col[0].u_macro.rd_out
+  };
 
   rpk_opmem u_dut (
       .clk           (clk),

@@ -40,6 +40,7 @@ struct Bench {
   Expect stage2;
   bool conflict_expected = false;
   bool model_zbusy = true;
+  bool model_zprev = false;
   long model_zcount = 0;
   bool model_sbusy = false;
   int model_sbank = 0;
@@ -198,20 +199,23 @@ struct Bench {
         model_sdone = true;
       }
     }
+    bool zeroize_now = top->zeroize;
     if (in_reset) {
       model_zbusy = true;
       model_zcount = 0;
       clear_bank(0);
       clear_bank(1);
     } else if (model_zbusy) {
-      if (++model_zcount == kDepth) model_zbusy = false;
-    } else if (top->zeroize) {
+      // every word is written, then one is read back to clear the output latches
+      if (++model_zcount == kDepth + 1) model_zbusy = false;
+    } else if (top->zeroize && !model_zprev) {
       model_zbusy = true;
       model_zcount = 0;
       clear_bank(0);
       clear_bank(1);
     }
 
+    model_zprev = !in_reset && zeroize_now;
     stage2 = in_reset ? Expect() : stage1;
     stage1 = in_reset ? Expect() : next;
     if (in_reset) stage2.sec = 0;
@@ -247,6 +251,11 @@ struct Bench {
       step();
       n++;
     }
+    // the macros' output latches hold zeros once zeroization is done
+    bool latches_clear = true;
+    for (int w = 0; w < 5; w++)
+      if (top->macro_latch[w] != 0) latches_clear = false;
+    score.expect(latches_clear, "macro output latches cleared by zeroization", cycle);
     return n;
   }
 
