@@ -6,6 +6,8 @@ module rpk_desc (
     input  wire [            `RPK_RINGS-1:0] ring_enable,
     input  wire [            `RPK_RINGS-1:0] ring_abort,
     input  wire                              engine_abort,
+    input  wire                              halt,
+    output wire                              fault_state,
     input  wire [`RPK_RINGS*`RPK_AXI_AW-1:0] ring_base,
     input  wire [          `RPK_RINGS*4-1:0] ring_size,
     input  wire [ `RPK_RINGS*`RPK_SEQ_W-1:0] ring_head,
@@ -75,6 +77,8 @@ module rpk_desc (
   localparam [BW-1:0] DESC_BYTES = `RPK_DESC_BYTES;
 
   reg     [             3:0] state_reg;
+  reg     [             3:0] state_n_reg;
+  reg     [             3:0] state_next;
   reg     [          SW-1:0] fetch_reg       [0:`RPK_RINGS-1];
   reg     [          RW-1:0] ring_reg;
   reg     [          SW-1:0] seq_reg;
@@ -120,9 +124,10 @@ module rpk_desc (
   wire                       pointer_bad;
 
   reg                        op_known;
-  reg                        op_public;
+  reg                        op_built;
   reg                        class_ok;
   reg                        uses_slot;
+  reg                        key_missing;
   reg     [        PTRS-1:0] uses;
   reg     [          BW-1:0] field_bytes     [      0:PTRS-1];
   reg     [          BW-1:0] curve_field;
@@ -135,8 +140,8 @@ module rpk_desc (
   generate
     for (r = 0; r < `RPK_RINGS; r = r + 1) begin : gen_ring
       wire unfetched = ring_head[r*SW+:SW] != fetch_reg[r];
-      assign eligible[r] = ring_enable[r] && !ring_abort[r] && !engine_abort && unfetched;
-      assign sweep_ready[r] = ring_abort[r] && !engine_abort && unfetched;
+      assign eligible[r] = ring_enable[r] && !ring_abort[r] && !engine_abort && !halt && unfetched;
+      assign sweep_ready[r] = ring_abort[r] && !engine_abort && !halt && unfetched;
       assign ring_abort_done[r] = ring_abort[r] && !engine_abort && !unfetched && !ring_busy[r] &&
           !((state_reg != S_IDLE) && (ring_reg == r));
     end
@@ -154,46 +159,60 @@ module rpk_desc (
   assign pick_addr = ring_base[pick_ring*AW+:AW] + {{(AW - SW - 6) {1'b0}}, pick_index, 6'd0};
 
   // job fetch and sweep
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      S_IDLE: begin
+        if (start_sweep || start_fetch) begin
+          state_next = S_CLAIM;
+        end
+      end
+      S_CLAIM: state_next = sweep_reg ? S_LOAD : S_HAZARD;
+      S_HAZARD: begin
+        if (!probe_block && !engine_abort) begin
+          state_next = S_CMD;
+        end
+      end
+      S_CMD: begin
+        if (rdc_ready) begin
+          state_next = S_BEATS;
+        end
+      end
+      S_BEATS: begin
+        if (rdr_valid && !rdr_tag[2]) begin
+          state_next = S_DEC1;
+        end
+      end
+      S_DEC1:  state_next = S_DEC2;
+      S_DEC2:  state_next = S_LOAD;
+      S_LOAD:  state_next = S_IDLE;
+      default: state_next = S_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort_clear) begin
+      state_reg   <= S_IDLE;
+      state_n_reg <= ~S_IDLE;
+    end else begin
+      state_reg   <= state_next;
+      state_n_reg <= ~state_next;
+    end
+  end
+
+  assign fault_state = state_reg != ~state_n_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= S_IDLE;
       for (k = 0; k < `RPK_RINGS; k = k + 1) begin
         fetch_reg[k] <= {SW{1'b0}};
       end
     end else if (abort_clear) begin
-      state_reg <= S_IDLE;
       for (k = 0; k < `RPK_RINGS; k = k + 1) begin
         fetch_reg[k] <= ring_tail[k*SW+:SW];
       end
-    end else begin
-      case (state_reg)
-        S_IDLE: begin
-          if (start_sweep || start_fetch) begin
-            fetch_reg[pick_ring] <= pick_seq + 1'b1;
-            state_reg <= S_CLAIM;
-          end
-        end
-        S_CLAIM: state_reg <= sweep_reg ? S_LOAD : S_HAZARD;
-        S_HAZARD: begin
-          if (!probe_block && !engine_abort) begin
-            state_reg <= S_CMD;
-          end
-        end
-        S_CMD: begin
-          if (rdc_ready) begin
-            state_reg <= S_BEATS;
-          end
-        end
-        S_BEATS: begin
-          if (rdr_valid && !rdr_tag[2]) begin
-            state_reg <= S_DEC1;
-          end
-        end
-        S_DEC1:  state_reg <= S_DEC2;
-        S_DEC2:  state_reg <= S_LOAD;
-        S_LOAD:  state_reg <= S_IDLE;
-        default: state_reg <= S_IDLE;
-      endcase
+    end else if ((state_reg == S_IDLE) && (start_sweep || start_fetch)) begin
+      fetch_reg[pick_ring] <= pick_seq + 1'b1;
     end
   end
 
@@ -269,8 +288,9 @@ module rpk_desc (
   // field sizes per opcode
   always @(*) begin
     op_known = 1'b1;
-    op_public = 1'b0;
+    op_built = 1'b0;
     uses_slot = 1'b0;
+    key_missing = 1'b0;
     uses = {PTRS{1'b0}};
     rsa_bytes = {3'b000, job_class[3:0], 6'd0};
     case (job_class)
@@ -286,7 +306,7 @@ module rpk_desc (
     class_ok = (job_class >= `RPK_CLASS_MIN) && (job_class <= `RPK_CLASS_MAX);
     case (opcode)
       `RPK_OP_RSA_PUBLIC: begin
-        op_public = 1'b1;
+        op_built = 1'b1;
         uses[P_SRC0] = 1'b1;
         uses[P_SRC1] = 1'b1;
         uses[P_DST] = 1'b1;
@@ -372,8 +392,8 @@ module rpk_desc (
         op_bad_reg <= !op_known;
         class_bad_reg <= !class_ok;
         flags_bad_reg <= ((flags & ~`RPK_FLAGS_DEFINED) != 8'd0) ||
-          (uses_slot && (slot >= `RPK_SLOTS));
-        unsupported_reg <= !op_public;
+          (uses_slot && (slot >= `RPK_SLOTS)) || key_missing;
+        unsupported_reg <= !op_built;
         used_reg <= uses;
         for (k = 0; k < PTRS; k = k + 1) begin
           form_bad_reg[k] <= (pointer[k][3:0] != 4'd0) || (pointer[k][63:AW] != {(64 - AW) {1'b0}});

@@ -8,7 +8,8 @@ module rpk_job_ctrl (
     output wire                     engine_abort_done,
     output wire                     abort_clear,
     output wire [   `RPK_RINGS-1:0] ring_busy,
-    input  wire                     fault,
+    input  wire                     alarm,
+    input  wire                     alarm_zeroize,
     output wire                     fault_state,
     // job slots
     output wire                     slot_free,
@@ -83,10 +84,8 @@ module rpk_job_ctrl (
     input  wire                     val_done,
     input  wire [   `RPK_ERR_W-1:0] val_err,
     input  wire                     val_poison,
-    input  wire                     val_drop,
     output wire                     exp_start,
     input  wire                     exp_done,
-    input  wire                     exp_drop,
     input  wire [  `RPK_GATE_W-1:0] exp_gate,
     input  wire [  `RPK_GATE_W-1:0] exp_gate_n,
     // key store
@@ -132,9 +131,6 @@ module rpk_job_ctrl (
   localparam [SW-1:0] S_REC = 4'd9;
   localparam [SW-1:0] S_DEAD = 4'd10;
   localparam [AGE_W-1:0] DECFAIL_ISSUE = `RPK_T_DECFAIL - `RPK_WR_AW_DELAY;
-  localparam integer QUIET = `RPK_T_R2(`RPK_MAX_M) + 1;
-  localparam QUIET_W = $clog2(QUIET + 1);
-  localparam [QUIET_W-1:0] QUIET_COUNT = QUIET[QUIET_W-1:0];
 
   // slot context
   reg     [               SW-1:0] state_reg         [0:SLOTS-1];
@@ -162,9 +158,8 @@ module rpk_job_ctrl (
   reg                             exec_reg;
   reg                             active_bank_reg;
   reg                             abort_cleared_reg;
-  reg                             drop_reg;
-  reg     [          QUIET_W-1:0] quiet_reg;
   reg                             ent_waiting_reg;
+  reg                             resume_reg;
 
   // per-slot decisions
   wire    [            SLOTS-1:0] valid;
@@ -174,6 +169,9 @@ module rpk_job_ctrl (
   wire    [            SLOTS-1:0] fill_open;
   wire    [            SLOTS-1:0] fill_issued;
   wire    [            SLOTS-1:0] fill_done;
+  wire    [            SLOTS-1:0] fill_held;
+  wire    [            SLOTS-1:0] fill_quiet;
+  wire    [            SLOTS-1:0] halted;
   wire    [            SLOTS-1:0] read_err;
   wire    [            SLOTS-1:0] alloc_go;
   wire    [            SLOTS-1:0] draining;
@@ -189,8 +187,6 @@ module rpk_job_ctrl (
   wire    [            SLOTS-1:0] job_end;
   wire    [            SLOTS-1:0] live;
   wire    [                  1:0] release_banks;
-  wire                            drop_hit;
-  wire                            drop_end;
   wire                            arith_busy;
   wire                            start_go;
   wire                            start_slot;
@@ -211,6 +207,7 @@ module rpk_job_ctrl (
   wire    [      `RPK_GATE_W-1:0] release_gate;
   wire    [      `RPK_GATE_W-1:0] release_gate_n;
   wire                            abort_quiet;
+  wire                            write_hold;
   wire                            start_private;
   wire    [     SLOTS*STEP_W-1:0] fill_count;
   wire    [     SLOTS*STEP_W-1:0] drain_count;
@@ -237,22 +234,26 @@ module rpk_job_ctrl (
       assign fill_order[g] = (head_reg == g) ||
           ((state_reg[OTHER] != S_FETCH) && (state_reg[OTHER] != S_FILL));
       assign alloc_go[g] = (state_reg[g] == S_FILL) && !has_bank_reg[g] && bank_avail &&
-          fill_order[g];
+          fill_order[g] && !faulted_reg[g];
       assign fill_open[g] = (state_reg[g] == S_FILL) && has_bank_reg[g] && fill_order[g] &&
-          !fill_hazard[g];
+          !fill_hazard[g] && !faulted_reg[g];
       assign can_start[g] = (state_reg[g] == S_READY) && fill_done[g] &&
           (age[g*AGE_W+:AGE_W] >= fill_time[g*AGE_W+:AGE_W]) && in_order[g] && !arith_busy &&
-          !engine_abort && !aborted_reg[g];
-      assign skip[g] = (state_reg[g] == S_READY) && fill_done[g] && aborted_reg[g] && !engine_abort;
+          !engine_abort && !aborted_reg[g] && !faulted_reg[g];
+      assign skip[g] = (state_reg[g] == S_READY) && fill_done[g] && aborted_reg[g] && !engine_abort &&
+          !faulted_reg[g];
+      // after the alarm a job stops its fill and sends zeros over its destination from its bank
+      assign halted[g] = (state_reg[g] == S_READY) && fill_quiet[g] && faulted_reg[g];
       assign rec_ready_slot[g] = (state_reg[g] == S_WAITREC) && (turn_reg == g) && !engine_abort &&
-          (nowait_reg[g] || (early_reg[g] ? (age[g*AGE_W+:AGE_W] >= DECFAIL_ISSUE) :
+          !write_hold &&
+          (nowait_reg[g] || faulted_reg[g] || (early_reg[g] ? (age[g*AGE_W+:AGE_W] >= DECFAIL_ISSUE) :
                              (age[g*AGE_W+:AGE_W] >= drain_time[g*AGE_W+:AGE_W])));
       assign mismatch[g] = state_reg[g] != ~state_n_reg[g];
-      assign job_end[g] = ((state_reg[g] == S_SEQ) && exp_done && !drop_reg) ||
-          (((state_reg[g] == S_VAL) || (state_reg[g] == S_SEQ)) && drop_end && (exec_reg == g));
+      assign job_end[g] = ((state_reg[g] == S_SEQ) && exp_done) ||
+          (((state_reg[g] == S_VAL) || (state_reg[g] == S_SEQ)) && alarm);
       assign draining[g] = (state_reg[g] == S_DRAIN) || (state_reg[g] == S_ZERO);
       assign released[g] = state_reg[g] == S_DRAIN;
-      assign failed[g] = faulted_reg[g] || fault;
+      assign failed[g] = faulted_reg[g] || alarm;
       assign release_banks[g] = (drain_end[0] && (bank_reg[0] == g)) ||
           (drain_end[1] && (bank_reg[1] == g)) || (skip[0] && (bank_reg[0] == g)) ||
           (skip[1] && (bank_reg[1] == g));
@@ -376,6 +377,8 @@ module rpk_job_ctrl (
       .take        (fill_take),
       .issued      (fill_issued),
       .done        (fill_done),
+      .held        (fill_held),
+      .quiet       (fill_quiet),
       .read_err    (read_err)
   );
 
@@ -386,15 +389,16 @@ module rpk_job_ctrl (
   assign start_go = can_start[start_slot];
   assign exec_sel = start_go ? start_slot : exec_reg;
   assign val_start = start_go;
-  assign exp_start = val_done && (state_reg[exec_reg] == S_VAL) && !drop_reg;
-  assign grant = start_go ? `RPK_GRANT_VAL :
+  assign exp_start = val_done && (state_reg[exec_reg] == S_VAL) && !alarm;
+  // after the alarm no master reaches the arithmetic
+  assign grant = alarm ? `RPK_GRANT_NONE : start_go ? `RPK_GRANT_VAL :
                  (exp_start || (state_reg[exec_reg] == S_SEQ)) ? `RPK_GRANT_EXP :
                  (state_reg[exec_reg] == S_VAL) ? `RPK_GRANT_VAL : `RPK_GRANT_NONE;
   assign active_bank = active_bank_reg;
 
   // release decision
   rpk_job_release u_release (
-      .fault     (faulted_reg[exec_reg] || fault || drop_reg),
+      .fault     (faulted_reg[exec_reg] || alarm),
       .aborted   (aborted_reg[exec_reg] || ring_abort[ring_of[exec_reg]]),
       .read_err  (read_err[exec_reg]),
       .val_err   (val_err_reg[exec_reg]),
@@ -425,6 +429,7 @@ module rpk_job_ctrl (
       .clk         (clk),
       .rst_n       (rst_n),
       .engine_abort(engine_abort),
+      .pause       (write_hold),
       .head        (head_reg),
       .draining    (draining),
       .zero        ({state_reg[1] == S_ZERO, state_reg[0] == S_ZERO}),
@@ -484,7 +489,7 @@ module rpk_job_ctrl (
             end
           end
           S_FILL: begin
-            if (fill_issued[s]) begin
+            if (fill_issued[s] || (faulted_reg[s] && !fill_held[s])) begin
               state_reg[s]   <= S_READY;
               state_n_reg[s] <= ~S_READY;
             end
@@ -496,13 +501,16 @@ module rpk_job_ctrl (
             end else if (skip[s]) begin
               state_reg[s]   <= S_WAITREC;
               state_n_reg[s] <= ~S_WAITREC;
+            end else if (halted[s]) begin
+              state_reg[s]   <= has_bank_reg[s] ? S_DRAIN : S_WAITREC;
+              state_n_reg[s] <= has_bank_reg[s] ? ~S_DRAIN : ~S_WAITREC;
             end
           end
           S_VAL: begin
             if (job_end[s]) begin
               state_reg[s]   <= engine_abort ? S_DEAD : S_DRAIN;
               state_n_reg[s] <= engine_abort ? ~S_DEAD : ~S_DRAIN;
-            end else if (val_done && !drop_reg) begin
+            end else if (val_done) begin
               state_reg[s]   <= S_SEQ;
               state_n_reg[s] <= ~S_SEQ;
             end
@@ -582,7 +590,7 @@ module rpk_job_ctrl (
           gate_n_reg[s] <= release_gate_n;
           code_reg[s]   <= release_code;
         end
-        if ((state_reg[s] == S_VAL) && val_done && !drop_reg) begin
+        if ((state_reg[s] == S_VAL) && val_done) begin
           val_err_reg[s] <= val_err;
         end
 
@@ -634,10 +642,10 @@ module rpk_job_ctrl (
             ((state_reg[s] == S_WAITREC) && early_reg[s]))) begin
           aborted_reg[s] <= 1'b1;
         end
-        if (valid[s] && (state_reg[s] != S_REC) && fault) begin
+        if (valid[s] && (state_reg[s] != S_REC) && alarm) begin
           faulted_reg[s] <= 1'b1;
         end
-        if ((state_reg[s] == S_VAL) && val_done && !drop_reg && val_poison) begin
+        if ((state_reg[s] == S_VAL) && val_done && val_poison) begin
           poison_reg[s] <= 1'b1;
         end
         if (((state_reg[s] == S_VAL) || (state_reg[s] == S_SEQ)) && (exec_reg == s[0]) &&
@@ -706,26 +714,16 @@ module rpk_job_ctrl (
       .scrub_done(scrub_done)
   );
 
-  // A validator or sequencer that drops its job on a broken state pair sends no done. The job
-  // keeps the arithmetic for the longest command latency, so a command still running cannot
-  // meet the next job's first one, and then drains zeros as FAULT.
-  assign drop_hit = ((state_reg[exec_reg] == S_VAL) && val_drop) ||
-                    ((state_reg[exec_reg] == S_SEQ) && exp_drop);
-  assign drop_end = drop_reg && (quiet_reg == {QUIET_W{1'b0}});
-
+  // The dma refuses every command while the alarm zeroizes it, so the zero rewrites and the
+  // records of the jobs in flight wait for its zeroize to end and for it to go idle.
   always @(posedge clk) begin
-    if (!rst_n || abort_clear) begin
-      drop_reg  <= 1'b0;
-      quiet_reg <= {QUIET_W{1'b0}};
-    end else if (drop_end) begin
-      drop_reg <= 1'b0;
-    end else if (drop_reg) begin
-      quiet_reg <= quiet_reg - 1'b1;
-    end else if (drop_hit) begin
-      drop_reg  <= 1'b1;
-      quiet_reg <= QUIET_COUNT;
+    if (!rst_n) begin
+      resume_reg <= 1'b0;
+    end else if (alarm && !alarm_zeroize && dma_idle) begin
+      resume_reg <= 1'b1;
     end
   end
+  assign write_hold = alarm && !resume_reg;
 
   // engine abort: drop both slots once the bus and the arithmetic are quiet, and report the
   // abort done only after both banks are clear, so a job run after it sees free banks

@@ -4,6 +4,7 @@ module rpk_job_drain (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     engine_abort,
+    input  wire                     pause,
     input  wire                     head,
     input  wire [              1:0] draining,
     input  wire [              1:0] zero,
@@ -72,10 +73,10 @@ module rpk_job_drain (
   // the commands of one slot back to back, the older slot first
   assign pick = draining[head] ? head : !head;
   assign slot = hold_reg ? hold_slot_reg : pick;
-  assign go = draining[slot] && !issued_reg[slot] && !engine_abort;
+  assign go = draining[slot] && !issued_reg[slot] && !engine_abort && !pause;
   assign slot_zero = zero[slot];
   assign step = cmd_reg[slot];
-  assign slot_open = released[slot];
+  assign slot_open = released[slot] && !failed[slot];
 
   // an engine abort flushes the dma engine, so a presented command may be withdrawn
   assign wrc_valid = hold_reg ? !engine_abort : go;

@@ -25,6 +25,8 @@ module rpk_job_fill (
     output wire                     take,
     output wire [              1:0] issued,
     output wire [              1:0] done,
+    output wire [              1:0] held,
+    output wire [              1:0] quiet,
     output wire [              1:0] read_err
 );
 
@@ -52,6 +54,8 @@ module rpk_job_fill (
       assign issued[g] = cmd_reg[g] == count[g*STEP_W+:STEP_W];
       assign done[g] = rsp_reg[g] == count[g*STEP_W+:STEP_W];
       assign read_err[g] = err_reg[g];
+      assign held[g] = hold_reg && (hold_slot_reg == g);
+      assign quiet[g] = rsp_reg[g] == cmd_reg[g];
     end
   endgenerate
 

@@ -70,7 +70,7 @@ module rpk_top (
 
   localparam AW = `RPK_AXI_AW;
   localparam RD_W = `RPK_RING_W + AW + 13 + 1 + 1 + `RPK_OPM_AW + 1 + `RPK_SLOT_W;
-  localparam WR_W = `RPK_RING_W + AW + 13 + 1 + 1 + `RPK_AXI_DW + 1 + `RPK_OPM_AW +
+  localparam WR_W = `RPK_RING_W + AW + 13 + 1 + 2 + `RPK_AXI_DW + 1 + `RPK_OPM_AW +
       2 * `RPK_GATE_W + 1 + `RPK_SLOT_W;
 
   // register file and ring state
@@ -182,6 +182,7 @@ module rpk_top (
   wire [                     12:0] wrc_bytes;
   wire                             wrc_le;
   wire                             wrc_kind;
+  wire                             wrc_kind_n;
   wire [          `RPK_AXI_DW-1:0] wrc_record;
   wire                             wrc_bank;
   wire [          `RPK_OPM_AW-1:0] wrc_word;
@@ -320,14 +321,18 @@ module rpk_top (
 
   // faults
   wire                             job_fault_state;
-  wire                             fault_any;
-  reg                              fault_reg;
+  wire                             desc_fault_state;
+  wire                             dma_fault_state;
+  wire                             dma_zeroize_busy;
+  wire                             fault_state_any;
+  wire                             stores_busy;
+  wire                             fm_zeroize;
   wire                             engine_clear;
   reg                              zeroized_reg;
 
   // the arithmetic complex is cleared with the operand memory after reset, and again when an
   // engine abort drops the jobs in flight; ZEROIZED reports the first clear only
-  assign engine_clear = opmem_zeroize_busy || abort_clear;
+  assign engine_clear = opmem_zeroize_busy || abort_clear || fm_zeroize;
   assign zeroized = zeroized_reg;
 
   always @(posedge clk) begin
@@ -338,23 +343,29 @@ module rpk_top (
     end
   end
 
-  // Without a fault monitor every fault flag fails the jobs in flight with FAULT and a shut
-  // gate, one cycle later; no alarm is raised.
-  assign fault_any = fault_swap || fault_cmd || ded_fault || fault_conflict || fault_gate ||
-      val_fault_state || exp_fault_state || exp_fault_counter || job_fault_state;
+  // fault monitor
+  assign fault_state_any = job_fault_state || desc_fault_state || val_fault_state ||
+      exp_fault_state || dma_fault_state;
+  assign stores_busy = opmem_zeroize_busy || arith_zeroize_busy || dma_zeroize_busy;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fault_reg <= 1'b0;
-    end else begin
-      fault_reg <= fault_any;
-    end
-  end
+  rpk_fault_mon u_fault_mon (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fault_state  (fault_state_any),
+      .fault_counter(exp_fault_counter),
+      .fault_swap   (fault_swap),
+      .fault_ecc    (ded_fault),
+      .fault_gate   (fault_gate),
+      .fault_parity (1'b0),
+      .fault_cmd    (fault_cmd || fault_conflict),
+      .alarm        (alarm),
+      .alarm_cause  (alarm_cause),
+      .zeroize      (fm_zeroize),
+      .zeroize_busy (stores_busy)
+  );
 
-  // key store, ecc sequencer and fault monitor are not built yet
+  // key store and ecc sequencer are not built yet
   assign s_key_ready = 1'b0;
-  assign alarm = 1'b0;
-  assign alarm_cause = `RPK_CAUSE_NONE;
 
   rpk_regs u_regs (
       .clk              (clk),
@@ -417,6 +428,8 @@ module rpk_top (
       .ring_enable    (ring_enable),
       .ring_abort     (ring_abort),
       .engine_abort   (engine_abort),
+      .halt           (alarm),
+      .fault_state    (desc_fault_state),
       .ring_base      (ring_base),
       .ring_size      (ring_size),
       .ring_head      (ring_head),
@@ -471,7 +484,8 @@ module rpk_top (
       .engine_abort_done(engine_abort_done),
       .abort_clear      (abort_clear),
       .ring_busy        (ring_busy),
-      .fault            (fault_reg),
+      .alarm            (alarm),
+      .alarm_zeroize    (fm_zeroize),
       .fault_state      (job_fault_state),
       .slot_free        (slot_free),
       .slot_id          (slot_id),
@@ -542,10 +556,8 @@ module rpk_top (
       .val_done         (val_done),
       .val_err          (val_err),
       .val_poison       (1'b0),
-      .val_drop         (val_fault_state),
       .exp_start        (exp_start),
       .exp_done         (exp_done),
-      .exp_drop         (exp_fault_state),
       .exp_gate         (exp_gate),
       .exp_gate_n       (exp_gate_n),
       .slot_status      ({(`RPK_SLOTS * 32) {1'b0}}),
@@ -653,6 +665,7 @@ module rpk_top (
         rec_wrc_bytes,
         1'b0,
         1'b1,
+        1'b0,
         rec_wrc_record,
         1'b0,
         {`RPK_OPM_AW{1'b0}},
@@ -669,6 +682,7 @@ module rpk_top (
         dst_wrc_bytes,
         dst_wrc_le,
         1'b0,
+        1'b1,
         {`RPK_AXI_DW{1'b0}},
         dst_wrc_bank,
         dst_wrc_word,
@@ -685,6 +699,7 @@ module rpk_top (
         wrc_bytes,
         wrc_le,
         wrc_kind,
+        wrc_kind_n,
         wrc_record,
         wrc_bank,
         wrc_word,
@@ -757,6 +772,7 @@ module rpk_top (
       .wrc_bytes    (wrc_bytes),
       .wrc_le       (wrc_le),
       .wrc_kind     (wrc_kind),
+      .wrc_kind_n   (wrc_kind_n),
       .wrc_record   (wrc_record),
       .wrc_bank     (wrc_bank),
       .wrc_word     (wrc_word),
@@ -776,8 +792,11 @@ module rpk_top (
       .d_wdata      (d_wdata),
       .d_rcode      (d_rcode),
       .flush        (dma_flush),
+      .zeroize      (fm_zeroize),
+      .zeroize_busy (dma_zeroize_busy),
       .idle         (dma_idle),
-      .fault_gate   (fault_gate)
+      .fault_gate   (fault_gate),
+      .fault_state  (dma_fault_state)
   );
 
   rpk_opmem u_opmem (
@@ -805,7 +824,7 @@ module rpk_top (
       .scrub_last    (scrub_last),
       .scrub_busy    (scrub_busy),
       .scrub_done    (scrub_done),
-      .zeroize       (1'b0),
+      .zeroize       (fm_zeroize),
       .zeroize_busy  (opmem_zeroize_busy),
       .sec_corrected (sec_corrected),
       .ded_fault     (ded_fault),
@@ -816,7 +835,7 @@ module rpk_top (
       .clk            (clk),
       .rst_n          (rst_n),
       .enable         (zeroized),
-      .zeroize        (opmem_zeroize_busy),
+      .zeroize        (opmem_zeroize_busy || fm_zeroize),
       .s_entropy_valid(s_entropy_valid),
       .s_entropy_ready(s_entropy_ready),
       .s_entropy_data (s_entropy_data),

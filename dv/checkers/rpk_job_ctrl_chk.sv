@@ -154,5 +154,5 @@ bind rpk_job_drain rpk_job_hold_chk u_drain_hold_chk (
     .rst_n       (rst_n),
     .engine_abort(engine_abort),
     .hold        (hold_reg),
-    .open        (go)
+    .open        (go || pause)
 );
