@@ -346,7 +346,9 @@ module rpk_top (
   // fault monitor
   assign fault_state_any = job_fault_state || desc_fault_state || val_fault_state ||
       exp_fault_state || dma_fault_state;
-  assign stores_busy = opmem_zeroize_busy || arith_zeroize_busy || dma_zeroize_busy;
+  // The arithmetic clears its stores in the cycle of its zeroize and reports busy for as long
+  // as the input is held, so its busy stays out of the monitor's hold to avoid a loop.
+  assign stores_busy = opmem_zeroize_busy || dma_zeroize_busy;
 
   rpk_fault_mon u_fault_mon (
       .clk          (clk),

@@ -201,6 +201,20 @@ struct Bench {
     return v;
   }
 
+  // the bus resets with the instance, so nothing in flight survives
+  void reset() {
+    reads.clear();
+    writes.clear();
+    bresp_due.clear();
+    read_beat = 0;
+    write_beat = 0;
+    ar_cycle.clear();
+    aw_first_valid.clear();
+    top->rst_n = 0;
+    for (int i = 0; i < 4; ++i) step();
+    top->rst_n = 1;
+  }
+
   void check(bool ok, const char* what) {
     std::printf("%s %s\n", ok ? "PASS" : "FAIL", what);
     if (!ok) ++failures;
@@ -210,15 +224,17 @@ struct Bench {
 
 using Inject = void (*)(Vrpk_top___024root*);
 
+enum When { kNever, kValidator, kSequencer, kDrain };
+
 struct Case {
   const char* name;
   Inject inject;
-  int busy_state;  // 1 validator, 2 sequencer, 0 none
-  int delay;       // cycles into the unit's run before the flip
+  When when;
+  int delay;  // cycles into the unit's run, or after the first destination address
 };
 
-bool unit_running(Vrpk_top___024root* r, int unit) {
-  if (unit == 1) return r->rpk_top__DOT__u_validator__DOT__state_reg != kStateIdle;
+bool unit_running(Vrpk_top___024root* r, When when) {
+  if (when == kValidator) return r->rpk_top__DOT__u_validator__DOT__state_reg != kStateIdle;
   return r->rpk_top__DOT__u_expseq__DOT__state_reg != kStateIdle;
 }
 
@@ -245,33 +261,7 @@ int main(int argc, char** argv) {
   tb.put_be(kKey, n, vec);
   tb.put_be(kKey + vec, e, 16);
 
-  // flips of a state register against its complement, then a clean job
-  const Case cases[] = {
-      {"validator state pair", [](Vrpk_top___024root* r) {
-         r->rpk_top__DOT__u_validator__DOT__state_n_reg ^= 1;
-       }, 1, 3},
-      {"sequencer state pair early", [](Vrpk_top___024root* r) {
-         r->rpk_top__DOT__u_expseq__DOT__state_n_reg ^= 1;
-       }, 2, 40},
-      {"sequencer state pair late", [](Vrpk_top___024root* r) {
-         r->rpk_top__DOT__u_expseq__DOT__state_n_reg ^= 2;
-       }, 2, 1500},
-      {"no fault", nullptr, 0, 0},
-  };
-  const int jobs = sizeof(cases) / sizeof(cases[0]);
-  for (int j = 0; j < jobs; ++j) {
-    uint64_t d = kRingBase + 64 * j;
-    tb.put_le(d + 0, 0x01, 1);
-    tb.put_le(d + 1, l, 1);
-    tb.put_le(d + 2, 0x02, 1);
-    tb.put_le(d + 4, 0xfa010000u + j, 4);
-    tb.put_le(d + 16, kMsg, 8);
-    tb.put_le(d + 24, kKey, 8);
-    tb.put_le(d + 40, kDst + 0x100 * j, 8);
-    for (int i = 0; i < vec; ++i) tb.mem[kDst + 0x100 * j + i] = 0xa5;
-  }
-
-  // reset, every input defined
+  // every input defined before the first reset
   tb.top->s_axil_awaddr = 0;
   tb.top->s_axil_awprot = 0;
   tb.top->s_axil_awvalid = 0;
@@ -287,30 +277,60 @@ int main(int argc, char** argv) {
   tb.top->s_key_slot = 0;
   tb.top->s_key_data = 0;
   tb.top->s_key_last = 0;
-  tb.top->rst_n = 0;
-  for (int i = 0; i < 4; ++i) tb.step();
-  tb.top->rst_n = 1;
 
-  uint32_t status = 0;
-  for (int i = 0; i < 3000 && !(status & 1); ++i) status = tb.lite_read(0x00c);
-  tb.check(status & 1, "zeroization completes");
-  tb.check(tb.lite_write(ring + 0x00, uint32_t(kRingBase)) == 0, "BASE_LO written");
-  tb.check(tb.lite_write(ring + 0x08, 3) == 0, "SIZE written");
-  tb.check(tb.lite_write(ring + 0x18, uint32_t(kWinBase)) == 0, "WIN_BASE_LO written");
-  tb.check(tb.lite_write(ring + 0x20, uint32_t(kWinLimit)) == 0, "WIN_LIMIT_LO written");
-  tb.check(tb.lite_write(ring + 0x2c, 1) == 0, "ring enable accepted");
+  // state registers flipped against their complement while a unit runs or a result drains;
+  // each case starts from reset, because the alarm holds until reset
+  const Case cases[] = {
+      {"validator state pair", [](Vrpk_top___024root* r) {
+         r->rpk_top__DOT__u_validator__DOT__state_n_reg ^= 1;
+       }, kValidator, 3},
+      {"sequencer state pair early", [](Vrpk_top___024root* r) {
+         r->rpk_top__DOT__u_expseq__DOT__state_n_reg ^= 1;
+       }, kSequencer, 40},
+      {"sequencer state pair late", [](Vrpk_top___024root* r) {
+         r->rpk_top__DOT__u_expseq__DOT__state_n_reg ^= 2;
+       }, kSequencer, 1500},
+      {"descriptor state pair while the result drains", [](Vrpk_top___024root* r) {
+         r->rpk_top__DOT__u_desc__DOT__state_n_reg ^= 4;
+       }, kDrain, 6},
+      {"no fault", nullptr, kNever, 0},
+  };
+  for (const Case& c : cases) {
+    std::printf("%s:\n", c.name);
+    tb.reset();
+    uint64_t d = kRingBase;
+    tb.put_le(d + 0, 0x01, 1);
+    tb.put_le(d + 1, l, 1);
+    tb.put_le(d + 2, 0x02, 1);
+    tb.put_le(d + 4, 0xfa010000u, 4);
+    tb.put_le(d + 16, kMsg, 8);
+    tb.put_le(d + 24, kKey, 8);
+    tb.put_le(d + 40, kDst, 8);
+    for (int i = 0; i < 16; ++i) tb.mem[d + 48 + i] = 0xee;
+    for (int i = 0; i < vec; ++i) tb.mem[kDst + i] = 0xa5;
 
-  // one job at a time, so only the injected job is in flight
-  uint32_t tail = 0;
-  for (int j = 0; j < jobs; ++j) {
-    const Case& c = cases[j];
+    uint32_t status = 0;
+    for (int i = 0; i < 3000 && !(status & 1); ++i) status = tb.lite_read(0x00c);
+    tb.check(status & 1, "zeroization completes");
+    tb.check(!tb.top->alarm && tb.top->alarm_cause == 0, "no alarm after reset");
+    tb.check(tb.lite_write(ring + 0x00, uint32_t(kRingBase)) == 0, "BASE_LO written");
+    tb.check(tb.lite_write(ring + 0x08, 3) == 0, "SIZE written");
+    tb.check(tb.lite_write(ring + 0x18, uint32_t(kWinBase)) == 0, "WIN_BASE_LO written");
+    tb.check(tb.lite_write(ring + 0x20, uint32_t(kWinLimit)) == 0, "WIN_LIMIT_LO written");
+    tb.check(tb.lite_write(ring + 0x2c, 1) == 0, "ring enable accepted");
     tb.check(tb.lite_write(ring + 0x0c, 1) == 0, "doorbell accepted");
+
     bool injected = false;
     int running = 0;
-    for (int i = 0; i < 200000 && tail < uint32_t(j + 1); ++i) {
+    uint32_t tail = 0;
+    for (int i = 0; i < 200000 && tail < 1; ++i) {
       tb.step();
       if (c.inject && !injected) {
-        running = unit_running(tb.top->rootp, c.busy_state) ? running + 1 : 0;
+        if (c.when == kDrain) {
+          running = tb.aw_first_valid.count(kDst) ? running + 1 : 0;
+        } else {
+          running = unit_running(tb.top->rootp, c.when) ? running + 1 : 0;
+        }
         if (running == c.delay) {
           c.inject(tb.top->rootp);
           injected = true;
@@ -318,31 +338,39 @@ int main(int argc, char** argv) {
       }
       if ((i & 63) == 0) tail = tb.lite_read(ring + 0x14);
     }
-    std::printf("%s:\n", c.name);
-    tb.check(tail == uint32_t(j + 1), "job completes, no hang");
-    if (c.inject) tb.check(injected, "state register flipped while its unit ran");
+    tb.check(tail == 1, "job completes, no hang");
+    if (c.inject) tb.check(injected, "state register flipped at its point");
 
-    uint64_t d = kRingBase + 64 * j;
     uint64_t rec = tb.get_le(d + 48, 8);
     unsigned code = (rec >> 8) & 0xff;
     unsigned want = c.inject ? 0x13 : 0x00;
-    std::printf("record %d: %016llx, code 0x%02x, expected 0x%02x\n", j, (unsigned long long)rec, code, want);
-    tb.check((rec & 0xff) == 1 && code == want && ((rec >> 16) & 0xffff) == uint32_t(j) &&
-                 (rec >> 32) == 0xfa010000u + j && tb.get_le(d + 56, 8) == 0,
+    std::printf("record: %016llx, code 0x%02x, expected 0x%02x\n", (unsigned long long)rec, code, want);
+    tb.check((rec & 0xff) == 1 && code == want && ((rec >> 16) & 0xffff) == 0 &&
+                 (rec >> 32) == 0xfa010000u && tb.get_le(d + 56, 8) == 0,
              "record fields");
     std::vector<uint8_t> out(vec);
-    for (int i = 0; i < vec; ++i) out[i] = tb.peek(kDst + 0x100 * j + i);
+    for (int i = 0; i < vec; ++i) out[i] = tb.peek(kDst + i);
     if (c.inject) {
       bool zero = true;
       for (uint8_t b : out) zero &= b == 0;
       tb.check(zero, "destination rewritten with zeros");
+      tb.check(tb.top->alarm && tb.top->alarm_cause == 0x01, "alarm raised with the state cause");
+      tb.check(tb.lite_read(0x080 + 4 * 0x13) == 1, "ERRCNT[FAULT] counts the job");
+
+      // dispatch stays stopped and the alarm holds
+      size_t reads_seen = tb.ar_cycle.size();
+      tb.check(tb.lite_write(ring + 0x0c, 1) == 0, "second doorbell accepted");
+      for (int i = 0; i < 4000; ++i) tb.step();
+      tb.check(tb.ar_cycle.size() == reads_seen, "no descriptor fetched after the alarm");
+      tb.check(tb.lite_read(ring + 0x14) == 1, "TAIL holds after the alarm");
+      tb.check(tb.top->alarm && tb.top->alarm_cause == 0x01, "alarm and cause held until reset");
     } else {
       BN_bin2bn(out.data(), vec, got);
       tb.check(BN_cmp(got, expect) == 0, "result equals m^e mod N");
+      tb.check(!tb.top->alarm, "no alarm");
+      tb.check(tb.lite_read(0x080) == 1, "ERRCNT[0] counts the clean job");
     }
   }
-  tb.check(tb.lite_read(0x080 + 4 * 0x13) == jobs - 1, "ERRCNT[FAULT] counts the faulted jobs");
-  tb.check(tb.lite_read(0x080) == 1, "ERRCNT[0] counts the clean job");
 
   BN_free(got);
   BN_free(expect);
