@@ -1,6 +1,8 @@
 `include "rpk_defs.vh"
 
-module rpk_addsub_lane (
+module rpk_addsub_lane #(
+    parameter ENTROPY = 0
+) (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    cmd_valid,
@@ -24,6 +26,9 @@ module rpk_addsub_lane (
     output wire [ `RPK_OPM_AW-1:0] mem_addr,
     output wire [ `RPK_WORD_W-1:0] mem_wdata,
     input  wire [ `RPK_WORD_W-1:0] mem_rdata,
+    input  wire                    ent_valid,
+    input  wire [ `RPK_WORD_W-1:0] ent_data,
+    output wire                    ent_pop,
     output wire                    fault_swap,
     output wire                    fault_cmd,
     input  wire                    zeroize
@@ -134,7 +139,7 @@ module rpk_addsub_lane (
 
   // done holds busy for its own cycle, so the unit accepts from the next one
   assign busy = busy_reg || done_reg || done_internal_reg;
-  assign op_legal = (cmd_op <= `RPK_LANE_CONST);
+  assign op_legal = (cmd_op <= `RPK_LANE_CONST) || ((ENTROPY != 0) && (cmd_op == `RPK_LANE_ENT));
   assign m_legal = (cmd_m != {`RPK_M_W{1'b0}}) && (cmd_m <= `RPK_MAX_M);
   assign accept = cmd_valid && !busy && op_legal && m_legal && !zeroize;
   assign issue_k = reads_per_word(cmd_op);
@@ -153,6 +158,7 @@ module rpk_addsub_lane (
   wire op_probe;
   wire op_const;
   wire op_cmp;
+  wire op_ent;
 
   assign op_sub = (op_reg == `RPK_LANE_SUB) || (op_reg == `RPK_LANE_MODSUB) ||
                   (op_reg == `RPK_LANE_CMP);
@@ -164,6 +170,7 @@ module rpk_addsub_lane (
   assign op_probe = (op_reg == `RPK_LANE_PROBE);
   assign op_const = (op_reg == `RPK_LANE_CONST);
   assign op_cmp = (op_reg == `RPK_LANE_CMP);
+  assign op_ent = (ENTROPY != 0) && (op_reg == `RPK_LANE_ENT);
 
   // pass windows
   wire                reading;
@@ -198,11 +205,16 @@ module rpk_addsub_lane (
   wire [WORD_W-1:0] use_t_mask;
   wire [WORD_W-1:0] write_word;
   wire [WORD_W-1:0] const_word;
+  wire [WORD_W-1:0] ent_word;
 
   assign use_t = (op_mod_add && (s_carry_reg || t_carry_reg)) || (op_mod_sub && !s_carry_reg);
   assign use_t_mask = {WORD_W{use_t}};
   assign const_word = {{(WORD_W - 1) {1'b0}}, imm_reg && (write_word_reg == {IDX_W{1'b0}})};
+  // an entropy word that is not there is written as zero and not popped
+  assign ent_pop = writing && op_ent && ent_valid;
+  assign ent_word = ent_data & {WORD_W{ent_pop}};
   assign write_word = op_const ? const_word :
+                      op_ent ? ent_word :
                       (s_buf[write_word_reg] & ~use_t_mask) | (t_buf[write_word_reg] & use_t_mask);
 
   // control

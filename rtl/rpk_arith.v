@@ -25,13 +25,20 @@ module rpk_arith (
     output wire [ `RPK_OPM_AW-1:0] mem_addr,
     output wire [ `RPK_WORD_W-1:0] mem_wdata,
     input  wire [ `RPK_WORD_W-1:0] mem_rdata,
+    input  wire                    key_mem_en,
+    input  wire                    key_mem_we,
+    input  wire [ `RPK_OPM_AW-1:0] key_mem_addr,
+    input  wire [ `RPK_WORD_W-1:0] key_mem_wdata,
+    input  wire                    ent_valid,
+    input  wire [ `RPK_WORD_W-1:0] ent_data,
+    output wire                    ent_pop,
     output wire                    fault_swap,
     output wire                    fault_cmd,
     input  wire                    zeroize,
     output wire                    zeroize_busy
 );
 
-  localparam CLIENTS = 3;
+  localparam CLIENTS = 4;
 
   // constant unit commands to a multiplier
   wire                    mmc_valid;
@@ -84,9 +91,9 @@ module rpk_arith (
   wire [ `RPK_OPM_AW-1:0] client_addr         [0:CLIENTS-1];
   wire [ `RPK_WORD_W-1:0] client_wdata        [0:CLIENTS-1];
 
-  wire [     CLIENTS-1:0] client_fault_swap;
-  wire [     CLIENTS-1:0] client_fault_cmd;
-  wire [     CLIENTS-1:0] client_zeroize_busy;
+  wire [             2:0] client_fault_swap;
+  wire [             2:0] client_fault_cmd;
+  wire [             2:0] client_zeroize_busy;
 
   // command decode
   assign port_mm0   = cmd_valid && (cmd_unit == `RPK_UNIT_MM0);
@@ -252,21 +259,32 @@ module rpk_arith (
       .mmc_sel     (mmc_sel),
       .mmc_yone    (mmc_yone),
       .mmc_done    (mmc_done),
+      .ent_valid   (ent_valid),
+      .ent_data    (ent_data),
+      .ent_pop     (ent_pop),
       .fault_swap  (client_fault_swap[2]),
       .fault_cmd   (client_fault_cmd[2]),
       .zeroize     (zeroize),
       .zeroize_busy(client_zeroize_busy[2])
   );
 
+  // key store
+  assign client_en[3] = key_mem_en;
+  assign client_we[3] = key_mem_we;
+  assign client_addr[3] = key_mem_addr;
+  assign client_wdata[3] = key_mem_wdata;
+
   // memory port, one client per cycle by schedule
   assign mem_en = |client_en;
   assign mem_we = |(client_en & client_we);
   assign mem_addr = ({`RPK_OPM_AW{client_en[0]}} & client_addr[0]) |
                     ({`RPK_OPM_AW{client_en[1]}} & client_addr[1]) |
-                    ({`RPK_OPM_AW{client_en[2]}} & client_addr[2]);
+                    ({`RPK_OPM_AW{client_en[2]}} & client_addr[2]) |
+                    ({`RPK_OPM_AW{client_en[3]}} & client_addr[3]);
   assign mem_wdata = ({`RPK_WORD_W{client_en[0]}} & client_wdata[0]) |
                      ({`RPK_WORD_W{client_en[1]}} & client_wdata[1]) |
-                     ({`RPK_WORD_W{client_en[2]}} & client_wdata[2]);
+                     ({`RPK_WORD_W{client_en[2]}} & client_wdata[2]) |
+                     ({`RPK_WORD_W{client_en[3]}} & client_wdata[3]);
 
   assign fault_swap = |client_fault_swap;
   assign fault_cmd = |client_fault_cmd;

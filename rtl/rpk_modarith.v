@@ -40,6 +40,9 @@ module rpk_modarith (
     output wire [  `RPK_SEL_W-1:0] mmc_sel,
     output wire [             1:0] mmc_yone,
     input  wire                    mmc_done,
+    input  wire                    ent_valid,
+    input  wire [            63:0] ent_data,
+    output wire                    ent_pop,
     output wire                    fault_swap,
     output wire                    fault_cmd,
     input  wire                    zeroize,
@@ -132,7 +135,9 @@ module rpk_modarith (
   assign lane0_n = const_lane_hold ? const_lane_n : cmd_n;
   assign lane0_d = const_lane_hold ? const_lane_d : cmd_d;
 
-  rpk_addsub_lane u_lane0 (
+  rpk_addsub_lane #(
+      .ENTROPY(1)
+  ) u_lane0 (
       .clk          (clk),
       .rst_n        (rst_n),
       .cmd_valid    (lane0_valid),
@@ -156,6 +161,9 @@ module rpk_modarith (
       .mem_addr     (lane0_mem_addr),
       .mem_wdata    (lane0_mem_wdata),
       .mem_rdata    (mem_rdata),
+      .ent_valid    (ent_valid),
+      .ent_data     (ent_data),
+      .ent_pop      (ent_pop),
       .fault_swap   (lane0_fault_swap),
       .fault_cmd    (lane0_fault_cmd),
       .zeroize      (zeroize)
@@ -164,6 +172,7 @@ module rpk_modarith (
   // lane 1 never runs internal commands
   /* verilator lint_off UNUSEDSIGNAL */
   wire              lane1_done_internal;
+  wire              lane1_ent_pop;
   /* verilator lint_on UNUSEDSIGNAL */
   wire              lane1_mem_en;
   wire              lane1_mem_we;
@@ -196,6 +205,9 @@ module rpk_modarith (
       .mem_addr     (lane1_mem_addr),
       .mem_wdata    (lane1_mem_wdata),
       .mem_rdata    (mem_rdata),
+      .ent_valid    (1'b0),
+      .ent_data     ({WORD_W{1'b0}}),
+      .ent_pop      (lane1_ent_pop),
       .fault_swap   (lane1_fault_swap),
       .fault_cmd    (lane1_fault_cmd),
       .zeroize      (zeroize)

@@ -1,6 +1,7 @@
 #ifndef MODARITH_HARNESS_H
 #define MODARITH_HARNESS_H
 
+#include <deque>
 #include <functional>
 #include <map>
 #include <set>
@@ -43,6 +44,11 @@ struct Harness {
   std::vector<int> writes;
   std::function<void()> before_edge;
 
+  // entropy buffer model: a word is offered while the queue is non-empty
+  std::deque<uint64_t> ent_words;
+  long ent_pops = 0;
+  long ent_bad_pops = 0;
+
   Harness(VerilatedContext* c, uint64_t seed, const char* name)
       : ctx(c), top(new Top(c)), rng(seed), mem(2048, 0), score(name) {
     for (auto& w : mem) w = rng();
@@ -79,8 +85,17 @@ struct Harness {
 
   void step() {
     top->mem_rdata = rd_valid[1] ? rd_data[1] : rng();
+    top->ent_valid = !ent_words.empty();
+    top->ent_data = ent_words.empty() ? rng() : ent_words.front();
     if (before_edge) before_edge();
     top->eval();
+    if (top->rst_n && top->ent_pop) {
+      ent_pops++;
+      if (ent_words.empty())
+        ent_bad_pops++;
+      else
+        ent_words.pop_front();
+    }
     done0 = top->done_lane0;
     done1 = top->done_lane1;
     donec = top->done_const;

@@ -23,7 +23,8 @@ enum {
   LANE_SEL = 6,
   LANE_DBL = 7,
   LANE_PROBE = 8,
-  LANE_CONST = 9
+  LANE_CONST = 9,
+  LANE_ENT = 10
 };
 enum { CONST_W = 0, CONST_RMODN = 1, CONST_R2 = 2, CONST_WMAC = 3 };
 enum { MM_LOAD = 0, MM_LOADW = 1, MM_MUL = 2, MM_LADDER = 3, MM_MUL_OUT = 4 };
@@ -60,7 +61,7 @@ inline long lane_latency(int op, long m) {
 
 inline const char* lane_name(int op) {
   static const char* names[] = {"MODADD", "MODSUB", "ADD",  "SUB",   "CMP",
-                                "COPY",   "SEL",    "DBL",  "PROBE", "CONST"};
+                                "COPY",   "SEL",    "DBL",  "PROBE", "CONST", "ENT"};
   return names[op];
 }
 

@@ -336,6 +336,86 @@ static void lane_parallel(Tb& tb) {
   tb.check(tb.top->rsp1_w0 == pw[0] && tb.top->rsp1_wtop == pw[m - 1], "parallel: lane 1 probe");
 }
 
+// LANE_ENT on lane 0: word i is the entropy word offered in its write cycle,
+// or zero, and only offered words are popped
+static void lane_ent_case(Tb& tb, long m, long avail, long late, int d) {
+  std::string tag = "ENT m=" + std::to_string(m) + " avail=" + std::to_string(avail) +
+                    (late >= 0 ? " late" : "");
+  tb.ent_words.clear();
+  std::vector<uint64_t> offered;
+  for (long i = 0; i < avail; i++) offered.push_back(tb.rng() | 1);
+  for (uint64_t w : offered) tb.ent_words.push_back(w);
+  uint64_t late_word = tb.rng() | 1;
+  std::vector<uint64_t> before = tb.mem;
+  Cmd c;
+  c.unit = UNIT_LANE0;
+  c.op = LANE_ENT;
+  c.m = static_cast<int>(m);
+  c.a = static_cast<int>(tb.rng() & 2047);
+  c.b = static_cast<int>(tb.rng() & 2047);
+  c.n = static_cast<int>(tb.rng() & 2047);
+  c.d = d;
+  long pops = tb.ent_pops;
+  long bad = tb.ent_bad_pops;
+  long faults = tb.faults_cmd + tb.faults_swap;
+  tb.writes.clear();
+  long start = tb.cycle;
+  tb.issue(c);
+  long lat = tb.done0 ? 0 : -1;
+  while (lat < 0 && tb.cycle - start < LIMIT) {
+    if (late >= 0 && tb.cycle - start == late) tb.ent_words.push_back(late_word);
+    tb.step();
+    if (tb.done0) lat = tb.cycle - 1 - start;
+  }
+  tb.check(lat == m + 6, tag + ": latency " + std::to_string(lat));
+  tb.check(tb.faults_cmd + tb.faults_swap == faults, tag + ": fault raised");
+  tb.check(tb.ent_bad_pops == bad, tag + ": pop without a word");
+  long popped = tb.ent_pops - pops;
+  check_writes(tb, d, m, tag);
+  std::vector<uint64_t> got = tb.get(d, m);
+  bool ok = true;
+  if (late < 0) {
+    tb.check(popped == std::min(avail, m), tag + ": pop count " + std::to_string(popped));
+    for (long i = 0; i < m; i++) ok = ok && got[i] == (i < avail ? offered[i] : 0);
+    tb.check(static_cast<long>(tb.ent_words.size()) == avail - std::min(avail, m),
+             tag + ": words left in the buffer");
+  } else {
+    // the late word lands in exactly one position, every other word is zero
+    long hits = 0;
+    for (long i = 0; i < m; i++) {
+      if (got[i] == late_word) hits++;
+      else ok = ok && got[i] == 0;
+    }
+    tb.check(hits == popped && popped == 1 && tb.ent_words.empty(), tag + ": late word popped once");
+  }
+  tb.check(ok, tag + ": words written");
+  for (long i = 0; i < m; i++) before[(d + i) & 2047] = tb.mem[(d + i) & 2047];
+  tb.check(before == tb.mem, tag + ": memory outside d changed");
+  tb.ent_words.clear();
+}
+
+static void lane_ent(Tb& tb) {
+  for (int m : M_SET) {
+    lane_ent_case(tb, m, m, -1, BASE_D);
+    lane_ent_case(tb, m, m + 3, -1, BASE_S);
+    lane_ent_case(tb, m, 0, -1, BASE_D);
+    lane_ent_case(tb, m, static_cast<long>(tb.rng() % m), -1, BASE_D);
+    lane_ent_case(tb, m, 0, 3 + static_cast<long>(tb.rng() % m), BASE_D);
+  }
+  lane_ent_case(tb, 1, 1, -1, BASE_D + 9);
+  lane_ent_case(tb, 2, 0, -1, 2047);
+
+  // words on offer are left alone by every other command and by lane 1
+  for (int i = 0; i < 4; i++) tb.ent_words.push_back(tb.rng());
+  long pops = tb.ent_pops;
+  Bn n = rand_modulus(tb, 4, 256);
+  lane_case(tb, 1, LANE_CONST, 4, n, n, n, 0, 1, BASE_D);
+  lane_case(tb, 0, LANE_MODADD, 4, rand_below(tb, n, 4), rand_below(tb, n, 4), n, 0, 0, BASE_D);
+  lane_case(tb, 0, LANE_COPY, 4, n, n, n, 0, 0, BASE_D);
+  tb.check(tb.ent_pops == pops, "ENT: pop outside LANE_ENT");
+  tb.ent_words.clear();
+}
+
 static void faults(Tb& tb) {
   Cmd c;
   c.unit = UNIT_LANE0;
@@ -385,7 +465,7 @@ static void faults(Tb& tb) {
   for (int i = 0; i < 200; i++) tb.step();
 
   // illegal operation and lengths
-  int bad_ops[][3] = {{UNIT_LANE0, 10, 4}, {UNIT_LANE1, 15, 4}, {UNIT_LANE0, LANE_ADD, 0},
+  int bad_ops[][3] = {{UNIT_LANE0, 11, 4}, {UNIT_LANE1, LANE_ENT, 4}, {UNIT_LANE1, 15, 4}, {UNIT_LANE0, LANE_ADD, 0},
                       {UNIT_LANE1, LANE_ADD, 65}, {UNIT_CONST, 4, 4}, {UNIT_CONST, CONST_RMODN, 0}};
   for (auto& bad : bad_ops) {
     before = tb.faults_cmd;
@@ -733,6 +813,7 @@ int main(int argc, char** argv) {
   lane_random(tb);
   lane_directed(tb);
   lane_parallel(tb);
+  lane_ent(tb);
   faults(tb);
 
   // W, with the edge values of n0
