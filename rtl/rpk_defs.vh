@@ -316,5 +316,56 @@
 // fault monitor
 
 // exponentiation sequencer
+// check results reach the gate as codes, one per compare of the private schedule
+`define RPK_XCHK_W          8
+`define RPK_XCHK_PASS       8'hc3
+`define RPK_XCHK_FAIL       8'h3c
+`define RPK_XCHK_SLOTS      7
+// private check ladders run over the low bits of e
+`define RPK_XSEQ_E_BITS     17
+// private program fields; unit 6 is the sequencer's own delay timer
+`define RPK_XU_TIMER        3'd6
+`define RPK_XU_NONE         3'd7
+`define RPK_XU_MASK_W       7
+`define RPK_XPC_W           8
+`define RPK_XMK_W           3
+`define RPK_XMK_M           3'd0
+`define RPK_XMK_K           3'd1
+`define RPK_XMK_K1          3'd2
+`define RPK_XMK_K2          3'd3
+`define RPK_XMK_ONE         3'd4
+`define RPK_XMK_TWO         3'd5
+`define RPK_XOFF_W          2
+`define RPK_XOFF_NONE       2'd0
+`define RPK_XOFF_K          2'd1
+`define RPK_XOFF_I          2'd2
+`define RPK_XOFF_WORD       2'd3
+`define RPK_XSW_W           2
+`define RPK_XSW_NONE        2'd0
+`define RPK_XSW_P           2'd1
+`define RPK_XSW_Q           2'd2
+`define RPK_XCAP_W          3
+`define RPK_XCAP_NONE       3'd0
+`define RPK_XCAP_NEXT       3'd1
+`define RPK_XCAP_CMP        3'd2
+`define RPK_XCAP_CHK        3'd3
+`define RPK_XCAP_EXP        3'd4
+`define RPK_XCOND_W         2
+`define RPK_XCOND_NONE      2'd0
+`define RPK_XCOND_PREF      2'd1
+`define RPK_XCOND_CMP       2'd2
+`define RPK_XLK_W           3
+`define RPK_XLK_MAIN        3'd0
+`define RPK_XLK_CHECK       3'd1
+`define RPK_XLK_WORDS       3'd2
+`define RPK_XLK_DBL         3'd3
+`define RPK_XLK_SQR         3'd4
+`define RPK_XENT_W          2
+`define RPK_XENT_NONE       2'd0
+`define RPK_XENT_PLAIN      2'd1
+`define RPK_XENT_NEXT       2'd2
+`define RPK_XENT_EXP        2'd3
+`define RPK_XSQUARINGS      8
+`define RPK_XCNT_W          13
 
 `endif

@@ -15,6 +15,7 @@ module rpk_expseq (
     output wire [ `RPK_GATE_W-1:0] gate_n,
     output wire                    fault_state,
     output wire                    fault_counter,
+    output wire                    fault_bits,
     output wire                    cmd_valid,
     output wire [ `RPK_UNIT_W-1:0] cmd_unit,
     output wire [`RPK_CMDOP_W-1:0] cmd_op,
@@ -29,12 +30,9 @@ module rpk_expseq (
     output wire [             1:0] cmd_yone,
     output wire                    cmd_imm,
     input  wire [  `RPK_UNITS-1:0] unit_done,
-    // lane responses are not used by the public schedule
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`RPK_LFLAG_W-1:0] rsp_flags,
     input  wire [ `RPK_WORD_W-1:0] rsp_w0,
     input  wire [ `RPK_WORD_W-1:0] rsp_wtop
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam STATE_W = 2;
@@ -99,6 +97,34 @@ module rpk_expseq (
   wire                    issue;
   wire                    swap_t;
   wire                    swap_f;
+  wire                    private_op;
+  wire                    start_public;
+  wire                    start_private;
+  wire                    private_done;
+  wire                    private_finishing;
+  wire                    private_active;
+  wire                    private_pass;
+  wire                    private_fault_state;
+  wire                    private_fault_counter;
+  wire                    private_valid;
+  wire [ `RPK_UNIT_W-1:0] private_unit;
+  wire [`RPK_CMDOP_W-1:0] private_op_code;
+  wire [    `RPK_M_W-1:0] private_m;
+  wire [ `RPK_OPM_AW-1:0] private_a;
+  wire [ `RPK_OPM_AW-1:0] private_b;
+  wire [ `RPK_OPM_AW-1:0] private_n;
+  wire [ `RPK_OPM_AW-1:0] private_d;
+  wire [  `RPK_SEL_W-1:0] private_sel;
+  wire                    private_swap_t;
+  wire                    private_swap_f;
+  wire [             1:0] private_yone;
+  wire                    private_imm;
+
+
+  // the private operations run their own program, every other opcode the public one
+  assign private_op = (opcode == `RPK_OP_RSA_CRT) || (opcode == `RPK_OP_DH_MODEXP);
+  assign start_public = start && !private_op;
+  assign start_private = start && private_op;
 
   assign state_mismatch = (state_reg != ~state_n_reg) || (step_reg != ~step_n_reg);
   assign counter_mismatch = (up_reg + down_reg) != COUNT_LAST;
@@ -115,7 +141,7 @@ module rpk_expseq (
     step_next  = step_reg;
     case (state_reg)
       S_IDLE: begin
-        if (start) begin
+        if (start_public) begin
           state_next = S_ISSUE;
           step_next  = STEP_CONST_W;
         end
@@ -165,7 +191,7 @@ module rpk_expseq (
   always @(*) begin
     up_next   = up_reg;
     down_next = down_reg;
-    if ((state_reg == S_IDLE) && start) begin
+    if ((state_reg == S_IDLE) && start_public) begin
       up_next   = {COUNT_W{1'b0}};
       down_next = COUNT_LAST;
     end else if ((state_reg == S_WAIT) && ladder && step_done && !last_ladder) begin
@@ -192,7 +218,7 @@ module rpk_expseq (
     if (!rst_n) begin
       bits_t_reg <= {BITS_W{1'b0}};
       bits_f_reg <= {BITS_W{1'b1}};
-    end else if ((state_reg == S_IDLE) && start) begin
+    end else if ((state_reg == S_IDLE) && start_public) begin
       bits_t_reg <= {1'b0, exp_word[E_BITS-1:0], 1'b0};
       bits_f_reg <= ~{1'b0, exp_word[E_BITS-1:0], 1'b0};
     end else if ((state_reg == S_WAIT) && ladder && step_done) begin
@@ -209,7 +235,7 @@ module rpk_expseq (
   always @(posedge clk) begin
     if (!rst_n) begin
       m_reg <= {`RPK_M_W{1'b0}};
-    end else if ((state_reg == S_IDLE) && start) begin
+    end else if ((state_reg == S_IDLE) && start_public) begin
       m_reg <= {job_class[3:0], 3'b000};
     end
   end
@@ -219,7 +245,7 @@ module rpk_expseq (
     if (!rst_n) begin
       job_fault_reg <= 1'b1;
       job_clean_reg <= 1'b0;
-    end else if ((state_reg == S_IDLE) && start) begin
+    end else if ((state_reg == S_IDLE) && start_public) begin
       job_fault_reg <= (opcode != `RPK_OP_RSA_PUBLIC);
       job_clean_reg <= (opcode == `RPK_OP_RSA_PUBLIC);
     end else if (state_mismatch || counter_mismatch) begin
@@ -232,9 +258,12 @@ module rpk_expseq (
     if (!rst_n) begin
       gate_reg   <= `RPK_GATE_SHUT;
       gate_n_reg <= ~`RPK_GATE_SHUT;
-    end else if ((state_reg == S_IDLE) && start) begin
+    end else if (start) begin
       gate_reg   <= `RPK_GATE_SHUT;
       gate_n_reg <= ~`RPK_GATE_SHUT;
+    end else if (private_finishing) begin
+      gate_reg   <= private_pass ? `RPK_GATE_OPEN : `RPK_GATE_SHUT;
+      gate_n_reg <= private_pass ? ~`RPK_GATE_OPEN : ~`RPK_GATE_SHUT;
     end else if ((state_reg == S_WAIT) && (step_reg == STEP_OUT) && step_done) begin
       gate_reg   <= (job_fault_reg || state_mismatch || counter_mismatch) ?
                     `RPK_GATE_SHUT : `RPK_GATE_OPEN;
@@ -252,6 +281,39 @@ module rpk_expseq (
       fault_counter_reg <= counter_mismatch;
     end
   end
+
+  // private operations
+  rpk_expseq_run u_run (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start_private),
+      .crt          (opcode == `RPK_OP_RSA_CRT),
+      .job_class    (job_class),
+      .done         (private_done),
+      .finishing    (private_finishing),
+      .active       (private_active),
+      .pass         (private_pass),
+      .fault_state  (private_fault_state),
+      .fault_counter(private_fault_counter),
+      .fault_bits   (fault_bits),
+      .cmd_valid    (private_valid),
+      .cmd_unit     (private_unit),
+      .cmd_op       (private_op_code),
+      .cmd_m        (private_m),
+      .cmd_a        (private_a),
+      .cmd_b        (private_b),
+      .cmd_n        (private_n),
+      .cmd_d        (private_d),
+      .cmd_sel      (private_sel),
+      .cmd_swap_t   (private_swap_t),
+      .cmd_swap_f   (private_swap_f),
+      .cmd_yone     (private_yone),
+      .cmd_imm      (private_imm),
+      .unit_done    (unit_done),
+      .rsp_flags    (rsp_flags),
+      .rsp_w0       (rsp_w0),
+      .rsp_wtop     (rsp_wtop)
+  );
 
   // schedule
   always @(*) begin
@@ -295,24 +357,24 @@ module rpk_expseq (
     endcase
   end
 
-  assign cmd_valid = issue;
-  assign cmd_unit = step_unit;
-  assign cmd_op = step_op;
-  assign cmd_m = m_reg;
-  assign cmd_a = step_a;
-  assign cmd_b = `RPK_LAY_PUB_SCR;
-  assign cmd_n = `RPK_LAY_PUB_N;
-  assign cmd_d = step_d;
-  assign cmd_sel = step_sel;
-  assign cmd_swap_t = swap_t;
-  assign cmd_swap_f = swap_f;
-  assign cmd_yone = step_yone;
-  assign cmd_imm = 1'b0;
+  assign cmd_valid = issue || private_valid;
+  assign cmd_unit = private_active ? private_unit : step_unit;
+  assign cmd_op = private_active ? private_op_code : step_op;
+  assign cmd_m = private_active ? private_m : m_reg;
+  assign cmd_a = private_active ? private_a : step_a;
+  assign cmd_b = private_active ? private_b : `RPK_LAY_PUB_SCR;
+  assign cmd_n = private_active ? private_n : `RPK_LAY_PUB_N;
+  assign cmd_d = private_active ? private_d : step_d;
+  assign cmd_sel = private_active ? private_sel : step_sel;
+  assign cmd_swap_t = private_active ? private_swap_t : swap_t;
+  assign cmd_swap_f = private_active ? private_swap_f : swap_f;
+  assign cmd_yone = private_active ? private_yone : step_yone;
+  assign cmd_imm = private_active && private_imm;
 
-  assign done = (state_reg == S_FINISH);
+  assign done = (state_reg == S_FINISH) || private_done;
   assign gate = gate_reg;
   assign gate_n = gate_n_reg;
-  assign fault_state = fault_state_reg;
-  assign fault_counter = fault_counter_reg;
+  assign fault_state = fault_state_reg || private_fault_state;
+  assign fault_counter = fault_counter_reg || private_fault_counter;
 
 endmodule

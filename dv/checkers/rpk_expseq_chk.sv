@@ -12,7 +12,10 @@ module rpk_expseq_chk (
     input logic                    cmd_valid,
     input logic [ `RPK_UNIT_W-1:0] cmd_unit,
     input logic [`RPK_CMDOP_W-1:0] cmd_op,
-    input logic [             1:0] state_reg
+    input logic                    cmd_swap_t,
+    input logic                    cmd_swap_f,
+    input logic [             1:0] state_reg,
+    input logic                    private_active
 );
 
   localparam logic [1:0] S_IDLE = 2'd0;
@@ -22,6 +25,7 @@ module rpk_expseq_chk (
 
   int issued;
   int ladders;
+  logic public_job;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -33,13 +37,20 @@ module rpk_expseq_chk (
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) public_job <= 1'b0;
+    else if (start) public_job <= (opcode != `RPK_OP_RSA_CRT) && (opcode != `RPK_OP_DH_MODEXP);
+  end
+
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> (state_reg == S_IDLE))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start |-> (state_reg == S_IDLE) && !private_active)
   else $error("sequencer started while running");
 
-  a_start_public :
+  a_start_opcode :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start |-> (opcode == `RPK_OP_RSA_PUBLIC) &&
+    start |-> ((opcode == `RPK_OP_RSA_PUBLIC) || (opcode == `RPK_OP_RSA_CRT) ||
+               (opcode == `RPK_OP_DH_MODEXP)) &&
               (job_class >= `RPK_CLASS_MIN) && (job_class <= `RPK_CLASS_MAX))
   else $error("sequencer started for opcode %0h class %0d", opcode, job_class);
 
@@ -47,11 +58,11 @@ module rpk_expseq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
 
   a_one_command :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |=> !cmd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (cmd_valid && public_job) |=> !cmd_valid);
 
   a_program_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done |-> (issued == COMMANDS) && (ladders == LADDERS))
+    (done && public_job) |-> (issued == COMMANDS) && (ladders == LADDERS))
   else $error("sequencer issued %0d commands, %0d ladder steps", issued, ladders);
 
   a_gate_pair :
@@ -60,4 +71,52 @@ module rpk_expseq_chk (
 
 endmodule
 
+module rpk_expseq_run_chk (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    start,
+    input logic                    crt,
+    input logic [`RPK_CLASS_W-1:0] job_class,
+    input logic                    done,
+    input logic                    cmd_valid,
+    input logic [ `RPK_UNIT_W-1:0] cmd_unit,
+    input logic [             6:0] busy_reg,
+    input logic [             1:0] state_reg
+);
+
+  int span;
+  int first_span[2][16];
+  logic job_crt;
+  logic [3:0] job_l;
+
+  initial begin
+    for (int o = 0; o < 2; o++) for (int l = 0; l < 16; l++) first_span[o][l] = 0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (start && (state_reg == 2'd0)) begin
+      span  <= 0;
+      job_crt <= crt;
+      job_l <= job_class[3:0];
+    end else begin
+      span <= span + 1;
+    end
+    if (done && first_span[job_crt][job_l] == 0) first_span[job_crt][job_l] <= span + 1;
+  end
+
+  // a unit gets a command only when the program saw its last done
+  a_issue_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !busy_reg[cmd_unit])
+  else $error("private command to busy unit %0d", cmd_unit);
+
+  // every job of one opcode and class takes the same number of cycles
+  a_fixed_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (done && (first_span[job_crt][job_l] != 0)) |-> (span + 1 == first_span[job_crt][job_l]))
+  else $error("private span %0d, earlier job of the class took %0d", span + 1,
+              first_span[job_crt][job_l]);
+
+endmodule
+
 bind rpk_expseq rpk_expseq_chk u_expseq_chk (.*);
+bind rpk_expseq_run rpk_expseq_run_chk u_run_chk (.*);

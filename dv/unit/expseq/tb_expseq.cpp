@@ -36,12 +36,14 @@ constexpr uint8_t kGateShut = 0x69;
 constexpr uint64_t kTimeout = 2000000;
 
 // bits of the testbench's fault vector
-constexpr int kFaultBits = 7;
+constexpr int kFaultBits = 8;
 constexpr int kFaultCounter = 0;
 constexpr int kFaultSeqState = 1;
 constexpr int kFaultValState = 2;
 constexpr int kFaultCmd = 3;
 constexpr int kFaultSwap = 4;
+constexpr int kFaultDed = 6;
+constexpr int kFaultExpBits = 7;
 
 // latencies as the specification gives them
 long ceil4(long m) { return (m + 3) / 4; }
@@ -131,6 +133,9 @@ class Bench {
   void reset() {
     top_->rst_n = 0;
     top_->start = 0;
+    top_->seq_start = 0;
+    top_->ent_word0 = 0;
+    top_->ent_word1 = 0;
     top_->bd_en = 0;
     top_->bd_we = 0;
     for (int i = 0; i < 8; ++i) tick();
@@ -229,6 +234,52 @@ class Bench {
     return o;
   }
 
+  // a private job starts the sequencer directly; hook runs every cycle until it returns true
+  Outcome runPrivate(uint8_t opcode, int cls, uint64_t ent0, uint64_t ent1,
+                     const std::function<bool(Vtb_expseq*, uint64_t)>& hook = nullptr,
+                     uint64_t limit = 40000000) {
+    Outcome o;
+    top_->opcode = opcode;
+    top_->job_class = cls;
+    top_->ent_word0 = ent0;
+    top_->ent_word1 = ent1;
+    top_->seq_start = 1;
+    const uint64_t start_cycle = cycle_;
+    tick();
+    top_->seq_start = 0;
+    top_->eval();
+    bool hooked = hook == nullptr;
+    while (true) {
+      if (!hooked) hooked = hook(top_.get(), cycle_ - start_cycle);
+      if (top_->exp_done) {
+        o.t_seq = static_cast<long>(cycle_ - start_cycle);
+        o.gate = top_->gate;
+        o.gate_n = top_->gate_n;
+        o.finished = true;
+        tick();
+        break;
+      }
+      if (cycle_ - start_cycle > limit) break;
+      tick();
+    }
+    ent_popped_ = top_->ent_popped;
+    key_issues_ = top_->key_issues;
+    key_overlap_ = top_->key_overlap;
+    return o;
+  }
+
+  // one backdoor write in a cycle the arithmetic port leaves free
+  bool pokeWhenFree(int addr, uint64_t value) {
+    if (top_->port_busy) return false;
+    writeWord(addr, value);
+    return true;
+  }
+
+  Vtb_expseq* top() { return top_.get(); }
+  int entPopped() const { return ent_popped_; }
+  int keyIssues() const { return key_issues_; }
+  bool keyOverlap() const { return key_overlap_; }
+
   uint32_t faults() const { return faults_seen_; }
   uint64_t faultCycles(int bit) const { return fault_cycles_[bit]; }
   void clearFaults() {
@@ -247,6 +298,9 @@ class Bench {
   uint64_t cycle_ = 0;
   uint32_t faults_seen_ = 0;
   uint64_t fault_cycles_[kFaultBits] = {};
+  int ent_popped_ = 0;
+  int key_issues_ = 0;
+  bool key_overlap_ = false;
 };
 
 }  // namespace
@@ -306,6 +360,629 @@ uint8_t expectedErr(const Job& j) {
 
 }  // namespace
 
+
+namespace {
+
+// layout of the private operations
+constexpr int kPrvMsg = 0;
+constexpr int kPrvN = 64;
+constexpr int kPrvE = 128;
+constexpr int kPrvP = 192;
+constexpr int kPrvQ = 256;
+constexpr int kPrvDp = 320;
+constexpr int kPrvDq = 384;
+constexpr int kPrvQinv = 448;
+constexpr int kPrvAm = 512;
+constexpr int kPrvBm = 576;
+constexpr int kPrvRes = 640;
+constexpr int kPrvAmNew = 704;
+constexpr int kPrvBmNew = 768;
+constexpr int kPrvEnt = 832;
+constexpr int kPrvScr = 896;
+constexpr int kPrvLast = 2047;
+constexpr uint8_t kOpRsaCrt = 0x02;
+constexpr uint8_t kOpDh = 0x03;
+
+Bn bnNew() { return Bn(BN_new()); }
+Bn bnDup(const BIGNUM* v) { return Bn(BN_dup(v)); }
+
+Bn bnRandBelow(const BIGNUM* n) {
+  Bn r = bnNew();
+  BN_rand_range(r.get(), n);
+  return r;
+}
+
+// R = 2^(64 m) for the Montgomery domain of an m-word modulus
+Bn montR(int m) {
+  Bn r = bnNew();
+  BN_set_bit(r.get(), 64 * m);
+  return r;
+}
+
+Bn modMul(const BIGNUM* a, const BIGNUM* b, const BIGNUM* n, BN_CTX* c) {
+  Bn r = bnNew();
+  BN_mod_mul(r.get(), a, b, n, c);
+  return r;
+}
+
+Bn modExp(const BIGNUM* a, const BIGNUM* e, const BIGNUM* n, BN_CTX* c) {
+  Bn r = bnNew();
+  BN_mod_exp(r.get(), a, e, n, c);
+  return r;
+}
+
+Bn modInv(const BIGNUM* a, const BIGNUM* n, BN_CTX* c) { return Bn(BN_mod_inverse(nullptr, a, n, c)); }
+
+// a private job, with its inputs as the memory holds them and the expected outputs
+struct PrivJob {
+  std::string name;
+  int cls = 1;
+  bool crt = true;
+  Bn n, e, p, q, dp, dq, qinv, x;
+  Bn msg, am, bm;
+  uint64_t k0 = 0, k1 = 0;
+  bool expect_pass = true;
+  // expected results
+  Bn res, am_new, bm_new;
+};
+
+// the model of the blinding pair refresh: both values squared in the Montgomery domain
+void refreshPair(PrivJob& j, BN_CTX* c) {
+  const int m = 8 * j.cls;
+  Bn r = montR(m);
+  Bn rinv = modInv(r.get(), j.n.get(), c);
+  Bn a = modMul(j.am.get(), rinv.get(), j.n.get(), c);
+  Bn b = modMul(j.bm.get(), rinv.get(), j.n.get(), c);
+  Bn a2 = modMul(a.get(), a.get(), j.n.get(), c);
+  Bn b2 = modMul(b.get(), b.get(), j.n.get(), c);
+  j.am_new = modMul(a2.get(), r.get(), j.n.get(), c);
+  j.bm_new = modMul(b2.get(), r.get(), j.n.get(), c);
+}
+
+Bn genPrime(int bits) {
+  Bn p = bnNew();
+  // two top bits set keep the product at its full length
+  do {
+    BN_generate_prime_ex(p.get(), bits, 0, nullptr, nullptr, nullptr);
+  } while (!BN_is_bit_set(p.get(), bits - 2));
+  return p;
+}
+
+// an RSA key of class L with primes of pbits and qbits and public exponent e
+bool makeCrtKey(PrivJob& j, int pbits, int qbits, unsigned long e, BN_CTX* c) {
+  for (int tries = 0; tries < 50; ++tries) {
+    j.p = genPrime(pbits);
+    j.q = genPrime(qbits);
+    if (BN_cmp(j.p.get(), j.q.get()) == 0) continue;
+    j.n = bnNew();
+    BN_mul(j.n.get(), j.p.get(), j.q.get(), c);
+    Bn pm1 = bnDup(j.p.get());
+    BN_sub_word(pm1.get(), 1);
+    Bn qm1 = bnDup(j.q.get());
+    BN_sub_word(qm1.get(), 1);
+    j.e = bnNew();
+    BN_set_word(j.e.get(), e);
+    Bn dp(BN_mod_inverse(nullptr, j.e.get(), pm1.get(), c));
+    Bn dq(BN_mod_inverse(nullptr, j.e.get(), qm1.get(), c));
+    if (!dp || !dq) continue;
+    j.dp = std::move(dp);
+    j.dq = std::move(dq);
+    j.qinv = modInv(j.q.get(), j.p.get(), c);
+    return true;
+  }
+  return false;
+}
+
+void makePair(PrivJob& j, BN_CTX* c, bool consistent = true) {
+  const int m = 8 * j.cls;
+  Bn r = bnRandBelow(j.n.get());
+  Bn rr = montR(m);
+  Bn a = modExp(r.get(), j.e.get(), j.n.get(), c);
+  Bn b = modInv(r.get(), j.n.get(), c);
+  if (!consistent) {
+    Bn two = bnNew();
+    BN_set_word(two.get(), 2);
+    b = modMul(b.get(), two.get(), j.n.get(), c);
+  }
+  j.am = modMul(a.get(), rr.get(), j.n.get(), c);
+  j.bm = modMul(b.get(), rr.get(), j.n.get(), c);
+}
+
+void expectCrt(PrivJob& j, BN_CTX* c) {
+  Bn pm1 = bnDup(j.p.get());
+  BN_sub_word(pm1.get(), 1);
+  Bn qm1 = bnDup(j.q.get());
+  BN_sub_word(qm1.get(), 1);
+  Bn phi = bnNew();
+  BN_mul(phi.get(), pm1.get(), qm1.get(), c);
+  Bn d = modInv(j.e.get(), phi.get(), c);
+  j.res = modExp(j.msg.get(), d.get(), j.n.get(), c);
+  refreshPair(j, c);
+}
+
+PrivJob crtJob(const std::string& name, int cls, Rng& rng, BN_CTX* c, int pbits = 0, int qbits = 0,
+               unsigned long e = 65537) {
+  PrivJob j;
+  j.name = name;
+  j.cls = cls;
+  j.crt = true;
+  if (!pbits) pbits = qbits = 256 * cls;
+  if (!makeCrtKey(j, pbits, qbits, e, c)) {
+    fprintf(stderr, "no key for %s\n", name.c_str());
+    exit(2);
+  }
+  j.msg = bnRandBelow(j.n.get());
+  makePair(j, c);
+  j.k0 = rng.word();
+  j.k1 = rng.word();
+  return j;
+}
+
+PrivJob dhJob(const std::string& name, int cls, Rng& rng, BN_CTX* c, const BIGNUM* prime) {
+  PrivJob j;
+  j.name = name;
+  j.cls = cls;
+  j.crt = false;
+  const int m = 8 * cls;
+  j.n = bnDup(prime);
+  j.x = bnRandBelow(j.n.get());
+  j.msg = bnRandBelow(j.n.get());
+  Bn r = bnRandBelow(j.n.get());
+  Bn rr = montR(m);
+  Bn s = modExp(r.get(), j.x.get(), j.n.get(), c);
+  s = modInv(s.get(), j.n.get(), c);
+  j.am = modMul(r.get(), rr.get(), j.n.get(), c);
+  j.bm = modMul(s.get(), rr.get(), j.n.get(), c);
+  j.k0 = rng.word();
+  j.k1 = 0;
+  return j;
+}
+
+void expectDh(PrivJob& j, BN_CTX* c) {
+  j.res = modExp(j.msg.get(), j.x.get(), j.n.get(), c);
+  refreshPair(j, c);
+}
+
+// T_SEQ of the private operations as the specification gives it
+long tLane3(long m) { return 4 * m + 6; }
+long tLane2(long m) { return 3 * m + 6; }
+long tLane0(long m) { return m + 6; }
+long tWmac(long m) { return 3 * m + 13; }
+long tKey(long w) { return w + 6; }
+
+long tDelay(long m) { return 2 * m + 2; }
+
+// a product and its output on multiplier 0, the loads and output of multiplier 1 behind it
+long pairOut(long m) { return 1 + 2 * (tLoad(m) + 1) + (tMulOut(m) + 1); }
+// an output on multiplier 0, the delay, and the output of multiplier 1
+long delayedOut(long m) { return 1 + (tDelay(m) + 1) + (tMulOut(m) + 1); }
+
+long expectedPrivateTSeq(bool crt, long cls) {
+  const long mm = 8 * cls;
+  if (crt) {
+    const long k = 4 * cls;
+    const long steps = 64 * (k + 1) + 1;
+    long t = (tProbe(1) + 1) + 3 * (tConstW() + 1) + 2 * (tLoad(mm) + 1) + 2 * (tLoadW() + 1);
+    t += 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1);
+    t += (tLane3(mm) + 1) + 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1) + (tLane3(mm) + 1) +
+         (tRmodn(mm) + 1);
+    t += 2 * (tLoad(k) + 1) + 2 * (tLoadW() + 1) + 2 * ((tRmodn(k) + 1) + (k / 4) * (tDbl(k) + 1)) +
+         2 * (tLoad(k) + 1) + 8 * (tMul(k) + 1) + 1;
+    t += delayedOut(k) + 2 * (tLoad(k) + 1) + delayedOut(k);
+    t += (tLane0(2) + 1) + (tLane0(k) + 1) + 2 * (tLane2(k) + 1) + 2 * (tWmac(k) + 1);
+    t += 8 * (tLoad(k) + 1) + delayedOut(k) + 2 * (tLane3(k) + 1) + 4 * (tLoad(k) + 1) + (tProbe(k + 2) + 1) + 1;
+    t += steps * (tMul(k) + 1) + 1 + (tProbe(k + 2) + 1);
+    t += (tLoad(k) + 1) + (tMulOut(k) + 1) + 2 * (tLoad(k) + 1) + (tMulOut(k) + 1) + (tLane3(k) + 1) +
+         2 * (tLoad(k) + 1) + (tMulOut(k) + 1) + k * (tWmac(k) + 1);
+    t += 2 * (tLoad(mm) + 1) + 2 * (tLoadW() + 1) + 4 * (tLoad(mm) + 1) + 1 +
+         18 * (tMul(mm) + 1) + 1 + 1 + delayedOut(mm) + 2 * (tCmp(mm) + 1);
+    t += 2 * (tLoad(mm) + 1) + 1 + 2 * (tLoad(mm) + 1) + (tMul(mm) + 1) + (tMulOut(mm) + 1) +
+         (tCmp(mm) + 1) + 1;
+    return t;
+  }
+  const long steps = 64 * (mm + 1) + 1;
+  long t = (tConstW() + 1) + 2 * (tLoad(mm) + 1) + 2 * (tLoadW() + 1);
+  t += 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1);
+  t += (tLane3(mm) + 1) + 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1) + (tLane3(mm) + 1);
+  t += (tRmodn(mm) + 1) + (mm / 4) * (tDbl(mm) + 1) + (tLoad(mm) + 1) + 8 * (tMul(mm) + 1) +
+       (tMulOut(mm) + 1) + (tLoad(mm) + 1) + (tMulOut(mm) + 1);
+  t += (tLane0(1) + 1) + (tLane0(mm) + 1) + (tLane2(mm) + 1) + (tWmac(mm) + 1);
+  t += 4 * (tLoad(mm) + 1) + (tProbe(1) + 1) + 1;
+  t += steps * (tMul(mm) + 1) + 1 + (tProbe(1) + 1);
+  t += 2 * (tLoad(mm) + 1) + 1 + 2 * (tMulOut(mm) + 1) + 2 * (tCmp(mm) + 1) + 1;
+  return t;
+}
+
+}  // namespace
+
+
+namespace {
+
+void putBn(Bench& bench, int addr, const BIGNUM* v, int words) {
+  bench.writeVec(addr, wordsFromBn(v, words));
+}
+
+void loadPrivate(Bench& bench, Rng& rng, const PrivJob& j) {
+  const int m = 8 * j.cls;
+  const int k = 4 * j.cls;
+  for (int a = 0; a <= kPrvLast; a += kVecWords) bench.writeVec(a, rng.words(kVecWords));
+  putBn(bench, kPrvMsg, j.msg.get(), m);
+  putBn(bench, kPrvN, j.n.get(), m);
+  if (j.crt) {
+    putBn(bench, kPrvE, j.e.get(), 1);
+    putBn(bench, kPrvP, j.p.get(), k);
+    putBn(bench, kPrvQ, j.q.get(), k);
+    putBn(bench, kPrvDp, j.dp.get(), k);
+    putBn(bench, kPrvDq, j.dq.get(), k);
+    putBn(bench, kPrvQinv, j.qinv.get(), k);
+  } else {
+    putBn(bench, kPrvE, j.x.get(), m);
+  }
+  putBn(bench, kPrvAm, j.am.get(), m);
+  putBn(bench, kPrvBm, j.bm.get(), m);
+  bench.clearFaults();
+}
+
+// blinded exponent d + k (p - 1) as the sequencer writes it, words from 0
+Words blindedExponent(const BIGNUM* d, const BIGNUM* p, uint64_t k, int words, BN_CTX* c) {
+  Bn pm1 = bnDup(p);
+  BN_sub_word(pm1.get(), 1);
+  Bn kb = bnNew();
+  BN_set_word(kb.get(), k);
+  Bn v = bnNew();
+  BN_mul(v.get(), pm1.get(), kb.get(), c);
+  BN_add(v.get(), v.get(), d);
+  return wordsFromBn(v.get(), words);
+}
+
+struct PrivCheck {
+  bool expect_pass = true;
+  uint32_t allowed_faults = 0;
+  uint32_t required_faults = 0;
+  bool expect_finish = true;
+};
+
+class PrivateSuite {
+ public:
+  PrivateSuite(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& failed)
+      : bench_(bench), rng_(rng), c_(c), passed_(passed), failed_(failed) {}
+
+  void run(const PrivJob& j, const PrivCheck& want = PrivCheck(),
+           const std::function<bool(Vtb_expseq*, uint64_t)>& hook = nullptr) {
+    const int m = 8 * j.cls;
+    loadPrivate(bench_, rng_, j);
+    const auto o = bench_.runPrivate(j.crt ? kOpRsaCrt : kOpDh, j.cls, j.k0, j.k1, hook,
+                                     want.expect_finish ? 40000000 : 200000);
+    std::vector<std::string> problems;
+    char line[256];
+    const char* op = j.crt ? "CRT" : "DH";
+    if (!want.expect_finish) {
+      if (o.finished) problems.push_back("sequencer finished after a state fault");
+    } else if (!o.finished) {
+      problems.push_back("job did not finish");
+    }
+    if (o.finished) {
+      const long want_t = expectedPrivateTSeq(j.crt, j.cls);
+      if (want_t >= 0 && o.t_seq != want_t) {
+        snprintf(line, sizeof line, "T_SEQ %ld, expected %ld", o.t_seq, want_t);
+        problems.push_back(line);
+      }
+      auto key = std::make_pair(j.crt, j.cls);
+      auto it = spans_.find(key);
+      if (it == spans_.end()) {
+        spans_[key] = o.t_seq;
+      } else if (it->second != o.t_seq) {
+        snprintf(line, sizeof line, "T_SEQ %ld differs from the class's first job %ld", o.t_seq,
+                 it->second);
+        problems.push_back(line);
+      }
+      const uint8_t gate = want.expect_pass ? kGateOpen : kGateShut;
+      if (o.gate != gate || o.gate_n != static_cast<uint8_t>(~gate)) {
+        snprintf(line, sizeof line, "gate %02x/%02x, expected %s", o.gate, o.gate_n,
+                 want.expect_pass ? "open" : "shut");
+        problems.push_back(line);
+      }
+      if (bench_.entPopped() != (j.crt ? 2 : 1)) {
+        problems.push_back("entropy words taken: " + std::to_string(bench_.entPopped()));
+      }
+      if (bench_.keyIssues() != (j.crt ? 1 : 0)) {
+        problems.push_back("KEY_PAIR commands: " + std::to_string(bench_.keyIssues()));
+      }
+      if (bench_.keyOverlap()) problems.push_back("arithmetic port used during KEY_PAIR");
+    }
+    if (bench_.faults() & ~(want.allowed_faults | want.required_faults)) {
+      snprintf(line, sizeof line, "fault outputs %02x", bench_.faults());
+      problems.push_back(line);
+    }
+    if ((bench_.faults() & want.required_faults) != want.required_faults) {
+      snprintf(line, sizeof line, "fault outputs %02x, expected %02x among them", bench_.faults(),
+               want.required_faults);
+      problems.push_back(line);
+    }
+    if (o.finished && want.expect_pass) {
+      const Words res = bench_.readVec(kPrvRes, m);
+      const Words am = bench_.readVec(kPrvAmNew, m);
+      const Words bm = bench_.readVec(kPrvBmNew, m);
+      Bn got = bnFromWords(res);
+      Bn got_am = bnFromWords(am);
+      Bn got_bm = bnFromWords(bm);
+      if (BN_cmp(got.get(), j.res.get()) != 0)
+        problems.push_back("result " + hexOf(got.get()) + ", expected " + hexOf(j.res.get()));
+      if (BN_cmp(got_am.get(), j.am_new.get()) != 0)
+        problems.push_back("AM_NEW " + hexOf(got_am.get()) + ", expected " + hexOf(j.am_new.get()));
+      if (BN_cmp(got_bm.get(), j.bm_new.get()) != 0)
+        problems.push_back("BM_NEW " + hexOf(got_bm.get()) + ", expected " + hexOf(j.bm_new.get()));
+    }
+    if (problems.empty()) {
+      ++passed_;
+      printf("PASS %s L=%d %-28s T_SEQ %ld gate %s\n", op, j.cls, j.name.c_str(), o.t_seq,
+             o.gate == kGateOpen ? "open" : "shut");
+    } else {
+      ++failed_;
+      printf("FAIL %s L=%d %s T_SEQ %ld\n", op, j.cls, j.name.c_str(), o.t_seq);
+      auto* r = bench_.top()->rootp;
+      printf("    check codes");
+      for (int i = 0; i < 7; ++i) printf(" %02x", r->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__code_reg[i]);
+      printf(", bad %d\n", r->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__bad_reg);
+      for (const auto& pr : problems) printf("    %s\n", pr.c_str());
+    }
+    fflush(stdout);
+    if (!want.expect_finish) bench_.reset();
+  }
+
+ private:
+  Bench& bench_;
+  Rng& rng_;
+  BN_CTX* c_;
+  int& passed_;
+  int& failed_;
+  std::map<std::pair<bool, int>, long> spans_;
+};
+
+}  // namespace
+
+void runPrivateSuite(Bench& bench, Rng& rng, BN_CTX* c, int first, int last, bool short_run,
+                     bool with_crt, int dh_last, int& passed, int& failed) {
+  PrivateSuite suite(bench, rng, c, passed, failed);
+  for (int cls = first; cls <= last; ++cls) {
+    const int m = 8 * cls;
+    const bool every = !short_run;
+    const bool with_dh = cls <= dh_last;
+    if (!with_crt) goto dh;
+    {
+
+    // random CRT jobs, then chosen messages on one key
+    PrivJob j = crtJob("random", cls, rng, c);
+    expectCrt(j, c);
+    suite.run(j);
+    if (every) {
+      PrivJob r = crtJob("random e", cls, rng, c, 0, 0, (rng.word() & 0x1fffe) | 0x10001);
+      expectCrt(r, c);
+      suite.run(r);
+    }
+    Bn rr = montR(m);
+    Bn rinv = modInv(rr.get(), j.n.get(), c);
+    auto with_msg = [&](const std::string& name, Bn msg) {
+      PrivJob v = std::move(j);
+      v.name = name;
+      v.msg = std::move(msg);
+      makePair(v, c);
+      expectCrt(v, c);
+      suite.run(v);
+      j = std::move(v);
+    };
+    Bn nm1 = bnDup(j.n.get());
+    BN_sub_word(nm1.get(), 1);
+    with_msg("c=N-1", std::move(nm1));
+    if (every) {
+      with_msg("c=R^-1 (Montgomery 1)", bnDup(rinv.get()));
+      // Montgomery value R - 1 mod N, every bit set
+      Bn ones = bnDup(rr.get());
+      BN_sub_word(ones.get(), 1);
+      BN_mod(ones.get(), ones.get(), j.n.get(), c);
+      with_msg("c_M all ones", modMul(ones.get(), rinv.get(), j.n.get(), c));
+      Bn two = bnNew();
+      BN_set_word(two.get(), 2);
+      with_msg("c_M=2", modMul(two.get(), rinv.get(), j.n.get(), c));
+      Bn zero = bnNew();
+      BN_zero(zero.get());
+      with_msg("c=0", std::move(zero));
+      Bn one = bnNew();
+      BN_one(one.get());
+      with_msg("c=1", std::move(one));
+      // zero runs in the message, and k = 0 leaves the top word of both exponents zero
+      Bn sparse = bnNew();
+      BN_set_bit(sparse.get(), 3);
+      BN_set_bit(sparse.get(), 64 * m - 300);
+      PrivJob z = std::move(j);
+      z.k0 = 0;
+      z.k1 = 0;
+      j = std::move(z);
+      with_msg("zero runs, k=0", std::move(sparse));
+      j.k0 = rng.word();
+      j.k1 = rng.word();
+      // p below q, and p above q
+      PrivJob lo = crtJob("p<q", cls, rng, c);
+      if (BN_cmp(lo.p.get(), lo.q.get()) > 0) {
+        std::swap(lo.p, lo.q);
+        lo.qinv = modInv(lo.q.get(), lo.p.get(), c);
+        std::swap(lo.dp, lo.dq);
+      }
+      expectCrt(lo, c);
+      suite.run(lo);
+      PrivJob hi = crtJob("p>q", cls, rng, c);
+      if (BN_cmp(hi.p.get(), hi.q.get()) < 0) {
+        std::swap(hi.p, hi.q);
+        hi.qinv = modInv(hi.q.get(), hi.p.get(), c);
+        std::swap(hi.dp, hi.dq);
+      }
+      expectCrt(hi, c);
+      suite.run(hi);
+    }
+    if (cls == 4 && every) {
+      PrivJob s = crtJob("2047-bit N, p<q", 4, rng, c, 1023, 1024);
+      if (BN_cmp(s.p.get(), s.q.get()) > 0) {
+        std::swap(s.p, s.q);
+        s.qinv = modInv(s.q.get(), s.p.get(), c);
+        std::swap(s.dp, s.dq);
+      }
+      if (BN_num_bits(s.n.get()) != 2047) printf("note: 2047-bit case has %d bits\n", BN_num_bits(s.n.get()));
+      expectCrt(s, c);
+      suite.run(s);
+    }
+
+    // an inconsistent pair is caught by the pair check
+    if (short_run) goto dh;
+    PrivJob bad = crtJob("pair A*B^e != 1", cls, rng, c);
+    makePair(bad, c, false);
+    expectCrt(bad, c);
+    PrivCheck bad_shut;
+    bad_shut.expect_pass = false;
+    suite.run(bad, bad_shut);
+    }
+  dh:
+    if (!with_dh) continue;
+
+    PrivCheck shut;
+    shut.expect_pass = false;
+    Bn prime = genPrime(512 * cls);
+    PrivJob d = dhJob("random", cls, rng, c, prime.get());
+    expectDh(d, c);
+    suite.run(d);
+    if (every) {
+      PrivJob d2 = dhJob("g=P-1", cls, rng, c, prime.get());
+      d2.msg = bnDup(prime.get());
+      BN_sub_word(d2.msg.get(), 1);
+      expectDh(d2, c);
+      suite.run(d2);
+      PrivJob d3 = dhJob("g_M=1, k=0", cls, rng, c, prime.get());
+      Bn r = montR(m);
+      d3.msg = modInv(r.get(), prime.get(), c);
+      d3.k0 = 0;
+      expectDh(d3, c);
+      suite.run(d3);
+    }
+    if (short_run) continue;
+    // a pair written half: r^2 in place, r^-x still the old one
+    PrivJob half = dhJob("half-updated pair", cls, rng, c, prime.get());
+    {
+      Bn r = montR(m);
+      Bn rinv = modInv(r.get(), prime.get(), c);
+      Bn rv = modMul(half.am.get(), rinv.get(), prime.get(), c);
+      Bn r2 = modMul(rv.get(), rv.get(), prime.get(), c);
+      half.am = modMul(r2.get(), r.get(), prime.get(), c);
+    }
+    expectDh(half, c);
+    suite.run(half, shut);
+  }
+}
+
+// faults injected into class 1 jobs: each keeps the class's span and shuts the gate
+void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& failed) {
+  PrivateSuite suite(bench, rng, c, passed, failed);
+  const int k = 4;
+  const int dpb = 1792;
+  // the main ladder's loop of the CRT schedule, and two fetch points of its compares
+  constexpr int kLadderFirst = 72;
+  constexpr int kLadderLast = 75;
+  constexpr int kCmpV = 24;
+  constexpr int kRecheck0 = 76;
+  auto pc = [](Vtb_expseq* t) { return static_cast<int>(t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__pc_reg); };
+  auto up = [](Vtb_expseq* t) { return static_cast<int>(t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__up_reg); };
+  auto in_ladder = [&](Vtb_expseq* t) { return pc(t) >= kLadderFirst && pc(t) <= kLadderLast; };
+  PrivCheck shut;
+  shut.expect_pass = false;
+
+  // a bit of d_p' flips after its first read: the second read disagrees
+  {
+    PrivJob j = crtJob("d_p' bit flip after read", 1, rng, c);
+    expectCrt(j, c);
+    const Words dpw = blindedExponent(j.dp.get(), j.p.get(), j.k0, k + 1, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultExpBits;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (!in_ladder(t) || up(t) != 80) return false;
+      return bench.pokeWhenFree(dpb + k - 1, dpw[k - 1] ^ (uint64_t{1} << 37));
+    });
+  }
+
+  // a bit of d_q' flips before its first read: the result check fails
+  {
+    PrivJob j = crtJob("d_q' bit flip before read", 1, rng, c);
+    expectCrt(j, c);
+    const Words dqw = blindedExponent(j.dq.get(), j.q.get(), j.k1, k + 1, c);
+    suite.run(j, shut, [&](Vtb_expseq* t, uint64_t) {
+      if (!in_ladder(t) || up(t) != 10) return false;
+      return bench.pokeWhenFree(dpb + k + 1 + 0, dqw[0] ^ 1);
+    });
+  }
+
+  // the false rail of the swap flips: the multiplier reports it and the result check fails
+  {
+    PrivJob j = crtJob("swap rail", 1, rng, c);
+    expectCrt(j, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultSwap;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (!in_ladder(t) || up(t) != 40 || pc(t) != kLadderFirst) return false;
+      t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__u_bits__DOT__word_q_f_reg ^= uint64_t{1} << 63;
+      return true;
+    });
+  }
+
+  // the blinding product of multiplier 1 is corrupted before its compare
+  {
+    PrivJob j = crtJob("blinding product on MM1", 1, rng, c);
+    expectCrt(j, c);
+    suite.run(j, shut, [&](Vtb_expseq* t, uint64_t) {
+      if (pc(t) != kCmpV) return false;
+      return bench.pokeWhenFree(896 + 384, 0x5a5a5a5a5a5a5a5aull);
+    });
+  }
+
+  // the down-counter of the ladder loses a bit
+  {
+    PrivJob j = crtJob("loop counter", 1, rng, c);
+    expectCrt(j, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultCounter;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (!in_ladder(t) || up(t) != 100) return false;
+      t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__down_reg ^= 4;
+      return true;
+    });
+  }
+
+  // the program counter and its complement disagree: the job is dropped
+  {
+    PrivJob j = crtJob("program counter", 1, rng, c);
+    expectCrt(j, c);
+    PrivCheck want = shut;
+    want.expect_finish = false;
+    want.required_faults = 1u << kFaultSeqState;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (pc(t) != kRecheck0) return false;
+      t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__pc_n_reg ^= 2;
+      return true;
+    });
+  }
+
+  // DH: a bit of x' flips after its first read
+  {
+    Bn prime = genPrime(512);
+    PrivJob j = dhJob("x' bit flip after read", 1, rng, c, prime.get());
+    expectDh(j, c);
+    const Words xw = blindedExponent(j.x.get(), prime.get(), j.k0, 9, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultExpBits;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      const int p = pc(t);
+      if (p < 128 + 40 || p > 128 + 43 || up(t) != 70) return false;
+      return bench.pokeWhenFree(dpb + 7, xw[7] ^ (uint64_t{1} << 3));
+    });
+  }
+}
+
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
@@ -313,12 +990,29 @@ int main(int argc, char** argv) {
   int randoms = 3;
   int max_class = 8;
   bool all = false;
+  std::string suite = "all";
+  int pfirst = 1;
+  int plast = 4;
+  bool pshort = false;
+  bool pcrt = true;
+  int pdh_last = 8;
+  bool pfaults = true;
   for (int i = 1; i < argc; ++i) {
     if (!strncmp(argv[i], "+seed=", 6)) seed = static_cast<unsigned>(atoi(argv[i] + 6));
     if (!strncmp(argv[i], "+randoms=", 9)) randoms = atoi(argv[i] + 9);
     if (!strncmp(argv[i], "+classes=", 9)) max_class = atoi(argv[i] + 9);
     if (!strcmp(argv[i], "+all")) all = true;
+    if (!strncmp(argv[i], "+suite=", 7)) suite = argv[i] + 7;
+    if (!strncmp(argv[i], "+pfirst=", 8)) pfirst = atoi(argv[i] + 8);
+    if (!strncmp(argv[i], "+plast=", 7)) plast = atoi(argv[i] + 7);
+    if (!strcmp(argv[i], "+pshort")) pshort = true;
+    if (!strcmp(argv[i], "+nocrt")) pcrt = false;
+    if (!strncmp(argv[i], "+dhlast=", 8)) pdh_last = atoi(argv[i] + 8);
+    if (!strcmp(argv[i], "+nofaults")) pfaults = false;
   }
+  const bool run_public = suite == "all" || suite == "public";
+  const bool run_private = suite == "all" || suite == "private";
+  if (!run_public) max_class = 0;
   Rng rng(seed);
   BN_CTX* bn_ctx = BN_CTX_new();
   printf("seed %u\n", seed);
@@ -497,6 +1191,7 @@ int main(int argc, char** argv) {
     fflush(stdout);
   }
 
+  if (run_public) {
   // fault injection on a class 1 job
   const Words fn = makeModulus(rng, 8, 512);
   const Job fault_job{"fault", 1, randomBelow(rng, fn, bn_ctx), fn, exponent(65537)};
@@ -602,6 +1297,13 @@ int main(int argc, char** argv) {
       problems.push_back("timing, code or gate wrong");
     others_quiet(problems, 0);
     report("recovery", problems);
+  }
+
+  }
+
+  if (run_private) {
+    runPrivateSuite(bench, rng, bn_ctx, pfirst, plast, pshort, pcrt, pdh_last, passed, failed);
+    if (pfaults) runPrivateFaults(bench, rng, bn_ctx, passed, failed);
   }
 
   BN_CTX_free(bn_ctx);

@@ -4,6 +4,9 @@ module tb_expseq (
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    start,
+    input  logic                    seq_start,
+    input  logic [ `RPK_WORD_W-1:0] ent_word0,
+    input  logic [ `RPK_WORD_W-1:0] ent_word1,
     input  logic [   `RPK_OP_W-1:0] opcode,
     input  logic [`RPK_CLASS_W-1:0] job_class,
     input  logic                    bd_en,
@@ -17,9 +20,13 @@ module tb_expseq (
     output logic                    exp_done,
     output logic [ `RPK_GATE_W-1:0] gate,
     output logic [ `RPK_GATE_W-1:0] gate_n,
-    output logic [             6:0] faults,
+    output logic [             7:0] faults,
+    output logic [             1:0] ent_popped,
+    output logic [            15:0] key_issues,
+    output logic                    key_overlap,
     output logic                    mem_busy,
-    output logic                    arith_busy
+    output logic                    arith_busy,
+    output logic                    port_busy
 );
 
   logic [`RPK_GRANT_W-1:0] grant_reg;
@@ -39,12 +46,13 @@ module tb_expseq (
   logic val_imm, exp_imm, cmd_imm;
 
   logic [  `RPK_UNITS-1:0] unit_done;
+  logic [  `RPK_UNITS-1:0] arith_done;
   logic [`RPK_LFLAG_W-1:0] rsp_flags;
   logic [`RPK_WORD_W-1:0] rsp_w0, rsp_wtop;
   logic mem_en, mem_we;
   logic [`RPK_OPM_AW-1:0] mem_addr;
   logic [`RPK_WORD_W-1:0] mem_wdata, mem_rdata;
-  logic fault_swap, fault_cmd, val_fault_state, exp_fault_state, exp_fault_counter;
+  logic fault_swap, fault_cmd, val_fault_state, exp_fault_state, exp_fault_counter, exp_fault_bits;
   logic arith_zeroize_busy;
   logic opm_ded, opm_conflict;
 
@@ -52,6 +60,8 @@ module tb_expseq (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       grant_reg <= `RPK_GRANT_NONE;
+    end else if (seq_start) begin
+      grant_reg <= `RPK_GRANT_EXP;
     end else if (start) begin
       grant_reg <= `RPK_GRANT_VAL;
     end else if (val_done) begin
@@ -95,7 +105,7 @@ module tb_expseq (
   rpk_expseq u_expseq (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start        (val_done),
+      .start        (val_done || seq_start),
       .opcode       (opcode),
       .job_class    (job_class),
       .exp_word     (val_exp_word),
@@ -104,6 +114,7 @@ module tb_expseq (
       .gate_n       (gate_n),
       .fault_state  (exp_fault_state),
       .fault_counter(exp_fault_counter),
+      .fault_bits   (exp_fault_bits),
       .cmd_valid    (exp_valid),
       .cmd_unit     (exp_unit),
       .cmd_op       (exp_op),
@@ -168,6 +179,61 @@ module tb_expseq (
       .cmd_imm       (cmd_imm)
   );
 
+  // key store stand-in: it reads the pair area through its own client port, one
+  // word a cycle, and answers after RPK_T_KEY(16L) like the key store does
+  logic key_mem_en;
+  logic [`RPK_OPM_AW-1:0] key_mem_addr;
+  logic key_run;
+  int key_cycle, key_words, key_latency;
+  logic [`RPK_OPM_AW-1:0] key_a, key_b;
+  logic key_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_run <= 1'b0;
+      key_cycle <= 0;
+      key_issues <= '0;
+    end else if (start || seq_start) begin
+      key_issues <= '0;
+    end else if (cmd_valid && cmd_unit == `RPK_UNIT_KEY) begin
+      key_run <= 1'b1;
+      key_cycle <= 1;
+      key_words <= `RPK_KEY_PAIR_WORDS(int'(cmd_m) / 8);
+      key_latency <= `RPK_T_KEY(`RPK_KEY_PAIR_WORDS(int'(cmd_m) / 8));
+      key_a <= cmd_a;
+      key_b <= cmd_b;
+      key_issues <= key_issues + 1'b1;
+    end else if (key_run) begin
+      key_cycle <= key_cycle + 1;
+      if (key_cycle == key_latency) key_run <= 1'b0;
+    end
+  end
+
+  assign key_done = key_run && (key_cycle == key_latency);
+  assign key_mem_en = key_run && (key_cycle >= 1) && (key_cycle <= key_words);
+  assign key_mem_addr = (key_cycle <= key_words / 2) ? key_a + `RPK_OPM_AW'(key_cycle - 1) :
+                        key_b + `RPK_OPM_AW'(key_cycle - 1 - key_words / 2);
+
+  always_comb begin
+    unit_done = arith_done;
+    unit_done[`RPK_UNIT_KEY] = key_done;
+  end
+
+  // arithmetic port use while the key store reads
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || seq_start) key_overlap <= 1'b0;
+    else if (key_mem_en && (u_arith.client_en[2:0] != 3'b000)) key_overlap <= 1'b1;
+  end
+
+  // entropy words of the job, popped in order
+  logic ent_pop;
+  logic [1:0] ent_index;
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || seq_start) ent_index <= 2'd0;
+    else if (ent_pop) ent_index <= ent_index + 2'd1;
+  end
+  assign ent_popped = ent_index;
+
   rpk_arith u_arith (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -184,10 +250,17 @@ module tb_expseq (
       .cmd_swap_f  (cmd_swap_f),
       .cmd_yone    (cmd_yone),
       .cmd_imm     (cmd_imm),
-      .unit_done   (unit_done),
+      .unit_done   (arith_done),
       .rsp_flags   (rsp_flags),
       .rsp_w0      (rsp_w0),
       .rsp_wtop    (rsp_wtop),
+      .key_mem_en  (key_mem_en),
+      .key_mem_we  (1'b0),
+      .key_mem_addr(key_mem_addr),
+      .key_mem_wdata({`RPK_WORD_W{1'b0}}),
+      .ent_valid   (1'b1),
+      .ent_data    (ent_index == 2'd0 ? ent_word0 : ent_word1),
+      .ent_pop     (ent_pop),
       .mem_en      (mem_en),
       .mem_we      (mem_we),
       .mem_addr    (mem_addr),
@@ -236,8 +309,10 @@ module tb_expseq (
   );
 
   assign bd_rdata = bd_rcode[`RPK_WORD_W-1:0];
+  assign port_busy = mem_en;
 
   assign faults = {
+    exp_fault_bits,
     opm_ded,
     opm_conflict,
     fault_swap,

@@ -3,3 +3,12 @@ public_flat_rw -module "rpk_expseq" -var "down_reg"
 public_flat_rw -module "rpk_expseq" -var "bits_f_reg"
 public_flat_rw -module "rpk_expseq" -var "state_n_reg"
 public_flat_rw -module "rpk_validator" -var "state_n_reg"
+public_flat_rw -module "rpk_expseq_run" -var "pc_reg"
+public_flat_rw -module "rpk_expseq_run" -var "pc_n_reg"
+public_flat_rw -module "rpk_expseq_run" -var "down_reg"
+public_flat_rw -module "rpk_expseq_run" -var "up_reg"
+public_flat_rw -module "rpk_expseq_bits" -var "word_p_f_reg"
+public_flat_rw -module "rpk_expseq_bits" -var "word_q_t_reg"
+public_flat_rw -module "rpk_expseq_bits" -var "word_q_f_reg"
+public_flat_rd -module "rpk_expseq_run" -var "code_reg"
+public_flat_rd -module "rpk_expseq_run" -var "bad_reg"
