@@ -16,5 +16,8 @@ rtl/rpk_const.v
 rtl/rpk_modarith.v
 rtl/rpk_cmd_mux.v
 rtl/rpk_validator.v
+rtl/rpk_expseq_bits.v
+rtl/rpk_expseq_prog.v
+rtl/rpk_expseq_run.v
 rtl/rpk_expseq.v
 rtl/rpk_arith.v
