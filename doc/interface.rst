@@ -489,6 +489,47 @@ Montgomery domain with the first ladder swap, runs 17 Montgomery ladder steps
 over bits 16 to 0 of e, and converts out while writing the result. The
 make target ``rsa-public-cycles`` prints the measured span per class.
 
+The private schedules also use ``ADD3(m) = 4m + 6`` (MODADD, MODSUB),
+``ADD2(m) = 3m + 6`` (SUB), ``ONE(m) = m + 6`` (CONST, ENT),
+``WMAC(m) = 3m + 13``, ``KEY(w) = w + 6`` and the sequencer's own delay
+``DELAY(m) = 2m + 2``. Two groups recur, in which multiplier 1 runs behind
+multiplier 0::
+
+    PAIR(m)  = 1 + 2 (LOAD(m) + 1) + (MUL_OUT(m) + 1)
+    AFTER(m) = 1 + (DELAY(m) + 1) + (MUL_OUT(m) + 1)
+
+For RSA_PRIVATE_CRT of class L, with M = 8L, K = 4L and S = 64 (K + 1) + 1
+ladder steps::
+
+    T_SEQ = (PROBE(1) + 1) + 3 (CONST_W + 1) + 2 (LOAD(M) + 1) + 2 (LOADW + 1)
+          + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
+          + 2 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
+          + (RMODN(M) + 1)
+          + 4 (LOAD(K) + 1) + 2 (LOADW + 1)
+          + 2 (RMODN(K) + 1) + 2 L (DBL(K) + 1) + 8 (MUL(K) + 1) + 1
+          + 2 AFTER(K) + 2 (LOAD(K) + 1)
+          + (ONE(2) + 1) + (ONE(K) + 1) + 2 (ADD2(K) + 1) + 2 (WMAC(K) + 1)
+          + 12 (LOAD(K) + 1) + AFTER(K) + 2 (ADD3(K) + 1)
+          + 2 (PROBE(K + 2) + 1) + 1 + S (MUL(K) + 1) + 1
+          + 5 (LOAD(K) + 1) + 3 (MUL_OUT(K) + 1) + (ADD3(K) + 1) + K (WMAC(K) + 1)
+          + 10 (LOAD(M) + 1) + 2 (LOADW + 1) + 3 + 18 (MUL(M) + 1) + AFTER(M)
+          + 3 (CMP(M) + 1) + 1 + (MUL(M) + 1) + (MUL_OUT(M) + 1) + 1
+
+For DH_MODEXP of class L, with M = 8L and S = 64 (M + 1) + 1::
+
+    T_SEQ = (CONST_W + 1) + 2 (LOAD(M) + 1) + 2 (LOADW + 1)
+          + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
+          + 2 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
+          + (RMODN(M) + 1) + 2 L (DBL(M) + 1) + 2 (LOAD(M) + 1)
+          + 8 (MUL(M) + 1) + 2 (MUL_OUT(M) + 1)
+          + (ONE(1) + 1) + (ONE(M) + 1) + (ADD2(M) + 1) + (WMAC(M) + 1)
+          + 4 (LOAD(M) + 1) + 2 (PROBE(1) + 1) + 1 + S (MUL(M) + 1) + 1
+          + 2 (LOAD(M) + 1) + 1 + 2 (MUL_OUT(M) + 1) + 2 (CMP(M) + 1) + 1
+
+Both spans hold for valid, rejected, poisoned and check-failed jobs alike. The
+unit test ``test-expseq`` measures T_SEQ for classes 1 and 2 and
+``test-expseq-long`` for classes 3 to 8, against these formulas.
+
 When jobs are queued, a job's validator starts in the latest of three
 cycles: t0 + T_FILL, the cycle after its fill has written its last field to
 the operand memory, and the cycle of the previous job's sequencer done (that

@@ -219,6 +219,85 @@ not there is written as zero and nothing is popped. Such a job has already
 failed with ENTROPY_STALL, because the lane command comes later than the
 stall bound after dispatch.
 
+Exponentiation sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rpk_expseq`` runs RSA_PUBLIC on its own two-step state machine and the
+private operations on a small program engine (``rpk_expseq_run``). The
+program is a constant table (``rpk_expseq_prog``), with the CRT schedule at
+entry 0 and the DH schedule at entry 128. Each entry names a unit, an
+operation, a length (M = 8L, the ladder length K, K + 1, K + 2, 1 or 2
+words), four addresses, each optionally offset by K, by the loop count or by
+the exponent word index, and the set of units that must be idle before it
+issues. An entry fires in the first cycle in which its own unit and every
+unit it waits for have returned their done, so the span depends only on the
+opcode and the class. Unit 6 is a delay timer of 2m + 2 cycles inside the
+sequencer, used to keep two result outputs of the multipliers apart on the
+operand memory port. Every entry that touches the memory waits for every
+other unit that can be using the port, except where the table overlaps an
+output with the other multiplier's product phase.
+
+One loop is active at a time. An up-counter and a down-counter run together
+and their sum must equal the loop's last count, otherwise ``fault_counter``
+pulses, the down-counter is rebuilt and the gate stays shut. The state and the
+program counter are kept with their complements, and a mismatch drops the job
+with ``fault_state``.
+
+=============== =====================================================
+Output          Meaning
+=============== =====================================================
+done            One-cycle pulse at the end of either program
+gate, gate_n    RPK_GATE_OPEN or RPK_GATE_SHUT and its complement,
+                valid with done
+fault_state     State or program counter differs from its complement
+fault_counter   Loop counters out of step
+fault_bits      Consumed exponent bits differ from the second read
+                (cause COUNTER)
+=============== =====================================================
+
+RSA_PRIVATE_CRT runs in this order:
+
+1. W for N, p and q, with e read by a probe. Both multipliers load N.
+2. The pair is squared on both multipliers, multiplier 0 writing AM_NEW and
+   BM_NEW, and both results are compared.
+3. c' = c A' is formed as MM(c + A'_M, A'_M) - A''_M, where the second
+   context of the same product gives A''_M. Both multipliers compute it and
+   the two products are compared. R mod N is computed for the checks.
+4. For p on multiplier 0 and q on multiplier 1, R mod p is doubled L times
+   and squared eight times, which gives R_p^2 in every store. One output
+   with the Y store as one gives R_p mod p and R_p^3 mod p, and a second
+   with R_p mod p loaded gives R_p^2 mod p.
+5. Two entropy words are moved to ENT, and d_p + k_p (p - 1) and
+   d_q + k_q (q - 1) are formed with CONST_WMAC, d_q' directly after d_p'.
+6. c' is reduced into each half as MM(c'_hi, R^3) + MM(c'_lo, R^2), which
+   is c' R_p mod p, and both ladders run 64 (K + 1) + 1 steps in parallel.
+7. Garner: x_q = MM_q(s_q, R_q^2) is X mod q, multiplier 0 forms
+   (x_p - x_q) R_p mod p from MM_p(s_p, R_p^3) and MM_p(x_q, R_p^2), and
+   h = MM_p(t, q_inv). X = x_q + q h is accumulated in place by K word
+   multiply-accumulates, so X = s' R mod N for either order of p and q.
+8. KEY_PAIR is issued, then multiplier 0 checks s'^e = c' and multiplier 1
+   checks A' B'^e = 1, each with an 18-step ladder over bits 16 to 0 of e.
+9. s = MM(X, B'_M) converted out, on both multipliers, and compared.
+
+DH_MODEXP refreshes and blinds in the same way with P in place of N, forms
+R^2 mod P with 2L doublings and eight squarings on multiplier 0, and blinds
+the exponent as x + k (P - 1). Multiplier 0 raises g r' to x', and
+multiplier 1 raises r' to the same x' from the same probe, multiplies by
+r^-2x and must reach 1. The result is unblinded with both contexts of
+multiplier 0 and compared.
+
+The exponent bits reach the swap through ``rpk_expseq_bits``. A probe of K +
+2 words at word j of d_p' returns that word and word j of d_q' together, one
+word ahead of its use. Each rail holds its word on a true and a false
+register, so the swap reaches the multiplier dual-rail. The bits that drove
+the swaps are shifted into a second register as they are used, and one step
+after a word is spent the same word is probed again and compared, which
+raises ``fault_bits`` on any difference. DH loads both rails from one word.
+
+The gate opens only when all seven check codes are RPK_XCHK_PASS, no
+counter or exponent fault was seen, and the job was not dropped. DH sets the
+unused seventh code to pass at its start.
+
 Key store on the command port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
