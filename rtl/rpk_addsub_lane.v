@@ -15,9 +15,7 @@ module rpk_addsub_lane #(
     input  wire                    cmd_swap_t,
     input  wire                    cmd_swap_f,
     input  wire                    cmd_imm,
-    input  wire                    cmd_internal,
     output wire                    done,
-    output wire                    done_internal,
     output wire [`RPK_LFLAG_W-1:0] rsp_flags,
     output wire [ `RPK_WORD_W-1:0] rsp_w0,
     output wire [ `RPK_WORD_W-1:0] rsp_wtop,
@@ -71,7 +69,6 @@ module rpk_addsub_lane #(
 
   // command state
   reg                     busy_reg;
-  reg                     internal_reg;
   reg  [`RPK_CMDOP_W-1:0] op_reg;
   reg  [    `RPK_M_W-1:0] m_reg;
   reg  [          AW-1:0] a_reg;
@@ -86,7 +83,6 @@ module rpk_addsub_lane #(
   reg  [      STEP_W-1:0] write_end_reg;
   reg  [      STEP_W-1:0] finish_reg;
   reg                     done_reg;
-  reg                     done_internal_reg;
   reg                     fault_cmd_reg;
   reg                     fault_swap_reg;
 
@@ -103,8 +99,8 @@ module rpk_addsub_lane #(
 
   // read tags, aligned with the port and then with the returning data
   reg  [             2:0] tag_valid_reg;
-  reg  [             1:0] tag_kind_reg      [          0:2];
-  reg  [       IDX_W-1:0] tag_word_reg      [          0:2];
+  reg  [             1:0] tag_kind_reg   [          0:2];
+  reg  [       IDX_W-1:0] tag_word_reg   [          0:2];
   reg                     data_valid_reg;
   reg  [             1:0] data_kind_reg;
   reg  [       IDX_W-1:0] data_word_reg;
@@ -119,8 +115,8 @@ module rpk_addsub_lane #(
   reg                     rest_nz_reg;
   reg  [      WORD_W-1:0] w0_reg;
   reg  [      WORD_W-1:0] wtop_reg;
-  reg  [      WORD_W-1:0] s_buf             [0:BUF_DEPTH-1];
-  reg  [      WORD_W-1:0] t_buf             [0:BUF_DEPTH-1];
+  reg  [      WORD_W-1:0] s_buf          [0:BUF_DEPTH-1];
+  reg  [      WORD_W-1:0] t_buf          [0:BUF_DEPTH-1];
 
   // response
   reg  [`RPK_LFLAG_W-1:0] flags_reg;
@@ -138,7 +134,7 @@ module rpk_addsub_lane #(
   wire [      STEP_W-1:0] issue_writes;
 
   // done holds busy for its own cycle, so the unit accepts from the next one
-  assign busy = busy_reg || done_reg || done_internal_reg;
+  assign busy = busy_reg || done_reg;
   assign op_legal = (cmd_op <= `RPK_LANE_CONST) || ((ENTROPY != 0) && (cmd_op == `RPK_LANE_ENT));
   assign m_legal = (cmd_m != {`RPK_M_W{1'b0}}) && (cmd_m <= `RPK_MAX_M);
   assign accept = cmd_valid && !busy && op_legal && m_legal && !zeroize;
@@ -221,7 +217,6 @@ module rpk_addsub_lane #(
   always @(posedge clk) begin
     if (!rst_n || zeroize) begin
       busy_reg <= 1'b0;
-      internal_reg <= 1'b0;
       op_reg <= {`RPK_CMDOP_W{1'b0}};
       m_reg <= {`RPK_M_W{1'b0}};
       a_reg <= {AW{1'b0}};
@@ -236,7 +231,6 @@ module rpk_addsub_lane #(
       write_end_reg <= {STEP_W{1'b0}};
       finish_reg <= {STEP_W{1'b0}};
       done_reg <= 1'b0;
-      done_internal_reg <= 1'b0;
       read_slot_reg <= 2'd0;
       read_word_reg <= {IDX_W{1'b0}};
       write_word_reg <= {IDX_W{1'b0}};
@@ -246,12 +240,10 @@ module rpk_addsub_lane #(
       tag_valid_reg <= 3'b000;
       data_valid_reg <= 1'b0;
     end else begin
-      done_reg <= finishing && !internal_reg;
-      done_internal_reg <= finishing && internal_reg;
+      done_reg <= finishing;
 
       if (accept) begin
         busy_reg <= 1'b1;
-        internal_reg <= cmd_internal;
         op_reg <= cmd_op;
         m_reg <= cmd_m;
         a_reg <= cmd_a;
@@ -414,7 +406,7 @@ module rpk_addsub_lane #(
       flags_reg <= {`RPK_LFLAG_W{1'b0}};
       rsp_w0_reg <= {WORD_W{1'b0}};
       rsp_wtop_reg <= {WORD_W{1'b0}};
-    end else if (finishing && !internal_reg) begin
+    end else if (finishing) begin
       flags_reg[`RPK_LFLAG_LT] <= op_cmp && !s_carry_reg;
       flags_reg[`RPK_LFLAG_EQ] <= op_cmp && !diff_nz_reg;
       flags_reg[`RPK_LFLAG_CARRY] <= ((op_reg == `RPK_LANE_ADD) && s_carry_reg) ||
@@ -426,7 +418,6 @@ module rpk_addsub_lane #(
   end
 
   assign done = done_reg;
-  assign done_internal = done_internal_reg;
   assign rsp_flags = flags_reg;
   assign rsp_w0 = rsp_w0_reg;
   assign rsp_wtop = rsp_wtop_reg;

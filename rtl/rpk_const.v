@@ -17,14 +17,6 @@ module rpk_const (
     output wire [ `RPK_OPM_AW-1:0] mem_addr,
     output wire [ `RPK_WORD_W-1:0] mem_wdata,
     input  wire [ `RPK_WORD_W-1:0] mem_rdata,
-    output wire                    lane_hold,
-    output wire                    lane_valid,
-    output wire [`RPK_CMDOP_W-1:0] lane_op,
-    output wire [    `RPK_M_W-1:0] lane_m,
-    output wire [ `RPK_OPM_AW-1:0] lane_a,
-    output wire [ `RPK_OPM_AW-1:0] lane_n,
-    output wire [ `RPK_OPM_AW-1:0] lane_d,
-    input  wire                    lane_done,
     output wire                    mmc_valid,
     output wire                    mmc_mm,
     output wire [`RPK_CMDOP_W-1:0] mmc_op,
@@ -42,26 +34,35 @@ module rpk_const (
   localparam IDX_W = 6;
   localparam STEP_W = 10;
   localparam BUF_DEPTH = `RPK_MAX_M;
+  localparam SHIFT_W = 6;
 
   localparam [1:0] KIND_WORD = 2'd0;
   localparam [1:0] KIND_A = 2'd1;
   localparam [1:0] KIND_B = 2'd2;
   localparam [1:0] KIND_N = 2'd3;
 
-  localparam [2:0] PHASE_IDLE = 3'd0;
-  localparam [2:0] PHASE_STEP = 3'd1;
-  localparam [2:0] PHASE_DBL = 3'd2;
-  localparam [2:0] PHASE_LOAD = 3'd3;
-  localparam [2:0] PHASE_MUL = 3'd4;
+  localparam [3:0] PHASE_IDLE = 4'd0;
+  localparam [3:0] PHASE_STEP = 4'd1;
+  localparam [3:0] PHASE_PREP = 4'd2;
+  localparam [3:0] PHASE_DBL = 4'd3;
+  localparam [3:0] PHASE_WRITE = 4'd4;
+  localparam [3:0] PHASE_FINISH = 4'd5;
+  localparam [3:0] PHASE_LOAD = 4'd6;
+  localparam [3:0] PHASE_MUL = 4'd7;
+  localparam [3:0] PHASE_ZLOAD = 4'd8;
+  localparam [3:0] PHASE_LAST = 4'd9;
 
   localparam [3:0] NEWTON_PRODUCTS = 4'd8;
   localparam [2:0] SQUARINGS = `RPK_R2_SQUARINGS;
+  localparam [6:0] RMODN_PASSES = 7'd64;
+  localparam [`RPK_M_W-1:0] R2_MIN_M = 7'd4;
   localparam [`RPK_SEL_W-1:0] LOAD_SEL = (5'd1 << `RPK_SEL_XA) | (5'd1 << `RPK_SEL_YA) |
                                          (5'd1 << `RPK_SEL_XB) | (5'd1 << `RPK_SEL_YB);
+  localparam [`RPK_SEL_W-1:0] ZLOAD_SEL = (5'd1 << `RPK_SEL_YA) | (5'd1 << `RPK_SEL_YB);
   localparam [STEP_W-1:0] W_FINISH = `RPK_T_CONST_W - 1;
 
   // command state
-  reg  [             2:0] phase_reg;
+  reg  [             3:0] phase_reg;
   reg  [`RPK_CMDOP_W-1:0] op_reg;
   reg  [    `RPK_M_W-1:0] m_reg;
   reg  [          AW-1:0] a_reg;
@@ -74,21 +75,24 @@ module rpk_const (
   reg  [      STEP_W-1:0] write_start_reg;
   reg  [      STEP_W-1:0] write_end_reg;
   reg  [      STEP_W-1:0] finish_reg;
-  reg                     step_done_reg;
-  reg  [    `RPK_M_W-1:0] dbl_count_reg;
   reg  [             2:0] mul_count_reg;
   reg                     done_reg;
   reg                     fault_cmd_reg;
 
-  // sub-step commands
-  reg                     lane_valid_reg;
+  // passes over the word buffers
+  reg  [       IDX_W-1:0] word_reg;
+  reg  [             6:0] pass_reg;
+  reg  [             6:0] pass_end_reg;
+  reg                     zwrite_reg;
+  reg  [       IDX_W-1:0] zword_reg;
+
+  // multiplier commands
   reg                     mmc_valid_reg;
   reg  [`RPK_CMDOP_W-1:0] mmc_op_reg;
   reg  [  `RPK_SEL_W-1:0] mmc_sel_reg;
 
   // read sequencing
   reg  [             1:0] read_kind_reg;
-  reg  [             1:0] read_pass_reg;
   reg  [       IDX_W-1:0] read_word_reg;
   reg  [         IDX_W:0] write_word_reg;
   reg  [       IDX_W-1:0] mac_word_reg;
@@ -102,20 +106,21 @@ module rpk_const (
   // read tags
   reg  [             2:0] tag_valid_reg;
   reg  [             1:0] tag_kind_reg     [          0:2];
-  reg  [             1:0] tag_pass_reg     [          0:2];
   reg  [       IDX_W-1:0] tag_word_reg     [          0:2];
   reg                     data_valid_reg;
   reg  [             1:0] data_kind_reg;
-  reg  [             1:0] data_pass_reg;
   reg  [       IDX_W-1:0] data_word_reg;
   reg  [      WORD_W-1:0] data_reg;
 
   // word datapath
   reg  [      WORD_W-1:0] x_buf            [0:BUF_DEPTH-1];
   reg  [      WORD_W-1:0] t_buf            [0:BUF_DEPTH-1];
+  reg  [      WORD_W-1:0] n_buf            [0:BUF_DEPTH-1];
   reg                     carry_reg;
-  reg                     keep_t_reg;
-  reg                     final_t_reg;
+  reg                     shift_in_reg;
+  reg                     use_t_reg;
+  reg  [      WORD_W-1:0] prev_reg;
+  reg  [     SHIFT_W-1:0] shift_reg;
   reg  [      WORD_W-1:0] a_word_reg;
   reg  [      WORD_W-1:0] y_word_reg;
   reg  [      WORD_W-1:0] n0_reg;
@@ -129,18 +134,19 @@ module rpk_const (
   wire [      STEP_W-1:0] issue_m;
   wire [      STEP_W-1:0] issue_m2;
   wire [      STEP_W-1:0] issue_m3;
-  wire                    issue_rmodn;
+  wire                    issue_dbl;
   wire                    issue_mac;
 
   assign busy = (phase_reg != PHASE_IDLE) || done_reg;
   assign op_legal = (cmd_op <= `RPK_CONST_WMAC);
   assign m_legal = (cmd_op == `RPK_CONST_W) ||
-                   ((cmd_m != {`RPK_M_W{1'b0}}) && (cmd_m <= `RPK_MAX_M));
+                   ((cmd_m != {`RPK_M_W{1'b0}}) && (cmd_m <= `RPK_MAX_M) &&
+                    ((cmd_op != `RPK_CONST_R2) || (cmd_m >= R2_MIN_M)));
   assign accept = cmd_valid && !busy && op_legal && m_legal && !zeroize;
   assign issue_m = {{(STEP_W - `RPK_M_W) {1'b0}}, cmd_m};
   assign issue_m2 = {issue_m[STEP_W-2:0], 1'b0};
   assign issue_m3 = issue_m + issue_m2;
-  assign issue_rmodn = (cmd_op == `RPK_CONST_RMODN) || (cmd_op == `RPK_CONST_R2);
+  assign issue_dbl = (cmd_op == `RPK_CONST_RMODN) || (cmd_op == `RPK_CONST_R2);
   assign issue_mac = (cmd_op == `RPK_CONST_WMAC);
 
   wire op_w;
@@ -156,7 +162,8 @@ module rpk_const (
   wire             writing;
   wire             finishing;
   wire [IDX_W-1:0] last_word;
-  wire             read_word_last;
+  wire             word_last;
+  wire             pass_last;
   wire [   AW-1:0] read_addr;
   wire [   AW-1:0] read_index;
   wire [   AW-1:0] write_index;
@@ -166,7 +173,8 @@ module rpk_const (
   assign writing = stepping && (step_reg >= write_start_reg) && (step_reg <= write_end_reg);
   assign finishing = stepping && (step_reg == finish_reg);
   assign last_word = m_reg[IDX_W-1:0] - 1'b1;
-  assign read_word_last = (read_word_reg == last_word);
+  assign word_last = (word_reg == last_word);
+  assign pass_last = (pass_reg == pass_end_reg);
   assign read_index = {{(AW - IDX_W) {1'b0}}, read_word_reg};
   assign write_index = {{(AW - IDX_W - 1) {1'b0}}, write_word_reg};
   assign read_addr = (read_kind_reg == KIND_WORD) ? (op_w ? a_reg : n_reg) :
@@ -179,11 +187,6 @@ module rpk_const (
   wire              data_n;
   wire              data_first;
   wire              data_last;
-  wire [WORD_W-1:0] x_word;
-  wire [WORD_W-1:0] t_word;
-  wire [WORD_W-1:0] kept_word;
-  wire [WORD_W-1:0] sub_x;
-  wire [  WORD_W:0] sub_sum;
   wire [WORD_W-1:0] seed;
   wire              mac_valid;
   wire              mac_out_valid;
@@ -202,14 +205,6 @@ module rpk_const (
   assign data_n = data_valid_reg && (data_kind_reg == KIND_N);
   assign data_first = (data_word_reg == {IDX_W{1'b0}});
   assign data_last = (data_word_reg == last_word);
-
-  // R - N, then two conditional subtractions of N, each selected by a mask
-  assign x_word = x_buf[data_word_reg];
-  assign t_word = t_buf[data_word_reg];
-  assign kept_word = (x_word & ~{WORD_W{keep_t_reg}}) | (t_word & {WORD_W{keep_t_reg}});
-  assign sub_x = (data_pass_reg == 2'd0) ? {WORD_W{1'b0}} :
-                 (data_pass_reg == 2'd1) ? x_word : kept_word;
-  assign sub_sum = {1'b0, sub_x} + {1'b0, ~data_reg} + {{WORD_W{1'b0}}, data_first | carry_reg};
 
   // Newton seed (3 n0) xor 2 is exact to five bits
   assign seed = (data_reg + {data_reg[WORD_W-2:0], 1'b0}) ^ {{(WORD_W - 2) {1'b0}}, 2'b10};
@@ -249,26 +244,76 @@ module rpk_const (
       .zeroize  (zeroize)
   );
 
+  // leading zeros of the top word of N
+  reg [SHIFT_W-1:0] top_zeros;
+  integer z;
+
+  always @(*) begin
+    top_zeros = {SHIFT_W{1'b0}};
+    for (z = 0; z < WORD_W; z = z + 1) begin
+      if (data_reg[z]) begin
+        top_zeros = ~z[SHIFT_W-1:0];
+      end
+    end
+  end
+
+  // prep pass: N' = N shifted up to a full top word, and the start value
+  // x = R - N' for R^2 or 2^(64(m-1)) for R mod N
+  wire                phase_prep;
+  wire                phase_dbl;
+  wire                phase_write;
+  wire [  WORD_W-1:0] n_word;
+  // the low half is shifted out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*WORD_W-1:0] n_pair;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  WORD_W-1:0] n_shifted;
+  wire [    WORD_W:0] neg_sum;
+  wire                carry_in;
+  wire [  WORD_W-1:0] start_word;
+
+  assign phase_prep = (phase_reg == PHASE_PREP);
+  assign phase_dbl = (phase_reg == PHASE_DBL);
+  assign phase_write = (phase_reg == PHASE_WRITE);
+  assign n_word = n_buf[word_reg];
+  assign n_pair = {n_word, (word_reg == {IDX_W{1'b0}}) ? {WORD_W{1'b0}} : prev_reg} << shift_reg;
+  assign n_shifted = n_pair[2*WORD_W-1:WORD_W];
+  assign carry_in = (word_reg == {IDX_W{1'b0}}) | carry_reg;
+  assign neg_sum = {1'b0, ~n_shifted} + {{WORD_W{1'b0}}, carry_in};
+  assign start_word = op_r2 ? neg_sum[WORD_W-1:0] : {{(WORD_W - 1) {1'b0}}, word_last};
+
+  // doubling pass: both 2x and 2x - N' are kept, and the next pass reads
+  // whichever the last borrow chose
+  wire [WORD_W-1:0] use_t_mask;
+  wire [WORD_W-1:0] x_word;
+  wire [WORD_W-1:0] dbl_word;
+  wire [  WORD_W:0] sub_sum;
+  wire              shift_out;
+
+  assign use_t_mask = {WORD_W{use_t_reg}};
+  assign x_word = (x_buf[word_reg] & ~use_t_mask) | (t_buf[word_reg] & use_t_mask);
+  assign shift_out = x_word[WORD_W-1];
+  assign dbl_word = {x_word[WORD_W-2:0], shift_in_reg && (word_reg != {IDX_W{1'b0}})};
+  assign sub_sum = {1'b0, dbl_word} + {1'b0, ~n_word} + {{WORD_W{1'b0}}, carry_in};
+
   // write data
   wire [WORD_W-1:0] write_x;
-  wire [WORD_W-1:0] write_t;
   wire              write_top;
   wire [WORD_W-1:0] write_word;
   wire              newton_write;
+  wire [    AW-1:0] pass_index;
+  wire [    AW-1:0] zword_index;
+  wire [WORD_W-1:0] z_word;
 
   assign write_x = x_buf[write_word_reg[IDX_W-1:0]];
-  assign write_t = t_buf[write_word_reg[IDX_W-1:0]];
   assign write_top = (write_word_reg[IDX_W-1:0] == m_reg[IDX_W-1:0]) && (write_word_reg != 0);
-  assign write_word = op_mac ? (write_top ? mac_out_carry : write_x) :
-                      (write_x & ~{WORD_W{final_t_reg}}) | (write_t & {WORD_W{final_t_reg}});
+  assign write_word = write_top ? mac_out_carry : write_x;
   assign newton_write = newton_valid && newton_last;
+  assign pass_index = {{(AW - IDX_W) {1'b0}}, word_reg};
+  assign zword_index = {{(AW - IDX_W) {1'b0}}, zword_reg};
+  assign z_word = {{(WORD_W - 1) {1'b0}}, zword_reg == last_word};
 
   // sequencing
-  wire sub_done;
-
-  assign sub_done = step_done_reg || ((phase_reg == PHASE_DBL) && lane_done) ||
-                    (((phase_reg == PHASE_LOAD) || (phase_reg == PHASE_MUL)) && mmc_done);
-
   always @(posedge clk) begin
     if (!rst_n || zeroize) begin
       phase_reg <= PHASE_IDLE;
@@ -284,16 +329,17 @@ module rpk_const (
       write_start_reg <= {STEP_W{1'b0}};
       write_end_reg <= {STEP_W{1'b0}};
       finish_reg <= {STEP_W{1'b0}};
-      step_done_reg <= 1'b0;
-      dbl_count_reg <= {`RPK_M_W{1'b0}};
       mul_count_reg <= 3'd0;
       done_reg <= 1'b0;
-      lane_valid_reg <= 1'b0;
+      word_reg <= {IDX_W{1'b0}};
+      pass_reg <= 7'd0;
+      pass_end_reg <= 7'd0;
+      zwrite_reg <= 1'b0;
+      zword_reg <= {IDX_W{1'b0}};
       mmc_valid_reg <= 1'b0;
       mmc_op_reg <= `RPK_MM_LOAD;
       mmc_sel_reg <= {`RPK_SEL_W{1'b0}};
       read_kind_reg <= KIND_WORD;
-      read_pass_reg <= 2'd0;
       read_word_reg <= {IDX_W{1'b0}};
       write_word_reg <= {(IDX_W + 1) {1'b0}};
       mac_word_reg <= {IDX_W{1'b0}};
@@ -305,8 +351,6 @@ module rpk_const (
       data_valid_reg <= 1'b0;
     end else begin
       done_reg <= 1'b0;
-      step_done_reg <= 1'b0;
-      lane_valid_reg <= 1'b0;
       mmc_valid_reg <= 1'b0;
 
       if (accept) begin
@@ -319,19 +363,20 @@ module rpk_const (
         d_reg <= cmd_d;
         mm_reg <= cmd_mm;
         step_reg <= {{(STEP_W - 1) {1'b0}}, 1'b1};
-        read_kind_reg <= issue_rmodn ? KIND_N : KIND_WORD;
-        read_pass_reg <= 2'd0;
+        read_kind_reg <= issue_dbl ? KIND_N : KIND_WORD;
         read_word_reg <= {IDX_W{1'b0}};
         write_word_reg <= {(IDX_W + 1) {1'b0}};
         mac_word_reg <= {IDX_W{1'b0}};
         newton_count_reg <= 4'd0;
-        dbl_count_reg <= {`RPK_M_W{1'b0}};
         mul_count_reg <= 3'd0;
-        if (issue_rmodn) begin
-          read_end_reg <= issue_m3;
-          write_start_reg <= issue_m3 + 10'd5;
-          write_end_reg <= issue_m3 + issue_m + 10'd4;
-          finish_reg <= {issue_m[STEP_W-4:0], 3'b000} + 10'd15;
+        word_reg <= {IDX_W{1'b0}};
+        pass_reg <= 7'd0;
+        pass_end_reg <= (cmd_op == `RPK_CONST_R2) ? cmd_m : RMODN_PASSES - 1'b1;
+        if (issue_dbl) begin
+          read_end_reg <= issue_m;
+          write_start_reg <= 10'd1;
+          write_end_reg <= 10'd0;
+          finish_reg <= issue_m + 10'd4;
         end else if (issue_mac) begin
           read_end_reg <= issue_m2 + 10'd1;
           write_start_reg <= issue_m2 + 10'd11;
@@ -348,9 +393,8 @@ module rpk_const (
           step_reg <= step_reg + 1'b1;
         end
         if (finishing) begin
-          if (op_r2) begin
-            step_done_reg <= 1'b1;
-            phase_reg <= PHASE_DBL;
+          if (op_r2 || (op_reg == `RPK_CONST_RMODN)) begin
+            phase_reg <= PHASE_PREP;
           end else begin
             done_reg  <= 1'b1;
             phase_reg <= PHASE_IDLE;
@@ -364,12 +408,7 @@ module rpk_const (
               read_kind_reg <= KIND_A;
               read_word_reg <= read_word_reg + 1'b1;
             end
-            default: begin
-              read_word_reg <= read_word_last ? {IDX_W{1'b0}} : read_word_reg + 1'b1;
-              if (read_word_last) begin
-                read_pass_reg <= read_pass_reg + 1'b1;
-              end
-            end
+            default: read_word_reg <= read_word_reg + 1'b1;
           endcase
         end
         if (writing) begin
@@ -382,46 +421,93 @@ module rpk_const (
           newton_count_reg <= newton_count_reg + 1'b1;
         end
 
-        // R^2 sub-steps, each issued in the cycle after the previous done
-        if (sub_done) begin
+        // passes over the buffers, m cycles each
+        if (phase_prep || phase_dbl || phase_write) begin
+          word_reg <= word_last ? {IDX_W{1'b0}} : word_reg + 1'b1;
+        end
+        if (word_last) begin
           case (phase_reg)
+            PHASE_PREP:  phase_reg <= PHASE_DBL;
             PHASE_DBL: begin
-              if (dbl_count_reg == m_reg) begin
-                phase_reg <= PHASE_LOAD;
-                mmc_valid_reg <= 1'b1;
-                mmc_op_reg <= `RPK_MM_LOAD;
-                mmc_sel_reg <= LOAD_SEL;
-              end else begin
-                lane_valid_reg <= 1'b1;
-                dbl_count_reg  <= dbl_count_reg + 1'b1;
+              pass_reg <= pass_reg + 1'b1;
+              if (pass_last) begin
+                phase_reg <= PHASE_WRITE;
               end
             end
-            PHASE_LOAD: begin
+            PHASE_WRITE: phase_reg <= PHASE_FINISH;
+            default: begin
+            end
+          endcase
+        end
+
+        // R^2 multiplier steps, each issued in the cycle after the previous done
+        case (phase_reg)
+          PHASE_FINISH: begin
+            if (op_r2) begin
+              phase_reg <= PHASE_LOAD;
+              mmc_valid_reg <= 1'b1;
+              mmc_op_reg <= `RPK_MM_LOAD;
+              mmc_sel_reg <= LOAD_SEL;
+            end else begin
+              phase_reg <= PHASE_IDLE;
+              done_reg  <= 1'b1;
+            end
+          end
+          PHASE_LOAD: begin
+            if (mmc_done) begin
               phase_reg <= PHASE_MUL;
               mmc_valid_reg <= 1'b1;
               mmc_op_reg <= `RPK_MM_MUL;
               mmc_sel_reg <= {`RPK_SEL_W{1'b0}};
               mul_count_reg <= 3'd1;
+              zwrite_reg <= 1'b1;
+              zword_reg <= {IDX_W{1'b0}};
             end
-            PHASE_MUL: begin
+          end
+          PHASE_MUL: begin
+            if (mmc_done) begin
+              mmc_valid_reg <= 1'b1;
               if (mul_count_reg == SQUARINGS) begin
-                phase_reg <= PHASE_IDLE;
-                done_reg  <= 1'b1;
+                phase_reg   <= PHASE_ZLOAD;
+                mmc_op_reg  <= `RPK_MM_LOAD;
+                mmc_sel_reg <= ZLOAD_SEL;
               end else begin
-                mmc_valid_reg <= 1'b1;
                 mul_count_reg <= mul_count_reg + 1'b1;
               end
             end
-            default: begin
+          end
+          PHASE_ZLOAD: begin
+            if (mmc_done) begin
+              phase_reg <= PHASE_LAST;
+              mmc_valid_reg <= 1'b1;
+              mmc_op_reg <= `RPK_MM_MUL;
+              mmc_sel_reg <= {`RPK_SEL_W{1'b0}};
             end
-          endcase
+          end
+          PHASE_LAST: begin
+            if (mmc_done) begin
+              phase_reg <= PHASE_IDLE;
+              done_reg  <= 1'b1;
+            end
+          end
+          default: begin
+          end
+        endcase
+
+        // 2^(64(m-1)) into the scratch vector while the first squaring runs
+        if (zwrite_reg) begin
+          zword_reg <= zword_reg + 1'b1;
+          if (zword_reg == last_word) begin
+            zwrite_reg <= 1'b0;
+          end
         end
       end
 
-      port_en_reg <= reading || writing || newton_write;
-      port_we_reg <= writing || newton_write;
+      port_en_reg <= reading || writing || newton_write || phase_write || zwrite_reg;
+      port_we_reg <= writing || newton_write || phase_write || zwrite_reg;
       port_addr_reg <= reading ? read_addr : writing ? d_reg + write_index :
-                       newton_write ? d_reg : {AW{1'b0}};
+                       newton_write ? d_reg : phase_write ? d_reg + pass_index :
+                       zwrite_reg ? d_reg + zword_index : {AW{1'b0}};
       tag_valid_reg <= {tag_valid_reg[1:0], reading};
       data_valid_reg <= tag_valid_reg[2];
     end
@@ -441,17 +527,17 @@ module rpk_const (
     if (zeroize) begin
       for (i = 0; i < 3; i = i + 1) begin
         tag_kind_reg[i] <= KIND_WORD;
-        tag_pass_reg[i] <= 2'd0;
         tag_word_reg[i] <= {IDX_W{1'b0}};
       end
       data_kind_reg <= KIND_WORD;
-      data_pass_reg <= 2'd0;
       data_word_reg <= {IDX_W{1'b0}};
       data_reg <= {WORD_W{1'b0}};
       port_wdata_reg <= {WORD_W{1'b0}};
       carry_reg <= 1'b0;
-      keep_t_reg <= 1'b0;
-      final_t_reg <= 1'b0;
+      shift_in_reg <= 1'b0;
+      use_t_reg <= 1'b0;
+      prev_reg <= {WORD_W{1'b0}};
+      shift_reg <= {SHIFT_W{1'b0}};
       a_word_reg <= {WORD_W{1'b0}};
       y_word_reg <= {WORD_W{1'b0}};
       n0_reg <= {WORD_W{1'b0}};
@@ -459,37 +545,44 @@ module rpk_const (
       for (i = 0; i < BUF_DEPTH; i = i + 1) begin
         x_buf[i] <= {WORD_W{1'b0}};
         t_buf[i] <= {WORD_W{1'b0}};
+        n_buf[i] <= {WORD_W{1'b0}};
       end
     end else begin
       tag_kind_reg[0] <= read_kind_reg;
-      tag_pass_reg[0] <= read_pass_reg;
       tag_word_reg[0] <= read_word_reg;
       for (i = 1; i < 3; i = i + 1) begin
         tag_kind_reg[i] <= tag_kind_reg[i-1];
-        tag_pass_reg[i] <= tag_pass_reg[i-1];
         tag_word_reg[i] <= tag_word_reg[i-1];
       end
       data_kind_reg <= tag_kind_reg[2];
-      data_pass_reg <= tag_pass_reg[2];
       data_word_reg <= tag_word_reg[2];
       data_reg <= mem_rdata;
-      port_wdata_reg <= writing ? write_word : newton_write ? result_word : {WORD_W{1'b0}};
+      port_wdata_reg <= writing ? write_word : newton_write ? result_word :
+                        phase_write ? x_word : zwrite_reg ? z_word : {WORD_W{1'b0}};
 
+      // modulus words, and the shift that fills its top word
       if (data_n) begin
+        n_buf[data_word_reg] <= data_reg;
+        if (data_last) begin
+          shift_reg <= op_r2 ? top_zeros : {SHIFT_W{1'b0}};
+        end
+      end
+
+      if (phase_prep) begin
+        n_buf[word_reg] <= n_shifted;
+        prev_reg <= n_word;
+        x_buf[word_reg] <= start_word;
+        carry_reg <= neg_sum[WORD_W];
+        use_t_reg <= 1'b0;
+      end
+
+      if (phase_dbl) begin
+        x_buf[word_reg] <= dbl_word;
+        t_buf[word_reg] <= sub_sum[WORD_W-1:0];
+        shift_in_reg <= shift_out;
         carry_reg <= sub_sum[WORD_W];
-        if (data_last && (data_pass_reg == 2'd1)) begin
-          keep_t_reg <= sub_sum[WORD_W];
-        end
-        if (data_last && (data_pass_reg == 2'd2)) begin
-          final_t_reg <= sub_sum[WORD_W];
-        end
-        if (data_pass_reg == 2'd1) begin
-          t_buf[data_word_reg] <= sub_sum[WORD_W-1:0];
-        end else begin
-          x_buf[data_word_reg] <= (data_pass_reg == 2'd0) ? sub_sum[WORD_W-1:0] : kept_word;
-        end
-        if (data_pass_reg == 2'd2) begin
-          t_buf[data_word_reg] <= sub_sum[WORD_W-1:0];
+        if (word_last) begin
+          use_t_reg <= shift_out || sub_sum[WORD_W];
         end
       end
 
@@ -515,13 +608,6 @@ module rpk_const (
   assign mem_we = port_we_reg;
   assign mem_addr = port_addr_reg;
   assign mem_wdata = port_wdata_reg;
-  assign lane_hold = op_r2 && ((phase_reg == PHASE_STEP) || (phase_reg == PHASE_DBL));
-  assign lane_valid = lane_valid_reg;
-  assign lane_op = `RPK_LANE_DBL;
-  assign lane_m = m_reg;
-  assign lane_a = d_reg;
-  assign lane_n = a_reg;
-  assign lane_d = d_reg;
   assign mmc_valid = mmc_valid_reg;
   assign mmc_mm = mm_reg;
   assign mmc_op = mmc_op_reg;

@@ -226,11 +226,10 @@
 `define RPK_T_LANE_1(m)     (2 * (m) + 6)
 `define RPK_T_LANE_0(m)     ((m) + 6)
 `define RPK_T_CONST_W       64
-`define RPK_T_RMODN(m)      (8 * (m) + 16)
+`define RPK_T_RMODN(m)      (67 * (m) + 6)
 `define RPK_T_CONST_WMAC(m) (3 * (m) + 13)
 `define RPK_R2_SQUARINGS    6
-`define RPK_T_R2(m)         (`RPK_T_RMODN(m) + 1 + (m) * (`RPK_T_LANE_2(m) + 1) + `RPK_T_MM_LOAD(m) + 1 + `RPK_R2_SQUARINGS * (`RPK_T_MM_MUL(m) + 1))
-
+`define RPK_T_R2(m)         ((m) * (m) + 4 * (m) + 6 + 2 * (`RPK_T_MM_LOAD(m) + 1) + (`RPK_R2_SQUARINGS + 1) * (`RPK_T_MM_MUL(m) + 1))
 // operand memory layout, word addresses in a bank
 `define RPK_VEC_WORDS       64
 `define RPK_LAY_PUB_MSG     11'd0

@@ -61,117 +61,84 @@ module rpk_modarith (
   assign cmd_lane1 = cmd_valid && (cmd_unit == `RPK_UNIT_LANE1);
   assign cmd_const = cmd_valid && (cmd_unit == `RPK_UNIT_CONST);
 
-  // constant unit, with its hold on lane 0 during R^2
-  wire                    const_mem_en;
-  wire                    const_mem_we;
-  wire [          AW-1:0] const_mem_addr;
-  wire [      WORD_W-1:0] const_mem_wdata;
-  wire                    const_lane_hold;
-  wire                    const_lane_valid;
-  wire [`RPK_CMDOP_W-1:0] const_lane_op;
-  wire [    `RPK_M_W-1:0] const_lane_m;
-  wire [          AW-1:0] const_lane_a;
-  wire [          AW-1:0] const_lane_n;
-  wire [          AW-1:0] const_lane_d;
-  wire                    const_fault_cmd;
-  wire                    lane0_done_internal;
+  // constant unit
+  wire              const_mem_en;
+  wire              const_mem_we;
+  wire [    AW-1:0] const_mem_addr;
+  wire [WORD_W-1:0] const_mem_wdata;
+  wire              const_fault_cmd;
 
   rpk_const u_const (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cmd_valid(cmd_const),
+      .cmd_op   (cmd_op),
+      .cmd_m    (cmd_m),
+      .cmd_a    (cmd_a),
+      .cmd_b    (cmd_b),
+      .cmd_n    (cmd_n),
+      .cmd_d    (cmd_d),
+      .cmd_mm   (cmd_sel[0]),
+      .done     (done_const),
+      .mem_en   (const_mem_en),
+      .mem_we   (const_mem_we),
+      .mem_addr (const_mem_addr),
+      .mem_wdata(const_mem_wdata),
+      .mem_rdata(mem_rdata),
+      .mmc_valid(mmc_valid),
+      .mmc_mm   (mmc_mm),
+      .mmc_op   (mmc_op),
+      .mmc_m    (mmc_m),
+      .mmc_a    (mmc_a),
+      .mmc_sel  (mmc_sel),
+      .mmc_yone (mmc_yone),
+      .mmc_done (mmc_done),
+      .fault_cmd(const_fault_cmd),
+      .zeroize  (zeroize)
+  );
+
+  // lanes
+  wire              lane0_mem_en;
+  wire              lane0_mem_we;
+  wire [    AW-1:0] lane0_mem_addr;
+  wire [WORD_W-1:0] lane0_mem_wdata;
+  wire              lane0_fault_swap;
+  wire              lane0_fault_cmd;
+
+  rpk_addsub_lane #(
+      .ENTROPY(1)
+  ) u_lane0 (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cmd_valid (cmd_const),
+      .cmd_valid (cmd_lane0),
       .cmd_op    (cmd_op),
       .cmd_m     (cmd_m),
       .cmd_a     (cmd_a),
       .cmd_b     (cmd_b),
       .cmd_n     (cmd_n),
       .cmd_d     (cmd_d),
-      .cmd_mm    (cmd_sel[0]),
-      .done      (done_const),
-      .mem_en    (const_mem_en),
-      .mem_we    (const_mem_we),
-      .mem_addr  (const_mem_addr),
-      .mem_wdata (const_mem_wdata),
+      .cmd_swap_t(cmd_swap_t),
+      .cmd_swap_f(cmd_swap_f),
+      .cmd_imm   (cmd_imm),
+      .done      (done_lane0),
+      .rsp_flags (rsp0_flags),
+      .rsp_w0    (rsp0_w0),
+      .rsp_wtop  (rsp0_wtop),
+      .mem_en    (lane0_mem_en),
+      .mem_we    (lane0_mem_we),
+      .mem_addr  (lane0_mem_addr),
+      .mem_wdata (lane0_mem_wdata),
       .mem_rdata (mem_rdata),
-      .lane_hold (const_lane_hold),
-      .lane_valid(const_lane_valid),
-      .lane_op   (const_lane_op),
-      .lane_m    (const_lane_m),
-      .lane_a    (const_lane_a),
-      .lane_n    (const_lane_n),
-      .lane_d    (const_lane_d),
-      .lane_done (lane0_done_internal),
-      .mmc_valid (mmc_valid),
-      .mmc_mm    (mmc_mm),
-      .mmc_op    (mmc_op),
-      .mmc_m     (mmc_m),
-      .mmc_a     (mmc_a),
-      .mmc_sel   (mmc_sel),
-      .mmc_yone  (mmc_yone),
-      .mmc_done  (mmc_done),
-      .fault_cmd (const_fault_cmd),
+      .ent_valid (ent_valid),
+      .ent_data  (ent_data),
+      .ent_pop   (ent_pop),
+      .fault_swap(lane0_fault_swap),
+      .fault_cmd (lane0_fault_cmd),
       .zeroize   (zeroize)
   );
 
-  // lane 0 takes the constant unit's doublings; the bus cannot reach it meanwhile
-  wire                    lane0_valid;
-  wire [`RPK_CMDOP_W-1:0] lane0_op;
-  wire [    `RPK_M_W-1:0] lane0_m;
-  wire [          AW-1:0] lane0_a;
-  wire [          AW-1:0] lane0_n;
-  wire [          AW-1:0] lane0_d;
-  wire                    lane0_mem_en;
-  wire                    lane0_mem_we;
-  wire [          AW-1:0] lane0_mem_addr;
-  wire [      WORD_W-1:0] lane0_mem_wdata;
-  wire                    lane0_fault_swap;
-  wire                    lane0_fault_cmd;
-  reg                     hold_fault_reg;
-
-  assign lane0_valid = const_lane_hold ? const_lane_valid : cmd_lane0;
-  assign lane0_op = const_lane_hold ? const_lane_op : cmd_op;
-  assign lane0_m = const_lane_hold ? const_lane_m : cmd_m;
-  assign lane0_a = const_lane_hold ? const_lane_a : cmd_a;
-  assign lane0_n = const_lane_hold ? const_lane_n : cmd_n;
-  assign lane0_d = const_lane_hold ? const_lane_d : cmd_d;
-
-  rpk_addsub_lane #(
-      .ENTROPY(1)
-  ) u_lane0 (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cmd_valid    (lane0_valid),
-      .cmd_op       (lane0_op),
-      .cmd_m        (lane0_m),
-      .cmd_a        (lane0_a),
-      .cmd_b        (cmd_b),
-      .cmd_n        (lane0_n),
-      .cmd_d        (lane0_d),
-      .cmd_swap_t   (cmd_swap_t),
-      .cmd_swap_f   (cmd_swap_f),
-      .cmd_imm      (cmd_imm),
-      .cmd_internal (const_lane_hold),
-      .done         (done_lane0),
-      .done_internal(lane0_done_internal),
-      .rsp_flags    (rsp0_flags),
-      .rsp_w0       (rsp0_w0),
-      .rsp_wtop     (rsp0_wtop),
-      .mem_en       (lane0_mem_en),
-      .mem_we       (lane0_mem_we),
-      .mem_addr     (lane0_mem_addr),
-      .mem_wdata    (lane0_mem_wdata),
-      .mem_rdata    (mem_rdata),
-      .ent_valid    (ent_valid),
-      .ent_data     (ent_data),
-      .ent_pop      (ent_pop),
-      .fault_swap   (lane0_fault_swap),
-      .fault_cmd    (lane0_fault_cmd),
-      .zeroize      (zeroize)
-  );
-
-  // lane 1 never runs internal commands
+  // lane 1 has no entropy source
   /* verilator lint_off UNUSEDSIGNAL */
-  wire              lane1_done_internal;
   wire              lane1_ent_pop;
   /* verilator lint_on UNUSEDSIGNAL */
   wire              lane1_mem_en;
@@ -182,35 +149,33 @@ module rpk_modarith (
   wire              lane1_fault_cmd;
 
   rpk_addsub_lane u_lane1 (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cmd_valid    (cmd_lane1),
-      .cmd_op       (cmd_op),
-      .cmd_m        (cmd_m),
-      .cmd_a        (cmd_a),
-      .cmd_b        (cmd_b),
-      .cmd_n        (cmd_n),
-      .cmd_d        (cmd_d),
-      .cmd_swap_t   (cmd_swap_t),
-      .cmd_swap_f   (cmd_swap_f),
-      .cmd_imm      (cmd_imm),
-      .cmd_internal (1'b0),
-      .done         (done_lane1),
-      .done_internal(lane1_done_internal),
-      .rsp_flags    (rsp1_flags),
-      .rsp_w0       (rsp1_w0),
-      .rsp_wtop     (rsp1_wtop),
-      .mem_en       (lane1_mem_en),
-      .mem_we       (lane1_mem_we),
-      .mem_addr     (lane1_mem_addr),
-      .mem_wdata    (lane1_mem_wdata),
-      .mem_rdata    (mem_rdata),
-      .ent_valid    (1'b0),
-      .ent_data     ({WORD_W{1'b0}}),
-      .ent_pop      (lane1_ent_pop),
-      .fault_swap   (lane1_fault_swap),
-      .fault_cmd    (lane1_fault_cmd),
-      .zeroize      (zeroize)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_valid (cmd_lane1),
+      .cmd_op    (cmd_op),
+      .cmd_m     (cmd_m),
+      .cmd_a     (cmd_a),
+      .cmd_b     (cmd_b),
+      .cmd_n     (cmd_n),
+      .cmd_d     (cmd_d),
+      .cmd_swap_t(cmd_swap_t),
+      .cmd_swap_f(cmd_swap_f),
+      .cmd_imm   (cmd_imm),
+      .done      (done_lane1),
+      .rsp_flags (rsp1_flags),
+      .rsp_w0    (rsp1_w0),
+      .rsp_wtop  (rsp1_wtop),
+      .mem_en    (lane1_mem_en),
+      .mem_we    (lane1_mem_we),
+      .mem_addr  (lane1_mem_addr),
+      .mem_wdata (lane1_mem_wdata),
+      .mem_rdata (mem_rdata),
+      .ent_valid (1'b0),
+      .ent_data  ({WORD_W{1'b0}}),
+      .ent_pop   (lane1_ent_pop),
+      .fault_swap(lane1_fault_swap),
+      .fault_cmd (lane1_fault_cmd),
+      .zeroize   (zeroize)
   );
 
   // memory port, lane 0 over lane 1 over the constant unit
@@ -230,19 +195,16 @@ module rpk_modarith (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hold_fault_reg <= 1'b0;
       collision_fault_reg <= 1'b0;
       zeroize_reg <= 1'b0;
     end else begin
-      hold_fault_reg <= cmd_lane0 && const_lane_hold;
       collision_fault_reg <= port_collision;
       zeroize_reg <= zeroize;
     end
   end
 
   assign fault_swap = lane0_fault_swap || lane1_fault_swap;
-  assign fault_cmd = lane0_fault_cmd || lane1_fault_cmd || const_fault_cmd || hold_fault_reg ||
-                     collision_fault_reg;
+  assign fault_cmd = lane0_fault_cmd || lane1_fault_cmd || const_fault_cmd || collision_fault_reg;
   assign zeroize_busy = zeroize || zeroize_reg;
 
 endmodule

@@ -7,22 +7,17 @@ module rpk_modarith_chk (
     input wire                    lane0_accept,
     input wire                    lane1_accept,
     input wire                    const_accept,
-    input wire [`RPK_CMDOP_W-1:0] lane0_op,
-    input wire [    `RPK_M_W-1:0] lane0_m,
     input wire [`RPK_CMDOP_W-1:0] cmd_op,
     input wire [    `RPK_M_W-1:0] cmd_m,
     input wire                    done_lane0,
     input wire                    done_lane1,
     input wire                    done_const,
-    input wire                    lane0_done_internal,
     input wire                    lane0_mem_en,
     input wire                    lane1_mem_en,
     input wire                    const_mem_en,
     input wire                    mem_en,
     input wire                    mem_we,
-    input wire                    mmc_valid,
-    input wire                    const_lane_hold,
-    input wire                    const_lane_valid
+    input wire                    mmc_valid
 );
 
   localparam CNT_W = 16;
@@ -64,8 +59,6 @@ module rpk_modarith_chk (
   reg  [CNT_W-1:0] lane1_expect_reg;
   reg  [CNT_W-1:0] const_expect_reg;
 
-  wire             lane0_done_any = done_lane0 || lane0_done_internal;
-
   always @(posedge clk) begin
     if (!rst_n || zeroize) begin
       lane0_live_reg   <= 1'b0;
@@ -81,10 +74,10 @@ module rpk_modarith_chk (
       if (lane0_accept) begin
         lane0_live_reg   <= 1'b1;
         lane0_count_reg  <= 1;
-        lane0_expect_reg <= lane_latency(lane0_op, lane0_m);
+        lane0_expect_reg <= lane_latency(cmd_op, cmd_m);
       end else if (lane0_live_reg) begin
         lane0_count_reg <= lane0_count_reg + 1'b1;
-        if (lane0_done_any) lane0_live_reg <= 1'b0;
+        if (done_lane0) lane0_live_reg <= 1'b0;
       end
       if (lane1_accept) begin
         lane1_live_reg   <= 1'b1;
@@ -117,7 +110,7 @@ module rpk_modarith_chk (
 
   a_lane0_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane0_done_any |-> lane0_live_reg && (lane0_count_reg == lane0_expect_reg))
+      done_lane0 |-> lane0_live_reg && (lane0_count_reg == lane0_expect_reg))
   else $error("modarith_chk: lane 0 done off its latency");
 
   a_lane1_latency :
@@ -150,10 +143,6 @@ module rpk_modarith_chk (
       (done_lane0 || done_lane1 || done_const) |=> !(done_lane0 || done_lane1 || done_const))
   else $error("modarith_chk: done longer than one cycle");
 
-  a_internal_under_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) const_lane_valid |-> const_lane_hold)
-  else $error("modarith_chk: doubling issued without the lane hold");
-
   a_zeroize_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       zeroize |=> !mem_en && !done_lane0 && !done_lane1 && !done_const && !mmc_valid)
@@ -168,20 +157,15 @@ bind rpk_modarith rpk_modarith_chk u_modarith_chk (
     .lane0_accept       (u_lane0.accept),
     .lane1_accept       (u_lane1.accept),
     .const_accept       (u_const.accept),
-    .lane0_op           (lane0_op),
-    .lane0_m            (lane0_m),
     .cmd_op             (cmd_op),
     .cmd_m              (cmd_m),
     .done_lane0         (done_lane0),
     .done_lane1         (done_lane1),
     .done_const         (done_const),
-    .lane0_done_internal(lane0_done_internal),
     .lane0_mem_en       (lane0_mem_en),
     .lane1_mem_en       (lane1_mem_en),
     .const_mem_en       (const_mem_en),
     .mem_en             (mem_en),
     .mem_we             (mem_we),
-    .mmc_valid          (mmc_valid),
-    .const_lane_hold    (const_lane_hold),
-    .const_lane_valid   (const_lane_valid)
+    .mmc_valid          (mmc_valid)
 );

@@ -35,9 +35,9 @@ inline long mm_row(long m) { return 2 * ceil4(m) > 6 ? 2 * ceil4(m) : 6; }
 inline long t_mm_load(long m) { return m + 4; }
 inline long t_mm_mul(long m) { return m * mm_row(m) + 2 * ceil4(m) + 14 - mm_row(m); }
 inline long t_mm_out(long m) { return t_mm_mul(m) + 2 * m + 2; }
-inline long t_rmodn(long m) { return 8 * m + 16; }
+inline long t_rmodn(long m) { return 67 * m + 6; }
 inline long t_r2(long m) {
-  return t_rmodn(m) + 1 + m * (3 * m + 6 + 1) + t_mm_load(m) + 1 + 6 * (t_mm_mul(m) + 1);
+  return m * m + 4 * m + 6 + 2 * (t_mm_load(m) + 1) + 7 * (t_mm_mul(m) + 1);
 }
 inline long t_wmac(long m) { return 3 * m + 13; }
 

@@ -19,13 +19,14 @@ static const int BASE_N = 256;
 static const int BASE_D = 384;
 static const int BASE_S = 512;
 
-// behavioural multiplier on the mmc port: it loads from the memory model and
-// squares in Montgomery form, answering after the latencies of rpk_defs.vh
+// behavioural multiplier on the mmc port: it loads the selected stores from
+// the memory model and multiplies in Montgomery form, answering after the
+// latencies of rpk_defs.vh
 struct MmModel {
   Tb* tb;
   Bn n;
   long m = 0;
-  Bn x;
+  Bn store[5];
   long done_at = -1;
   int loads = 0;
   int muls = 0;
@@ -34,10 +35,21 @@ struct MmModel {
   int expect_a = 0;
   long expect_m = 0;
   std::vector<long> issue_cycles;
+  std::vector<int> ops;
+  std::vector<int> sels;
 
   void attach(Tb* t) {
     tb = t;
     t->before_edge = [this]() { this->edge(); };
+  }
+
+  Bn mont(const Bn& x, const Bn& y) {
+    Bn r, rinv, t, out;
+    BN_set_bit(r.p, static_cast<int>(64 * m));
+    BN_mod_inverse(rinv.p, r.p, n.p, bn_ctx());
+    BN_mod_mul(t.p, x.p, y.p, n.p, bn_ctx());
+    BN_mod_mul(out.p, t.p, rinv.p, n.p, bn_ctx());
+    return out;
   }
 
   void edge() {
@@ -45,20 +57,25 @@ struct MmModel {
     top->mmc_done = (tb->cycle == done_at);
     if (!top->mmc_valid) return;
     issue_cycles.push_back(tb->cycle);
+    ops.push_back(top->mmc_op);
+    sels.push_back(top->mmc_sel);
     if (top->mmc_mm != expect_mm || top->mmc_m != expect_m || top->mmc_a != expect_a ||
         top->mmc_yone != 0)
       bad++;
     if (top->mmc_op == MM_LOAD) {
-      if (top->mmc_sel != 0x1e) bad++;
-      x = bn_words(tb->get(top->mmc_a, m));
+      Bn v = bn_words(tb->get(top->mmc_a, m));
+      for (int s = 1; s < 5; s++)
+        if (top->mmc_sel & (1 << s)) store[s] = v;
+      if (top->mmc_sel & 1) bad++;
       loads++;
       done_at = tb->cycle + t_mm_load(m);
     } else if (top->mmc_op == MM_MUL) {
-      Bn r, rinv, t;
-      BN_set_bit(r.p, static_cast<int>(64 * m));
-      BN_mod_inverse(rinv.p, r.p, n.p, bn_ctx());
-      BN_mod_mul(t.p, x.p, x.p, n.p, bn_ctx());
-      BN_mod_mul(x.p, t.p, rinv.p, n.p, bn_ctx());
+      Bn a = mont(store[1], store[2]);
+      Bn b = mont(store[3], store[4]);
+      store[1] = a;
+      store[2] = a;
+      store[3] = b;
+      store[4] = b;
       muls++;
       done_at = tb->cycle + t_mm_mul(m);
     } else {
@@ -466,7 +483,8 @@ static void faults(Tb& tb) {
 
   // illegal operation and lengths
   int bad_ops[][3] = {{UNIT_LANE0, 11, 4}, {UNIT_LANE1, LANE_ENT, 4}, {UNIT_LANE1, 15, 4}, {UNIT_LANE0, LANE_ADD, 0},
-                      {UNIT_LANE1, LANE_ADD, 65}, {UNIT_CONST, 4, 4}, {UNIT_CONST, CONST_RMODN, 0}};
+                      {UNIT_LANE1, LANE_ADD, 65}, {UNIT_CONST, 4, 4}, {UNIT_CONST, CONST_RMODN, 0},
+                      {UNIT_CONST, CONST_R2, 3}};
   for (auto& bad : bad_ops) {
     before = tb.faults_cmd;
     Cmd x = c;
@@ -611,6 +629,8 @@ static long const_r2(Tb& tb, MmModel& mm, const Bn& n, long m, const std::string
   mm.expect_a = BASE_S;
   mm.expect_m = m;
   mm.issue_cycles.clear();
+  mm.ops.clear();
+  mm.sels.clear();
   Cmd c;
   c.unit = UNIT_CONST;
   c.op = CONST_R2;
@@ -621,17 +641,19 @@ static long const_r2(Tb& tb, MmModel& mm, const Bn& n, long m, const std::string
   long faults = tb.faults_cmd;
   long lanes_done = 0;
   long start = tb.cycle;
+  Bn lane_value = bn_words(rand_words(tb, m));
+  tb.put(BASE_A, words_bn(lane_value, m));
   tb.issue(c);
   long lat = -1;
   while (tb.cycle - start < 100000 && lat < 0) {
     if (tb.cycle - start == intrude_at) {
-      // lane 0 belongs to the doublings: a bus command to it is refused
+      // lane 0 stays free for the bus while the constant unit doubles
       Cmd x;
       x.unit = UNIT_LANE0;
-      x.op = LANE_CONST;
+      x.op = LANE_COPY;
       x.m = static_cast<int>(m);
+      x.a = BASE_A;
       x.d = BASE_D;
-      x.imm = 1;
       tb.drive(x);
     } else {
       tb.idle_bus();
@@ -643,23 +665,34 @@ static long const_r2(Tb& tb, MmModel& mm, const Bn& n, long m, const std::string
   std::string tag = "R2 " + name + " m=" + std::to_string(m);
   tb.check(lat == t_r2(m), tag + ": latency " + std::to_string(lat) + " expected " +
                                std::to_string(t_r2(m)));
-  tb.check(lanes_done == 0, tag + ": lane done visible on the bus");
-  tb.check(tb.faults_cmd == faults + (intrude_at >= 0 ? 1 : 0), tag + ": fault_cmd count");
-  tb.check(mm.loads == 1 && mm.muls == 6 && mm.bad == 0, tag + ": multiplier commands");
-  // each multiplier step issued in the cycle after the previous done
-  bool spaced = mm.issue_cycles.size() == 7;
-  for (size_t i = 1; spaced && i < mm.issue_cycles.size(); i++) {
-    long gap = (i == 1 ? t_mm_load(m) : t_mm_mul(m)) + 1;
-    spaced = mm.issue_cycles[i] - mm.issue_cycles[i - 1] == gap;
+  tb.check(lanes_done == (intrude_at >= 0 ? 1 : 0), tag + ": lane done count");
+  tb.check(tb.faults_cmd == faults, tag + ": fault_cmd count");
+  if (intrude_at >= 0) {
+    tb.check(BN_cmp(bn_words(tb.get(BASE_D, m)).p, lane_value.p) == 0,
+             tag + ": lane command beside R2");
   }
-  tb.check(spaced, tag + ": multiplier issue spacing");
-  Bn scratch = bn_pow2(64 * m + m);
-  BN_nnmod(scratch.p, scratch.p, n.p, bn_ctx());
+  tb.check(mm.loads == 2 && mm.muls == 7 && mm.bad == 0, tag + ": multiplier commands");
+  // load of all four stores, six squarings, load of YA and YB, one product,
+  // each issued in the cycle after the previous done
+  bool spaced = mm.issue_cycles.size() == 9;
+  for (size_t i = 0; spaced && i < mm.issue_cycles.size(); i++) {
+    bool load = i == 0 || i == 7;
+    spaced = mm.ops[i] == (load ? MM_LOAD : MM_MUL) &&
+             (!load || mm.sels[i] == (i == 0 ? 0x1e : 0x14));
+    if (i > 0) {
+      long gap = (mm.ops[i - 1] == MM_LOAD ? t_mm_load(m) : t_mm_mul(m)) + 1;
+      spaced = spaced && mm.issue_cycles[i] - mm.issue_cycles[i - 1] == gap;
+    }
+  }
+  tb.check(spaced, tag + ": multiplier command order and spacing");
+  Bn z = bn_pow2(64 * (m - 1));
   Bn got = bn_words(tb.get(BASE_S, m));
-  tb.check(BN_cmp(got.p, scratch.p) == 0, tag + ": scratch holds 2^m R mod N");
+  tb.check(BN_cmp(got.p, z.p) == 0, tag + ": scratch holds 2^(64(m-1))");
   Bn r2 = bn_pow2(128 * m);
   BN_nnmod(r2.p, r2.p, n.p, bn_ctx());
-  tb.check(BN_cmp(mm.x.p, r2.p) == 0, tag + ": model multiplier holds R^2 mod N");
+  bool all = true;
+  for (int s = 1; s < 5; s++) all = all && BN_cmp(mm.store[s].p, r2.p) == 0;
+  tb.check(all, tag + ": model multiplier holds R^2 mod N in all four stores");
   return lat;
 }
 
@@ -720,7 +753,7 @@ static const Curve CURVES[] = {
     {"X25519 l", 4, "1000000000000000000000000000000014DEF9DEA2F79CD65812631A5CF5D3ED"},
 };
 
-// the stated contract of CONST_RMODN and CONST_R2 is a bit length of 64m or 64m-1
+// RSA moduli have 64m or 64m-1 bits, the +wide run takes the others
 static bool in_contract(const Bn& n, long m) {
   int bits = BN_num_bits(n.p);
   return bits == 64 * m || bits == 64 * m - 1;
@@ -798,12 +831,21 @@ int main(int argc, char** argv) {
   }
 
   if (wide) {
-    // outside the stated contract: expected to fail with the three-subtraction method
+    // curve moduli shorter than 64m - 1 bits, then random ones down to a top word of 1
     for (const Curve& cv : CURVES) {
       Bn n = bn_hex(cv.hex);
       if (in_contract(n, cv.m)) continue;
       const_rmodn(tb, n, cv.m, cv.name);
       const_r2(tb, mm, n, cv.m, cv.name);
+    }
+    for (int m : M_SET) {
+      for (long bits : {64L * (m - 1) + 1, 64L * (m - 1) + 2, 64L * m - 2,
+                        64L * (m - 1) + 1 + static_cast<long>(tb.rng() % 62)}) {
+        Bn n = rand_modulus(tb, m, bits);
+        std::string name = "random " + std::to_string(bits) + " bits";
+        const_rmodn(tb, n, m, name);
+        if (m <= 32 || bits == 64L * (m - 1) + 1) const_r2(tb, mm, n, m, name);
+      }
     }
     tb.score.report();
     std::printf("%s\n", tb.score.errors ? "FAILED" : "PASSED");
@@ -840,19 +882,14 @@ int main(int argc, char** argv) {
   }
   for (const Curve& cv : CURVES) {
     Bn n = bn_hex(cv.hex);
-    if (!in_contract(n, cv.m)) {
-      std::printf("note: %s is outside the RMODN contract, run by +wide\n", cv.name);
-      continue;
-    }
     const_rmodn(tb, n, cv.m, cv.name);
     const_r2(tb, mm, n, cv.m, cv.name);
   }
 
-  // bus commands to lane 0 during the RMODN and doubling phases of R2
+  // a bus command to lane 0 during the doubling passes of R2
   {
     Bn n = rand_modulus(tb, 6, 384);
-    const_r2(tb, mm, n, 6, "lane 0 held, RMODN phase", 20);
-    const_r2(tb, mm, n, 6, "lane 0 held, doubling phase", t_rmodn(6) + 1 + 3 * 6 + 6 + 1);
+    const_r2(tb, mm, n, 6, "lane 0 beside the doublings", 2 * 6 + 8);
   }
 
   // vector by word plus vector

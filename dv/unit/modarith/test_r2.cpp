@@ -98,9 +98,8 @@ static R2Result r2_case(Tb& tb, const Bn& n, long m, const std::string& name) {
   res.r2_latency = run_unit(tb, r2, 200000);
   tb.check(res.r2_latency == t_r2(m), tag + ": R2 latency " + std::to_string(res.r2_latency) +
                                           " expected " + std::to_string(t_r2(m)));
-  Bn scratch = bn_pow2(64 * m + m);
-  BN_nnmod(scratch.p, scratch.p, n.p, bn_ctx());
-  tb.check(BN_cmp(bn_words(tb.get(BASE_S, m)).p, scratch.p) == 0, tag + ": scratch 2^m R mod N");
+  Bn scratch = bn_pow2(64 * (m - 1));
+  tb.check(BN_cmp(bn_words(tb.get(BASE_S, m)).p, scratch.p) == 0, tag + ": scratch 2^(64(m-1))");
 
   Cmd out;
   out.op = MM_MUL_OUT;
@@ -192,12 +191,10 @@ int main(int argc, char** argv) {
       if (std::strstr(cv.name, " p") == nullptr) continue;
       Bn n = bn_hex(cv.hex);
       R2Result r = r2_case(tb, n, cv.m, cv.name);
-      std::printf("%-22s %3ld %6ld %8ld %s%s\n", cv.name, cv.m, r.w_latency, r.r2_latency,
-                  r.ok ? "correct" : "WRONG",
-                  in_contract(n, cv.m) ? "" : " (bit length outside 64m, 64m-1)");
-      if (!r.ok && in_contract(n, cv.m)) bad++;
+      std::printf("%-22s %3ld %6ld %8ld %s\n", cv.name, cv.m, r.w_latency, r.r2_latency,
+                  r.ok ? "correct" : "WRONG");
+      if (!r.ok) bad++;
     }
-    // wrong values outside the contract are shown above, not counted
     if (clashes != 0 || ctx->gotError()) bad++;
     std::printf("%s\n", bad ? "FAILED" : "PASSED");
     return bad ? 1 : 0;
@@ -207,6 +204,11 @@ int main(int argc, char** argv) {
     for (const Curve& cv : CURVES) {
       Bn n = bn_hex(cv.hex);
       if (!in_contract(n, cv.m)) r2_case(tb, n, cv.m, cv.name);
+    }
+    for (long m : {4, 6, 9, 17, 32}) {
+      r2_case(tb, random_modulus(tb, m, 64 * (m - 1) + 1), m, "top word 1");
+      r2_case(tb, random_modulus(tb, m, 64 * m - 2 - static_cast<long>(tb.rng() % 60)), m,
+              "random short");
     }
   } else {
     for (long m = 8; m <= 64; m += 8) {
@@ -219,13 +221,10 @@ int main(int argc, char** argv) {
     }
     for (const Curve& cv : CURVES) {
       Bn n = bn_hex(cv.hex);
-      if (!in_contract(n, cv.m)) {
-        std::printf("note: %s is outside the R2 contract, run by +wide\n", cv.name);
-        continue;
-      }
       r2_case(tb, n, cv.m, cv.name);
     }
     for (long m : {4, 5, 12, 16}) r2_case(tb, random_modulus(tb, m, 64 * m - 1), m, "random");
+    for (long m : {4, 9, 16}) r2_case(tb, random_modulus(tb, m, 64 * (m - 1) + 1), m, "top word 1");
   }
 
   tb.check(clashes == 0, "memory port clash");
