@@ -17,4 +17,5 @@ rtl/rpk_modarith.v
 rtl/rpk_cmd_mux.v
 rtl/rpk_validator.v
 rtl/rpk_expseq.v
+rtl/rpk_arith_route.v
 rtl/rpk_arith.v

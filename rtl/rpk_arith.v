@@ -32,6 +32,16 @@ module rpk_arith (
     input  wire                    ent_valid,
     input  wire [ `RPK_WORD_W-1:0] ent_data,
     output wire                    ent_pop,
+    output wire                    fr_res_valid,
+    output wire                    fr_res_mm,
+    output wire                    fr_res_ctx,
+    output wire [             3:0] fr_res_quad,
+    output wire [ `RPK_WIDE_W-1:0] fr_res_data,
+    input  wire                    fr_load_valid,
+    input  wire                    fr_load_mm,
+    input  wire [  `RPK_SEL_W-1:0] fr_load_sel,
+    input  wire [             3:0] fr_load_quad,
+    input  wire [ `RPK_WIDE_W-1:0] fr_load_data,
     output wire                    fault_swap,
     output wire                    fault_cmd,
     input  wire                    zeroize,
@@ -54,8 +64,7 @@ module rpk_arith (
   wire                    port_mm1;
   wire                    const_mm0;
   wire                    const_mm1;
-  reg                     owner0_const_reg;
-  reg                     owner1_const_reg;
+  wire                    product;
 
   wire                    mm0_valid;
   wire [`RPK_CMDOP_W-1:0] mm0_op;
@@ -96,48 +105,99 @@ module rpk_arith (
   wire [             2:0] client_zeroize_busy;
 
   // command decode
-  assign port_mm0   = cmd_valid && (cmd_unit == `RPK_UNIT_MM0);
-  assign port_mm1   = cmd_valid && (cmd_unit == `RPK_UNIT_MM1);
-  assign const_mm0  = mmc_valid && !mmc_mm;
-  assign const_mm1  = mmc_valid && mmc_mm;
+  assign port_mm0 = cmd_valid && (cmd_unit == `RPK_UNIT_MM0);
+  assign port_mm1 = cmd_valid && (cmd_unit == `RPK_UNIT_MM1);
+  assign const_mm0 = mmc_valid && !mmc_mm;
+  assign const_mm1 = mmc_valid && mmc_mm;
+  assign product    = (cmd_op == `RPK_MM_MUL) || (cmd_op == `RPK_MM_LADDER) ||
+                      (cmd_op == `RPK_MM_MUL_OUT);
 
-  assign mm0_valid  = port_mm0 || const_mm0;
-  assign mm0_op     = const_mm0 ? mmc_op : cmd_op;
-  assign mm0_m      = const_mm0 ? mmc_m : cmd_m;
-  assign mm0_a      = const_mm0 ? mmc_a : cmd_a;
-  assign mm0_sel    = const_mm0 ? mmc_sel : cmd_sel;
-  assign mm0_yone   = const_mm0 ? mmc_yone : cmd_yone;
+  assign mm0_valid = port_mm0 || const_mm0;
+  assign mm0_op = const_mm0 ? mmc_op : cmd_op;
+  assign mm0_m = const_mm0 ? mmc_m : cmd_m;
+  assign mm0_a = const_mm0 ? mmc_a : cmd_a;
+  assign mm0_sel = const_mm0 ? mmc_sel : product ? {`RPK_SEL_W{1'b0}} : cmd_sel;
+  assign mm0_yone = const_mm0 ? mmc_yone : cmd_yone;
   assign mm0_swap_t = const_mm0 ? 1'b0 : cmd_swap_t;
   assign mm0_swap_f = const_mm0 ? 1'b1 : cmd_swap_f;
 
-  assign mm1_valid  = port_mm1 || const_mm1;
-  assign mm1_op     = const_mm1 ? mmc_op : cmd_op;
-  assign mm1_m      = const_mm1 ? mmc_m : cmd_m;
-  assign mm1_a      = const_mm1 ? mmc_a : cmd_a;
-  assign mm1_sel    = const_mm1 ? mmc_sel : cmd_sel;
-  assign mm1_yone   = const_mm1 ? mmc_yone : cmd_yone;
+  assign mm1_valid = port_mm1 || const_mm1;
+  assign mm1_op = const_mm1 ? mmc_op : cmd_op;
+  assign mm1_m = const_mm1 ? mmc_m : cmd_m;
+  assign mm1_a = const_mm1 ? mmc_a : cmd_a;
+  assign mm1_sel = const_mm1 ? mmc_sel : product ? {`RPK_SEL_W{1'b0}} : cmd_sel;
+  assign mm1_yone = const_mm1 ? mmc_yone : cmd_yone;
   assign mm1_swap_t = const_mm1 ? 1'b0 : cmd_swap_t;
   assign mm1_swap_f = const_mm1 ? 1'b1 : cmd_swap_f;
 
-  // a multiplier's done goes back to whoever issued its last command
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      owner0_const_reg <= 1'b0;
-      owner1_const_reg <= 1'b0;
-    end else begin
-      if (mm0_valid) begin
-        owner0_const_reg <= const_mm0;
-      end
-      if (mm1_valid) begin
-        owner1_const_reg <= const_mm1;
-      end
-    end
-  end
+  // done routing and result moves, one per source multiplier
+  wire                   mm0_res_valid;
+  wire                   mm0_res_ctx;
+  wire [            3:0] mm0_res_quad;
+  wire [`RPK_WIDE_W-1:0] mm0_res_data;
+  wire                   mm1_res_valid;
+  wire                   mm1_res_ctx;
+  wire [            3:0] mm1_res_quad;
+  wire [`RPK_WIDE_W-1:0] mm1_res_data;
+  wire                   port0_done;
+  wire                   port1_done;
+  wire                   const0_done;
+  wire                   const1_done;
+  wire                   move01_valid;
+  wire [ `RPK_SEL_W-1:0] move01_sel;
+  wire                   move10_valid;
+  wire [ `RPK_SEL_W-1:0] move10_sel;
+  wire                   fr0_valid;
+  wire                   fr1_valid;
+  wire                   route0_fault;
+  wire                   route1_fault;
 
-  assign mmc_done = (mm0_done && owner0_const_reg) || (mm1_done && owner1_const_reg);
+  rpk_arith_route u_route0 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .zeroize    (zeroize),
+      .port_issue (port_mm0),
+      .const_issue(const_mm0),
+      .issue_op   (mm0_op),
+      .issue_m    (mm0_m),
+      .issue_sel  (cmd_sel),
+      .issue_pick (cmd_n[`RPK_SEL_W-1:0]),
+      .mm_done    (mm0_done),
+      .res_valid  (mm0_res_valid),
+      .res_ctx    (mm0_res_ctx),
+      .port_done  (port0_done),
+      .const_done (const0_done),
+      .move_valid (move01_valid),
+      .move_sel   (move01_sel),
+      .fr_valid   (fr0_valid),
+      .fault_cmd  (route0_fault)
+  );
 
-  assign unit_done[`RPK_UNIT_MM0] = mm0_done && !owner0_const_reg;
-  assign unit_done[`RPK_UNIT_MM1] = mm1_done && !owner1_const_reg;
+  rpk_arith_route u_route1 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .zeroize    (zeroize),
+      .port_issue (port_mm1),
+      .const_issue(const_mm1),
+      .issue_op   (mm1_op),
+      .issue_m    (mm1_m),
+      .issue_sel  (cmd_sel),
+      .issue_pick (cmd_n[`RPK_SEL_W-1:0]),
+      .mm_done    (mm1_done),
+      .res_valid  (mm1_res_valid),
+      .res_ctx    (mm1_res_ctx),
+      .port_done  (port1_done),
+      .const_done (const1_done),
+      .move_valid (move10_valid),
+      .move_sel   (move10_sel),
+      .fr_valid   (fr1_valid),
+      .fault_cmd  (route1_fault)
+  );
+
+  assign mmc_done = const0_done || const1_done;
+
+  assign unit_done[`RPK_UNIT_MM0] = port0_done;
+  assign unit_done[`RPK_UNIT_MM1] = port1_done;
   assign unit_done[`RPK_UNIT_LANE0] = done_lane0;
   assign unit_done[`RPK_UNIT_LANE1] = done_lane1;
   assign unit_done[`RPK_UNIT_CONST] = done_const;
@@ -148,9 +208,51 @@ module rpk_arith (
   assign rsp_w0 = done_lane0 ? rsp0_w0 : rsp1_w0;
   assign rsp_wtop = done_lane0 ? rsp0_wtop : rsp1_wtop;
 
+  // store inputs, a move from the other multiplier or the field register port
+  wire                   load0;
+  wire                   load1;
+  wire                   xin0_valid;
+  wire [ `RPK_SEL_W-1:0] xin0_sel;
+  wire [            3:0] xin0_quad;
+  wire [`RPK_WIDE_W-1:0] xin0_data;
+  wire                   xin1_valid;
+  wire [ `RPK_SEL_W-1:0] xin1_sel;
+  wire [            3:0] xin1_quad;
+  wire [`RPK_WIDE_W-1:0] xin1_data;
+  reg                    xin_clash_reg;
+
+  assign load0 = fr_load_valid && !fr_load_mm;
+  assign load1 = fr_load_valid && fr_load_mm;
+
+  assign xin0_valid = move10_valid || load0;
+  assign xin0_sel = ({`RPK_SEL_W{move10_valid}} & move10_sel) | ({`RPK_SEL_W{load0}} & fr_load_sel);
+  assign xin0_quad = ({4{move10_valid}} & mm1_res_quad) | ({4{load0}} & fr_load_quad);
+  assign xin0_data = ({`RPK_WIDE_W{move10_valid}} & mm1_res_data) |
+                     ({`RPK_WIDE_W{load0}} & fr_load_data);
+
+  assign xin1_valid = move01_valid || load1;
+  assign xin1_sel = ({`RPK_SEL_W{move01_valid}} & move01_sel) | ({`RPK_SEL_W{load1}} & fr_load_sel);
+  assign xin1_quad = ({4{move01_valid}} & mm0_res_quad) | ({4{load1}} & fr_load_quad);
+  assign xin1_data = ({`RPK_WIDE_W{move01_valid}} & mm0_res_data) |
+                     ({`RPK_WIDE_W{load1}} & fr_load_data);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      xin_clash_reg <= 1'b0;
+    end else begin
+      xin_clash_reg <= (move10_valid && load0) || (move01_valid && load1) ||
+                       (fr0_valid && fr1_valid);
+    end
+  end
+
+  // field register port
+  assign fr_res_valid = fr0_valid || fr1_valid;
+  assign fr_res_mm = fr1_valid;
+  assign fr_res_ctx = fr1_valid ? mm1_res_ctx : mm0_res_ctx;
+  assign fr_res_quad = fr1_valid ? mm1_res_quad : mm0_res_quad;
+  assign fr_res_data = fr1_valid ? mm1_res_data : fr0_valid ? mm0_res_data : {`RPK_WIDE_W{1'b0}};
+
   // multipliers
-  // no present schedule moves a result between the multipliers, so the
-  // crossbar inputs are tied off and the result streams are left open
   /* verilator lint_off PINCONNECTEMPTY */
   rpk_mm u_mm0 (
       .clk         (clk),
@@ -172,14 +274,14 @@ module rpk_arith (
       .mem_addr    (client_addr[0]),
       .mem_wdata   (client_wdata[0]),
       .mem_rdata   (mem_rdata),
-      .res_valid   (),
-      .res_ctx     (),
-      .res_quad    (),
-      .res_data    (),
-      .xin_valid   (1'b0),
-      .xin_sel     ({`RPK_SEL_W{1'b0}}),
-      .xin_quad    (4'd0),
-      .xin_data    ({`RPK_WIDE_W{1'b0}}),
+      .res_valid   (mm0_res_valid),
+      .res_ctx     (mm0_res_ctx),
+      .res_quad    (mm0_res_quad),
+      .res_data    (mm0_res_data),
+      .xin_valid   (xin0_valid),
+      .xin_sel     (xin0_sel),
+      .xin_quad    (xin0_quad),
+      .xin_data    (xin0_data),
       .fault_swap  (client_fault_swap[0]),
       .fault_cmd   (client_fault_cmd[0]),
       .zeroize     (zeroize),
@@ -206,14 +308,14 @@ module rpk_arith (
       .mem_addr    (client_addr[1]),
       .mem_wdata   (client_wdata[1]),
       .mem_rdata   (mem_rdata),
-      .res_valid   (),
-      .res_ctx     (),
-      .res_quad    (),
-      .res_data    (),
-      .xin_valid   (1'b0),
-      .xin_sel     ({`RPK_SEL_W{1'b0}}),
-      .xin_quad    (4'd0),
-      .xin_data    ({`RPK_WIDE_W{1'b0}}),
+      .res_valid   (mm1_res_valid),
+      .res_ctx     (mm1_res_ctx),
+      .res_quad    (mm1_res_quad),
+      .res_data    (mm1_res_data),
+      .xin_valid   (xin1_valid),
+      .xin_sel     (xin1_sel),
+      .xin_quad    (xin1_quad),
+      .xin_data    (xin1_data),
       .fault_swap  (client_fault_swap[1]),
       .fault_cmd   (client_fault_cmd[1]),
       .zeroize     (zeroize),
@@ -287,7 +389,7 @@ module rpk_arith (
                      ({`RPK_WORD_W{client_en[3]}} & client_wdata[3]);
 
   assign fault_swap = |client_fault_swap;
-  assign fault_cmd = |client_fault_cmd;
+  assign fault_cmd = |client_fault_cmd || route0_fault || route1_fault || xin_clash_reg;
   assign zeroize_busy = |client_zeroize_busy;
 
 endmodule

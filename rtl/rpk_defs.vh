@@ -302,6 +302,11 @@
 `define RPK_ENT_WORDS_DH    6'd1
 
 // result moves between the multipliers and the field register port
+// a product with cmd_sel set sends its result to the other multiplier's
+// stores in cmd_sel, or with bit RPK_MV_FR to the field register port, and
+// cmd_n bit s set gives store s context B's result instead of A's
+`define RPK_MV_FR           0
+`define RPK_T_MM_MOVE(m)    (`RPK_T_MM_MUL(m) + 2 * `RPK_CEIL4(m) + 1)
 
 // key store unit on the command port; w is the number of words moved
 `define RPK_KEY_PUB         4'd0

@@ -23,7 +23,13 @@ module rpk_arith_chk (
     input logic                    done_lane0,
     input logic                    done_lane1,
     input logic                    done_const,
-    input logic [             3:0] client_en
+    input logic [             3:0] client_en,
+    input logic                    move01_valid,
+    input logic                    move10_valid,
+    input logic                    load0,
+    input logic                    load1,
+    input logic                    fr0_valid,
+    input logic                    fr1_valid
 );
 
   localparam int UNITS = 5;
@@ -116,6 +122,18 @@ module rpk_arith_chk (
   a_mm1_one_master :
   assert property (@(posedge clk) disable iff (!rst_n) !(port_mm1 && const_mm1))
   else $error("port and constant unit command multiplier 1 together");
+
+  a_one_store_input_mm0 :
+  assert property (@(posedge clk) disable iff (!rst_n) !(move10_valid && load0))
+  else $error("move and field load into multiplier 0 together");
+
+  a_one_store_input_mm1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !(move01_valid && load1))
+  else $error("move and field load into multiplier 1 together");
+
+  a_one_field_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fr0_valid && fr1_valid))
+  else $error("both multipliers on the field register port");
 
 endmodule
 

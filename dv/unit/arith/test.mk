@@ -1,0 +1,20 @@
+UNIT_TESTS += test-arith
+
+ARITH_DIR := dv/unit/arith
+ARITH_BIN := $(BUILD)/arith/Varith
+
+$(ARITH_BIN): rtl/rpk_arith.f $(wildcard rtl/rpk_*.v) rtl/rpk_defs.vh dv/checkers/rpk_arith_chk.sv \
+    dv/checkers/rpk_modarith_chk.sv dv/checkers/rpk_mm_chk.sv $(wildcard $(ARITH_DIR)/*) \
+    $(wildcard dv/unit/modarith/*.h)
+	@mkdir -p $(BUILD)/arith
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/arith -o Varith --top-module rpk_arith \
+	  -f rtl/rpk_arith.f dv/checkers/rpk_arith_chk.sv dv/checkers/rpk_modarith_chk.sv \
+	  dv/checkers/rpk_mm_chk.sv $(ARITH_DIR)/test_arith.cpp \
+	  -CFLAGS -I$(ROOT)/dv/unit/common -CFLAGS -I$(ROOT)/dv/unit/modarith \
+	  >$(BUILD)/arith/build.log 2>&1 || { tail -n 40 $(BUILD)/arith/build.log; exit 1; }
+
+.PHONY: test-arith
+TEST_PREREQS += $(ARITH_BIN)
+
+test-arith: $(ARITH_BIN)
+	$(ARITH_BIN) +verilator+rand+reset+2 +verilator+seed+31

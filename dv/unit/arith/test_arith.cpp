@@ -1,0 +1,512 @@
+#include <cstring>
+#include <deque>
+#include <map>
+
+#include "Vrpk_arith.h"
+#include "modarith_util.h"
+#include "verilated.h"
+
+// arithmetic complex on its own: the command bus, the operand memory model
+// (read data two cycles after the address), an entropy source and the
+// field register ports, with every done checked against its latency
+
+static const int M_SET[] = {4, 6, 9, 16, 32, 64};
+enum { SEL_N = 1, SEL_XA = 2, SEL_YA = 4, SEL_XB = 8, SEL_YB = 16 };
+enum { MV_FR = 1 };
+
+struct Cmd {
+  int unit = UNIT_MM0;
+  int op = 0;
+  int m = 4;
+  int a = 0;
+  int b = 0;
+  int n = 0;
+  int d = 0;
+  int sel = 0;
+  int yone = 0;
+  int swap = 0;
+  int imm = 0;
+};
+
+inline long t_move(long m) { return t_mm_mul(m) + 2 * ceil4(m) + 1; }
+
+static long latency(const Cmd& c) {
+  long m = c.m;
+  if (c.unit == UNIT_MM0 || c.unit == UNIT_MM1) {
+    switch (c.op) {
+      case MM_LOAD: return t_mm_load(m);
+      case MM_LOADW: return 5;
+      case MM_MUL_OUT: return t_mm_out(m);
+      default: return c.sel ? t_move(m) : t_mm_mul(m);
+    }
+  }
+  if (c.unit == UNIT_CONST) {
+    switch (c.op) {
+      case CONST_W: return 64;
+      case CONST_RMODN: return t_rmodn(m);
+      case CONST_R2: return t_r2(m);
+      default: return t_wmac(m);
+    }
+  }
+  return lane_latency(c.op, m);
+}
+
+struct Beat {
+  int mm;
+  int ctx;
+  int quad;
+  std::vector<uint64_t> data;
+};
+
+struct Tb {
+  VerilatedContext* ctx;
+  Vrpk_arith* top;
+  std::mt19937_64 rng;
+  std::vector<uint64_t> mem;
+  uint64_t rd_data[2] = {0, 0};
+  bool rd_valid[2] = {false, false};
+  long cycle = 0;
+  Score score;
+  std::map<int, std::deque<long>> due;
+  std::deque<Beat> fr_seen;
+  std::deque<uint64_t> ent_words;
+  long faults = 0;
+  int stall_max = 3;
+
+  Tb(VerilatedContext* c, uint64_t seed) : ctx(c), top(new Vrpk_arith(c)), rng(seed), mem(2048, 0), score("arith") {
+    for (auto& w : mem) w = rng();
+    top->clk = 0;
+    top->rst_n = 0;
+    top->zeroize = 0;
+    idle();
+    for (int i = 0; i < 4; i++) step();
+    top->rst_n = 1;
+    step();
+  }
+
+  ~Tb() {
+    top->final();
+    delete top;
+  }
+
+  // the bus carries noise while no command is issued
+  void idle() {
+    top->cmd_valid = 0;
+    top->cmd_unit = rng() & 7;
+    top->cmd_op = rng() & 15;
+    top->cmd_m = rng() & 127;
+    top->cmd_a = rng() & 2047;
+    top->cmd_b = rng() & 2047;
+    top->cmd_n = rng() & 2047;
+    top->cmd_d = rng() & 2047;
+    top->cmd_sel = rng() & 31;
+    top->cmd_swap_t = rng() & 1;
+    top->cmd_swap_f = rng() & 1;
+    top->cmd_yone = rng() & 3;
+    top->cmd_imm = rng() & 1;
+    top->key_mem_en = 0;
+    top->key_mem_we = rng() & 1;
+    top->key_mem_addr = rng() & 2047;
+    top->key_mem_wdata = rng();
+    top->fr_load_valid = 0;
+    top->fr_load_mm = rng() & 1;
+    top->fr_load_sel = rng() & 31;
+    top->fr_load_quad = rng() & 15;
+    for (int k = 0; k < 8; k++) top->fr_load_data[k] = static_cast<uint32_t>(rng());
+  }
+
+  void step() {
+    top->mem_rdata = rd_valid[1] ? rd_data[1] : rng();
+    top->ent_valid = !ent_words.empty();
+    top->ent_data = ent_words.empty() ? rng() : ent_words.front();
+    top->eval();
+    if (top->rst_n) {
+      if (top->fault_cmd || top->fault_swap) faults++;
+      if (top->ent_pop && !ent_words.empty()) ent_words.pop_front();
+      for (int u = 0; u < 6; u++) {
+        bool d = (top->unit_done >> u) & 1;
+        auto& q = due[u];
+        while (!q.empty() && q.front() < cycle) {
+          score.expect(false, ("unit " + std::to_string(u) + " missed its done").c_str(), cycle);
+          q.pop_front();
+        }
+        bool want = !q.empty() && q.front() == cycle;
+        if (d || want)
+          score.expect(d == want, ("unit " + std::to_string(u) + " done off its latency").c_str(),
+                       cycle);
+        if (want) q.pop_front();
+      }
+      if (top->fr_res_valid) {
+        Beat b;
+        b.mm = top->fr_res_mm;
+        b.ctx = top->fr_res_ctx;
+        b.quad = top->fr_res_quad;
+        for (int k = 0; k < 4; k++)
+          b.data.push_back(static_cast<uint64_t>(top->fr_res_data[2 * k]) |
+                           (static_cast<uint64_t>(top->fr_res_data[2 * k + 1]) << 32));
+        fr_seen.push_back(b);
+      }
+    }
+    bool en = top->mem_en;
+    bool we = top->mem_we;
+    int addr = top->mem_addr;
+    uint64_t wdata = top->mem_wdata;
+    ctx->timeInc(1);
+    top->clk = 1;
+    top->eval();
+    rd_data[1] = rd_data[0];
+    rd_valid[1] = rd_valid[0];
+    rd_valid[0] = en && !we;
+    rd_data[0] = rd_valid[0] ? mem[addr] : 0;
+    if (en && we) mem[addr] = wdata;
+    ctx->timeInc(1);
+    top->clk = 0;
+    top->eval();
+    cycle++;
+  }
+
+  // issues in this cycle and books the done; returns the done cycle
+  long issue(const Cmd& c) {
+    top->cmd_valid = 1;
+    top->cmd_unit = c.unit;
+    top->cmd_op = c.op;
+    top->cmd_m = c.m;
+    top->cmd_a = c.a;
+    top->cmd_b = c.b;
+    top->cmd_n = c.n;
+    top->cmd_d = c.d;
+    top->cmd_sel = c.sel;
+    top->cmd_swap_t = c.swap;
+    top->cmd_swap_f = !c.swap;
+    top->cmd_yone = c.yone;
+    top->cmd_imm = c.imm;
+    long at = cycle + latency(c);
+    due[c.unit].push_back(at);
+    step();
+    idle();
+    return at;
+  }
+
+  void until(long at) {
+    while (cycle <= at) step();
+  }
+
+  // a random stall of the command source, then the command, then its done
+  void run(const Cmd& c) {
+    long stall = static_cast<long>(rng() % (stall_max + 1));
+    for (long i = 0; i < stall; i++) step();
+    until(issue(c));
+  }
+
+  void put(int addr, const Bn& v, long m) {
+    std::vector<uint64_t> w = words_bn(v, m);
+    for (long i = 0; i < m; i++) mem[(addr + i) & 2047] = w[i];
+  }
+
+  Bn get(int addr, long m) const {
+    std::vector<uint64_t> w(m);
+    for (long i = 0; i < m; i++) w[i] = mem[(addr + i) & 2047];
+    return bn_words(w);
+  }
+
+  bool check(bool ok, const std::string& what) { return score.expect(ok, what.c_str(), cycle); }
+};
+
+// vector bases
+static const int AT_N = 0;
+static const int AT_W = 64;
+static const int AT_X = 128;
+static const int AT_Y = 192;
+static const int AT_Z = 256;
+static const int AT_OA = 320;
+static const int AT_OB = 384;
+static const int AT_S = 448;
+
+static Bn rand_below(Tb& tb, const Bn& n, long m) {
+  std::vector<uint64_t> w(m);
+  for (auto& x : w) x = tb.rng();
+  Bn v = bn_words(w);
+  BN_nnmod(v.p, v.p, n.p, bn_ctx());
+  return v;
+}
+
+static Bn rand_modulus(Tb& tb, long m, long bits) {
+  std::vector<uint64_t> w(m);
+  for (auto& x : w) x = tb.rng();
+  Bn n = bn_words(w);
+  BN_mask_bits(n.p, static_cast<int>(bits));
+  BN_set_bit(n.p, static_cast<int>(bits - 1));
+  BN_set_bit(n.p, 0);
+  return n;
+}
+
+// Montgomery product of the model, x y R^-1 mod N
+static Bn mont(const Bn& x, const Bn& y, const Bn& n, long m) {
+  Bn r, rinv, t, out;
+  BN_set_bit(r.p, static_cast<int>(64 * m));
+  BN_mod_inverse(rinv.p, r.p, n.p, bn_ctx());
+  BN_mod_mul(t.p, x.p, y.p, n.p, bn_ctx());
+  BN_mod_mul(out.p, t.p, rinv.p, n.p, bn_ctx());
+  return out;
+}
+
+static Cmd mm_cmd(int mm, int op, long m) {
+  Cmd c;
+  c.unit = mm ? UNIT_MM1 : UNIT_MM0;
+  c.op = op;
+  c.m = static_cast<int>(m);
+  return c;
+}
+
+static Cmd load(int mm, long m, int a, int sel) {
+  Cmd c = mm_cmd(mm, MM_LOAD, m);
+  c.a = a;
+  c.sel = sel;
+  return c;
+}
+
+// N and W into both multipliers, W from the constant unit
+static void setup(Tb& tb, const Bn& n, long m) {
+  tb.put(AT_N, n, m);
+  Cmd w;
+  w.unit = UNIT_CONST;
+  w.op = CONST_W;
+  w.m = static_cast<int>(m);
+  w.a = AT_N;
+  w.d = AT_W;
+  tb.run(w);
+  for (int mm = 0; mm < 2; mm++) {
+    tb.run(load(mm, m, AT_N, SEL_N));
+    Cmd lw = mm_cmd(mm, MM_LOADW, m);
+    lw.a = AT_W;
+    tb.run(lw);
+  }
+}
+
+// both contexts of a multiplier out through MUL_OUT with Y = 1, X R^-1
+static void out_by_one(Tb& tb, int mm, long m) {
+  Cmd o = mm_cmd(mm, MM_MUL_OUT, m);
+  o.yone = 3;
+  o.d = AT_OA;
+  o.b = AT_OB;
+  tb.run(o);
+}
+
+// a product on one multiplier whose result lands in the other one's stores,
+// then a product there with Y from memory, checked against the model
+static void cross_case(Tb& tb, const Bn& n, long m, int src, bool dependent) {
+  std::string tag = "cross m=" + std::to_string(m) + " MM" + std::to_string(src) + "->MM" +
+                    std::to_string(1 - src);
+  int dst = 1 - src;
+  Bn xa = rand_below(tb, n, m), ya = rand_below(tb, n, m);
+  Bn xb = rand_below(tb, n, m), yb = rand_below(tb, n, m);
+  Bn y2 = rand_below(tb, n, m);
+  tb.put(AT_X, xa, m);
+  tb.put(AT_Y, ya, m);
+  tb.run(load(src, m, AT_X, SEL_XA));
+  tb.run(load(src, m, AT_Y, SEL_YA));
+  tb.put(AT_X, xb, m);
+  tb.put(AT_Y, yb, m);
+  tb.run(load(src, m, AT_X, SEL_XB));
+  tb.run(load(src, m, AT_Y, SEL_YB));
+  Bn a = mont(xa, ya, n, m);
+  Bn b = mont(xb, yb, n, m);
+
+  // each destination store takes A or B at random
+  int pick = static_cast<int>(tb.rng() & 0x1e);
+  int sel = SEL_XA | SEL_XB | (dependent ? 0 : (SEL_YA | SEL_YB));
+  Cmd p = mm_cmd(src, (tb.rng() & 1) ? MM_MUL : MM_LADDER, m);
+  p.swap = 0;
+  p.sel = sel;
+  p.n = pick;
+  tb.run(p);
+  Bn want[5];
+  for (int s = 1; s < 5; s++) want[s] = (pick >> s) & 1 ? b : a;
+  // LADDER with swap 0 leaves U = B and V = A in the source
+  if (dependent) {
+    tb.put(AT_Y, y2, m);
+    tb.run(load(dst, m, AT_Y, SEL_YA | SEL_YB));
+    want[2] = y2;
+    want[4] = y2;
+  }
+  Cmd o = mm_cmd(dst, MM_MUL_OUT, m);
+  o.d = AT_OA;
+  o.b = AT_OB;
+  tb.run(o);
+  Bn ga = tb.get(AT_OA, m);
+  Bn gb = tb.get(AT_OB, m);
+  tb.check(BN_cmp(ga.p, mont(want[1], want[2], n, m).p) == 0, tag + ": context A product");
+  tb.check(BN_cmp(gb.p, mont(want[3], want[4], n, m).p) == 0, tag + ": context B product");
+}
+
+// the field register port: a product's quads come out, quads go in
+static void field_case(Tb& tb, const Bn& n, long m, int mm) {
+  std::string tag = "field port m=" + std::to_string(m) + " MM" + std::to_string(mm);
+  Bn xa = rand_below(tb, n, m), xb = rand_below(tb, n, m);
+  tb.put(AT_X, xa, m);
+  tb.run(load(mm, m, AT_X, SEL_XA | SEL_YA));
+  tb.put(AT_X, xb, m);
+  tb.run(load(mm, m, AT_X, SEL_XB | SEL_YB));
+  tb.fr_seen.clear();
+  Cmd p = mm_cmd(mm, MM_MUL, m);
+  p.sel = MV_FR;
+  tb.run(p);
+  Bn a = mont(xa, xa, n, m);
+  Bn b = mont(xb, xb, n, m);
+  long groups = ceil4(m);
+  bool ok = static_cast<long>(tb.fr_seen.size()) == 2 * groups;
+  std::vector<uint64_t> wa = words_bn(a, 4 * groups);
+  std::vector<uint64_t> wb = words_bn(b, 4 * groups);
+  for (size_t j = 0; ok && j < tb.fr_seen.size(); j++) {
+    const Beat& bt = tb.fr_seen[j];
+    const std::vector<uint64_t>& w = bt.ctx ? wb : wa;
+    ok = bt.mm == mm && bt.ctx == static_cast<int>(j & 1) && bt.quad == static_cast<int>(j >> 1);
+    for (int k = 0; ok && k < 4; k++) ok = bt.data[k] == w[4 * bt.quad + k];
+  }
+  tb.check(ok, tag + ": result beats");
+
+  // the quads of a into the other multiplier's XA and YB, then a product there
+  int dst = 1 - mm;
+  Bn xx = rand_below(tb, n, m);
+  tb.put(AT_Y, xx, m);
+  tb.run(load(dst, m, AT_Y, SEL_YA | SEL_XB));
+  for (long q = 0; q < groups; q++) {
+    tb.top->fr_load_valid = 1;
+    tb.top->fr_load_mm = dst;
+    tb.top->fr_load_sel = SEL_XA | SEL_YB;
+    tb.top->fr_load_quad = static_cast<int>(q);
+    for (int k = 0; k < 4; k++) {
+      tb.top->fr_load_data[2 * k] = static_cast<uint32_t>(wa[4 * q + k]);
+      tb.top->fr_load_data[2 * k + 1] = static_cast<uint32_t>(wa[4 * q + k] >> 32);
+    }
+    tb.step();
+    tb.idle();
+  }
+  Cmd o = mm_cmd(dst, MM_MUL_OUT, m);
+  o.d = AT_OA;
+  o.b = AT_OB;
+  tb.run(o);
+  Bn e = mont(a, xx, n, m);
+  tb.check(BN_cmp(tb.get(AT_OA, m).p, e.p) == 0, tag + ": loaded XA times YA");
+  tb.check(BN_cmp(tb.get(AT_OB, m).p, mont(xx, a, n, m).p) == 0, tag + ": XB times loaded YB");
+}
+
+// commands to different units in consecutive cycles, and a chain of
+// dependent products each issued in the cycle after the previous done
+static void overlap_case(Tb& tb, const Bn& n, long m) {
+  std::string tag = "overlap m=" + std::to_string(m);
+  Bn x0 = rand_below(tb, n, m), x1 = rand_below(tb, n, m);
+  Bn la = rand_below(tb, n, m), lb = rand_below(tb, n, m);
+  tb.put(AT_X, x0, m);
+  tb.put(AT_Y, x1, m);
+  tb.put(AT_Z, la, m);
+  tb.put(AT_S, lb, m);
+  tb.run(load(0, m, AT_X, SEL_XA | SEL_YA | SEL_XB | SEL_YB));
+  tb.run(load(1, m, AT_Y, SEL_XA | SEL_YA | SEL_XB | SEL_YB));
+
+  // both multipliers and lane 1 start back to back; the lane's memory use
+  // falls inside the products, which use no memory
+  Cmd p0 = mm_cmd(0, MM_MUL, m);
+  Cmd p1 = mm_cmd(1, MM_MUL, m);
+  Cmd l1;
+  l1.unit = UNIT_LANE1;
+  l1.op = LANE_MODADD;
+  l1.m = static_cast<int>(m);
+  l1.a = AT_Z;
+  l1.b = AT_S;
+  l1.n = AT_N;
+  l1.d = AT_OB + 64;
+  long d0 = tb.issue(p0);
+  long d1 = tb.issue(p1);
+  long dl = tb.issue(l1);
+  tb.until(std::max(std::max(d0, d1), dl));
+  Bn e;
+  BN_mod_add(e.p, la.p, lb.p, n.p, bn_ctx());
+  tb.check(BN_cmp(tb.get(AT_OB + 64, m).p, e.p) == 0, tag + ": lane result beside products");
+
+  // dependent squarings, alternating the multipliers by moves
+  Bn v0 = mont(x0, x0, n, m);
+  Bn v1 = mont(x1, x1, n, m);
+  int src = 0;
+  for (int i = 0; i < 3; i++) {
+    Cmd p = mm_cmd(src, MM_MUL, m);
+    p.sel = SEL_XA | SEL_YA | SEL_XB | SEL_YB;
+    p.n = 0;
+    long at = tb.issue(p);
+    tb.until(at);
+    v0 = mont(v0, v0, n, m);
+    src = 1 - src;
+  }
+  out_by_one(tb, src, m);
+  Bn one;
+  BN_one(one.p);
+  tb.check(BN_cmp(tb.get(AT_OA, m).p, mont(v0, one, n, m).p) == 0,
+           tag + ": dependent chain across multipliers");
+  tb.check(BN_cmp(tb.get(AT_OB, m).p, mont(v0, one, n, m).p) == 0,
+           tag + ": dependent chain, context B");
+  (void)v1;
+}
+
+// LANE_ENT through the complex, and the key store's port on the memory
+static void ent_key_case(Tb& tb) {
+  const long m = 5;
+  for (long i = 0; i < m; i++) tb.ent_words.push_back(tb.rng());
+  std::vector<uint64_t> words(tb.ent_words.begin(), tb.ent_words.end());
+  Cmd e;
+  e.unit = UNIT_LANE0;
+  e.op = LANE_ENT;
+  e.m = static_cast<int>(m);
+  e.d = AT_S;
+  tb.run(e);
+  bool ok = tb.ent_words.empty();
+  for (long i = 0; i < m; i++) ok = ok && tb.mem[AT_S + i] == words[i];
+  tb.check(ok, "LANE_ENT through the complex");
+
+  // key store writes and reads on the shared port, with the read data shared
+  uint64_t v = tb.rng();
+  tb.top->key_mem_en = 1;
+  tb.top->key_mem_we = 1;
+  tb.top->key_mem_addr = 1000;
+  tb.top->key_mem_wdata = v;
+  tb.step();
+  tb.top->key_mem_en = 1;
+  tb.top->key_mem_we = 0;
+  tb.top->key_mem_addr = 1000;
+  tb.top->eval();
+  tb.check(tb.top->mem_en && !tb.top->mem_we && tb.top->mem_addr == 1000,
+           "key store read on the port");
+  tb.step();
+  tb.idle();
+  tb.check(tb.mem[1000] == v, "key store write through the port");
+  tb.step();
+}
+
+int main(int argc, char** argv) {
+  VerilatedContext* ctx = new VerilatedContext;
+  ctx->commandArgs(argc, argv);
+  Tb tb(ctx, 0x61726974685f7462ULL);
+  tb.check(tb.faults == 0, "no fault out of reset");
+
+  for (long m : M_SET) {
+    Bn n = rand_modulus(tb, m, m == 9 ? 521 : 64 * m - static_cast<long>(tb.rng() & 1));
+    setup(tb, n, m);
+    tb.stall_max = (m <= 16) ? 3 : 1;
+    int reps = m <= 16 ? 3 : 1;
+    for (int rep = 0; rep < reps; rep++) {
+      cross_case(tb, n, m, rep & 1, true);
+      cross_case(tb, n, m, (rep + 1) & 1, false);
+    }
+    field_case(tb, n, m, 0);
+    field_case(tb, n, m, 1);
+    overlap_case(tb, n, m);
+  }
+  ent_key_case(tb);
+
+  for (int i = 0; i < 64; i++) tb.step();
+  tb.check(tb.faults == 0, "fault raised");
+  for (auto& q : tb.due) tb.check(q.second.empty(), "done never seen");
+  tb.check(!ctx->gotError(), "assertions");
+  tb.score.report();
+  std::printf("%s\n", tb.score.errors ? "FAILED" : "PASSED");
+  return tb.score.errors ? 1 : 0;
+}
