@@ -9,13 +9,24 @@ module rpk_validator_chk (
     input logic                    done,
     input logic [  `RPK_ERR_W-1:0] err,
     input logic                    cmd_valid,
+    input logic                    cmd_swap_t,
+    input logic                    cmd_swap_f,
+    input logic                    poison,
     input logic [             1:0] state_reg
 );
 
   localparam logic [1:0] S_IDLE = 2'd0;
-  localparam int COMMANDS = 3;
 
   int issued;
+  int commands;
+  logic public_job;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      commands   <= (opcode == `RPK_OP_RSA_CRT) ? 27 : (opcode == `RPK_OP_DH_MODEXP) ? 17 : 3;
+      public_job <= (opcode == `RPK_OP_RSA_PUBLIC);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) issued <= 0;
@@ -27,9 +38,10 @@ module rpk_validator_chk (
   else $error("validator started while running");
 
   // the decoder ends every other opcode with UNSUPPORTED
-  a_start_public :
+  a_start_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start |-> (opcode == `RPK_OP_RSA_PUBLIC) &&
+    start |-> ((opcode == `RPK_OP_RSA_PUBLIC) || (opcode == `RPK_OP_RSA_CRT) ||
+               (opcode == `RPK_OP_DH_MODEXP)) &&
               (job_class >= `RPK_CLASS_MIN) && (job_class <= `RPK_CLASS_MAX))
   else $error("validator started for opcode %0h class %0d", opcode, job_class);
 
@@ -40,13 +52,21 @@ module rpk_validator_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |=> !cmd_valid);
 
   a_program_length :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> (issued == COMMANDS))
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> (issued == commands))
   else $error("validator issued %0d commands", issued);
 
   a_err_code :
   assert property (@(posedge clk) disable iff (!rst_n)
     done |-> (err == `RPK_ERR_OK) || (err == `RPK_ERR_BAD_MODULUS) ||
              (err == `RPK_ERR_BAD_OPERAND) || (err == `RPK_ERR_BAD_EXPONENT));
+
+  a_swap_rails :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> (cmd_swap_t != cmd_swap_f))
+  else $error("validator swap rails equal");
+
+  a_public_no_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done && public_job |-> !poison);
 
 endmodule
 
