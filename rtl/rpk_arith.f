@@ -20,4 +20,5 @@ rtl/rpk_expseq_bits.v
 rtl/rpk_expseq_prog.v
 rtl/rpk_expseq_run.v
 rtl/rpk_expseq.v
+rtl/rpk_arith_route.v
 rtl/rpk_arith.v

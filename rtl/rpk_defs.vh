@@ -228,11 +228,10 @@
 `define RPK_T_LANE_1(m)     (2 * (m) + 6)
 `define RPK_T_LANE_0(m)     ((m) + 6)
 `define RPK_T_CONST_W       64
-`define RPK_T_RMODN(m)      (8 * (m) + 16)
+`define RPK_T_RMODN(m)      (67 * (m) + 6)
 `define RPK_T_CONST_WMAC(m) (3 * (m) + 13)
 `define RPK_R2_SQUARINGS    6
-`define RPK_T_R2(m)         (`RPK_T_RMODN(m) + 1 + (m) * (`RPK_T_LANE_2(m) + 1) + `RPK_T_MM_LOAD(m) + 1 + `RPK_R2_SQUARINGS * (`RPK_T_MM_MUL(m) + 1))
-
+`define RPK_T_R2(m)         ((m) * (m) + 4 * (m) + 6 + 2 * (`RPK_T_MM_LOAD(m) + 1) + (`RPK_R2_SQUARINGS + 1) * (`RPK_T_MM_MUL(m) + 1))
 // operand memory layout, word addresses in a bank
 `define RPK_VEC_WORDS       64
 `define RPK_LAY_PUB_MSG     11'd0
@@ -313,6 +312,11 @@
 `define RPK_ENT_WORDS_DH    6'd1
 
 // result moves between the multipliers and the field register port
+// a product with cmd_sel set sends its result to the other multiplier's
+// stores in cmd_sel, or with bit RPK_MV_FR to the field register port, and
+// cmd_n bit s set gives store s context B's result instead of A's
+`define RPK_MV_FR           0
+`define RPK_T_MM_MOVE(m)    (`RPK_T_MM_MUL(m) + 2 * `RPK_CEIL4(m) + 1)
 
 // key store unit on the command port; w is the number of words moved
 `define RPK_KEY_PUB         4'd0
