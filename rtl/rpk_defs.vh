@@ -124,6 +124,9 @@
 `define RPK_STATUS_ABORTING     2
 `define RPK_STATUS_DMA_IDLE     3
 `define RPK_STATUS_CAUSE        15:8
+`define RPK_ZEROIZE_ALL         8
+`define RPK_ALARM_ON            0
+`define RPK_ALARM_CAUSE         15:8
 
 // register map, ring pages
 `define RPK_RING_PAGE           16'h0100
@@ -312,6 +315,36 @@
 `define RPK_KEY_PUB_WORDS(l)  (8 * (l) + 1)
 `define RPK_KEY_SEC_WORDS(l)  (36 * (l))
 `define RPK_KEY_PAIR_WORDS(l) (16 * (l))
+`define RPK_KEY_TYPE_RSA    8'd1
+`define RPK_KEY_TYPE_ECC    8'd2
+`define RPK_KEY_HDR_TYPE    7:0
+`define RPK_KEY_HDR_CLASS   15:8
+// body words of a load after its header
+`define RPK_KEY_RSA_WORDS(l) (44 * (l) + 1)
+`define RPK_KEY_ECC_WORDS(c) ((c) == 8'd3 ? 9 : ((c) == 8'd2 ? 6 : 4))
+// slot storage, two rams of four slots, words from the slot base
+`define RPK_KS_AW           12
+`define RPK_KS_SLOT_AW      9
+`define RPK_KS_OFF_P        9'd0
+`define RPK_KS_OFF_Q        9'd32
+`define RPK_KS_OFF_DP       9'd64
+`define RPK_KS_OFF_DQ       9'd96
+`define RPK_KS_OFF_QINV     9'd128
+`define RPK_KS_OFF_N        9'd160
+`define RPK_KS_OFF_E        9'd224
+`define RPK_KS_OFF_AM       9'd256
+`define RPK_KS_OFF_BM       9'd320
+`define RPK_KS_OFF_D        9'd0
+`define RPK_KS_PAIR_STRIDE  9'd128
+// slot status word
+`define RPK_SS_VALID        0
+`define RPK_SS_ERROR        1
+`define RPK_SS_LOADING      2
+`define RPK_SS_LOCKED       3
+`define RPK_SS_TYPE         7:4
+`define RPK_SS_CLASS        15:8
+`define RPK_SS_GEN          31:16
+`define RPK_GEN_W           16
 
 // fault monitor
 

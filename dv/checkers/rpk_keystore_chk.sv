@@ -1,0 +1,181 @@
+`include "rpk_defs.vh"
+
+module rpk_keystore_chk (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    s_key_valid,
+    input logic                    s_key_ready,
+    input logic [ `RPK_SLOT_W-1:0] s_key_slot,
+    input logic [  `RPK_KEY_W-1:0] s_key_data,
+    input logic                    s_key_last,
+    input logic [  `RPK_SLOTS-1:0] zeroize_slots,
+    input logic                    zeroize_all,
+    input logic                    zeroize_busy,
+    input logic                    zeroized,
+    input logic [  `RPK_SLOTS-1:0] clearing,
+    input logic [  `RPK_SLOTS-1:0] valid_reg,
+    input logic                    load_reg,
+    input logic [ `RPK_SLOT_W-1:0] load_slot_reg,
+    input logic                    lock_reg,
+    input logic [ `RPK_SLOT_W-1:0] lock_slot_reg,
+    input logic                    cmd_valid,
+    input logic [ `RPK_UNIT_W-1:0] cmd_unit,
+    input logic [`RPK_CMDOP_W-1:0] cmd_op,
+    input logic [`RPK_CLASS_W-1:0] job_class,
+    input logic                    done,
+    input logic                    key_err,
+    input logic                    key_mem_en,
+    input logic                    acc_en,
+    input logic                    acc_we,
+    input logic [  `RPK_KS_AW-1:0] acc_addr
+);
+
+  localparam CYCLE_W = 16;
+  localparam [CYCLE_W-1:0] BOUND = `RPK_ZEROIZE_BOUND;
+
+  logic [   CYCLE_W-1:0] remain;
+  logic [   CYCLE_W-1:0] words;
+  logic [   CYCLE_W-1:0] since_reset;
+  logic [   CYCLE_W-1:0] waited                                             [0:`RPK_SLOTS-1];
+  logic [`RPK_SLOTS-1:0] counting;
+  logic                  zeroize_all_last;
+  logic [`RPK_SLOTS-1:0] requested;
+  wire                   key_cmd = cmd_valid && (cmd_unit == `RPK_UNIT_KEY);
+
+  always_comb begin
+    case (cmd_op)
+      `RPK_KEY_PUB:  words = CYCLE_W'(`RPK_KEY_PUB_WORDS(job_class));
+      `RPK_KEY_SEC:  words = CYCLE_W'(`RPK_KEY_SEC_WORDS(job_class));
+      `RPK_KEY_PAIR: words = CYCLE_W'(`RPK_KEY_PAIR_WORDS(job_class));
+      default:       words = '0;
+    endcase
+  end
+
+  // cycles to the expected done of the command in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      remain <= '0;
+    end else if (key_cmd && (remain == '0)) begin
+      remain <= CYCLE_W'(`RPK_T_KEY(words));
+    end else if (remain != '0) begin
+      remain <= remain - 1'b1;
+    end
+  end
+
+  a_done_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) done == (remain == CYCLE_W'(1)));
+  a_err_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) key_err |-> done);
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) key_cmd |-> (remain == '0));
+  a_mem_in_command :
+  assert property (@(posedge clk) disable iff (!rst_n) key_mem_en |-> (remain != '0));
+
+  // key port
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_key_ready);
+  a_ready_zeroize :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (zeroize_busy || zeroize_all || !zeroized) |-> !s_key_ready);
+  a_ready_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (s_key_valid && !load_reg && lock_reg && (s_key_slot == lock_slot_reg)) |->
+                   !s_key_ready);
+  a_source_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_key_valid && !s_key_ready |=> s_key_valid && $stable(
+      s_key_slot
+  ) && $stable(
+      s_key_data
+  ) && $stable(
+      s_key_last
+  ));
+
+  // slot state
+  a_loading_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) load_reg |-> !valid_reg[load_slot_reg]);
+  a_clearing_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_reg & clearing) == '0);
+  a_no_write_while_valid_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   acc_en && acc_we |-> !clearing[acc_addr[`RPK_KS_AW-1:`RPK_KS_SLOT_AW]]);
+
+  // zeroization bound, from reset and from each request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= '0;
+    end else if (!zeroized && (since_reset != '1)) begin
+      since_reset <= since_reset + 1'b1;
+    end
+  end
+
+  a_zeroized_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !zeroized |-> (since_reset < BOUND));
+
+  assign requested = zeroize_slots | {`RPK_SLOTS{zeroize_all && !zeroize_all_last}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zeroize_all_last <= 1'b0;
+      counting <= '1;
+      for (int s = 0; s < `RPK_SLOTS; s++) waited[s] <= '0;
+    end else begin
+      zeroize_all_last <= zeroize_all;
+      for (int s = 0; s < `RPK_SLOTS; s++) begin
+        if (counting[s] && (waited[s] != '0) && !clearing[s]) begin
+          // the earlier request is met; a new one in this cycle counts afresh
+          counting[s] <= requested[s];
+          waited[s]   <= '0;
+        end else if (counting[s]) begin
+          waited[s] <= waited[s] + 1'b1;
+        end else if (requested[s]) begin
+          counting[s] <= 1'b1;
+          waited[s]   <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar g = 0; g < `RPK_SLOTS; g++) begin : gen_bound
+    a_zeroize_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) waited[g] <= BOUND);
+    a_zeroize_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) requested[g] |=> !valid_reg[g]);
+  end
+
+  c_waiting_load :
+  cover property (@(posedge clk) s_key_valid && !s_key_ready && lock_reg);
+  c_key_err :
+  cover property (@(posedge clk) key_err);
+
+endmodule
+
+bind rpk_keystore rpk_keystore_chk u_keystore_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_key_valid  (s_key_valid),
+    .s_key_ready  (s_key_ready),
+    .s_key_slot   (s_key_slot),
+    .s_key_data   (s_key_data),
+    .s_key_last   (s_key_last),
+    .zeroize_slots(zeroize_slots),
+    .zeroize_all  (zeroize_all),
+    .zeroize_busy (zeroize_busy),
+    .zeroized     (zeroized),
+    .clearing     (clearing),
+    .valid_reg    (valid_reg),
+    .load_reg     (load_reg),
+    .load_slot_reg(load_slot_reg),
+    .lock_reg     (lock_reg),
+    .lock_slot_reg(lock_slot_reg),
+    .cmd_valid    (cmd_valid),
+    .cmd_unit     (cmd_unit),
+    .cmd_op       (cmd_op),
+    .job_class    (job_class),
+    .done         (done),
+    .key_err      (key_err),
+    .key_mem_en   (key_mem_en),
+    .acc_en       (acc_en),
+    .acc_we       (acc_we),
+    .acc_addr     (acc_addr)
+);

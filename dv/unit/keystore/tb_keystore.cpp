@@ -1,0 +1,798 @@
+// Unit tests of the key store against the model in ks_model.h.
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "Vrpk_keystore.h"
+#include "Vrpk_keystore___024root.h"
+#include "ks_model.h"
+#include "verilated.h"
+
+namespace {
+
+using ks::Vec;
+
+constexpr int kZeroizeBound = 2100;
+constexpr int kSlotWords = 512;
+constexpr int kOffN = 160;
+constexpr int kOffE = 224;
+constexpr int kOffAm = 256;
+constexpr int kScratch = 896;
+
+// the (72,64) check columns, rebuilt from the code's definition
+uint8_t secded_check(uint64_t data) {
+  static uint8_t cols[64];
+  static bool built = false;
+  if (!built) {
+    int n = 0;
+    for (int a = 0; a < 8; a++)
+      for (int b = a + 1; b < 8; b++)
+        for (int c = b + 1; c < 8; c++) cols[n++] = (1u << a) | (1u << b) | (1u << c);
+    for (int s = 0; s < 8; s++) cols[n++] = static_cast<uint8_t>((0x1fu << s) | (0x1fu >> (8 - s)));
+    built = true;
+  }
+  uint8_t check = 0;
+  for (int i = 0; i < 64; i++)
+    if ((data >> i) & 1) check ^= cols[i];
+  return check;
+}
+
+// a load presented on the key port alongside everything else
+struct Source {
+  bool active = false;
+  int slot = 0;
+  Vec words;
+  size_t at = 0;
+  bool gaps = false;
+  bool holding = false;
+  bool header_taken = false;
+  bool finished = false;
+};
+
+struct Bench {
+  std::unique_ptr<Vrpk_keystore> dut{new Vrpk_keystore};
+  Vrpk_keystore___024root* root = nullptr;
+  ks::Model model;
+  std::array<uint64_t, 2048> opm{};
+  std::mt19937_64 rng{0x5eed};
+  Source src;
+  uint64_t read1 = 0;
+  uint64_t read2 = 0;
+  long cycle = 0;
+  int failures = 0;
+  int checks = 0;
+  int ecc_faults = 0;
+  int state_faults = 0;
+  int done_pulses = 0;
+  long reset_cycle = 0;
+  int lost_commands = 0;
+  uint8_t zeroize_next = 0;
+
+  Bench() { root = dut->rootp; }
+
+  void check(bool ok, const char* what, long seen = 0, long want = 0) {
+    ++checks;
+    if (!ok) {
+      ++failures;
+      std::printf("FAIL %s (seen %ld, expected %ld) at cycle %ld\n", what, seen, want, cycle);
+    }
+  }
+
+  void idle() {
+    dut->s_key_valid = 0;
+    dut->s_key_slot = 0;
+    dut->s_key_data = 0;
+    dut->s_key_last = 0;
+    dut->zeroize_slots = 0;
+    dut->zeroize_all = 0;
+    dut->job_slot = 0;
+    dut->job_inline = 0;
+    dut->job_type = 1;
+    dut->job_class = 1;
+    dut->job_gen = 0;
+    dut->job_end = 0;
+    dut->pair_commit = 0;
+    dut->pair_drop = 0;
+    dut->cmd_valid = 0;
+    dut->cmd_unit = 0;
+    dut->cmd_op = 0;
+    dut->cmd_d = 0;
+    dut->cmd_imm = 0;
+    dut->mem_rdata = 0;
+  }
+
+  // one clock: drive the source, sample the outputs, serve the operand memory
+  void step() {
+    if (src.active && !src.finished) {
+      if (!src.holding && src.gaps && (rng() % 4 == 0)) {
+        dut->s_key_valid = 0;
+      } else {
+        dut->s_key_valid = 1;
+        dut->s_key_slot = src.slot;
+        dut->s_key_data = src.words[src.at];
+        dut->s_key_last = src.at + 1 == src.words.size();
+      }
+    } else {
+      dut->s_key_valid = 0;
+      dut->s_key_last = 0;
+    }
+    dut->zeroize_slots = zeroize_next;
+    zeroize_next = 0;
+    dut->mem_rdata = read2;
+    dut->clk = 0;
+    dut->eval();
+
+    if (!dut->rst_n) check(!dut->s_key_ready, "key port ready in reset");
+    if (dut->zeroize_busy || dut->zeroize_all) check(!dut->s_key_ready, "ready during zeroization");
+    // flags are registers and mean nothing before the first edge in reset
+    if (dut->rst_n) {
+      if (dut->done) ++done_pulses;
+      if (dut->fault_ecc) ++ecc_faults;
+      if (dut->fault_state) ++state_faults;
+    }
+
+    uint64_t read = 0;
+    if (dut->key_mem_en) {
+      if (dut->key_mem_we) {
+        opm[dut->key_mem_addr] = dut->key_mem_wdata;
+      } else {
+        read = opm[dut->key_mem_addr];
+      }
+    }
+    read2 = read1;
+    read1 = read;
+
+    bool fire = dut->s_key_valid && dut->s_key_ready && dut->rst_n;
+    src.holding = dut->s_key_valid && !fire;
+    if (fire) {
+      if (src.at == 0) {
+        src.header_taken = true;
+        model.load_begin(src.slot, src.words[0], src.words.size() == 1);
+      }
+      if (src.at + 1 == src.words.size()) {
+        src.finished = true;
+        src.active = false;
+        if (src.words.size() > 1) model.load_end(src.slot, src.words);
+      }
+      ++src.at;
+    }
+
+    dut->clk = 1;
+    dut->eval();
+    ++cycle;
+  }
+
+  void steps(int n) {
+    for (int i = 0; i < n; ++i) step();
+  }
+
+  void reset(int cycles = 2) {
+    dut->rst_n = 0;
+    src = Source();
+    steps(cycles);
+    dut->rst_n = 1;
+    model.reset();
+    read1 = read2 = 0;
+    reset_cycle = cycle;
+  }
+
+  // cycles until post-reset zeroization completes
+  int wait_zeroized() {
+    int n = 0;
+    dut->eval();
+    while (!dut->zeroized && n < 3 * kZeroizeBound) {
+      step();
+      ++n;
+    }
+    return n;
+  }
+
+  int wait_idle() {
+    int n = 0;
+    dut->eval();
+    while (dut->zeroize_busy && n < 3 * kZeroizeBound) {
+      step();
+      ++n;
+    }
+    return n;
+  }
+
+  void start_load(int slot, const Vec& words, bool gaps = false) {
+    src = Source();
+    src.active = true;
+    src.slot = slot;
+    src.words = words;
+    src.gaps = gaps;
+  }
+
+  // one whole load, waiting for any erase that the header starts
+  void load(int slot, const Vec& words, bool gaps = false) {
+    start_load(slot, words, gaps);
+    for (int n = 0; n < 20000 && !src.finished; ++n) step();
+    check(src.finished, "load finished");
+    step();
+  }
+
+  void load_key(int slot, const ks::Key& k) { load(slot, k.words()); }
+
+  uint32_t status(int s) {
+    dut->eval();
+    return static_cast<uint32_t>(dut->slot_status[s]);
+  }
+
+  void check_status(const char* what) {
+    for (int s = 0; s < ks::kSlots; ++s) {
+      uint32_t seen = status(s);
+      uint32_t want = model.status(s);
+      if (seen != want) std::printf("  slot %d status 0x%08x, model 0x%08x\n", s, seen, want);
+      check(seen == want, what, seen, want);
+    }
+  }
+
+  ks::Job job(int slot, bool inline_key = false) {
+    ks::Job j;
+    j.slot = slot;
+    j.inline_key = inline_key;
+    j.type = model.slots[slot].valid ? model.slots[slot].type : ks::kTypeRsa;
+    j.cls = model.slots[slot].valid ? model.slots[slot].cls : 1;
+    j.gen = model.slots[slot].gen;
+    return j;
+  }
+
+  // issue one command and check its done cycle, key_err and every operand word
+  // with maybe_lost the command may also meet a zeroize sweep of its ram, and
+  // either outcome of the model is accepted
+  void command(int op, bool imm, const ks::Job& j, int d = kScratch, int excused = -1,
+               bool maybe_lost = false) {
+    bool waiting = src.active && !src.header_taken && src.slot == j.slot && !src.finished;
+    std::vector<ks::Write> writes;
+    ks::Model lost_model = model;
+    auto want_opm = opm;
+    auto lost_opm = opm;
+    bool want_err = model.command(op, imm, d, j, waiting, opm, writes);
+    for (const auto& w : writes) want_opm[w.addr] = w.data;
+    lost_model.command(op, imm, d, j, waiting, opm, writes, true);
+    for (const auto& w : writes) lost_opm[w.addr] = w.data;
+
+    dut->job_slot = j.slot;
+    dut->job_inline = j.inline_key;
+    dut->job_type = j.type;
+    dut->job_class = j.cls;
+    dut->job_gen = j.gen;
+    dut->cmd_valid = 1;
+    dut->cmd_unit = 5;
+    dut->cmd_op = op;
+    dut->cmd_imm = imm;
+    dut->cmd_d = d;
+    int before = done_pulses;
+    step();
+    dut->cmd_valid = 0;
+    int latency = 0;
+    bool err = false;
+    for (int n = 1; n < 400; ++n) {
+      dut->clk = 0;
+      dut->eval();
+      bool done = dut->done;
+      err = dut->key_err;
+      step();
+      if (done) {
+        latency = n;
+        break;
+      }
+    }
+    int want_latency = ks::command_latency(op, j.cls);
+    check(latency == want_latency, "done exactly T_KEY(w) after issue", latency, want_latency);
+    check(done_pulses == before + 1, "one done per command", done_pulses - before, 1);
+    // a sweep that starts or ends inside the command turns away only some words
+    bool partial = maybe_lost && err;
+    for (int a = 0; a < 2048 && partial; ++a) partial = opm[a] == want_opm[a] || opm[a] == lost_opm[a];
+    if (partial) {
+      model = lost_model;
+      ++lost_commands;
+      return;
+    }
+    check(err == want_err, "key_err", err, want_err);
+    int diffs = 0;
+    for (int a = 0; a < 2048; ++a) {
+      if (opm[a] != want_opm[a] && a != excused) {
+        if (diffs < 4)
+          std::printf("  opm[%d] = %016llx, model %016llx\n", a,
+                      static_cast<unsigned long long>(opm[a]),
+                      static_cast<unsigned long long>(want_opm[a]));
+        ++diffs;
+      }
+    }
+    check(diffs == 0, "operand memory matches the model", diffs, 0);
+  }
+
+  void pulse_job_end() {
+    dut->job_end = 1;
+    step();
+    dut->job_end = 0;
+    model.job_end();
+  }
+
+  void pulse_commit() {
+    dut->pair_commit = 1;
+    step();
+    dut->pair_commit = 0;
+    model.commit();
+  }
+
+  void pulse_drop() {
+    dut->pair_drop = 1;
+    step();
+    dut->pair_drop = 0;
+    model.drop();
+  }
+
+  void zeroize_slot(int s) {
+    zeroize_next = static_cast<uint8_t>(1u << s);
+    step();
+    model.zeroize(s);
+  }
+
+  // stored codeword of a slot word, as the two macro columns hold it
+  VlUnpacked<QData, 2048>& column(int s, int c) {
+    if (s < 4) {
+      return c ? root->rpk_keystore__DOT__u_mem__DOT__gen_ram__BRA__0__KET____DOT__u_ram__DOT__gen_macro__DOT__gen_row__BRA__0__KET____DOT__gen_col__BRA__1__KET____DOT__u_macro__DOT__mem
+               : root->rpk_keystore__DOT__u_mem__DOT__gen_ram__BRA__0__KET____DOT__u_ram__DOT__gen_macro__DOT__gen_row__BRA__0__KET____DOT__gen_col__BRA__0__KET____DOT__u_macro__DOT__mem;
+    }
+    return c ? root->rpk_keystore__DOT__u_mem__DOT__gen_ram__BRA__1__KET____DOT__u_ram__DOT__gen_macro__DOT__gen_row__BRA__0__KET____DOT__gen_col__BRA__1__KET____DOT__u_macro__DOT__mem
+             : root->rpk_keystore__DOT__u_mem__DOT__gen_ram__BRA__1__KET____DOT__u_ram__DOT__gen_macro__DOT__gen_row__BRA__0__KET____DOT__gen_col__BRA__0__KET____DOT__u_macro__DOT__mem;
+  }
+
+  int row(int s, int off) { return (s % 4) * kSlotWords + off; }
+
+  void flip(int s, int off, int bit) {
+    int c = bit / 39;
+    column(s, c)[row(s, off)] ^= 1ULL << (bit % 39);
+  }
+
+  bool slot_clear(int s) {
+    for (int w = 0; w < kSlotWords; ++w)
+      if (column(s, 0)[row(s, w)] || column(s, 1)[row(s, w)]) return false;
+    return true;
+  }
+
+  // the stored codeword, checked against the code's own encoding
+  bool stored_word(int s, int off, uint64_t want) {
+    uint64_t lo = column(s, 0)[row(s, off)];
+    uint64_t hi = column(s, 1)[row(s, off)];
+    uint64_t data = lo | (hi << 39);
+    uint8_t check = static_cast<uint8_t>(hi >> 25);
+    return data == want && check == secded_check(want);
+  }
+};
+
+ks::Key rsa(Bench& tb, int cls) { return ks::random_key(tb.rng, ks::kTypeRsa, cls); }
+ks::Key ecc(Bench& tb, int curve) { return ks::random_key(tb.rng, ks::kTypeEcc, curve); }
+
+void test_reset(Bench& tb) {
+  std::printf("reset and first cycle\n");
+  tb.idle();
+  tb.dut->rst_n = 0;
+  tb.dut->s_key_valid = 1;
+  tb.dut->eval();
+  tb.check(!tb.dut->s_key_ready, "ready low before the first edge in reset");
+  tb.reset(3);
+
+  // a load and a command presented in the first cycle after reset
+  ks::Key k = rsa(tb, 1);
+  tb.start_load(2, k.words());
+  ks::Job j = tb.job(2);
+  tb.command(ks::kOpPub, true, j);
+  tb.check(!tb.src.header_taken, "no word taken before zeroization");
+  tb.wait_zeroized();
+  long n = tb.cycle - tb.reset_cycle;
+  tb.check(n <= kZeroizeBound, "post-reset zeroization within the bound", n, kZeroizeBound);
+  bool all_clear = true;
+  for (int s = 0; s < ks::kSlots; ++s) all_clear &= tb.slot_clear(s);
+  tb.check(all_clear, "every slot word zero after reset");
+  for (int i = 0; i < 2000 && !tb.src.finished; ++i) tb.step();
+  tb.check(tb.src.finished, "first-cycle load completes after zeroization");
+  tb.step();
+  tb.check_status("status after the first load");
+}
+
+void test_loads(Bench& tb) {
+  std::printf("loads of every class and curve\n");
+  for (int cls = 1; cls <= 8; ++cls) {
+    int s = cls - 1;
+    ks::Key k = rsa(tb, cls);
+    tb.load(s, k.words(), cls % 2 == 0);
+    tb.check_status("status after an rsa load");
+    bool stored = tb.stored_word(s, kOffN, k.n[0]) && tb.stored_word(s, kOffE, k.e) &&
+                  tb.stored_word(s, kOffAm + 8 * cls - 1, k.am.back());
+    tb.check(stored, "rsa fields at their slot offsets with their check bits");
+    ks::Job j = tb.job(s);
+    tb.command(ks::kOpPub, false, j);
+    tb.command(ks::kOpSec, true, j);
+    tb.check_status("status locked after KEY_SEC");
+    tb.pulse_job_end();
+    tb.check_status("status unlocked at job end");
+  }
+  for (int curve = 1; curve <= 4; ++curve) {
+    int s = curve + 3;
+    ks::Key k = ecc(tb, curve);
+    tb.load(s, k.words(), curve == 3);
+    tb.check_status("status after an ecc load");
+    ks::Job j = tb.job(s);
+    tb.command(ks::kOpPub, true, j);
+    tb.command(ks::kOpSec, true, j, kScratch + 16 * curve);
+    tb.command(ks::kOpPair, true, j);
+    tb.pulse_commit();
+    tb.pulse_job_end();
+  }
+  tb.check_status("status after every load");
+}
+
+void test_bad_loads(Bench& tb) {
+  std::printf("rejected loads\n");
+  struct Case {
+    const char* name;
+    int type, cls, delta;
+  };
+  const Case cases[] = {
+      {"one word short", 1, 2, -1}, {"one word long", 1, 2, 1},    {"ecc short", 2, 3, -1},
+      {"ecc long", 2, 1, 5},        {"unknown type 0", 0, 1, 0},   {"unknown type 3", 3, 1, 0},
+      {"rsa class 0", 1, 0, 0},     {"rsa class 9", 1, 9, 0},      {"ecc curve 0", 2, 0, 0},
+      {"ecc curve 5", 2, 5, 0},
+  };
+  for (const Case& c : cases) {
+    int s = 3;
+    ks::Key good = rsa(tb, 3);
+    tb.load_key(s, good);
+    int words = ks::class_fits(c.type, c.cls) ? ks::body_words(c.type, c.cls) : 30;
+    Vec w(1 + words + c.delta);
+    w[0] = static_cast<uint64_t>(c.type) | (static_cast<uint64_t>(c.cls) << 8);
+    for (size_t i = 1; i < w.size(); ++i) w[i] = tb.rng();
+    tb.load(s, w);
+    tb.check_status(c.name);
+    tb.check((tb.status(s) & 3) == 2, c.name, tb.status(s) & 3, 2);
+    tb.wait_idle();
+    tb.check(tb.slot_clear(s), "failed load leaves no key words in the slot");
+    ks::Job j = tb.job(s);
+    j.type = ks::kTypeRsa;
+    j.cls = 3;
+    tb.command(ks::kOpPub, true, j);
+  }
+
+  // a header alone
+  tb.load(1, Vec{0x0101});
+  tb.check_status("header with last");
+  tb.check((tb.status(1) & 3) == 2, "header with last is an error");
+}
+
+void test_reset_in_load(Bench& tb) {
+  std::printf("reset in the middle of a load\n");
+  ks::Key k = rsa(tb, 8);
+  tb.start_load(6, k.words(), true);
+  for (int i = 0; i < 700; ++i) tb.step();
+  tb.check(tb.src.header_taken && !tb.src.finished, "load in progress");
+  tb.check((tb.status(6) & 4) != 0, "loading shown");
+  tb.reset();
+  tb.check_status("every slot empty after reset");
+  int n = tb.wait_zeroized();
+  tb.check(n <= kZeroizeBound, "zeroized within the bound", n, kZeroizeBound);
+  tb.check(tb.slot_clear(6), "interrupted load erased");
+  tb.check_status("status after zeroization");
+}
+
+void test_zeroize(Bench& tb) {
+  std::printf("slot and engine zeroize\n");
+  for (int s = 0; s < ks::kSlots; ++s) tb.load_key(s, rsa(tb, 1 + s % 8));
+  tb.check_status("eight keys");
+
+  // four requests into one ram, spaced out, the last one waits longest
+  int start = 0;
+  for (int s = 0; s < 4; ++s) {
+    tb.zeroize_slot(s);
+    tb.check_status("slot empty at once");
+    tb.steps(100);
+    start += 101;
+  }
+  int n = tb.wait_idle();
+  tb.check(start + n <= 2048 + 8, "four slot zeroizes in one sweep time", start + n, 2048 + 8);
+  tb.check(n <= kZeroizeBound, "last request cleared within the bound", n, kZeroizeBound);
+  for (int s = 0; s < 4; ++s) tb.check(tb.slot_clear(s), "zeroized slot is zero");
+  for (int s = 4; s < 8; ++s) tb.check(!tb.slot_clear(s), "other slots kept");
+  tb.check_status("status after slot zeroize");
+
+  // every slot, with the request held as a level
+  tb.dut->zeroize_all = 1;
+  tb.step();
+  for (int s = 0; s < ks::kSlots; ++s) tb.model.zeroize(s);
+  tb.steps(3000);
+  tb.dut->eval();
+  tb.check(!tb.dut->zeroize_busy, "held zeroize_all ends its sweep");
+  tb.check(!tb.dut->s_key_ready, "ready low while zeroize_all is held");
+  tb.dut->zeroize_all = 0;
+  tb.step();
+  for (int s = 0; s < ks::kSlots; ++s) tb.check(tb.slot_clear(s), "all-slot zeroize");
+  tb.check_status("status after all-slot zeroize");
+
+  // one pulse
+  for (int s = 0; s < ks::kSlots; ++s) tb.load_key(s, ecc(tb, 1 + s % 4));
+  tb.dut->zeroize_all = 1;
+  tb.step();
+  tb.dut->zeroize_all = 0;
+  for (int s = 0; s < ks::kSlots; ++s) tb.model.zeroize(s);
+  n = tb.wait_idle();
+  tb.check(n <= kZeroizeBound, "all-slot zeroize within the bound", n, kZeroizeBound);
+  for (int s = 0; s < ks::kSlots; ++s) tb.check(tb.slot_clear(s), "all-slot zeroize");
+  tb.check_status("status after the pulse");
+
+  // a zeroize in the middle of a load discards the load
+  ks::Key k = rsa(tb, 4);
+  tb.start_load(5, k.words(), true);
+  for (int i = 0; i < 600; ++i) tb.step();
+  tb.check(tb.src.header_taken && !tb.src.finished, "load in progress");
+  tb.zeroize_slot(5);
+  for (int i = 0; i < 3000 && !tb.src.finished; ++i) tb.step();
+  tb.step();
+  tb.check_status("load cut by zeroize ends with error");
+  tb.wait_idle();
+  tb.check(tb.slot_clear(5), "cut load erased");
+}
+
+void test_commands(Bench& tb) {
+  std::printf("key commands\n");
+  ks::Key k = rsa(tb, 4);
+  tb.load_key(2, k);
+  ks::Job j = tb.job(2);
+
+  tb.command(ks::kOpSec, false, j);
+  tb.check_status("KEY_SEC with a failed public check still locks");
+  tb.pulse_job_end();
+
+  // inline keys move nothing
+  for (int op = 0; op < 3; ++op) {
+    ks::Job in = j;
+    in.inline_key = true;
+    in.slot = 7;
+    for (int cls = 1; cls <= 8; cls += 7) {
+      in.cls = cls;
+      tb.command(op, true, in);
+    }
+  }
+
+  // wrong type, class and an undefined operation
+  ks::Job wrong = j;
+  wrong.cls = 5;
+  tb.command(ks::kOpPub, true, wrong);
+  tb.command(ks::kOpSec, true, wrong);
+  wrong = j;
+  wrong.type = ks::kTypeEcc;
+  wrong.cls = 4;
+  tb.command(ks::kOpSec, true, wrong);
+  tb.command(7, true, j);
+  tb.command(ks::kOpSec, true, tb.job(6));
+
+  // generation change between decode and copy
+  ks::Job stale = tb.job(2);
+  tb.load_key(2, rsa(tb, 4));
+  tb.command(ks::kOpPub, true, stale);
+  tb.command(ks::kOpSec, true, stale);
+  stale = tb.job(2);
+  tb.zeroize_slot(2);
+  tb.wait_idle();
+  tb.load_key(2, k);
+  tb.command(ks::kOpSec, true, stale);
+  tb.check_status("nothing locked after a stale copy");
+  tb.command(ks::kOpSec, true, tb.job(2));
+  tb.pulse_job_end();
+}
+
+void fill_pair(Bench& tb, int cls) {
+  for (int i = 0; i < 8 * cls; ++i) {
+    tb.opm[ks::kLayAmNew + i] = tb.rng();
+    tb.opm[ks::kLayBmNew + i] = tb.rng();
+  }
+}
+
+void test_pair(Bench& tb) {
+  std::printf("pair write-back\n");
+  int cls = 3;
+  tb.load_key(1, rsa(tb, cls));
+
+  // commit, then the next copy sees the new pair
+  for (int round = 0; round < 3; ++round) {
+    ks::Job j = tb.job(1);
+    tb.command(ks::kOpPub, true, j);
+    tb.command(ks::kOpSec, true, j);
+    fill_pair(tb, cls);
+    tb.command(ks::kOpPair, true, j);
+    tb.pulse_commit();
+    tb.pulse_job_end();
+  }
+  tb.command(ks::kOpSec, true, tb.job(1));
+  tb.pulse_job_end();
+
+  // drop keeps the old pair
+  ks::Job j = tb.job(1);
+  tb.command(ks::kOpSec, true, j);
+  fill_pair(tb, cls);
+  tb.command(ks::kOpPair, true, j);
+  tb.pulse_drop();
+  tb.pulse_job_end();
+  tb.command(ks::kOpSec, true, tb.job(1));
+  tb.pulse_job_end();
+
+  // a job end without a verdict drops it too
+  j = tb.job(1);
+  tb.command(ks::kOpSec, true, j);
+  fill_pair(tb, cls);
+  tb.command(ks::kOpPair, true, j);
+  tb.pulse_job_end();
+  tb.command(ks::kOpSec, true, tb.job(1));
+  tb.pulse_job_end();
+
+  // KEY_PAIR without the lock writes nothing
+  j = tb.job(1);
+  fill_pair(tb, cls);
+  tb.command(ks::kOpPair, true, j);
+  tb.pulse_commit();
+  tb.command(ks::kOpSec, true, tb.job(1));
+  tb.pulse_job_end();
+
+  // a zeroize of the locked slot changes its generation, so the commit is dropped
+  j = tb.job(1);
+  tb.command(ks::kOpSec, true, j);
+  fill_pair(tb, cls);
+  tb.command(ks::kOpPair, true, j);
+  uint8_t sel_before = tb.root->rpk_keystore__DOT__sel_reg;
+  tb.zeroize_slot(1);
+  tb.pulse_commit();
+  tb.check(((tb.root->rpk_keystore__DOT__sel_reg >> 1) & 1) == 0, "no pair selected after zeroize",
+           tb.root->rpk_keystore__DOT__sel_reg, sel_before & ~2);
+  tb.pulse_job_end();
+  tb.wait_idle();
+  tb.check(tb.slot_clear(1), "zeroized under lock");
+
+  // a zeroize of another slot in the same ram cuts the write-back, so the pair is dropped
+  tb.load_key(1, rsa(tb, cls));
+  tb.load_key(0, rsa(tb, 1));
+  j = tb.job(1);
+  tb.command(ks::kOpSec, true, j);
+  fill_pair(tb, cls);
+  tb.zeroize_next = 1;
+  tb.model.zeroize(0);
+  tb.command(ks::kOpPair, true, j);
+  tb.model.spoil_pair();
+  tb.pulse_commit();
+  tb.pulse_job_end();
+  tb.wait_idle();
+  tb.command(ks::kOpSec, true, tb.job(1));
+  tb.pulse_job_end();
+  tb.check_status("status after the pair tests");
+}
+
+void test_lock(Bench& tb) {
+  std::printf("lock and waiting load\n");
+  ks::Key k = rsa(tb, 2);
+  tb.load_key(4, k);
+  tb.load_key(3, rsa(tb, 1));
+  ks::Job j = tb.job(4);
+  tb.command(ks::kOpSec, true, j);
+  tb.check_status("locked");
+
+  // a second KEY_SEC before the job ends fails and does not take the lock
+  tb.command(ks::kOpSec, true, tb.job(3));
+
+  // a load of another slot goes ahead
+  tb.load_key(5, ecc(tb, 2));
+  tb.check_status("other slot loaded under the lock");
+
+  // a load of the locked slot waits for the job end
+  ks::Key next = rsa(tb, 2);
+  tb.start_load(4, next.words());
+  tb.steps(300);
+  tb.check(!tb.src.header_taken, "load of a locked slot waits");
+  tb.check_status("still locked, load waiting");
+
+  tb.pulse_job_end();
+  tb.step();
+  tb.check(tb.src.header_taken, "load taken after the job end");
+  for (int i = 0; i < 3000 && !tb.src.finished; ++i) tb.step();
+  tb.step();
+  tb.check_status("reload after the lock");
+  tb.command(ks::kOpSec, true, j);
+  tb.command(ks::kOpSec, true, tb.job(4));
+  tb.pulse_job_end();
+
+  // a waiting load goes ahead of the next copy: hold the port with a sweep, then copy
+  ks::Job copy = tb.job(4);
+  tb.zeroize_slot(7);
+  ks::Key again = rsa(tb, 2);
+  tb.start_load(4, again.words());
+  tb.steps(5);
+  tb.check(!tb.src.header_taken, "load held by the sweep");
+  tb.command(ks::kOpSec, true, copy);
+  tb.check_status("waiting load kept the slot unlocked");
+  for (int i = 0; i < 4000 && !tb.src.finished; ++i) tb.step();
+  tb.step();
+  tb.check_status("waiting load finished");
+  tb.command(ks::kOpSec, true, copy);
+  tb.command(ks::kOpSec, true, tb.job(4));
+  tb.pulse_job_end();
+}
+
+void test_faults(Bench& tb) {
+  std::printf("secded and state faults\n");
+  tb.check(tb.ecc_faults == 0, "no fault_ecc before injection", tb.ecc_faults, 0);
+  tb.check(tb.state_faults == 0, "no fault_state before injection", tb.state_faults, 0);
+  ks::Key k = rsa(tb, 2);
+  tb.load_key(6, k);
+  ks::Job j = tb.job(6);
+
+  tb.flip(6, kOffN + 3, 17);
+  int before = tb.ecc_faults;
+  tb.command(ks::kOpPub, true, j);
+  tb.check(tb.ecc_faults == before, "single error corrected without a fault");
+
+  tb.flip(6, kOffN + 5, 2);
+  tb.flip(6, kOffN + 5, 60);
+  before = tb.ecc_faults;
+  // the decoded value of a double error is not defined, so that one word is excused
+  tb.command(ks::kOpPub, true, j, kScratch, ks::kLayN + 5);
+  tb.check(tb.ecc_faults == before + 1, "double error raises fault_ecc once", tb.ecc_faults - before,
+           1);
+
+  before = tb.state_faults;
+  tb.root->rpk_keystore__DOT__valid_n_reg ^= 0x40;
+  tb.steps(2);
+  tb.check(tb.state_faults > before, "complement mismatch raises fault_state");
+  tb.root->rpk_keystore__DOT__valid_n_reg ^= 0x40;
+  tb.steps(2);
+  int settled = tb.state_faults;
+  tb.steps(5);
+  tb.check(tb.state_faults == settled, "fault_state clears with the mismatch");
+}
+
+// a slot zeroize must not wait behind the erase that a load starts, even when
+// key commands keep that ram busy
+void test_forced_over_erase(Bench& tb) {
+  std::printf("zeroize during a load erase under command traffic\n");
+  tb.load_key(0, rsa(tb, 8));
+  tb.load_key(2, rsa(tb, 1));
+  ks::Job j = tb.job(0);
+  tb.start_load(1, rsa(tb, 2).words());
+  tb.step();
+  tb.check(tb.src.header_taken, "header taken, erase started");
+  tb.command(ks::kOpPub, true, j);
+  tb.zeroize_slot(2);
+  int before = tb.lost_commands;
+  for (int n = 0; n < 40; ++n) tb.command(ks::kOpPub, true, j, kScratch, -1, true);
+  tb.check(tb.lost_commands > before, "commands met the sweep", tb.lost_commands - before, 1);
+  tb.check(tb.lost_commands < before + 40, "commands run again after the sweep");
+  for (int i = 0; i < 4000 && !tb.src.finished; ++i) tb.step();
+  tb.step();
+  tb.check_status("status after the contended sweep");
+  tb.check(tb.slot_clear(2), "zeroized slot is zero");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench tb;
+  tb.idle();
+  test_reset(tb);
+  test_loads(tb);
+  test_bad_loads(tb);
+  test_reset_in_load(tb);
+  test_zeroize(tb);
+  test_commands(tb);
+  test_pair(tb);
+  test_lock(tb);
+  test_forced_over_erase(tb);
+  test_faults(tb);
+  tb.dut->final();
+  std::printf("%s: %d checks, %d failures\n", tb.failures ? "FAILED" : "PASSED", tb.checks,
+              tb.failures);
+  return tb.failures ? 1 : 0;
+}

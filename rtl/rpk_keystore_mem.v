@@ -1,0 +1,207 @@
+`include "rpk_defs.vh"
+
+module rpk_keystore_mem (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   acc_en,
+    input  wire                   acc_we,
+    input  wire [ `RPK_KS_AW-1:0] acc_addr,
+    input  wire [`RPK_WORD_W-1:0] acc_wdata,
+    output wire [`RPK_WORD_W-1:0] rd_data,
+    output wire                   rd_valid,
+    output wire                   rd_double,
+    input  wire [ `RPK_SLOTS-1:0] zeroize_req,
+    input  wire [ `RPK_SLOTS-1:0] erase_req,
+    output wire [            1:0] ram_held,
+    output wire [ `RPK_SLOTS-1:0] clearing,
+    output wire                   busy
+);
+
+  localparam RAMS = 2;
+  localparam PER_RAM = `RPK_SLOTS / RAMS;
+  localparam RAM_AW = `RPK_KS_AW - 1;
+  localparam SAW = `RPK_KS_SLOT_AW;
+  localparam [SAW-1:0] LAST_WORD = {SAW{1'b1}};
+
+  wire [`RPK_CODE_W-1:0] acc_code;
+  wire [       RAMS-1:0] acc_hit;
+  wire [       RAMS-1:0] acc_go;
+  wire [       RAMS-1:0] ram_valid;
+  wire [`RPK_CODE_W-1:0] ram_code      [0:RAMS-1];
+
+  reg                    read_ram_reg;
+  reg  [`RPK_WORD_W-1:0] rd_data_reg;
+  reg                    rd_valid_reg;
+  reg                    rd_double_reg;
+  wire [`RPK_WORD_W-1:0] dec_data;
+  wire [`RPK_CODE_W-1:0] dec_fixed;
+  wire                   dec_single;
+  wire                   dec_double;
+
+  rpk_secded_enc u_enc (
+      .data(acc_wdata),
+      .code(acc_code)
+  );
+
+  genvar r;
+  generate
+    for (r = 0; r < RAMS; r = r + 1) begin : gen_ram
+      reg     [    PER_RAM-1:0] forced_pend_reg;
+      reg     [    PER_RAM-1:0] erase_pend_reg;
+      reg                       active_reg;
+      reg                       forced_reg;
+      reg     [            1:0] cur_reg;
+      reg     [        SAW-1:0] word_reg;
+
+      wire    [    PER_RAM-1:0] forced_in;
+      wire    [    PER_RAM-1:0] erase_in;
+      wire    [    PER_RAM-1:0] pend;
+      wire    [    PER_RAM-1:0] cur_mask;
+      wire                      held;
+      wire                      advance;
+      wire                      finish;
+      wire                      start;
+      reg     [            1:0] pick;
+      reg                       found;
+      reg     [            1:0] probe;
+      integer                   k;
+
+      reg                       en;
+      reg                       we;
+      reg     [     RAM_AW-1:0] addr;
+      reg     [`RPK_CODE_W-1:0] wcode;
+
+      assign forced_in = zeroize_req[r*PER_RAM+:PER_RAM];
+      assign erase_in = erase_req[r*PER_RAM+:PER_RAM];
+      assign pend = forced_pend_reg | erase_pend_reg;
+      assign cur_mask = active_reg ? (4'b0001 << cur_reg) : 4'b0000;
+
+      // a forced request anywhere in this ram takes it from the command path
+      assign held = active_reg && (forced_reg || (|forced_pend_reg));
+      assign advance = active_reg && (held || !acc_hit[r]);
+      assign finish = advance && (word_reg == LAST_WORD);
+      assign start = (!active_reg || finish) && (|pend);
+
+      // next slot after the current one, so a waiting slot is passed over at most once
+      always @(*) begin
+        pick  = cur_reg;
+        found = 1'b0;
+        for (k = 1; k <= PER_RAM; k = k + 1) begin
+          probe = cur_reg + k[1:0];
+          if (!found && pend[probe]) begin
+            pick  = probe;
+            found = 1'b1;
+          end
+        end
+      end
+
+      // requests for the slot being swept are already covered, because nothing
+      // writes a slot while it is cleared
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          forced_pend_reg <= {PER_RAM{1'b1}};
+          erase_pend_reg  <= {PER_RAM{1'b0}};
+          active_reg      <= 1'b0;
+          forced_reg      <= 1'b0;
+          cur_reg         <= 2'd3;
+          word_reg        <= {SAW{1'b0}};
+        end else begin
+          forced_pend_reg <= (forced_pend_reg | (forced_in & ~cur_mask)) &
+              ~(start ? (4'b0001 << pick) : 4'b0000);
+          erase_pend_reg <= (erase_pend_reg | (erase_in & ~cur_mask)) &
+              ~(start ? (4'b0001 << pick) : 4'b0000);
+
+          if (start) begin
+            active_reg <= 1'b1;
+            forced_reg <= forced_pend_reg[pick] || forced_in[pick];
+            cur_reg    <= pick;
+            word_reg   <= {SAW{1'b0}};
+          end else if (finish) begin
+            active_reg <= 1'b0;
+            forced_reg <= 1'b0;
+          end else begin
+            if (advance) begin
+              word_reg <= word_reg + 1'b1;
+            end
+            if (active_reg && forced_in[cur_reg]) begin
+              forced_reg <= 1'b1;
+            end
+          end
+        end
+      end
+
+      assign acc_hit[r] = acc_en && (acc_addr[`RPK_KS_AW-1] == r);
+      assign acc_go[r] = acc_hit[r] && !advance;
+      assign ram_held[r] = held;
+      assign clearing[r*PER_RAM+:PER_RAM] = pend | cur_mask;
+
+      // zero data encodes to the zero codeword
+      always @(*) begin
+        en    = 1'b0;
+        we    = 1'b0;
+        addr  = acc_addr[RAM_AW-1:0];
+        wcode = {`RPK_CODE_W{1'b0}};
+        if (advance) begin
+          en   = 1'b1;
+          we   = 1'b1;
+          addr = {cur_reg, word_reg};
+        end else if (acc_go[r]) begin
+          en    = 1'b1;
+          we    = acc_we;
+          wcode = acc_code;
+        end
+      end
+
+      rpk_ram_sp #(
+          .WIDTH(`RPK_CODE_W),
+          .DEPTH(1 << RAM_AW)
+      ) u_ram (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (en),
+          .we   (we),
+          .addr (addr),
+          .wdata(wcode),
+          .rdata(ram_code[r]),
+          .valid(ram_valid[r])
+      );
+    end
+  endgenerate
+
+  // read return
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_ram_reg <= 1'b0;
+    end else if (acc_en && !acc_we) begin
+      read_ram_reg <= acc_addr[`RPK_KS_AW-1];
+    end
+  end
+
+  rpk_secded_dec u_dec (
+      .code      (ram_code[read_ram_reg]),
+      .data      (dec_data),
+      .code_fixed(dec_fixed),
+      .single_err(dec_single),
+      .double_err(dec_double)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_reg  <= 1'b0;
+      rd_double_reg <= 1'b0;
+      rd_data_reg   <= {`RPK_WORD_W{1'b0}};
+    end else begin
+      rd_valid_reg  <= ram_valid[read_ram_reg];
+      rd_double_reg <= ram_valid[read_ram_reg] && dec_double;
+      rd_data_reg   <= ram_valid[read_ram_reg] ? dec_data : {`RPK_WORD_W{1'b0}};
+    end
+  end
+
+  assign rd_data = rd_data_reg;
+  assign rd_valid = rd_valid_reg;
+  assign rd_double = rd_double_reg;
+  assign busy = |clearing;
+
+  wire unused_dec = ^{dec_fixed, dec_single};
+
+endmodule
