@@ -491,10 +491,11 @@ module rpk_keystore (
         gen_reg[s]   <= {GW{1'b0}};
       end
     end else begin
+      // complements move only by the change, so an upset stays a mismatch
       valid_reg   <= valid_next;
-      valid_n_reg <= ~valid_next;
+      valid_n_reg <= valid_n_reg ^ valid_next ^ valid_reg;
       sel_reg     <= sel_next;
-      sel_n_reg   <= ~sel_next;
+      sel_n_reg   <= sel_n_reg ^ sel_next ^ sel_reg;
 
       if (head_fire) begin
         error_reg[s_key_slot] <= s_key_last;

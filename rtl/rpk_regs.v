@@ -42,7 +42,14 @@ module rpk_regs (
     input  wire                              cpl_irq_error,
     input  wire [            `RPK_RINGS-1:0] ring_abort_done,
     input  wire                              engine_abort_done,
-    output wire [            `RPK_RINGS-1:0] irq
+    output wire [            `RPK_RINGS-1:0] irq,
+    input  wire [         `RPK_SLOTS*32-1:0] slot_status,
+    input  wire                              keystore_zeroized,
+    input  wire                              alarm,
+    input  wire [          `RPK_CAUSE_W-1:0] alarm_cause,
+    output wire [            `RPK_SLOTS-1:0] zeroize_slots,
+    output wire                              zeroize_all_cmd,
+    output wire                              fault_parity
 );
 
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -61,19 +68,40 @@ module rpk_regs (
   localparam [`RPK_AXIL_AW-1:0] ERRCNT_WORD = `RPK_REG_ERRCNT >> 2;
 
   // ring registers
-  reg     [            AW-1:6] base_reg         [0:`RPK_RINGS-1];
-  reg     [               3:0] size_reg         [0:`RPK_RINGS-1];
-  reg     [            SW-1:0] head_reg         [0:`RPK_RINGS-1];
-  reg     [            SW-1:0] tail_reg         [0:`RPK_RINGS-1];
-  reg     [       AW-1:WIN_LO] win_base_reg     [0:`RPK_RINGS-1];
-  reg     [       AW-1:WIN_LO] win_limit_reg    [0:`RPK_RINGS-1];
-  reg     [               4:0] weight_reg       [0:`RPK_RINGS-1];
+  reg     [            AW-1:6] base_reg             [0:`RPK_RINGS-1];
+  reg     [               3:0] size_reg             [0:`RPK_RINGS-1];
+  reg     [            SW-1:0] head_reg             [0:`RPK_RINGS-1];
+  reg     [            SW-1:0] tail_reg             [0:`RPK_RINGS-1];
+  reg     [       AW-1:WIN_LO] win_base_reg         [0:`RPK_RINGS-1];
+  reg     [       AW-1:WIN_LO] win_limit_reg        [0:`RPK_RINGS-1];
+  reg     [               4:0] weight_reg           [0:`RPK_RINGS-1];
   reg     [    `RPK_RINGS-1:0] enable_reg;
   reg     [    `RPK_RINGS-1:0] abort_reg;
-  reg     [               1:0] irq_status_reg   [0:`RPK_RINGS-1];
-  reg     [               1:0] irq_enable_reg   [0:`RPK_RINGS-1];
+  reg     [               1:0] irq_status_reg       [0:`RPK_RINGS-1];
+  reg     [               1:0] irq_enable_reg       [0:`RPK_RINGS-1];
   reg                          engine_abort_reg;
-  reg     [              31:0] errcnt_reg       [  0:COUNTERS-1];
+  reg     [              31:0] errcnt_reg           [  0:COUNTERS-1];
+
+  // parity of each configuration register
+  reg     [    `RPK_RINGS-1:0] base_par_reg;
+  reg     [    `RPK_RINGS-1:0] size_par_reg;
+  reg     [    `RPK_RINGS-1:0] win_base_par_reg;
+  reg     [    `RPK_RINGS-1:0] win_limit_par_reg;
+  reg     [    `RPK_RINGS-1:0] weight_par_reg;
+  reg     [    `RPK_RINGS-1:0] irq_enable_par_reg;
+  reg     [    `RPK_RINGS-1:0] ctrl_par_reg;
+  reg                          engine_abort_par_reg;
+  reg                          fault_parity_reg;
+  reg     [    `RPK_RINGS-1:0] enable_next;
+  reg     [    `RPK_RINGS-1:0] abort_next;
+  reg                          engine_abort_next;
+  reg     [    `RPK_RINGS-1:0] parity_bad;
+
+  // slot zeroize pulses
+  reg     [    `RPK_SLOTS-1:0] zeroize_slots_reg;
+  reg                          zeroize_all_reg;
+  wire                         all_zeroized;
+  wire    [              31:0] slot_read;
 
   // write channel
   reg                          aw_have_reg;
@@ -144,6 +172,7 @@ module rpk_regs (
   assign w_ctrl_enable = wdata[`RPK_RCTRL_ENABLE];
   assign w_ctrl_abort = wdata[`RPK_RCTRL_ABORT];
   assign w_counter = {2'b00, w_word[15:2]} - ERRCNT_WORD;
+  assign all_zeroized = zeroized && keystore_zeroized;
 
   always @(*) begin
     write_ok = 1'b0;
@@ -168,7 +197,7 @@ module rpk_regs (
           if (w_ctrl_enable && w_ctrl_abort) begin
             write_ok = 1'b0;
           end else if (w_ctrl_enable) begin
-            write_ok = zeroized && !engine_abort_reg && !abort_reg[w_ring] && area_inside;
+            write_ok = all_zeroized && !engine_abort_reg && !abort_reg[w_ring] && area_inside;
           end else begin
             write_ok = 1'b1;
           end
@@ -227,19 +256,96 @@ module rpk_regs (
         weight_reg[i]     <= WEIGHT_RESET;
         irq_enable_reg[i] <= 2'b00;
       end
+      base_par_reg       <= {`RPK_RINGS{1'b0}};
+      size_par_reg       <= {`RPK_RINGS{^SIZE_RESET}};
+      win_base_par_reg   <= {`RPK_RINGS{1'b0}};
+      win_limit_par_reg  <= {`RPK_RINGS{1'b0}};
+      weight_par_reg     <= {`RPK_RINGS{^WEIGHT_RESET}};
+      irq_enable_par_reg <= {`RPK_RINGS{1'b0}};
     end else if (write_go && write_ok && w_ring_page) begin
       case (w_offset)
-        `RPK_RREG_BASE_LO:      base_reg[w_ring][31:6] <= wdata[31:6];
-        `RPK_RREG_BASE_HI:      base_reg[w_ring][AW-1:32] <= wdata[AW-33:0];
-        `RPK_RREG_SIZE:         size_reg[w_ring] <= wdata[3:0];
-        `RPK_RREG_WIN_BASE_LO:  win_base_reg[w_ring][31:WIN_LO] <= wdata[31:WIN_LO];
-        `RPK_RREG_WIN_BASE_HI:  win_base_reg[w_ring][AW-1:32] <= wdata[AW-33:0];
-        `RPK_RREG_WIN_LIMIT_LO: win_limit_reg[w_ring][31:WIN_LO] <= wdata[31:WIN_LO];
-        `RPK_RREG_WIN_LIMIT_HI: win_limit_reg[w_ring][AW-1:32] <= wdata[AW-33:0];
-        `RPK_RREG_WEIGHT:       weight_reg[w_ring] <= wdata[4:0];
-        `RPK_RREG_IRQ_ENABLE:   irq_enable_reg[w_ring] <= wdata[1:0];
-        default:                ;
+        `RPK_RREG_BASE_LO: begin
+          base_reg[w_ring][31:6] <= wdata[31:6];
+          base_par_reg[w_ring]   <= ^{wdata[31:6], base_reg[w_ring][AW-1:32]};
+        end
+        `RPK_RREG_BASE_HI: begin
+          base_reg[w_ring][AW-1:32] <= wdata[AW-33:0];
+          base_par_reg[w_ring]      <= ^{base_reg[w_ring][31:6], wdata[AW-33:0]};
+        end
+        `RPK_RREG_SIZE: begin
+          size_reg[w_ring]     <= wdata[3:0];
+          size_par_reg[w_ring] <= ^wdata[3:0];
+        end
+        `RPK_RREG_WIN_BASE_LO: begin
+          win_base_reg[w_ring][31:WIN_LO] <= wdata[31:WIN_LO];
+          win_base_par_reg[w_ring] <= ^{wdata[31:WIN_LO], win_base_reg[w_ring][AW-1:32]};
+        end
+        `RPK_RREG_WIN_BASE_HI: begin
+          win_base_reg[w_ring][AW-1:32] <= wdata[AW-33:0];
+          win_base_par_reg[w_ring] <= ^{win_base_reg[w_ring][31:WIN_LO], wdata[AW-33:0]};
+        end
+        `RPK_RREG_WIN_LIMIT_LO: begin
+          win_limit_reg[w_ring][31:WIN_LO] <= wdata[31:WIN_LO];
+          win_limit_par_reg[w_ring] <= ^{wdata[31:WIN_LO], win_limit_reg[w_ring][AW-1:32]};
+        end
+        `RPK_RREG_WIN_LIMIT_HI: begin
+          win_limit_reg[w_ring][AW-1:32] <= wdata[AW-33:0];
+          win_limit_par_reg[w_ring] <= ^{win_limit_reg[w_ring][31:WIN_LO], wdata[AW-33:0]};
+        end
+        `RPK_RREG_WEIGHT: begin
+          weight_reg[w_ring]     <= wdata[4:0];
+          weight_par_reg[w_ring] <= ^wdata[4:0];
+        end
+        `RPK_RREG_IRQ_ENABLE: begin
+          irq_enable_reg[w_ring]     <= wdata[1:0];
+          irq_enable_par_reg[w_ring] <= ^wdata[1:0];
+        end
+        default: ;
       endcase
+    end
+  end
+
+  // ring and engine control
+  always @(*) begin
+    enable_next       = enable_reg;
+    abort_next        = abort_reg;
+    engine_abort_next = engine_abort_reg;
+    for (i = 0; i < `RPK_RINGS; i = i + 1) begin
+      if (ring_abort_done[i]) begin
+        enable_next[i] = 1'b0;
+        abort_next[i]  = 1'b0;
+      end
+    end
+    if (write_go && write_ok && w_ring_page && (w_offset == `RPK_RREG_CTRL)) begin
+      enable_next[w_ring] = w_ctrl_enable;
+      if (w_ctrl_abort) begin
+        abort_next[w_ring] = 1'b1;
+      end
+    end
+    if (write_go && write_ok && (w_page == PAGE_CONTROL) && (w_word == `RPK_REG_CTRL) &&
+        wdata[`RPK_CTRL_ENGINE_ABORT]) begin
+      engine_abort_next = 1'b1;
+      enable_next       = {`RPK_RINGS{1'b0}};
+      abort_next        = {`RPK_RINGS{1'b0}};
+    end else if (engine_abort_done) begin
+      engine_abort_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg           <= {`RPK_RINGS{1'b0}};
+      abort_reg            <= {`RPK_RINGS{1'b0}};
+      engine_abort_reg     <= 1'b0;
+      ctrl_par_reg         <= {`RPK_RINGS{1'b0}};
+      engine_abort_par_reg <= 1'b0;
+    end else begin
+      enable_reg           <= enable_next;
+      abort_reg            <= abort_next;
+      engine_abort_reg     <= engine_abort_next;
+      // parity moves only by the change, so an upset bit stays a mismatch
+      ctrl_par_reg         <= ctrl_par_reg ^ enable_next ^ enable_reg ^ abort_next ^ abort_reg;
+      engine_abort_par_reg <= engine_abort_par_reg ^ engine_abort_next ^ engine_abort_reg;
     end
   end
 
@@ -251,26 +357,10 @@ module rpk_regs (
         tail_reg[i]       <= {SW{1'b0}};
         irq_status_reg[i] <= 2'b00;
       end
-      enable_reg       <= {`RPK_RINGS{1'b0}};
-      abort_reg        <= {`RPK_RINGS{1'b0}};
-      engine_abort_reg <= 1'b0;
     end else begin
-      for (i = 0; i < `RPK_RINGS; i = i + 1) begin
-        if (ring_abort_done[i]) begin
-          enable_reg[i] <= 1'b0;
-          abort_reg[i]  <= 1'b0;
-        end
-      end
-
       if (write_go && write_ok && w_ring_page) begin
         case (w_offset)
           `RPK_RREG_DOORBELL: head_reg[w_ring] <= head_reg[w_ring] + wdata[SW-1:0];
-          `RPK_RREG_CTRL: begin
-            enable_reg[w_ring] <= w_ctrl_enable;
-            if (w_ctrl_abort) begin
-              abort_reg[w_ring] <= 1'b1;
-            end
-          end
           `RPK_RREG_IRQ_STATUS: irq_status_reg[w_ring] <= irq_status_reg[w_ring] & ~wdata[1:0];
           default: ;
         endcase
@@ -284,14 +374,39 @@ module rpk_regs (
               (w_ring == cpl_ring)) ? (irq_status_reg[cpl_ring] & ~wdata[1:0]) :
              irq_status_reg[cpl_ring]) | {cpl_irq_error, cpl_irq_done};
       end
+    end
+  end
 
-      if (write_go && write_ok && (w_page == PAGE_CONTROL) && (w_word == `RPK_REG_CTRL) &&
-          wdata[`RPK_CTRL_ENGINE_ABORT]) begin
-        engine_abort_reg <= 1'b1;
-        enable_reg       <= {`RPK_RINGS{1'b0}};
-        abort_reg        <= {`RPK_RINGS{1'b0}};
-      end else if (engine_abort_done) begin
-        engine_abort_reg <= 1'b0;
+  // parity check every cycle
+  always @(*) begin
+    for (i = 0; i < `RPK_RINGS; i = i + 1) begin
+      parity_bad[i] = (^base_reg[i] != base_par_reg[i]) || (^size_reg[i] != size_par_reg[i]) ||
+          (^win_base_reg[i] != win_base_par_reg[i]) ||
+          (^win_limit_reg[i] != win_limit_par_reg[i]) || (^weight_reg[i] != weight_par_reg[i]) ||
+          (^irq_enable_reg[i] != irq_enable_par_reg[i]) ||
+          ((enable_reg[i] ^ abort_reg[i]) != ctrl_par_reg[i]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_parity_reg <= 1'b0;
+    end else begin
+      fault_parity_reg <= (|parity_bad) || (engine_abort_reg != engine_abort_par_reg);
+    end
+  end
+
+  // slot zeroize commands, one cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      zeroize_slots_reg <= {`RPK_SLOTS{1'b0}};
+      zeroize_all_reg   <= 1'b0;
+    end else begin
+      zeroize_slots_reg <= {`RPK_SLOTS{1'b0}};
+      zeroize_all_reg   <= 1'b0;
+      if (write_go && write_ok && (w_page == PAGE_CONTROL) && (w_word == `RPK_REG_SLOT_ZEROIZE)) begin
+        zeroize_slots_reg <= wdata[`RPK_SLOTS-1:0];
+        zeroize_all_reg   <= wdata[`RPK_ZEROIZE_ALL];
       end
     end
   end
@@ -334,6 +449,7 @@ module rpk_regs (
   assign r_pending = head_reg[r_ring] - tail_reg[r_ring];
   assign r_counter = {2'b00, r_word[15:2]} - ERRCNT_WORD;
   assign cpl_counter = cpl_code[CNT_W-1:0];
+  assign slot_read = slot_status[r_word[4:2]*32+:32];
 
   always @(*) begin
     read_data = 32'd0;
@@ -344,15 +460,20 @@ module rpk_regs (
         `RPK_REG_VERSION:      read_data = `RPK_VERSION_VALUE;
         `RPK_REG_CTRL:         read_data = 32'd0;
         `RPK_REG_SLOT_ZEROIZE: read_data = 32'd0;
-        `RPK_REG_ALARM:        read_data = 32'd0;
+        `RPK_REG_ALARM: begin
+          read_data[`RPK_ALARM_ON]    = alarm;
+          read_data[`RPK_ALARM_CAUSE] = alarm ? alarm_cause : {`RPK_CAUSE_W{1'b0}};
+        end
         `RPK_REG_STATUS: begin
-          read_data[`RPK_STATUS_ZEROIZED] = zeroized;
+          read_data[`RPK_STATUS_ZEROIZED] = all_zeroized;
+          read_data[`RPK_STATUS_ALARM]    = alarm;
           read_data[`RPK_STATUS_ABORTING] = engine_abort_reg;
           read_data[`RPK_STATUS_DMA_IDLE] = dma_idle;
+          read_data[`RPK_STATUS_CAUSE]    = alarm ? alarm_cause : {`RPK_CAUSE_W{1'b0}};
         end
         default: begin
           if ((r_word >= `RPK_REG_SLOT_STATUS) && (r_word <= SLOT_STATUS_LAST)) begin
-            read_data = 32'd0;
+            read_data = slot_read;
           end else if ((r_word >= `RPK_REG_ERRCNT) && (r_word <= ERRCNT_LAST)) begin
             read_data = errcnt_read;
           end else begin
@@ -433,6 +554,9 @@ module rpk_regs (
   assign ring_enable = enable_reg;
   assign ring_abort = abort_reg;
   assign engine_abort = engine_abort_reg;
+  assign zeroize_slots = zeroize_slots_reg;
+  assign zeroize_all_cmd = zeroize_all_reg;
+  assign fault_parity = fault_parity_reg;
 
   genvar r;
   generate

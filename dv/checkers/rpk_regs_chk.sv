@@ -17,7 +17,13 @@ module rpk_regs_chk (
     input logic        aw_have_reg,
     input logic        w_have_reg,
     input logic        ar_have_reg,
-    input logic [ 3:0] irq
+    input logic [ 3:0] irq,
+    input logic        write_go,
+    input logic        write_ok,
+    input logic [15:0] aw_addr_reg,
+    input logic [ 7:0] zeroize_slots,
+    input logic        zeroize_all_cmd,
+    input logic        fault_parity
 );
 
   // nothing is accepted or answered in reset
@@ -63,6 +69,22 @@ module rpk_regs_chk (
                    (s_axil_bvalid |-> (s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10)) and
                    (s_axil_rvalid |-> (s_axil_rresp == 2'b00 || s_axil_rresp == 2'b10)));
 
+  // slot zeroize pulses come only from an accepted SLOT_ZEROIZE write and last one cycle
+  a_zeroize_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (zeroize_slots != 8'd0) || zeroize_all_cmd |->
+                   $past(
+      write_go && write_ok && ({aw_addr_reg[15:2], 2'b00} == 16'h0010)
+  ));
+  a_zeroize_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (zeroize_slots != 8'd0) || zeroize_all_cmd |=>
+                   (zeroize_slots == 8'd0) && !zeroize_all_cmd);
+  a_parity_quiet_reset :
+  assert property (@(posedge clk) !rst_n |=> !fault_parity);
+
+  c_parity :
+  cover property (@(posedge clk) fault_parity);
   c_write :
   cover property (@(posedge clk) s_axil_bvalid && s_axil_bready);
   c_slverr :
@@ -71,23 +93,29 @@ module rpk_regs_chk (
 endmodule
 
 bind rpk_regs rpk_regs_chk u_regs_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .aw_have_reg   (aw_have_reg),
-    .w_have_reg    (w_have_reg),
-    .ar_have_reg   (ar_have_reg),
-    .irq           (irq)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp),
+    .aw_have_reg    (aw_have_reg),
+    .w_have_reg     (w_have_reg),
+    .ar_have_reg    (ar_have_reg),
+    .irq            (irq),
+    .write_go       (write_go),
+    .write_ok       (write_ok),
+    .aw_addr_reg    (aw_addr_reg),
+    .zeroize_slots  (zeroize_slots),
+    .zeroize_all_cmd(zeroize_all_cmd),
+    .fault_parity   (fault_parity)
 );

@@ -742,15 +742,28 @@ void test_faults(Bench& tb) {
   tb.check(tb.ecc_faults == before + 1, "double error raises fault_ecc once", tb.ecc_faults - before,
            1);
 
+  // an upset in either copy stays flagged until it is undone
+  uint8_t* copies[] = {&tb.root->rpk_keystore__DOT__valid_n_reg,
+                       &tb.root->rpk_keystore__DOT__valid_reg,
+                       &tb.root->rpk_keystore__DOT__sel_n_reg};
+  for (uint8_t* reg : copies) {
+    before = tb.state_faults;
+    *reg ^= 0x40;
+    tb.steps(10);
+    tb.check(tb.state_faults >= before + 9, "complement mismatch flagged every cycle",
+             tb.state_faults - before, 9);
+    *reg ^= 0x40;
+    tb.steps(2);
+    int settled = tb.state_faults;
+    tb.steps(5);
+    tb.check(tb.state_faults == settled, "fault_state clears with the mismatch");
+  }
   before = tb.state_faults;
-  tb.root->rpk_keystore__DOT__valid_n_reg ^= 0x40;
+  tb.root->rpk_keystore__DOT__lock_n_reg ^= 1;
+  tb.steps(3);
+  tb.check(tb.state_faults > before, "lock complement mismatch");
+  tb.root->rpk_keystore__DOT__lock_n_reg ^= 1;
   tb.steps(2);
-  tb.check(tb.state_faults > before, "complement mismatch raises fault_state");
-  tb.root->rpk_keystore__DOT__valid_n_reg ^= 0x40;
-  tb.steps(2);
-  int settled = tb.state_faults;
-  tb.steps(5);
-  tb.check(tb.state_faults == settled, "fault_state clears with the mismatch");
 }
 
 // a slot zeroize must not wait behind the erase that a load starts, even when

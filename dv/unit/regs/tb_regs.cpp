@@ -1,6 +1,7 @@
 // AXI4-Lite tests of the register file alone.
 #include <cstdint>
 #include <cstdio>
+#include <functional>
 #include <memory>
 
 #include "Vrpk_regs.h"
@@ -16,6 +17,9 @@ struct Bench {
   std::unique_ptr<Vrpk_regs> dut{new Vrpk_regs};
   int failures = 0;
   int checks = 0;
+  int parity_faults = 0;
+  int zeroize_pulses = 0;
+  uint32_t zeroize_seen = 0;
 
   void idle_inputs() {
     dut->s_axil_awvalid = 0;
@@ -36,11 +40,20 @@ struct Bench {
     dut->ring_busy = 0;
     dut->zeroized = 1;
     dut->dma_idle = 1;
+    dut->keystore_zeroized = 1;
+    dut->alarm = 0;
+    dut->alarm_cause = 0;
+    for (int s = 0; s < 8; ++s) dut->slot_status[s] = 0;
   }
 
   void tick() {
     dut->clk = 0;
     dut->eval();
+    if (dut->rst_n && dut->fault_parity) ++parity_faults;
+    if (dut->rst_n && (dut->zeroize_slots || dut->zeroize_all_cmd)) {
+      ++zeroize_pulses;
+      zeroize_seen = dut->zeroize_slots | (dut->zeroize_all_cmd << 8);
+    }
     dut->clk = 1;
     dut->eval();
     dut->clk = 0;
@@ -384,6 +397,88 @@ int main(int argc, char** argv) {
   tb.check(!stray, "no response survives reset");
   tb.idle_inputs();
   tb.expect_read(rr(0, 0x28), 1, "write cut by reset changed nothing");
+
+  // key store, alarm and zeroize registers
+  tb.reset();
+  tb.check(tb.parity_faults == 0, "no parity fault in normal use", tb.parity_faults, 0);
+  tb.dut->keystore_zeroized = 0;
+  tb.expect_read(0x00c, 0x8, "ZEROIZED needs the key store too");
+  configure(tb, 0, 0x10000, 1, 0x10000, 0x11000);
+  tb.expect_write(rr(0, 0x2c), 1, kSlverr, "enable refused before key store zeroization");
+  tb.dut->keystore_zeroized = 1;
+  tb.dut->zeroized = 0;
+  tb.expect_read(0x00c, 0x8, "ZEROIZED needs the operand memory too");
+  tb.dut->zeroized = 1;
+  tb.expect_write(rr(0, 0x2c), 1, kOkay, "enable once both are zeroized");
+
+  const uint32_t words[8] = {0x00010111, 0x00020000, 0xffff0815, 0x12340422,
+                             0x00000002, 0xabcd0329, 0x0001010d, 0x80000004};
+  for (int s = 0; s < 8; ++s) tb.dut->slot_status[s] = words[s];
+  for (int s = 0; s < 8; ++s) tb.expect_read(0x040 + 4 * s, words[s], "SLOT_STATUS word");
+
+  tb.dut->alarm_cause = 0x06;
+  tb.expect_read(0x014, 0, "cause hidden without alarm");
+  tb.dut->alarm = 1;
+  tb.expect_read(0x014, 0x601, "ALARM with cause");
+  tb.expect_read(0x00c, 0x60b, "STATUS alarm and cause");
+  tb.dut->alarm = 0;
+  tb.dut->alarm_cause = 0;
+
+  int pulses = tb.zeroize_pulses;
+  tb.expect_write(0x010, 0x1a5, kOkay, "SLOT_ZEROIZE slots and all");
+  tb.check(tb.zeroize_pulses == pulses + 1, "one zeroize pulse", tb.zeroize_pulses - pulses, 1);
+  tb.check(tb.zeroize_seen == 0x1a5, "zeroize pulse carries the written bits", tb.zeroize_seen,
+           0x1a5);
+  tb.expect_write(0x010, 0x004, kOkay, "SLOT_ZEROIZE one slot");
+  tb.check(tb.zeroize_seen == 0x004, "slot 2 only", tb.zeroize_seen, 0x004);
+  pulses = tb.zeroize_pulses;
+  tb.expect_write(0x010, 0x0ff, kSlverr, "partial strobe", 0x3);
+  tb.check(tb.zeroize_pulses == pulses, "refused write zeroizes nothing");
+  tb.expect_read(0x010, 0, "SLOT_ZEROIZE reads 0");
+
+  // one flipped bit in each configuration register raises the parity fault
+  struct Flip {
+    const char* name;
+    std::function<void(int)> apply;
+  };
+  auto* root = tb.dut->rootp;
+  const Flip flips[] = {
+      {"base", [&](int r) { root->rpk_regs__DOT__base_reg[r] ^= 1ull << 30; }},
+      {"size", [&](int r) { root->rpk_regs__DOT__size_reg[r] ^= 2; }},
+      {"window base", [&](int r) { root->rpk_regs__DOT__win_base_reg[r] ^= 1ull << 20; }},
+      {"window limit", [&](int r) { root->rpk_regs__DOT__win_limit_reg[r] ^= 1; }},
+      {"weight", [&](int r) { root->rpk_regs__DOT__weight_reg[r] ^= 4; }},
+      {"irq enable", [&](int r) { root->rpk_regs__DOT__irq_enable_reg[r] ^= 1; }},
+      {"ring ctrl", [&](int r) { root->rpk_regs__DOT__enable_reg ^= 1u << r; }},
+      {"ring abort", [&](int r) { root->rpk_regs__DOT__abort_reg ^= 1u << r; }},
+      {"engine abort", [&](int) { root->rpk_regs__DOT__engine_abort_reg ^= 1; }},
+  };
+  for (const Flip& f : flips) {
+    for (int r = 0; r < 4; ++r) {
+      int before = tb.parity_faults;
+      f.apply(r);
+      tb.tick();
+      tb.tick();
+      tb.check(tb.parity_faults > before, f.name, tb.parity_faults - before, 1);
+      f.apply(r);
+      tb.tick();
+      before = tb.parity_faults;
+      tb.tick();
+      tb.tick();
+      tb.check(tb.parity_faults == before, "fault ends with the mismatch", tb.parity_faults - before,
+               0);
+    }
+  }
+  int before = tb.parity_faults;
+  tb.dut->rootp->rpk_regs__DOT__weight_par_reg ^= 2;
+  tb.tick();
+  tb.tick();
+  tb.check(tb.parity_faults > before, "flipped parity bit", tb.parity_faults - before, 1);
+  tb.reset();
+  tb.tick();
+  before = tb.parity_faults;
+  tb.tick();
+  tb.check(tb.parity_faults == before, "reset clears the parity state");
 
   tb.dut->final();
   std::printf("%s: %d checks, %d failures\n", tb.failures ? "FAILED" : "PASSED", tb.checks,
