@@ -24,7 +24,11 @@
 #define RPK_STATUS_DMA_IDLE     (1u << 3)
 #define RPK_STATUS_CAUSE(v)     (((v) >> 8) & 0xFFu)
 
+#define RPK_SLOT_ZEROIZE_SLOT(s) (1u << (s))
 #define RPK_SLOT_ZEROIZE_ALL    (1u << 8)
+
+#define RPK_ALARM_ON            (1u << 0)
+#define RPK_ALARM_CAUSE(v)      (((v) >> 8) & 0xFFu)
 
 #define RPK_SLOT_VALID          (1u << 0)
 #define RPK_SLOT_ERROR          (1u << 1)
@@ -33,6 +37,22 @@
 #define RPK_SLOT_TYPE(v)        (((v) >> 4) & 0xFu)
 #define RPK_SLOT_CLASS(v)       (((v) >> 8) & 0xFFu)
 #define RPK_SLOT_GENERATION(v)  (((v) >> 16) & 0xFFFFu)
+
+/* alarm causes */
+#define RPK_CAUSE_STATE         0x01u
+#define RPK_CAUSE_COUNTER       0x02u
+#define RPK_CAUSE_SWAP          0x03u
+#define RPK_CAUSE_ECC           0x04u
+#define RPK_CAUSE_GATE          0x05u
+#define RPK_CAUSE_PARITY        0x06u
+#define RPK_CAUSE_CMD           0x07u
+
+/* key port header word, followed by the key fields */
+#define RPK_KEY_TYPE_RSA_CRT    1u
+#define RPK_KEY_TYPE_ECC        2u
+#define RPK_KEY_HEADER(type, cls) ((uint64_t)(type) | ((uint64_t)(cls) << 8))
+#define RPK_KEY_RSA_WORDS(l)    (44u * (l) + 2u)
+#define RPK_KEY_ECC_WORDS(c)    ((c) == 3u ? 10u : ((c) == 2u ? 7u : 5u))
 
 /* ring pages */
 #define RPK_RING(r)             (0x100u + 0x100u * (r))
