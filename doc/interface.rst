@@ -146,10 +146,8 @@ Offset     Name                Access Reset        Description
 0x008      CTRL                W      0            Bit 0 ENGINE_ABORT: writing
                                                    1 starts an engine abort
 0x00C      STATUS              RO     0            See below
-0x010      SLOT_ZEROIZE        W      0            Bit s zeroizes slot s, bit
-                                                   8 zeroizes every slot
-0x014      ALARM               RO     0            Bit 0 alarm, bits 15:8
-                                                   first cause
+0x010      SLOT_ZEROIZE        W      0            See below
+0x014      ALARM               RO     0            See below
 0x040+4s   SLOT_STATUS[s]      RO     0            Slot s, see "Key slots"
 0x080+4c   ERRCNT[c]           RW     0            Jobs completed with code
                                                    c (0 to 0x16), saturating
@@ -157,10 +155,39 @@ Offset     Name                Access Reset        Description
 ========== =================== ====== ============ ===========================
 
 Reads of write-only registers (CTRL, SLOT_ZEROIZE, and DOORBELL of the ring
-pages) return 0 with OKAY. STATUS fields: bit 0 ZEROIZED (post-reset zeroization of the operand memory
-and key store is complete), bit 1 ALARM, bit 2 ABORTING (an engine abort is in
-progress), bit 3 DMA_IDLE (no AXI transaction is outstanding and none is
-queued), bits 15:8 the alarm cause.
+pages) return 0 with OKAY.
+
+===== ========= ==============================================================
+Bit   STATUS    Meaning
+===== ========= ==============================================================
+0     ZEROIZED  Post-reset zeroization of both the operand memory and the key
+                store is complete
+1     ALARM     The alarm is raised
+2     ABORTING  An engine abort is in progress
+3     DMA_IDLE  No AXI transaction is outstanding and none is queued
+15:8  CAUSE     First fault cause while ALARM is set, otherwise 0
+===== ========= ==============================================================
+
+======= ============= ========================================================
+Bit     SLOT_ZEROIZE  Meaning of a 1 written
+======= ============= ========================================================
+7:0     SLOT          Zeroize slot s for each bit s
+8       ALL           Zeroize every slot
+======= ============= ========================================================
+
+===== ========= ==============================================================
+Bit   ALARM     Meaning
+===== ========= ==============================================================
+0     ON        The alarm is raised (the ``alarm`` port)
+15:8  CAUSE     First fault cause (``alarm_cause``) while ON is set,
+                otherwise 0
+===== ========= ==============================================================
+
+The causes are listed under "Reset, zeroization and interrupts". Every
+configuration register of the ring pages (BASE, SIZE, the window, WEIGHT,
+IRQ_ENABLE and the ENABLE and ABORT bits of CTRL) and the engine abort state
+carry a parity bit that is checked in every cycle. A mismatch raises the
+alarm with cause PARITY (0x06).
 
 Ring page
 ~~~~~~~~~
@@ -369,24 +396,101 @@ verify, so it is exempt from the range check.
 Key slots
 ~~~~~~~~~
 
+The engine holds eight key slots. A slot holds either an RSA CRT key of class
+1 to 8 with its public values and its blinding pair, or an ECC scalar with its
+curve. Slots are write-only. Their contents reach only the operand memory of a
+job that names the slot, never register read data or AXI write data.
+
 A slot is loaded over the key port as a header word followed by the key
 fields, least significant word first, with ``s_key_last`` on the final word.
-Header bits 7:0 give the type (1 RSA CRT, 2 ECC scalar), bits 15:8 the class
-or curve. RSA CRT fields follow in the order p, q, d_p, d_q, q_inv (4L words
-each), N (8L), e (1 word), A_M, B_M (8L each). An ECC scalar is
-ceil(field bits / 64) words. A load with the wrong word count leaves the slot
-empty with its error bit set. SLOT_STATUS bits: 0 valid, 1 error, 2 loading,
-3 locked, 7:4 type, 15:8 class or curve, 31:16 load generation.
 
-A slot is invalid from the first word of a load until its last word is
-accepted. A slot is locked from the copy of its secret fields into a job until
-that job ends, pass or fail, and not from decode, so a load waits at most one
-job. A load for a locked slot holds ``s_key_ready`` low until the lock ends,
-and a waiting load goes ahead of the next job's key copy. The decoder records
-each slot's load generation, and the key copy fails the job with KEY_SLOT when
-the generation has changed. A slot's refreshed pair is written back before the
-next job copies that slot's secret fields, and is dropped when the slot's
-generation has changed since the copy.
+======== ===================================================================
+Bits     Header word
+======== ===================================================================
+7:0      Type: 1 RSA CRT, 2 ECC scalar
+15:8     Class 1 to 8 for RSA CRT, curve 1 to 4 for ECC
+63:16    Ignored
+======== ===================================================================
+
+============ =============================================== ===============
+Type         Fields after the header, in order               Words, header
+                                                             included
+============ =============================================== ===============
+RSA CRT, L   p, q, d_p, d_q, q_inv (4L words each), N (8L),   44L + 2
+             e (1 word), A_M, B_M (8L words each)
+ECC, curve c d (ceil(field bits / 64) words)                 5, 7, 10 and 5
+                                                             for curves 1
+                                                             to 4
+============ =============================================== ===============
+
+The header starts the load. The slot becomes invalid with LOADING set, its
+load generation advances, and its previous contents are erased before the
+first key field is accepted, which holds ``s_key_ready`` low for at least 512
+cycles. The slot becomes valid in the cycle after its last word is accepted,
+with the blinding pair of the load. A load with an unknown type, with a
+class or curve outside the range of its type, or with the wrong word count
+leaves the slot empty with ERROR set, and the words it wrote are erased.
+
+===== ============ ============================================================
+Bit   SLOT_STATUS  Meaning
+===== ============ ============================================================
+0     VALID        The slot holds a key
+1     ERROR        The last load failed. Cleared by the next load or a zeroize
+2     LOADING      A load of this slot is in progress
+3     LOCKED       A job has copied the secret fields and has not yet ended
+7:4   TYPE         Type of the key, or of the load in progress
+15:8  CLASS        Class or curve of the key, or of the load in progress
+31:16 GEN          Load generation, 0 after reset, advanced by each load
+                   header and each zeroize request of the slot, modulo 2^16
+===== ============ ============================================================
+
+When a job is decoded, the slot's generation is recorded. Its key copy fails
+the job with KEY_SLOT when the slot is not valid, holds another type or
+class, or has a different generation. Only the public fields (N and e, or the
+curve) are copied before the validator's public checks, and the secret fields
+follow only when those checks passed.
+
+A slot is locked from the copy of its secret fields into a job until that job
+ends, pass or fail. A load whose header names a locked slot holds
+``s_key_ready`` low until the lock ends. While a load header waits on the
+port, a copy of the secret fields of that slot fails with KEY_SLOT rather
+than lock it, so the load goes ahead of the next job and waits for the lock of
+at most one job.
+
+The refreshed blinding pair of a job that passed is written back to the slot
+atomically. It is written to a shadow area during the job and selected when
+the job passes, before the job ends and before any later job can copy the
+slot. It is dropped when the job fails, when the slot's generation changed
+after the copy, or when a zeroize interrupts the write-back.
+
+Key port
+~~~~~~~~
+
+A word transfers in a cycle in which ``s_key_valid`` and ``s_key_ready`` are
+both high. Once the source raises ``s_key_valid`` it holds it, with
+``s_key_slot``, ``s_key_data`` and ``s_key_last``, until the word is accepted.
+``s_key_ready`` is low:
+
+* during reset and until STATUS.ZEROIZED is set,
+* while a zeroization or the erase of a load is in progress,
+* for a header that names a locked slot, until the lock ends,
+* for the words after the header, while a key command of a job is in
+  progress (at most 294 cycles each).
+
+Zeroization
+~~~~~~~~~~~
+
+A slot is zeroized by SLOT_ZEROIZE, by an engine abort, by the alarm and
+after reset. From the cycle after the request the slot is invalid, ERROR,
+TYPE and CLASS read 0 and the generation has advanced. Its storage, including
+the shadow pair, is overwritten with zeros within 2,100 cycles of the request
+(``RPK_ZEROIZE_BOUND``), however many other requests arrive. A load of the slot
+that is in progress is discarded and ends with ERROR set. The key port holds
+``s_key_ready`` low until every zeroization is complete.
+
+The slots are stored in two groups (0 to 3 and 4 to 7). While a zeroization
+of a slot is pending or in progress, a key copy of any slot of the same group
+fails with KEY_SLOT, and a pair write-back into that group is dropped.
 
 Error codes
 -----------

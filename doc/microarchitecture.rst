@@ -256,6 +256,83 @@ runs the same commands, so that no secret value enters a multiplier. Its
 fails, which ends the job with CHECK_FAILED. The exponentiation sequencer
 issues KEY_PAIR after the refreshed pair is in AM_NEW and BM_NEW.
 
+Key store
+~~~~~~~~~
+
+``rpk_keystore`` holds the slot status in registers and the key words in
+``rpk_keystore_mem``, two RAMs of 2048 words of 72 bits (a 64-bit word with
+SECDED), each built from two fakeram7_2048x39 macros behind the RAM wrapper.
+Slots 0 to 3 are in the first RAM and 4 to 7 in the second, with a stride of
+512 words. The pair area has two banks, and a select bit per slot names the
+current one. A load writes bank 0 and clears the select bit.
+
+======== ====== ================================================
+Field    Word   Words
+======== ====== ================================================
+p        0      4L, or the ECC scalar d from word 0
+q        32     4L
+d_p      64     4L
+d_q      96     4L
+q_inv    128    4L
+N        160    8L
+e        224    1
+A_M      256    8L in bank 0, at 384 in bank 1
+B_M      320    8L in bank 0, at 448 in bank 1
+======== ====== ================================================
+
+The memory has one access port, used by the key commands and the key port,
+and one sweep engine per RAM that writes zeros over whole slots, one word a
+cycle. A zeroize request makes its slot pending at once. The engine takes the
+pending slots in turn, starting after the slot it swept last, so a slot waits
+for at most three others and the sweep of a slot takes 512 cycles. While a
+zeroize request of its RAM is pending or in progress the engine has the RAM to
+itself, and key command accesses to that RAM are refused. The erase that a
+load header or a failed load requests runs in the same way but gives way to
+key commands, unless a zeroize request of the same RAM is waiting. A request
+for the slot being swept is already covered and is not queued again, because
+nothing writes a slot while it is swept. After reset every slot is pending,
+and ``zeroized`` rises 2,050 cycles after reset.
+
+``zeroize_all`` starts a sweep of every slot on its rising edge and holds the
+key port's ready low while it is high, so the fault monitor can hold it as a
+level until ``zeroize_busy`` falls. ``zeroize_slots`` is taken as a pulse.
+
+A key command walks the job's fields one word a cycle, from the cycle after
+the issue, for w cycles. A key read returns from the RAM one cycle later and
+is decoded and registered in the next, so the operand memory write of word i
+of KEY_PUB or KEY_SEC is in cycle i + 3 after the issue. KEY_PAIR presents
+the operand memory read of word i in cycle i + 2, takes the data two cycles
+later and writes the shadow bank in cycle i + 5. Every access ends before
+``done`` in cycle w + 6. The layout follows ``job_type`` and ``job_class``,
+not the slot, so a command that fails still writes the value 1 in every
+position. A read is refused when the slot's generation or validity changed
+since the issue, or a zeroize holds the RAM, and the command then ends with
+``key_err`` (KEY_PUB and KEY_SEC) or spoils the shadow pair (KEY_PAIR).
+
+For an ECC slot key KEY_PUB moves nothing, because the curve is compared with
+``job_class``, KEY_SEC writes the scalar's words to ``cmd_d`` onwards, and
+KEY_PAIR moves nothing. An undefined key operation counts w = 0 words and
+raises ``key_err``.
+
+The job path must keep these rules:
+
+* KEY_SEC takes the lock only when no other lock is held, so the previous job
+  that copied a slot must have ended (``job_end``) before the next KEY_SEC
+  of any slot, or that copy fails with ``key_err``.
+* ``pair_commit`` or ``pair_drop`` comes after the KEY_PAIR done and no later
+  than the cycle of ``job_end``. A pair that has neither by ``job_end`` is
+  dropped.
+* KEY_PAIR writes the shadow only for the job that holds the lock, with the
+  generation recorded at its KEY_SEC.
+
+The control registers that guard the key data are kept twice, the second copy
+complemented: the valid and select bits of every slot, the lock and the
+command busy flag. A complement changes only by the difference of its
+register's update, so an upset in either copy stays a mismatch, and
+``fault_state`` is raised in every cycle that follows one. ``fault_ecc``
+pulses for each key read with an uncorrectable SECDED error. A single error is
+corrected and not reported.
+
 Fault monitor
 ~~~~~~~~~~~~~
 

@@ -388,6 +388,7 @@ void test_reset(Bench& tb) {
   tb.check(!tb.src.header_taken, "no word taken before zeroization");
   tb.wait_zeroized();
   long n = tb.cycle - tb.reset_cycle;
+  std::printf("  zeroized %ld cycles after reset\n", n);
   tb.check(n <= kZeroizeBound, "post-reset zeroization within the bound", n, kZeroizeBound);
   bool all_clear = true;
   for (int s = 0; s < ks::kSlots; ++s) all_clear &= tb.slot_clear(s);
