@@ -3,5 +3,6 @@ rtl/macros/fakeram7_2048x39.v
 rtl/rpk_ram_sp.v
 rtl/rpk_secded_enc.v
 rtl/rpk_secded_dec.v
+rtl/rpk_keystore_field.v
 rtl/rpk_keystore_mem.v
 rtl/rpk_keystore.v

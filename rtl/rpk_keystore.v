@@ -47,128 +47,6 @@ module rpk_keystore (
   localparam LOAD_W = 10;
   localparam FW = 7;
 
-  // key fields
-  localparam [3:0] F_P = 4'd0;
-  localparam [3:0] F_Q = 4'd1;
-  localparam [3:0] F_DP = 4'd2;
-  localparam [3:0] F_DQ = 4'd3;
-  localparam [3:0] F_QINV = 4'd4;
-  localparam [3:0] F_N = 4'd5;
-  localparam [3:0] F_E = 4'd6;
-  localparam [3:0] F_AM = 4'd7;
-  localparam [3:0] F_BM = 4'd8;
-  localparam [3:0] F_D = 4'd9;
-  localparam [3:0] F_NONE = 4'd15;
-
-  // load order
-  function [3:0] load_field;
-    input ecc;
-    input [3:0] index;
-    begin
-      if (ecc) begin
-        load_field = (index == 4'd0) ? F_D : F_NONE;
-      end else begin
-        load_field = (index <= F_BM) ? index : F_NONE;
-      end
-    end
-  endfunction
-
-  // order of a copy, as the job sees the key
-  function [3:0] copy_field;
-    input [`RPK_CMDOP_W-1:0] op;
-    input ecc;
-    input [3:0] index;
-    begin
-      copy_field = F_NONE;
-      if (ecc) begin
-        if ((op == `RPK_KEY_SEC) && (index == 4'd0)) begin
-          copy_field = F_D;
-        end
-      end else begin
-        case (op)
-          `RPK_KEY_PUB: begin
-            if (index == 4'd0) begin
-              copy_field = F_N;
-            end else if (index == 4'd1) begin
-              copy_field = F_E;
-            end
-          end
-          `RPK_KEY_SEC: begin
-            if (index <= 4'd4) begin
-              copy_field = index;
-            end else if (index == 4'd5) begin
-              copy_field = F_AM;
-            end else if (index == 4'd6) begin
-              copy_field = F_BM;
-            end
-          end
-          `RPK_KEY_PAIR: begin
-            if (index == 4'd0) begin
-              copy_field = F_AM;
-            end else if (index == 4'd1) begin
-              copy_field = F_BM;
-            end
-          end
-          default: copy_field = F_NONE;
-        endcase
-      end
-    end
-  endfunction
-
-  // only called with a class that fits its type
-  function [FW-1:0] field_len;
-    input [3:0] field;
-    input [`RPK_CLASS_W-1:0] cls;
-    begin
-      case (field)
-        F_P, F_Q, F_DP, F_DQ, F_QINV: field_len = {cls[4:0], 2'b00};
-        F_N, F_AM, F_BM: field_len = {cls[3:0], 3'b000};
-        F_E: field_len = 7'd1;
-        F_D: field_len = `RPK_KEY_ECC_WORDS(cls);
-        default: field_len = 7'd0;
-      endcase
-    end
-  endfunction
-
-  function [SAW-1:0] field_offset;
-    input [3:0] field;
-    input bank;
-    begin
-      case (field)
-        F_P: field_offset = `RPK_KS_OFF_P;
-        F_Q: field_offset = `RPK_KS_OFF_Q;
-        F_DP: field_offset = `RPK_KS_OFF_DP;
-        F_DQ: field_offset = `RPK_KS_OFF_DQ;
-        F_QINV: field_offset = `RPK_KS_OFF_QINV;
-        F_N: field_offset = `RPK_KS_OFF_N;
-        F_E: field_offset = `RPK_KS_OFF_E;
-        F_AM: field_offset = `RPK_KS_OFF_AM + (bank ? `RPK_KS_PAIR_STRIDE : 9'd0);
-        F_BM: field_offset = `RPK_KS_OFF_BM + (bank ? `RPK_KS_PAIR_STRIDE : 9'd0);
-        default: field_offset = `RPK_KS_OFF_D;
-      endcase
-    end
-  endfunction
-
-  function [AW-1:0] field_vector;
-    input [3:0] field;
-    input pair;
-    input [AW-1:0] d;
-    begin
-      case (field)
-        F_P: field_vector = `RPK_LAY_PRV_P;
-        F_Q: field_vector = `RPK_LAY_PRV_Q;
-        F_DP: field_vector = `RPK_LAY_PRV_DP;
-        F_DQ: field_vector = `RPK_LAY_PRV_DQ;
-        F_QINV: field_vector = `RPK_LAY_PRV_QINV;
-        F_N: field_vector = `RPK_LAY_PRV_N;
-        F_E: field_vector = `RPK_LAY_PRV_E;
-        F_AM: field_vector = pair ? `RPK_LAY_PRV_AM_NEW : `RPK_LAY_PRV_AM;
-        F_BM: field_vector = pair ? `RPK_LAY_PRV_BM_NEW : `RPK_LAY_PRV_BM;
-        default: field_vector = d;
-      endcase
-    end
-  endfunction
-
   function class_fits;
     input [`RPK_CLASS_W-1:0] key_type;
     input [`RPK_CLASS_W-1:0] cls;
@@ -284,7 +162,9 @@ module rpk_keystore (
   wire                    head_ecc;
   wire [      LOAD_W-1:0] head_l;
   wire [      LOAD_W-1:0] head_expect;
-  wire [             3:0] load_field_now;
+  wire                    load_present;
+  wire [         SAW-1:0] load_offset;
+  wire [          AW-1:0] load_vector;
   wire [          FW-1:0] load_len;
   wire                    load_over;
   wire                    load_write;
@@ -307,12 +187,24 @@ module rpk_keystore (
       `RPK_KEY_ECC_WORDS(head_class)
       : ((head_l << 5) + (head_l << 3) + (head_l << 2) + 1'b1);
 
-  assign load_field_now = load_field(load_ecc_reg, load_index_reg);
-  assign load_len = field_len(load_field_now, load_class_reg);
-  assign load_over = (load_count_reg == load_expect_reg);
-  assign load_write = body_fire && !load_bad_reg && !load_over && (load_field_now != F_NONE);
-  assign load_good = !load_bad_reg && !load_over && ((load_count_reg + 1'b1) == load_expect_reg);
-  assign load_addr = {load_slot_reg, field_offset(load_field_now, 1'b0) + {2'b00, load_word_reg}};
+  rpk_keystore_field u_load_field (
+      .load   (1'b1),
+      .op     (`RPK_KEY_PUB),
+      .ecc    (load_ecc_reg),
+      .index  (load_index_reg),
+      .cls    (load_class_reg),
+      .bank   (1'b0),
+      .d      ({AW{1'b0}}),
+      .present(load_present),
+      .words  (load_len),
+      .offset (load_offset),
+      .vector (load_vector)
+  );
+
+  assign load_over  = (load_count_reg == load_expect_reg);
+  assign load_write = body_fire && !load_bad_reg && !load_over && load_present;
+  assign load_good  = !load_bad_reg && !load_over && ((load_count_reg + 1'b1) == load_expect_reg);
+  assign load_addr  = {load_slot_reg, load_offset + {2'b00, load_word_reg}};
 
   // command issue
   wire             issue;
@@ -345,7 +237,9 @@ module rpk_keystore (
 
   // copy walk, one word a cycle
   wire           walk;
-  wire [    3:0] walk_field;
+  wire           walk_present;
+  wire [SAW-1:0] walk_offset;
+  wire [ AW-1:0] walk_vector;
   wire [ FW-1:0] walk_len;
   wire           walk_move;
   wire           walk_refused;
@@ -358,13 +252,24 @@ module rpk_keystore (
   wire           slot_stale;
 
   assign walk = busy_reg && (left_reg != {CNT_W{1'b0}});
-  assign walk_field = copy_field(op_reg, ecc_reg, index_reg);
-  assign walk_len = field_len(walk_field, cmd_class_reg);
-  assign walk_move = walk && fits_reg && !inline_reg && (walk_field != F_NONE);
-  assign walk_key_addr = {slot_reg, field_offset(walk_field, bank_reg) + {2'b00, word_reg}};
-  assign walk_opm_addr = field_vector(
-      walk_field, op_reg == `RPK_KEY_PAIR, d_reg
-  ) + {{(AW - FW) {1'b0}}, word_reg};
+
+  rpk_keystore_field u_walk_field (
+      .load   (1'b0),
+      .op     (op_reg),
+      .ecc    (ecc_reg),
+      .index  (index_reg),
+      .cls    (cmd_class_reg),
+      .bank   (bank_reg),
+      .d      (d_reg),
+      .present(walk_present),
+      .words  (walk_len),
+      .offset (walk_offset),
+      .vector (walk_vector)
+  );
+
+  assign walk_move = walk && fits_reg && !inline_reg && walk_present;
+  assign walk_key_addr = {slot_reg, walk_offset + {2'b00, word_reg}};
+  assign walk_opm_addr = walk_vector + {{(AW - FW) {1'b0}}, word_reg};
 
   // a reload or zeroize of the slot since issue turns every later access away
   assign slot_stale = (gen_reg[slot_reg] != cmd_gen_reg) || !valid_reg[slot_reg] ||
@@ -443,7 +348,7 @@ module rpk_keystore (
         end else begin
           load_count_reg <= load_count_reg + 1'b1;
         end
-        if (!load_bad_reg && (load_field_now != F_NONE)) begin
+        if (!load_bad_reg && load_present) begin
           if (load_word_reg == load_len - 1'b1) begin
             load_index_reg <= load_index_reg + 1'b1;
             load_word_reg  <= {FW{1'b0}};
@@ -727,6 +632,6 @@ module rpk_keystore (
   assign fault_ecc = fault_ecc_reg;
   assign fault_state = fault_state_reg;
 
-  wire unused_bits = ^{s_key_data[`RPK_KEY_W-1:16], job_type[7:4], ok_reg};
+  wire unused_bits = ^{s_key_data[`RPK_KEY_W-1:16], job_type[7:4], ok_reg, load_vector};
 
 endmodule
