@@ -32,8 +32,15 @@ rtl/rpk_const.v
 rtl/rpk_modarith.v
 rtl/rpk_cmd_mux.v
 rtl/rpk_validator.v
+rtl/rpk_expseq_bits.v
+rtl/rpk_expseq_prog.v
+rtl/rpk_expseq_run.v
 rtl/rpk_expseq.v
+rtl/rpk_arith_route.v
 rtl/rpk_arith.v
+rtl/rpk_keystore_field.v
+rtl/rpk_keystore_mem.v
+rtl/rpk_keystore.v
 rtl/rpk_regs.v
 rtl/rpk_ring_sched.v
 rtl/rpk_desc.v

@@ -310,6 +310,29 @@ module rpk_top (
   wire                             ent_fail;
 
   // key store
+  wire [        `RPK_SLOTS*32-1:0] slot_status;
+  wire [           `RPK_SLOTS-1:0] zeroize_slots;
+  wire                             zeroize_all_cmd;
+  wire                             key_zeroize_busy;
+  wire                             key_zeroized;
+  wire                             key_done;
+  wire                             key_err;
+  wire                             key_mem_en;
+  wire                             key_mem_we;
+  wire [          `RPK_OPM_AW-1:0] key_mem_addr;
+  wire [          `RPK_WORD_W-1:0] key_mem_wdata;
+  wire                             key_fault_ecc;
+  wire                             key_fault_state;
+  wire                             fault_parity;
+  wire [           `RPK_UNITS-1:0] arith_unit_done;
+  wire                             val_poison;
+  wire                             exp_fault_bits;
+  wire                             ent_pop;
+  wire [          `RPK_WIDE_W-1:0] fr_res_data;
+  wire                             fr_res_valid;
+  wire                             fr_res_mm;
+  wire                             fr_res_ctx;
+  wire [                      3:0] fr_res_quad;
   wire [          `RPK_SLOT_W-1:0] key_slot;
   wire                             key_inline;
   wire [                      7:0] key_type;
@@ -345,20 +368,20 @@ module rpk_top (
 
   // fault monitor
   assign fault_state_any = job_fault_state || desc_fault_state || val_fault_state ||
-      exp_fault_state || dma_fault_state;
+      exp_fault_state || dma_fault_state || key_fault_state;
   // The arithmetic clears its stores in the cycle of its zeroize and reports busy for as long
   // as the input is held, so its busy stays out of the monitor's hold to avoid a loop.
-  assign stores_busy = opmem_zeroize_busy || dma_zeroize_busy;
+  assign stores_busy = opmem_zeroize_busy || dma_zeroize_busy || key_zeroize_busy;
 
   rpk_fault_mon u_fault_mon (
       .clk          (clk),
       .rst_n        (rst_n),
       .fault_state  (fault_state_any),
-      .fault_counter(exp_fault_counter),
+      .fault_counter(exp_fault_counter || exp_fault_bits),
       .fault_swap   (fault_swap),
-      .fault_ecc    (ded_fault),
+      .fault_ecc    (ded_fault || key_fault_ecc),
       .fault_gate   (fault_gate),
-      .fault_parity (1'b0),
+      .fault_parity (fault_parity),
       .fault_cmd    (fault_cmd || fault_conflict),
       .alarm        (alarm),
       .alarm_cause  (alarm_cause),
@@ -366,8 +389,46 @@ module rpk_top (
       .zeroize_busy (stores_busy)
   );
 
-  // key store and ecc sequencer are not built yet
-  assign s_key_ready = 1'b0;
+  // key store
+  rpk_keystore u_keystore (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_key_valid  (s_key_valid),
+      .s_key_ready  (s_key_ready),
+      .s_key_slot   (s_key_slot),
+      .s_key_data   (s_key_data),
+      .s_key_last   (s_key_last),
+      .slot_status  (slot_status),
+      .zeroize_slots(zeroize_slots),
+      .zeroize_all  (zeroize_all_cmd || engine_abort || fm_zeroize),
+      .zeroize_busy (key_zeroize_busy),
+      .zeroized     (key_zeroized),
+      .job_slot     (key_slot),
+      .job_inline   (key_inline),
+      .job_type     (key_type),
+      .job_class    (key_class),
+      .job_gen      (key_gen),
+      .job_end      (key_end),
+      .pair_commit  (pair_commit),
+      .pair_drop    (pair_drop),
+      .cmd_valid    (cmd_valid),
+      .cmd_unit     (cmd_unit),
+      .cmd_op       (cmd_op),
+      .cmd_d        (cmd_d),
+      .cmd_imm      (cmd_imm),
+      .done         (key_done),
+      .key_err      (key_err),
+      .key_mem_en   (key_mem_en),
+      .key_mem_we   (key_mem_we),
+      .key_mem_addr (key_mem_addr),
+      .key_mem_wdata(key_mem_wdata),
+      .mem_rdata    (mem_rdata),
+      .fault_ecc    (key_fault_ecc),
+      .fault_state  (key_fault_state)
+  );
+
+  // the key store answers as its own unit of the command port
+  assign unit_done = arith_unit_done | ({{(`RPK_UNITS - 1) {1'b0}}, key_done} << `RPK_UNIT_KEY);
 
   rpk_regs u_regs (
       .clk              (clk),
@@ -411,7 +472,14 @@ module rpk_top (
       .cpl_irq_error    (cpl_irq_error),
       .ring_abort_done  (ring_abort_done),
       .engine_abort_done(engine_abort_done),
-      .irq              (irq)
+      .irq              (irq),
+      .slot_status      (slot_status),
+      .keystore_zeroized(key_zeroized),
+      .alarm            (alarm),
+      .alarm_cause      (alarm_cause),
+      .zeroize_slots    (zeroize_slots),
+      .zeroize_all_cmd  (zeroize_all_cmd),
+      .fault_parity     (fault_parity)
   );
 
   rpk_ring_sched u_sched (
@@ -557,12 +625,12 @@ module rpk_top (
       .val_start        (val_start),
       .val_done         (val_done),
       .val_err          (val_err),
-      .val_poison       (1'b0),
+      .val_poison       (val_poison),
       .exp_start        (exp_start),
       .exp_done         (exp_done),
       .exp_gate         (exp_gate),
       .exp_gate_n       (exp_gate_n),
-      .slot_status      ({(`RPK_SLOTS * 32) {1'b0}}),
+      .slot_status      (slot_status),
       .key_slot         (key_slot),
       .key_inline       (key_inline),
       .key_type         (key_type),
@@ -571,7 +639,7 @@ module rpk_top (
       .key_end          (key_end),
       .pair_commit      (pair_commit),
       .pair_drop        (pair_drop),
-      .key_err          (1'b0),
+      .key_err          (key_err),
       .ent_reserve      (ent_reserve),
       .ent_reserve_words(ent_reserve_words),
       .ent_cancel       (ent_cancel),
@@ -846,41 +914,58 @@ module rpk_top (
       .cancel         (ent_cancel),
       .reserved       (ent_reserved),
       .words_ready    (ent_words_ready),
-      .pop            (1'b0),
+      .pop            (ent_pop),
       .pop_data       (ent_pop_data),
       .stall          (ent_stall),
       .fail           (ent_fail)
   );
 
   rpk_arith u_arith (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cmd_valid   (cmd_valid),
-      .cmd_unit    (cmd_unit),
-      .cmd_op      (cmd_op),
-      .cmd_m       (cmd_m),
-      .cmd_a       (cmd_a),
-      .cmd_b       (cmd_b),
-      .cmd_n       (cmd_n),
-      .cmd_d       (cmd_d),
-      .cmd_sel     (cmd_sel),
-      .cmd_swap_t  (cmd_swap_t),
-      .cmd_swap_f  (cmd_swap_f),
-      .cmd_yone    (cmd_yone),
-      .cmd_imm     (cmd_imm),
-      .unit_done   (unit_done),
-      .rsp_flags   (rsp_flags),
-      .rsp_w0      (rsp_w0),
-      .rsp_wtop    (rsp_wtop),
-      .mem_en      (mem_en),
-      .mem_we      (mem_we),
-      .mem_addr    (mem_addr),
-      .mem_wdata   (mem_wdata),
-      .mem_rdata   (mem_rdata),
-      .fault_swap  (fault_swap),
-      .fault_cmd   (fault_cmd),
-      .zeroize     (engine_clear),
-      .zeroize_busy(arith_zeroize_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmd_valid    (cmd_valid),
+      .cmd_unit     (cmd_unit),
+      .cmd_op       (cmd_op),
+      .cmd_m        (cmd_m),
+      .cmd_a        (cmd_a),
+      .cmd_b        (cmd_b),
+      .cmd_n        (cmd_n),
+      .cmd_d        (cmd_d),
+      .cmd_sel      (cmd_sel),
+      .cmd_swap_t   (cmd_swap_t),
+      .cmd_swap_f   (cmd_swap_f),
+      .cmd_yone     (cmd_yone),
+      .cmd_imm      (cmd_imm),
+      .unit_done    (arith_unit_done),
+      .rsp_flags    (rsp_flags),
+      .rsp_w0       (rsp_w0),
+      .rsp_wtop     (rsp_wtop),
+      .mem_en       (mem_en),
+      .mem_we       (mem_we),
+      .mem_addr     (mem_addr),
+      .mem_wdata    (mem_wdata),
+      .mem_rdata    (mem_rdata),
+      .key_mem_en   (key_mem_en),
+      .key_mem_we   (key_mem_we),
+      .key_mem_addr (key_mem_addr),
+      .key_mem_wdata(key_mem_wdata),
+      .ent_valid    (ent_words_ready),
+      .ent_data     (ent_pop_data),
+      .ent_pop      (ent_pop),
+      .fr_res_valid (fr_res_valid),
+      .fr_res_mm    (fr_res_mm),
+      .fr_res_ctx   (fr_res_ctx),
+      .fr_res_quad  (fr_res_quad),
+      .fr_res_data  (fr_res_data),
+      .fr_load_valid(1'b0),
+      .fr_load_mm   (1'b0),
+      .fr_load_sel  ({`RPK_SEL_W{1'b0}}),
+      .fr_load_quad (4'd0),
+      .fr_load_data ({`RPK_WIDE_W{1'b0}}),
+      .fault_swap   (fault_swap),
+      .fault_cmd    (fault_cmd),
+      .zeroize      (engine_clear),
+      .zeroize_busy (arith_zeroize_busy)
   );
 
   rpk_cmd_mux u_cmd_mux (
@@ -936,6 +1021,7 @@ module rpk_top (
       .job_class  (job_class),
       .done       (val_done),
       .err        (val_err),
+      .poison     (val_poison),
       .exp_word   (exp_word),
       .fault_state(val_fault_state),
       .cmd_valid  (val_cmd_valid),
@@ -969,6 +1055,7 @@ module rpk_top (
       .gate_n       (exp_gate_n),
       .fault_state  (exp_fault_state),
       .fault_counter(exp_fault_counter),
+      .fault_bits   (exp_fault_bits),
       .cmd_valid    (exp_cmd_valid),
       .cmd_unit     (exp_cmd_unit),
       .cmd_op       (exp_cmd_op),
@@ -988,9 +1075,9 @@ module rpk_top (
       .rsp_wtop     (rsp_wtop)
   );
 
-  wire unused_top = ^{s_key_valid, s_key_slot, s_key_data, s_key_last, load_slot[7:3],
-                      load_src2, wr_aw_fire, wr_aw_tag, k_rdata, scrub_busy, sec_corrected,
-                      ent_words_ready, ent_pop_data, cpl_busy, key_slot, key_inline, key_type,
-                      key_class, key_gen, key_end, pair_commit, pair_drop};
+  // the field register port serves the ecc sequencer, which is not built
+  wire unused_top = ^{load_slot[7:3], load_src2, wr_aw_fire, wr_aw_tag, k_rdata, scrub_busy,
+                      sec_corrected, cpl_busy, fr_res_valid, fr_res_mm, fr_res_ctx, fr_res_quad,
+                      fr_res_data, arith_zeroize_busy};
 
 endmodule
