@@ -112,7 +112,40 @@ uint64_t rsa_public_drain(unsigned cls) { return kDrainBase + 2 * (4 * cls); }
 uint64_t rsa_public_span(unsigned cls) {
   return rsa_public_fill(cls) + rsa_public_val(cls) + rsa_public_seq(cls) + rsa_public_drain(cls);
 }
+
+uint64_t private_fill(uint8_t opcode, unsigned cls, bool inline_key) {
+  uint64_t beats = 4 + 4 * cls;
+  if (opcode == kOpDhModexp) beats += layout::dh_block(cls) / kBeatBytes;
+  if (opcode == kOpRsaPrivateCrt && inline_key) beats += layout::crt_block(cls) / kBeatBytes;
+  return kFillBase + 2 * beats;
+}
+
+uint64_t private_drain(uint8_t opcode, unsigned cls, bool inline_key) {
+  uint64_t beats = 4 * cls;
+  if (opcode == kOpDhModexp || inline_key) beats += 8 * cls;
+  return kDrainBase + 2 * beats;
+}
+
+// T_VAL and T_SEQ of RSA_PRIVATE_CRT and DH_MODEXP: the specification gives no schedule for them yet
+bool private_schedule(uint8_t opcode, unsigned cls, uint64_t* val, uint64_t* seq) {
+  (void)opcode;
+  (void)cls;
+  *val = 0;
+  *seq = 0;
+  return false;
+}
 }  // namespace timing
+
+unsigned Model::entropy_words(uint8_t opcode) {
+  switch (opcode) {
+    case kOpRsaPublic:
+      return 0;
+    case kOpRsaPrivateCrt:
+      return 2;
+    default:
+      return 1;
+  }
+}
 
 bool Model::opcode_defined(uint8_t opcode) {
   switch (opcode) {
@@ -159,10 +192,10 @@ static std::vector<std::pair<uint64_t, uint64_t>> used_pointers(const Descriptor
       break;
     case kOpRsaPrivateCrt:
       used = {{d.src0, 64 * L}, {d.dst, 64 * L}};
-      if (inline_key) used.push_back({d.keyptr, 5 * 32 * L + 64 * L + 16 + 2 * 64 * L});
+      if (inline_key) used.push_back({d.keyptr, layout::crt_block(d.cls)});
       break;
     case kOpDhModexp:
-      used = {{d.src0, 64 * L}, {d.keyptr, 4 * 64 * L}, {d.dst, 64 * L}};
+      used = {{d.src0, 64 * L}, {d.keyptr, layout::dh_block(d.cls)}, {d.dst, 64 * L}};
       break;
     case kOpEcdsaSign:
       used = {{d.src0, f}, {d.dst, point}};
@@ -231,11 +264,11 @@ std::vector<Field> Model::operand_fields(const Descriptor& d) const {
 bool Model::pair_field(const Descriptor& d, Field* pair) const {
   uint64_t L = d.cls;
   if (d.opcode == kOpRsaPrivateCrt && (d.flags & kFlagKeyInline)) {
-    *pair = {d.keyptr + 5 * 32 * L + 64 * L + 16, 2 * 64 * L};
+    *pair = {d.keyptr + layout::crt_am(d.cls), 2 * 64 * L};
     return true;
   }
   if (d.opcode == kOpDhModexp) {
-    *pair = {d.keyptr + 2 * 64 * L, 2 * 64 * L};
+    *pair = {d.keyptr + layout::dh_rm(d.cls), 2 * 64 * L};
     return true;
   }
   return false;
@@ -292,6 +325,187 @@ std::vector<uint8_t> Model::rsa_public(const std::vector<uint8_t>& message, cons
   return result;
 }
 
+namespace {
+
+struct Bn {
+  BIGNUM* value;
+  Bn() : value(BN_new()) {}
+  explicit Bn(const std::vector<uint8_t>& bytes) : value(from_be(bytes)) {}
+  Bn(const Bn&) = delete;
+  Bn& operator=(const Bn&) = delete;
+  ~Bn() { BN_free(value); }
+  operator BIGNUM*() const { return value; }
+};
+
+std::vector<uint8_t> slice(const std::vector<uint8_t>& bytes, uint64_t offset, uint64_t length) {
+  return std::vector<uint8_t>(bytes.begin() + offset, bytes.begin() + offset + length);
+}
+
+std::vector<uint8_t> be(const BIGNUM* value, uint64_t length) {
+  std::vector<uint8_t> out(length, 0);
+  if (BN_num_bytes(value) <= int(length)) BN_bn2binpad(value, out.data(), int(length));
+  return out;
+}
+
+bool in_range(const BIGNUM* value, const BIGNUM* limit) { return !BN_is_zero(value) && BN_cmp(value, limit) < 0; }
+
+bool modulus_ok(const BIGNUM* n, unsigned cls) {
+  int bits = BN_num_bits(n);
+  return BN_is_odd(n) && (bits == int(512 * cls) || bits == int(512 * cls - 1));
+}
+
+}  // namespace
+
+// c^d mod N through CRT, blinded by the pair (A, B) = (r^e, r^-1) in the Montgomery domain
+PrivateResult Model::rsa_private_crt(unsigned cls, const std::vector<uint8_t>& message,
+                                     const std::vector<uint8_t>& block) {
+  PrivateResult out;
+  uint64_t half = layout::half(cls), full = layout::full(cls);
+  Bn c(message), p(slice(block, layout::crt_p(cls), half)), q(slice(block, layout::crt_q(cls), half));
+  Bn dp(slice(block, layout::crt_dp(cls), half)), dq(slice(block, layout::crt_dq(cls), half));
+  Bn qinv(slice(block, layout::crt_qinv(cls), half)), n(slice(block, layout::crt_n(cls), full));
+  Bn e(slice(block, layout::crt_e(cls), 16)), am(slice(block, layout::crt_am(cls), full));
+  Bn bm(slice(block, layout::crt_bm(cls), full));
+  for (uint64_t offset : {layout::crt_p(cls), layout::crt_q(cls), layout::crt_dp(cls), layout::crt_dq(cls),
+                          layout::crt_qinv(cls)})
+    out.secrets.push_back(slice(block, offset, half));
+  out.secrets.push_back(slice(block, layout::crt_am(cls), full));
+  out.secrets.push_back(slice(block, layout::crt_bm(cls), full));
+  out.result.assign(full, 0);
+
+  Bn limit, r, r_inv;
+  BN_set_word(limit, 1u << 17);
+  if (!modulus_ok(n, cls)) {
+    out.code = kBadModulus;
+  } else if (BN_cmp(c, n) >= 0) {
+    out.code = kBadOperand;
+  } else if (!BN_is_odd(e) || BN_cmp(e, BN_value_one()) <= 0 || BN_cmp(e, limit) >= 0) {
+    out.code = kBadExponent;
+  }
+  if (out.code != kOk) return out;
+
+  BN_CTX* ctx = BN_CTX_new();
+  BN_set_bit(r, int(512 * cls));
+  BN_mod_inverse(r_inv, r, n, ctx);
+  Bn a, b, pq, p1, q1, t;
+  BN_mod_mul(a, am, r_inv, n, ctx);
+  BN_mod_mul(b, bm, r_inv, n, ctx);
+  BN_mul(pq, p, q, ctx);
+  BN_sub(p1, p, BN_value_one());
+  BN_sub(q1, q, BN_value_one());
+  BN_mod_mul(t, q, qinv, p, ctx);
+  bool keys_ok = BN_is_odd(p) && BN_is_odd(q) && !BN_is_one(p) && !BN_is_one(q) && BN_cmp(pq, n) == 0 &&
+                 in_range(dp, p1) && in_range(dq, q1) && in_range(qinv, p) && BN_is_one(t);
+  Bn check;
+  BN_mod_exp(check, b, e, n, ctx);
+  BN_mod_mul(check, check, a, n, ctx);
+  bool pair_ok = in_range(am, n) && in_range(bm, n) && BN_is_one(check);
+
+  // blinded message, half exponentiations and the result
+  Bn blinded, sp, sq, sp_blind, sq_blind, h, s, verify;
+  BN_mod_mul(blinded, c, a, n, ctx);
+  out.secrets.push_back(be(a, full));
+  out.secrets.push_back(be(b, full));
+  out.secrets.push_back(be(blinded, full));
+  BN_mod_mul(t, blinded, r, n, ctx);
+  out.secrets.push_back(be(t, full));
+  if (keys_ok) {
+    BN_mod_exp(sp, c, dp, p, ctx);
+    BN_mod_exp(sq, c, dq, q, ctx);
+    BN_mod_exp(sp_blind, blinded, dp, p, ctx);
+    BN_mod_exp(sq_blind, blinded, dq, q, ctx);
+    for (BIGNUM* v : {sp.value, sq.value, sp_blind.value, sq_blind.value}) out.secrets.push_back(be(v, half));
+    BN_mod_sub(h, sp, sq, p, ctx);
+    BN_mod_mul(h, h, qinv, p, ctx);
+    BN_mul(s, h, q, ctx);
+    BN_add(s, s, sq);
+    BN_mod_exp(verify, s, e, n, ctx);
+    keys_ok = BN_cmp(verify, c) == 0;
+    out.result = be(s, full);
+    Bn d, lambda, g;
+    BN_gcd(g, p1, q1, ctx);
+    BN_mul(lambda, p1, q1, ctx);
+    BN_div(lambda, nullptr, lambda, g, ctx);
+    if (BN_mod_inverse(d, e, lambda, ctx)) out.secrets.push_back(be(d, full));
+  }
+  if (!keys_ok || !pair_ok) {
+    out.code = kCheckFailed;
+    out.result.assign(full, 0);
+  }
+
+  // refreshed pair, A^2 and B^2 back in the Montgomery domain
+  Bn a2, b2;
+  BN_mod_sqr(a2, a, n, ctx);
+  BN_mod_sqr(b2, b, n, ctx);
+  BN_mod_mul(a2, a2, r, n, ctx);
+  BN_mod_mul(b2, b2, r, n, ctx);
+  out.pair = be(a2, full);
+  std::vector<uint8_t> b2_bytes = be(b2, full);
+  out.pair.insert(out.pair.end(), b2_bytes.begin(), b2_bytes.end());
+  out.secrets.push_back(be(a2, full));
+  out.secrets.push_back(b2_bytes);
+  BN_CTX_free(ctx);
+  return out;
+}
+
+// base^x mod P, blinded by the pair (r, r^-x) in the Montgomery domain
+PrivateResult Model::dh_modexp(unsigned cls, const std::vector<uint8_t>& base, const std::vector<uint8_t>& block) {
+  PrivateResult out;
+  uint64_t full = layout::full(cls);
+  Bn g(base), prime(slice(block, layout::dh_p(cls), full)), x(slice(block, layout::dh_x(cls), full));
+  Bn rm(slice(block, layout::dh_rm(cls), full)), sm(slice(block, layout::dh_sm(cls), full));
+  for (uint64_t offset : {layout::dh_x(cls), layout::dh_rm(cls), layout::dh_sm(cls)})
+    out.secrets.push_back(slice(block, offset, full));
+  out.result.assign(full, 0);
+  if (!modulus_ok(prime, cls)) {
+    out.code = kBadModulus;
+  } else if (BN_cmp(g, prime) >= 0) {
+    out.code = kBadOperand;
+  }
+  if (out.code != kOk) return out;
+
+  BN_CTX* ctx = BN_CTX_new();
+  Bn r_mont, r_inv, r, s, p1, check, blinded, y;
+  BN_set_bit(r_mont, int(512 * cls));
+  BN_mod_inverse(r_inv, r_mont, prime, ctx);
+  BN_mod_mul(r, rm, r_inv, prime, ctx);
+  BN_mod_mul(s, sm, r_inv, prime, ctx);
+  BN_sub(p1, prime, BN_value_one());
+  BN_mod_exp(check, r, x, prime, ctx);
+  BN_mod_mul(check, check, s, prime, ctx);
+  bool ok = in_range(x, p1) && in_range(rm, prime) && in_range(sm, prime) && BN_is_one(check);
+  BN_mod_mul(blinded, g, r, prime, ctx);
+  out.secrets.push_back(be(r, full));
+  out.secrets.push_back(be(s, full));
+  out.secrets.push_back(be(blinded, full));
+  BN_mod_exp(y, g, x, prime, ctx);
+  if (ok)
+    out.result = be(y, full);
+  else
+    out.code = kCheckFailed;
+
+  Bn r2, s2;
+  BN_mod_sqr(r2, r, prime, ctx);
+  BN_mod_sqr(s2, s, prime, ctx);
+  BN_mod_mul(r2, r2, r_mont, prime, ctx);
+  BN_mod_mul(s2, s2, r_mont, prime, ctx);
+  out.pair = be(r2, full);
+  std::vector<uint8_t> s2_bytes = be(s2, full);
+  out.pair.insert(out.pair.end(), s2_bytes.begin(), s2_bytes.end());
+  out.secrets.push_back(be(r2, full));
+  out.secrets.push_back(s2_bytes);
+  BN_CTX_free(ctx);
+  return out;
+}
+
+std::vector<uint8_t> Model::crt_block(const SlotKey& key) {
+  std::vector<uint8_t> block;
+  for (const std::vector<uint8_t>* field : {&key.p, &key.q, &key.dp, &key.dq, &key.qinv, &key.n, &key.e, &key.am,
+                                            &key.bm})
+    block.insert(block.end(), field->begin(), field->end());
+  return block;
+}
+
 JobPrediction Model::predict(uint64_t desc_addr, const Window& window, const SparseMemory& memory,
                              const BusFaults& faults) const {
   JobPrediction p;
@@ -316,18 +530,29 @@ JobPrediction Model::predict(uint64_t desc_addr, const Window& window, const Spa
     return p;
   }
 
-  // only RSA_PUBLIC passes decode in this release
   uint64_t L = d.cls;
+  p.opcode = d.opcode;
   p.reads = operand_fields(d);
   p.writes = write_fields(d);
   p.dst = {d.dst, 64 * L};
   p.read_beats = 4;
   for (auto& field : p.reads) p.read_beats += field.beats();
+  bool read_error = false;
+  for (auto& field : p.reads) read_error |= faults.read_error(field);
+  bool write_error = false;
+  for (auto& field : p.writes) write_error |= faults.write_error(field);
+
+  if (d.opcode == kOpRsaPrivateCrt || d.opcode == kOpDhModexp) {
+    predict_private(d, memory, read_error, write_error, &p);
+    return p;
+  }
+
   p.fill = timing::rsa_public_fill(d.cls);
   p.val = timing::rsa_public_val(d.cls);
   p.seq = timing::rsa_public_seq(d.cls);
   p.drain = timing::rsa_public_drain(d.cls);
   p.span = timing::rsa_public_span(d.cls);
+  p.bank_clear = kBankClearCycles;
 
   std::vector<uint8_t> message = memory.read(d.src0, 64 * L);
   std::vector<uint8_t> modulus = memory.read(d.src1, 64 * L);
@@ -335,16 +560,65 @@ JobPrediction Model::predict(uint64_t desc_addr, const Window& window, const Spa
   uint8_t code = kOk;
   std::vector<uint8_t> result = rsa_public(message, modulus, exponent, &code);
 
-  bool read_error = false;
-  for (auto& field : p.reads) read_error |= faults.read_error(field);
   if (read_error) code = kReadBus;
-  bool write_error = faults.write_error(p.dst);
   if (code == kOk && write_error) code = kWriteBus;
 
   p.code = code;
   p.dst_checked = !write_error;
   p.dst_data = code == kOk ? result : std::vector<uint8_t>(64 * L, 0);
   return p;
+}
+
+void Model::predict_private(const Descriptor& d, const SparseMemory& memory, bool read_error, bool write_error,
+                            JobPrediction* p) const {
+  uint64_t L = d.cls;
+  bool inline_key = d.opcode == kOpDhModexp || (d.flags & kFlagKeyInline);
+  p->fill = timing::private_fill(d.opcode, d.cls, inline_key);
+  p->drain = timing::private_drain(d.opcode, d.cls, inline_key);
+  p->span_known = timing::private_schedule(d.opcode, d.cls, &p->val, &p->seq);
+  p->span = p->fill + p->val + p->seq + p->drain;
+  p->entropy_words = entropy_words(d.opcode);
+  p->pair_present = pair_field(d, &p->pair);
+
+  std::vector<uint8_t> message = memory.read(d.src0, 64 * L);
+  SlotKey* slot = nullptr;
+  bool slot_ok = true;
+  PrivateResult result;
+  if (d.opcode == kOpDhModexp) {
+    result = dh_modexp(d.cls, message, memory.read(d.keyptr, layout::dh_block(d.cls)));
+  } else if (inline_key) {
+    result = rsa_private_crt(d.cls, message, memory.read(d.keyptr, layout::crt_block(d.cls)));
+  } else {
+    slot = &slots[d.slot];
+    slot_ok = slot->valid && slot->type == 1 && slot->cls == d.cls;
+    if (slot_ok) result = rsa_private_crt(d.cls, message, crt_block(*slot));
+  }
+
+  // code order: READ_BUS, validator, KEY_SLOT, entropy, CHECK_FAILED, WRITE_BUS
+  uint8_t code = kOk;
+  if (read_error)
+    code = kReadBus;
+  else if (!slot_ok)
+    code = kKeySlot;
+  else if (result.code != kOk && result.code != kCheckFailed)
+    code = result.code;
+  else if (entropy_code != kOk)
+    code = entropy_code;
+  else if (result.code == kCheckFailed)
+    code = kCheckFailed;
+  else if (write_error)
+    code = kWriteBus;
+
+  p->code = code;
+  p->dst_checked = !write_error;
+  p->dst_data = code == kOk ? result.result : std::vector<uint8_t>(64 * L, 0);
+  p->pair_written = code == kOk && p->pair_present;
+  p->pair_data = result.pair;
+  p->secrets = result.secrets;
+  if (slot && code == kOk) {
+    slot->am = std::vector<uint8_t>(result.pair.begin(), result.pair.begin() + 64 * L);
+    slot->bm = std::vector<uint8_t>(result.pair.begin() + 64 * L, result.pair.end());
+  }
 }
 
 }  // namespace rpk

@@ -1,7 +1,9 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -116,6 +118,7 @@ struct CompletionRecord {
 
 struct JobPrediction {
   uint8_t code = kOk;
+  uint8_t opcode = 0;
   bool early = false;
   bool cpl_lost = false;
   uint32_t tag = 0;
@@ -124,7 +127,10 @@ struct JobPrediction {
   uint64_t val = 0;
   uint64_t seq = 0;
   uint64_t span = 0;
+  bool span_known = true;
   uint64_t drain = 0;
+  uint64_t bank_clear = 0;
+  unsigned entropy_words = 0;
   uint64_t read_beats = 0;
   std::vector<Field> reads;
   std::vector<Field> writes;
@@ -133,7 +139,48 @@ struct JobPrediction {
   std::vector<uint8_t> dst_data;
   bool pair_present = false;
   Field pair;
+  bool pair_written = false;
+  std::vector<uint8_t> pair_data;
+  // secret values of the job, big-endian, for the bus scanner
+  std::vector<std::vector<uint8_t>> secrets;
   std::string note;
+};
+
+// key block layouts of the private operations, byte offsets from KEYPTR
+namespace layout {
+inline uint64_t half(unsigned cls) { return 32 * uint64_t(cls); }
+inline uint64_t full(unsigned cls) { return 64 * uint64_t(cls); }
+inline uint64_t crt_p(unsigned) { return 0; }
+inline uint64_t crt_q(unsigned cls) { return half(cls); }
+inline uint64_t crt_dp(unsigned cls) { return 2 * half(cls); }
+inline uint64_t crt_dq(unsigned cls) { return 3 * half(cls); }
+inline uint64_t crt_qinv(unsigned cls) { return 4 * half(cls); }
+inline uint64_t crt_n(unsigned cls) { return 5 * half(cls); }
+inline uint64_t crt_e(unsigned cls) { return 5 * half(cls) + full(cls); }
+inline uint64_t crt_am(unsigned cls) { return crt_e(cls) + 16; }
+inline uint64_t crt_bm(unsigned cls) { return crt_am(cls) + full(cls); }
+inline uint64_t crt_block(unsigned cls) { return crt_bm(cls) + full(cls); }
+inline uint64_t dh_p(unsigned) { return 0; }
+inline uint64_t dh_x(unsigned cls) { return full(cls); }
+inline uint64_t dh_rm(unsigned cls) { return 2 * full(cls); }
+inline uint64_t dh_sm(unsigned cls) { return 3 * full(cls); }
+inline uint64_t dh_block(unsigned cls) { return 4 * full(cls); }
+}  // namespace layout
+
+// an RSA CRT key as the key port loads it, big-endian fields
+struct SlotKey {
+  bool valid = false;
+  uint8_t type = 0;
+  uint8_t cls = 0;
+  std::vector<uint8_t> p, q, dp, dq, qinv, n, e, am, bm;
+};
+
+// outcome of a private operation on its inputs, before bus errors and entropy
+struct PrivateResult {
+  uint8_t code = kOk;
+  std::vector<uint8_t> result;
+  std::vector<uint8_t> pair;
+  std::vector<std::vector<uint8_t>> secrets;
 };
 
 // command latencies of the job timing table
@@ -155,6 +202,9 @@ uint64_t rsa_public_seq(unsigned cls);
 uint64_t rsa_public_fill(unsigned cls);
 uint64_t rsa_public_drain(unsigned cls);
 uint64_t rsa_public_span(unsigned cls);
+uint64_t private_fill(uint8_t opcode, unsigned cls, bool inline_key);
+uint64_t private_drain(uint8_t opcode, unsigned cls, bool inline_key);
+bool private_schedule(uint8_t opcode, unsigned cls, uint64_t* val, uint64_t* seq);
 }  // namespace timing
 
 // entropy buffer occupancy, a repeated word flushes it
@@ -167,6 +217,8 @@ class EntropyBuffer {
     count_ = 0;
     primed_ = false;
   }
+  // words a job popped
+  void take(unsigned words) { count_ = words < count_ ? count_ - words : 0; }
   void accept(uint64_t word) {
     if (primed_ && word == last_) {
       count_ = 0;
@@ -193,15 +245,29 @@ class Model {
   std::vector<Field> operand_fields(const Descriptor& desc) const;
   std::vector<Field> write_fields(const Descriptor& desc) const;
   bool pair_field(const Descriptor& desc, Field* pair) const;
-  bool implemented(uint8_t opcode) const { return opcode == kOpRsaPublic; }
-  static unsigned entropy_words(uint8_t opcode) { return opcode == kOpRsaPublic ? 0 : 1; }
+  bool implemented(uint8_t opcode) const { return supported.count(opcode) > 0; }
+  void support(uint8_t opcode) { supported.insert(opcode); }
+  static unsigned entropy_words(uint8_t opcode);
+
+  // opcodes that pass decode, as "Implementation status" lists them
+  std::set<uint8_t> supported{kOpRsaPublic};
+  // code of a job that takes entropy words and meets a starved or repeating DRBG
+  uint8_t entropy_code = kOk;
+  mutable std::array<SlotKey, 8> slots;
 
   JobPrediction predict(uint64_t desc_addr, const Window& window, const SparseMemory& memory,
                         const BusFaults& faults) const;
 
+  void predict_private(const Descriptor& desc, const SparseMemory& memory, bool read_error, bool write_error,
+                       JobPrediction* prediction) const;
+
   static std::vector<uint8_t> rsa_public(const std::vector<uint8_t>& message,
                                          const std::vector<uint8_t>& modulus,
                                          const std::vector<uint8_t>& exponent, uint8_t* code);
+  static PrivateResult rsa_private_crt(unsigned cls, const std::vector<uint8_t>& message,
+                                       const std::vector<uint8_t>& block);
+  static PrivateResult dh_modexp(unsigned cls, const std::vector<uint8_t>& base, const std::vector<uint8_t>& block);
+  static std::vector<uint8_t> crt_block(const SlotKey& key);
   static bool opcode_defined(uint8_t opcode);
   static unsigned field_bytes(uint8_t curve);
 };

@@ -194,10 +194,7 @@ void Bench::tick(unsigned cycles) {
         check(quiet, "a valid, ready, irq or alarm output is high in reset");
       }
     } else {
-      if (key_ready_ && !key_ready_seen_) {
-        key_ready_seen_ = true;
-        check(false, "s_key_ready is high, the key store is not built");
-      }
+      if (key_ready_) key_ready_seen_ = true;
       if (ent_ready_ && !zeroized_seen_ && !entropy_early_) {
         entropy_early_ = true;
         entropy_ready_first_ = cycle_;
@@ -212,6 +209,14 @@ void Bench::tick(unsigned cycles) {
     if (in_reset) {
       entropy_buffer_.clear();
     } else if (ent_valid_ && ent_ready_) {
+      // a job in flight may have popped its words already
+      if (entropy_buffer_.full())
+        for (Job* job : in_flight_)
+          if (job->entropy_pending) {
+            job->entropy_pending--;
+            entropy_buffer_.take(1);
+            break;
+          }
       check(!entropy_buffer_.full(), "entropy port took a word with %u words buffered", entropy_buffer_.count());
       entropy_buffer_.accept(ent_data_);
     }
@@ -246,6 +251,12 @@ void Bench::reset(unsigned cycles) {
 }
 
 void Bench::lose_state() {
+  for (Job* job : in_flight_) {
+    if (job->pred.early) continue;
+    for (const Field& field : job->pred.writes) sync_reference(field);
+  }
+  job_secrets_.clear();
+  job_secret_halves_.clear();
   for (auto& ring : rings_) {
     for (auto& entry : ring.jobs) graveyard_.push_back(std::move(entry.second));
     ring = RingState{};
@@ -315,6 +326,8 @@ void Bench::on_register_read(uint64_t cycle, uint16_t addr, uint32_t data, uint8
   (void)cycle;
   refresh_secrets();
   if (data && secret_halves_.count(data)) check(false, "register 0x%03x read returned half of a secret word", addr);
+  if (data && job_secret_halves_.count(data))
+    check(false, "register 0x%03x read returned half of a key or intermediate word 0x%08x", addr, data);
   if (addr == reg::kStatus && resp == kRespOkay) {
     uint64_t accepted = axil_.read_accept_cycle;
     bool zeroized = data & reg::kStatusZeroized;
@@ -341,20 +354,66 @@ void Bench::refresh_secrets() {
   while (secrets_keys_ < keys_.offered.size()) add(keys_.offered[secrets_keys_++]);
 }
 
+// a word may appear only inside the job's own defined result or refreshed pair
+bool Bench::defined_output(const Job* job, uint64_t addr, unsigned offset, const uint8_t* data) const {
+  if (!job || job->pred.code != kOk) return false;
+  const JobPrediction& p = job->pred;
+  if (p.dst.holds_beat(addr)) {
+    uint64_t at = addr + offset - p.dst.addr;
+    return at + 8 <= p.dst_data.size() && !memcmp(&p.dst_data[at], data + offset, 8);
+  }
+  if (p.pair_written && p.pair.holds_beat(addr)) {
+    uint64_t at = addr + offset - p.pair.addr;
+    return at + 8 <= p.pair_data.size() && !memcmp(&p.pair_data[at], data + offset, 8);
+  }
+  return false;
+}
+
 void Bench::scan_beat(uint64_t addr, const uint8_t* data, const Job* job) {
   refresh_secrets();
-  if (secrets_.empty()) return;
+  if (secrets_.empty() && job_secrets_.empty()) return;
   for (unsigned offset = 0; offset + 8 <= kBeatBytes; offset++) {
     uint64_t le = load_le(data + offset);
     uint64_t be = load_be(data + offset);
-    if (!secrets_.count(le) && !secrets_.count(be)) continue;
-    bool defined = false;
-    if (job && job->pred.code == kOk && job->pred.dst.holds_beat(addr)) {
-      uint64_t at = addr + offset - job->pred.dst.addr;
-      defined = at + 8 <= job->pred.dst_data.size() && !memcmp(&job->pred.dst_data[at], data + offset, 8);
-    }
-    check(defined, "DMA write at 0x%llx carries a secret word at byte %u", (unsigned long long)addr, offset);
+    bool entropy_or_key = secrets_.count(le) || secrets_.count(be);
+    bool job_secret = job_secrets_.count(le) || job_secrets_.count(be);
+    if (!entropy_or_key && !job_secret) continue;
+    check(defined_output(job, addr, offset, data), "DMA write at 0x%llx carries a%s word at byte %u",
+          (unsigned long long)addr, entropy_or_key ? " secret" : " key or intermediate", offset);
   }
+}
+
+// structured words (zero runs, all ones) are left out, they also occur in public data
+static bool scannable(uint64_t word) {
+  int bits = __builtin_popcountll(word);
+  int low = __builtin_popcount(uint32_t(word));
+  int high = __builtin_popcount(uint32_t(word >> 32));
+  return bits >= 12 && bits <= 52 && low >= 4 && low <= 28 && high >= 4 && high <= 28;
+}
+
+void Bench::add_job_secrets(Job* job) {
+  for (const std::vector<uint8_t>& value : job->pred.secrets)
+    for (size_t at = 0; at + 8 <= value.size(); at += 8) {
+      uint64_t word = load_be(&value[at]);
+      if (!scannable(word)) continue;
+      job->secret_words.push_back(word);
+      job_secrets_[word]++;
+      job_secret_halves_[uint32_t(word)]++;
+      job_secret_halves_[uint32_t(word >> 32)]++;
+    }
+}
+
+void Bench::drop_job_secrets(Job* job) {
+  auto drop = [](auto& map, auto key) {
+    auto it = map.find(key);
+    if (it != map.end() && --it->second == 0) map.erase(it);
+  };
+  for (uint64_t word : job->secret_words) {
+    drop(job_secrets_, word);
+    drop(job_secret_halves_, uint32_t(word));
+    drop(job_secret_halves_, uint32_t(word >> 32));
+  }
+  job->secret_words.clear();
 }
 
 // cycle in which a queued job's validator starts
@@ -445,7 +504,14 @@ void Bench::on_read_addr(uint64_t cycle, uint64_t addr, unsigned beats) {
     Window window{rs.setup.win_base, rs.setup.win_limit};
     job->pred = model.predict(job->desc_addr, window, reference_, axi_.faults);
     check_grant(r, cycle);
-    if (!job->pred.early && job->pred.dst_checked) reference_.write(job->pred.dst.addr, job->pred.dst_data);
+    if (!job->pred.early) {
+      job->dst_before = reference_.read(job->pred.dst.addr, job->pred.dst.bytes);
+      if (job->pred.dst_checked) reference_.write(job->pred.dst.addr, job->pred.dst_data);
+      if (job->pred.pair_present) job->pair_before = reference_.read(job->pred.pair.addr, job->pred.pair.bytes);
+      if (job->pred.pair_written) reference_.write(job->pred.pair.addr, job->pred.pair_data);
+      job->entropy_pending = job->pred.entropy_words;
+      add_job_secrets(job);
+    }
     in_flight_.push_back(job);
     fetch_order_.push_back(r);
     rs.fetch_next++;
@@ -630,8 +696,11 @@ void Bench::take_bank(Job* job, uint64_t cycle) {
 void Bench::release_bank(Job* job, uint64_t cycle) {
   job->result_resp = cycle;
   if (job->bank < 0 || bank_owner_[job->bank] != job) return;
+  // the clear length of a private layout is not specified, so later fills are only bounded
+  if (!job->pred.bank_clear) banks_known_ = false;
+  uint64_t clear = job->pred.bank_clear ? job->pred.bank_clear : kBankClearCycles;
   uint64_t start = std::max(cycle + 3, clear_end_ + 1);
-  clear_end_ = start + kBankClearCycles - 1;
+  clear_end_ = start + clear - 1;
   bank_free_[job->bank] = clear_end_ + 1;
   bank_owner_[job->bank] = nullptr;
 }
@@ -676,6 +745,17 @@ void Bench::complete(unsigned r, uint32_t k, Job* job, const uint8_t* data, uint
   if (job->fetched) {
     job->span = job->cpl_valid - job->t0;
     check_job(job);
+    drop_job_secrets(job);
+    entropy_buffer_.take(job->entropy_pending);
+    job->entropy_pending = 0;
+    // an aborted job leaves zeros, or nothing if it never wrote, and the old pair
+    if (!job->pred.early && record.code != kOk && job->pred.code == kOk) {
+      if (job->dst_count.empty())
+        reference_.write(job->pred.dst.addr, job->dst_before);
+      else
+        reference_.fill(job->pred.dst.addr, 0, job->pred.dst.bytes);
+      if (job->pred.pair_written) reference_.write(job->pred.pair.addr, job->pair_before);
+    }
   }
 
   // the flags of a descriptor that was never fetched are unknown to the engine
@@ -701,7 +781,10 @@ void Bench::check_job(Job* job) {
   bool aborted = job->code == kAborted && p.code != kAborted;
 
   // span
-  if (!check_spans || (aborted && !job->first)) {
+  if (!p.early && !p.span_known) {
+    check(false, "ring %u job %u (opcode 0x%02x class %u) span %llu: the specification gives no T_VAL and T_SEQ "
+          "for this opcode", job->ring, job->k, job->desc.opcode, job->desc.cls, (unsigned long long)job->span);
+  } else if (!check_spans || (aborted && !job->first)) {
   } else if (job->first) {
     check(job->span == p.span, "ring %u job %u (opcode 0x%02x class %u, %s) span %llu, model %llu", job->ring, job->k,
           job->desc.opcode, job->desc.cls, code_name(job->code), (unsigned long long)job->span,
@@ -749,8 +832,10 @@ void Bench::check_job(Job* job) {
                      "expected 0x%04x", job->ring, job->k, (unsigned long long)beat, job->dst_strobe[beat], mask);
   }
   for (auto& [beat, count] : job->dst_count)
-    check(dst.holds_beat(beat), "ring %u job %u wrote 0x%llx outside its destination", job->ring, job->k,
+    check(dst.holds_beat(beat) || (p.pair_present && p.pair.holds_beat(beat)),
+          "ring %u job %u wrote 0x%llx outside its destination and pair area", job->ring, job->k,
           (unsigned long long)beat);
+  if (p.pair_present) check_pair(job);
 
   if (!p.dst_checked) return;
   bool success = job->code == kOk;
@@ -775,6 +860,26 @@ void Bench::check_job(Job* job) {
     }
     info("expected %s", want.c_str());
   }
+}
+
+// the pair area: the refreshed pair with full strobes on success, the same beats with no strobes otherwise
+void Bench::check_pair(Job* job) {
+  const JobPrediction& p = job->pred;
+  bool success = job->code == kOk;
+  unsigned wrong = 0;
+  for (uint64_t beat = p.pair.addr; beat < p.pair.end(); beat += kBeatBytes) {
+    auto it = job->dst_count.find(beat);
+    unsigned count = it == job->dst_count.end() ? 0 : it->second;
+    check(count == 1, "ring %u job %u pair beat 0x%llx written %u times", job->ring, job->k, (unsigned long long)beat,
+          count);
+    if (!count) continue;
+    uint16_t strobe = job->dst_strobe[beat];
+    check(strobe == (success ? 0xffff : 0), "ring %u job %u (%s) pair beat 0x%llx strobes 0x%04x, expected 0x%04x",
+          job->ring, job->k, code_name(job->code), (unsigned long long)beat, strobe, success ? 0xffff : 0);
+    if (success && p.pair_written)
+      wrong += memcmp(job->dst_seen[beat].data(), &p.pair_data[beat - p.pair.addr], kBeatBytes) != 0;
+  }
+  check(wrong == 0, "ring %u job %u refreshed pair differs from the model in %u beats", job->ring, job->k, wrong);
 }
 
 void Bench::configure_ring(unsigned r, const RingSetup& setup) {
@@ -848,6 +953,10 @@ uint64_t Bench::alloc(unsigned r, uint64_t bytes, bool cross_page) {
   rs.alloc_next = addr + size;
   check(rs.alloc_next <= rs.setup.win_limit, "ring %u window full", r);
   return addr;
+}
+
+void Bench::sync_reference(const Field& field) {
+  reference_.write(field.addr, axi_.memory.read(field.addr, field.bytes));
 }
 
 void Bench::put(uint64_t addr, const std::vector<uint8_t>& bytes) {
@@ -928,6 +1037,10 @@ void Bench::engine_abort() {
 void Bench::engine_abort_settled() {
   check(pending_writes_.empty() && awaiting_b_.empty(), "write bursts still open after the engine abort");
   for (Job* job : in_flight_) {
+    if (!job->pred.early)
+      for (const Field& field : job->pred.writes) sync_reference(field);
+    drop_job_secrets(job);
+    job->entropy_pending = 0;
     job->fetched = false;
     job->first = false;
     job->previous = nullptr;

@@ -9,6 +9,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <unordered_map>
 #include <unordered_set>
 #include <vector>
 
@@ -95,6 +96,10 @@ struct Job {
   uint64_t result_resp = 0;
   uint64_t cpl_resp = 0;
   int bank = -1;
+  unsigned entropy_pending = 0;
+  std::vector<uint64_t> secret_words;
+  std::vector<uint8_t> dst_before;
+  std::vector<uint8_t> pair_before;
 };
 
 struct RingState {
@@ -154,6 +159,7 @@ class Bench {
   uint8_t clear_irq(unsigned r, uint32_t mask);
   uint64_t alloc(unsigned r, uint64_t bytes, bool cross_page = false);
   void put(uint64_t addr, const std::vector<uint8_t>& bytes);
+  void sync_reference(const Field& field);
   std::vector<uint8_t> get(uint64_t addr, uint64_t bytes) const { return axi_.memory.read(addr, bytes); }
   Job* place(unsigned r, const Descriptor& desc);
   uint8_t doorbell(unsigned r, uint32_t count);
@@ -185,6 +191,7 @@ class Bench {
   bool key_ready_seen() const { return key_ready_seen_; }
   bool entropy_ready_seen_before_zeroized() const { return entropy_early_; }
   uint64_t errors() const { return errors_; }
+  size_t job_secret_words() const { return job_secrets_.size(); }
   bool irq_pin(unsigned r) const;
   bool strict_queued_span = true;
   bool check_spans = true;
@@ -213,7 +220,11 @@ class Bench {
   void complete(unsigned r, uint32_t k, Job* job, const uint8_t* data, uint16_t strobe);
   void check_job(Job* job);
   void scan_beat(uint64_t addr, const uint8_t* data, const Job* job);
+  bool defined_output(const Job* job, uint64_t addr, unsigned offset, const uint8_t* data) const;
   void refresh_secrets();
+  void add_job_secrets(Job* job);
+  void drop_job_secrets(Job* job);
+  void check_pair(Job* job);
   void lose_state();
   void apply_outputs();
   void drive_inputs();
@@ -269,6 +280,8 @@ class Bench {
   uint64_t errcnt_[kCodes] = {};
   std::unordered_set<uint64_t> secrets_;
   std::unordered_set<uint32_t> secret_halves_;
+  std::unordered_map<uint64_t, unsigned> job_secrets_;
+  std::unordered_map<uint32_t, unsigned> job_secret_halves_;
   size_t secrets_entropy_ = 0;
   size_t secrets_keys_ = 0;
   bool key_ready_seen_ = false;

@@ -39,4 +39,53 @@ Job* place_early(Bench& bench, unsigned r, uint8_t opcode, uint8_t cls, uint8_t 
 bool run(Bench& bench, unsigned r, unsigned count, uint64_t timeout);
 uint64_t rsa_timeout(unsigned cls, unsigned jobs);
 
+// private operations, big-endian fields as the key blocks hold them
+struct CrtKey {
+  unsigned cls = 1;
+  uint64_t e = 65537;
+  std::vector<uint8_t> p, q, dp, dq, qinv, n, d;
+};
+
+struct CrtKeyOptions {
+  bool short_modulus = false;
+  bool p_below_q = false;
+  bool sparse_exponents = false;
+  uint64_t e = 65537;
+};
+
+struct DhKey {
+  unsigned cls = 1;
+  std::vector<uint8_t> prime, x;
+};
+
+struct PrivateJob {
+  Job* job = nullptr;
+  unsigned cls = 1;
+  uint64_t src0 = 0;
+  uint64_t keyptr = 0;
+  uint64_t dst = 0;
+  Field pair;
+};
+
+BIGNUM* random_below(std::mt19937_64& rng, const BIGNUM* limit);
+CrtKey make_crt_key(std::mt19937_64& rng, unsigned cls, const CrtKeyOptions& options = CrtKeyOptions());
+std::vector<uint8_t> crt_pair(const CrtKey& key, const BIGNUM* r);
+std::vector<uint8_t> crt_pair_random(std::mt19937_64& rng, const CrtKey& key);
+std::vector<uint8_t> crt_pair_with_am(const CrtKey& key, const BIGNUM* am);
+std::vector<uint8_t> crt_block(const CrtKey& key, const std::vector<uint8_t>& pair);
+std::vector<uint8_t> crt_expected(const CrtKey& key, const std::vector<uint8_t>& message);
+bool dh_prime(unsigned cls, std::vector<uint8_t>* prime);
+DhKey make_dh_key(std::mt19937_64& rng, unsigned cls);
+std::vector<uint8_t> dh_pair(const DhKey& key, const BIGNUM* r);
+std::vector<uint8_t> dh_pair_random(std::mt19937_64& rng, const DhKey& key);
+std::vector<uint8_t> dh_block(const DhKey& key, const std::vector<uint8_t>& pair);
+std::vector<uint8_t> montgomery(const std::vector<uint8_t>& value, const std::vector<uint8_t>& modulus, bool into);
+
+PrivateJob place_private(Bench& bench, unsigned r, uint8_t opcode, unsigned cls, const std::vector<uint8_t>& message,
+                         const std::vector<uint8_t>& block, uint8_t flags = kFlagKeyInline);
+PrivateJob place_private_at(Bench& bench, unsigned r, uint8_t opcode, unsigned cls, uint64_t src0, uint64_t keyptr,
+                            uint64_t dst, const std::vector<uint8_t>& message, const std::vector<uint8_t>& block,
+                            uint8_t flags = kFlagKeyInline);
+uint64_t private_timeout(unsigned cls, unsigned jobs);
+
 }  // namespace rpk

@@ -1,9 +1,707 @@
+#include <openssl/bn.h>
+
+#include <cstdio>
+#include <set>
+
+#include "jobs.h"
 #include "tests.h"
 
 namespace rpk {
 
+namespace {
+
+constexpr uint64_t kCrtTarget = 180000;
+
+unsigned private_jobs_of_class(unsigned cls) {
+  static const unsigned count[9] = {0, 3, 3, 2, 2, 1, 1, 1, 1};
+  return count[cls];
+}
+
+void begin(Bench& b, unsigned rings = 1) {
+  start(b, rings);
+  b.model.support(kOpRsaPrivateCrt);
+  b.model.support(kOpDhModexp);
+}
+
+void final_checks(Bench& b) {
+  b.check_rings();
+  b.check_counters();
+  b.check_irq();
+}
+
+// each half of a pair squared in the Montgomery domain: X_M^2 / R mod modulus
+std::vector<uint8_t> refreshed(const std::vector<uint8_t>& pair, const std::vector<uint8_t>& modulus) {
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* n = from_bytes(modulus);
+  BIGNUM* r_inv = BN_new();
+  BN_set_bit(r_inv, int(8 * modulus.size()));
+  BN_mod_inverse(r_inv, r_inv, n, ctx);
+  std::vector<uint8_t> out;
+  for (size_t half = 0; half < 2; half++) {
+    BIGNUM* x = from_bytes(std::vector<uint8_t>(pair.begin() + half * modulus.size(),
+                                                pair.begin() + (half + 1) * modulus.size()));
+    BN_mod_sqr(x, x, n, ctx);
+    BN_mod_mul(x, x, r_inv, n, ctx);
+    std::vector<uint8_t> bytes = to_bytes(x, modulus.size());
+    out.insert(out.end(), bytes.begin(), bytes.end());
+    BN_free(x);
+  }
+  BN_free(n);
+  BN_free(r_inv);
+  BN_CTX_free(ctx);
+  return out;
+}
+
+std::vector<uint8_t> dh_expected(const DhKey& key, const std::vector<uint8_t>& base) {
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* p = from_bytes(key.prime);
+  BIGNUM* x = from_bytes(key.x);
+  BIGNUM* g = from_bytes(base);
+  BIGNUM* y = BN_new();
+  BN_mod_exp(y, g, x, p, ctx);
+  std::vector<uint8_t> out = to_bytes(y, key.prime.size());
+  for (BIGNUM* v : {p, x, g, y}) BN_free(v);
+  BN_CTX_free(ctx);
+  return out;
+}
+
+std::vector<uint8_t> random_below_bytes(Bench& b, const std::vector<uint8_t>& limit) {
+  BIGNUM* n = from_bytes(limit);
+  BIGNUM* v = random_below(b.rng(), n);
+  std::vector<uint8_t> out = to_bytes(v, limit.size());
+  BN_free(n);
+  BN_free(v);
+  return out;
+}
+
+std::vector<uint8_t> value_bytes(const BIGNUM* value, size_t bytes) { return to_bytes(value, bytes); }
+
+std::vector<uint8_t> word_bytes(unsigned long value, size_t bytes) {
+  BIGNUM* v = BN_new();
+  BN_set_word(v, value);
+  std::vector<uint8_t> out = to_bytes(v, bytes);
+  BN_free(v);
+  return out;
+}
+
+std::vector<uint8_t> add_word(const std::vector<uint8_t>& value, long delta) {
+  BIGNUM* v = from_bytes(value);
+  if (delta >= 0)
+    BN_add_word(v, static_cast<BN_ULONG>(delta));
+  else
+    BN_sub_word(v, static_cast<BN_ULONG>(-delta));
+  std::vector<uint8_t> out = to_bytes(v, value.size());
+  BN_free(v);
+  return out;
+}
+
+void replace(std::vector<uint8_t>& block, uint64_t offset, const std::vector<uint8_t>& field) {
+  std::copy(field.begin(), field.end(), block.begin() + offset);
+}
+
+std::vector<uint8_t> pair_of(const std::vector<uint8_t>& block, uint64_t offset, unsigned cls) {
+  return std::vector<uint8_t>(block.begin() + offset, block.begin() + offset + 128 * cls);
+}
+
+// code, destination and pair area in memory after a job, against values computed outside the model
+void expect_outcome(Bench& b, const PrivateJob& job, uint8_t code, const std::vector<uint8_t>& result,
+                    const std::vector<uint8_t>& pair_before, const std::vector<uint8_t>& modulus, const char* what) {
+  b.check(job.job->done && job.job->code == code, "%s: class %u posted %s, expected %s", what, job.cls,
+          job.job->done ? code_name(job.job->code) : "nothing", code_name(code));
+  std::vector<uint8_t> dst = b.get(job.dst, 64 * job.cls);
+  if (code == kOk)
+    b.check(dst == result, "%s: class %u result differs from OpenSSL", what, job.cls);
+  else
+    b.check(dst == std::vector<uint8_t>(64 * job.cls, 0), "%s: class %u destination not zeroed", what, job.cls);
+  if (pair_before.empty()) return;
+  std::vector<uint8_t> pair = b.get(job.pair.addr, job.pair.bytes);
+  if (code == kOk)
+    b.check(pair == refreshed(pair_before, modulus), "%s: class %u pair area is not the refreshed pair", what,
+            job.cls);
+  else
+    b.check(pair == pair_before, "%s: class %u pair area changed by a failed job", what, job.cls);
+}
+
+void report_spans(Bench& b, const char* name, unsigned cls, const std::set<uint64_t>& spans, uint8_t opcode) {
+  uint64_t val = 0, seq = 0;
+  bool known = timing::private_schedule(opcode, cls, &val, &seq);
+  uint64_t model = timing::private_fill(opcode, cls, true) + val + seq + timing::private_drain(opcode, cls, true);
+  b.check(spans.size() == 1, "%s class %u: %zu different spans", name, cls, spans.size());
+  if (spans.empty()) return;
+  if (known)
+    b.info("%s class %u: span %llu, model %llu", name, cls, (unsigned long long)*spans.begin(),
+           (unsigned long long)model);
+  else
+    b.info("%s class %u: span %llu, model not specified", name, cls, (unsigned long long)*spans.begin());
+}
+
+// every class against the full private exponent, pairs refreshed from job to job
+void crt_classes(Bench& b, unsigned first_class, unsigned last_class) {
+  begin(b);
+  b.set_irq_enable(0, reg::kIrqDone | reg::kIrqError);
+  for (unsigned cls = first_class; cls <= last_class; cls++) {
+    CrtKey key = make_crt_key(b.rng(), cls);
+    std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+    std::vector<uint8_t> block = crt_block(key, pair);
+    std::set<uint64_t> spans;
+    uint64_t keyptr = 0;
+    for (unsigned i = 0; i < private_jobs_of_class(cls); i++) {
+      std::vector<uint8_t> message = random_below_bytes(b, key.n);
+      uint8_t flags = kFlagKeyInline | (i % 2 ? kFlagIrq : 0);
+      PrivateJob job = i == 0 ? place_private(b, 0, kOpRsaPrivateCrt, cls, message, block, flags)
+                              : place_private_at(b, 0, kOpRsaPrivateCrt, cls, b.alloc(0, 64 * cls), keyptr,
+                                                 b.alloc(0, 64 * cls), message, {}, flags);
+      keyptr = job.keyptr;
+      std::vector<uint8_t> expected = crt_expected(key, message);
+      b.check(Model::rsa_private_crt(cls, message, b.get(keyptr, layout::crt_block(cls))).result == expected,
+              "class %u: model CRT result differs from c^d mod N", cls);
+      run(b, 0, 1, private_timeout(cls, 1));
+      expect_outcome(b, job, kOk, expected, pair, key.n, "RSA_PRIVATE_CRT");
+      if (job.job->code == kOk) pair = refreshed(pair, key.n);
+      spans.insert(job.job->span);
+    }
+    report_spans(b, "RSA_PRIVATE_CRT", cls, spans, kOpRsaPrivateCrt);
+  }
+  final_checks(b);
+}
+
+void dh_classes(Bench& b, unsigned first_class, unsigned last_class) {
+  begin(b);
+  b.set_irq_enable(0, reg::kIrqDone | reg::kIrqError);
+  for (unsigned cls = first_class; cls <= last_class; cls++) {
+    DhKey key = make_dh_key(b.rng(), cls);
+    if (!b.check(!key.prime.empty(), "class %u: no prime in dv/tests/cases/dh_primes.txt", cls)) continue;
+    std::vector<uint8_t> pair = dh_pair_random(b.rng(), key);
+    std::vector<uint8_t> block = dh_block(key, pair);
+    std::set<uint64_t> spans;
+    uint64_t keyptr = 0;
+    unsigned count = cls >= 5 ? 1 : private_jobs_of_class(cls);
+    for (unsigned i = 0; i < count; i++) {
+      std::vector<uint8_t> base = random_below_bytes(b, key.prime);
+      uint8_t flags = kFlagKeyInline | (i % 2 ? kFlagIrq : 0);
+      PrivateJob job = i == 0 ? place_private(b, 0, kOpDhModexp, cls, base, block, flags)
+                              : place_private_at(b, 0, kOpDhModexp, cls, b.alloc(0, 64 * cls), keyptr,
+                                                 b.alloc(0, 64 * cls), base, {}, flags);
+      keyptr = job.keyptr;
+      run(b, 0, 1, private_timeout(cls, 4));
+      expect_outcome(b, job, kOk, dh_expected(key, base), pair, key.prime, "DH_MODEXP");
+      if (job.job->code == kOk) pair = refreshed(pair, key.prime);
+      spans.insert(job.job->span);
+    }
+    report_spans(b, "DH_MODEXP", cls, spans, kOpDhModexp);
+  }
+  final_checks(b);
+}
+
+// chosen messages, pairs and keys, one span per class
+void crt_chosen(Bench& b) {
+  begin(b);
+  BN_CTX* ctx = BN_CTX_new();
+  for (unsigned cls : {1u, 4u}) {
+    std::set<uint64_t> spans;
+    struct Chosen {
+      const char* what;
+      CrtKeyOptions options;
+    };
+    std::vector<Chosen> keys = {{"random key", {}}, {"p < q", {}}, {"zero runs in d_p and d_q", {}}};
+    keys[1].options.p_below_q = true;
+    keys[2].options.sparse_exponents = true;
+    if (cls == 4) {
+      keys.push_back({"2,047-bit modulus", {}});
+      keys.back().options.short_modulus = true;
+    }
+    for (const Chosen& chosen : keys) {
+      CrtKey key = make_crt_key(b.rng(), cls, chosen.options);
+      BIGNUM* n = from_bytes(key.n);
+      size_t bytes = 64 * cls;
+      std::vector<std::pair<const char*, std::vector<uint8_t>>> messages;
+      auto mont_out = [&](const std::vector<uint8_t>& value) { return montgomery(value, key.n, false); };
+      BIGNUM* ones = BN_new();
+      BN_set_bit(ones, BN_num_bits(n) - 1);
+      BN_sub_word(ones, 1);
+      BIGNUM* runs = BN_new();
+      BN_set_bit(runs, BN_num_bits(n) - 2);
+      BN_set_bit(runs, 0);
+      std::vector<uint8_t> minus_one = add_word(key.n, -1);
+      messages.push_back({"N-1", minus_one});
+      if (cls == 1 || chosen.options.short_modulus) {
+        messages.push_back({"R^-1", mont_out(word_bytes(1, bytes))});
+        messages.push_back({"2 R^-1", mont_out(word_bytes(2, bytes))});
+        messages.push_back({"-R^-1", mont_out(minus_one)});
+        messages.push_back({"all ones R^-1", mont_out(value_bytes(ones, bytes))});
+        messages.push_back({"all ones", value_bytes(ones, bytes)});
+        messages.push_back({"zero run", value_bytes(runs, bytes)});
+        messages.push_back({"0", word_bytes(0, bytes)});
+        messages.push_back({"1", word_bytes(1, bytes)});
+      }
+      if (cls == 4 && !chosen.options.short_modulus) messages.resize(1);
+
+      // chosen A_M values: 1, 2, N-1 and all ones
+      std::vector<std::vector<uint8_t>> pairs = {crt_pair_random(b.rng(), key)};
+      if (cls == 1 && !chosen.options.sparse_exponents)
+        for (const std::vector<uint8_t>& am :
+             {word_bytes(1, bytes), word_bytes(2, bytes), minus_one, value_bytes(ones, bytes)}) {
+          BIGNUM* value = from_bytes(am);
+          pairs.push_back(crt_pair_with_am(key, value));
+          BN_free(value);
+        }
+
+      for (size_t m = 0; m < messages.size(); m++) {
+        for (size_t k = 0; k < (m == 0 ? pairs.size() : 1); k++) {
+          std::vector<uint8_t> block = crt_block(key, pairs[k]);
+          PrivateJob job = place_private(b, 0, kOpRsaPrivateCrt, cls, messages[m].second, block);
+          run(b, 0, 1, private_timeout(cls, 1));
+          char what[120];
+          snprintf(what, sizeof what, "%s, message %s, pair %zu", chosen.what, messages[m].first, k);
+          expect_outcome(b, job, kOk, crt_expected(key, messages[m].second), pairs[k], key.n, what);
+          spans.insert(job.job->span);
+        }
+      }
+      BN_free(ones);
+      BN_free(runs);
+      BN_free(n);
+    }
+    report_spans(b, "RSA_PRIVATE_CRT chosen", cls, spans, kOpRsaPrivateCrt);
+  }
+  BN_CTX_free(ctx);
+  final_checks(b);
+}
+
+// public checks give their code, secret checks CHECK_FAILED, all with the span of a valid job
+void crt_malformed(Bench& b) {
+  begin(b);
+  for (unsigned cls : {1u, 2u}) {
+    CrtKey key = make_crt_key(b.rng(), cls);
+    std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+    std::vector<uint8_t> good = crt_block(key, pair);
+    std::vector<uint8_t> message = random_below_bytes(b, key.n);
+    size_t full = 64 * cls, half = 32 * cls;
+    std::set<uint64_t> spans;
+    auto submit = [&](const std::vector<uint8_t>& c, const std::vector<uint8_t>& block, uint8_t code,
+                      const char* what) {
+      PrivateJob job = place_private(b, 0, kOpRsaPrivateCrt, cls, c, block);
+      run(b, 0, 1, private_timeout(cls, 1));
+      std::vector<uint8_t> before = pair_of(block, layout::crt_am(cls), cls);
+      expect_outcome(b, job, code, code == kOk ? crt_expected(key, c) : std::vector<uint8_t>(), before, key.n, what);
+      spans.insert(job.job->span);
+    };
+    auto with = [&](uint64_t offset, const std::vector<uint8_t>& field) {
+      std::vector<uint8_t> block = good;
+      replace(block, offset, field);
+      return block;
+    };
+
+    submit(message, good, kOk, "valid reference");
+    std::vector<uint8_t> even_n = key.n;
+    even_n.back() &= 0xfe;
+    submit(message, with(layout::crt_n(cls), even_n), kBadModulus, "even N");
+    std::vector<uint8_t> short_n(full, 0);
+    std::copy(key.n.begin(), key.n.end() - 1, short_n.begin() + 1);
+    short_n.back() |= 1;
+    submit(word_bytes(5, full), with(layout::crt_n(cls), short_n), kBadModulus, "N eight bits short");
+    submit(key.n, good, kBadOperand, "c = N");
+    submit(std::vector<uint8_t>(full, 0xff), good, kBadOperand, "c all ones");
+    submit(message, with(layout::crt_e(cls), exponent_bytes(65536)), kBadExponent, "e even");
+    submit(message, with(layout::crt_e(cls), exponent_bytes(1)), kBadExponent, "e = 1");
+    submit(message, with(layout::crt_e(cls), exponent_bytes(1u << 17)), kBadExponent, "e = 2^17");
+    submit(key.n, with(layout::crt_n(cls), even_n), kBadModulus, "even N and c >= N");
+
+    std::vector<uint8_t> even_p = key.p;
+    even_p.back() &= 0xfe;
+    submit(message, with(layout::crt_p(cls), even_p), kCheckFailed, "even p");
+    submit(key.n, with(layout::crt_p(cls), even_p), kBadOperand, "c >= N and even p");
+    submit(message, with(layout::crt_dp(cls), add_word(key.p, -1)), kCheckFailed, "d_p = p - 1");
+    submit(message, with(layout::crt_dp(cls), std::vector<uint8_t>(half, 0xff)), kCheckFailed, "d_p all ones");
+    submit(message, with(layout::crt_dq(cls), word_bytes(0, half)), kCheckFailed, "d_q = 0");
+    submit(message, with(layout::crt_qinv(cls), add_word(key.qinv, 1)), kCheckFailed, "q_inv + 1");
+    submit(message, with(layout::crt_am(cls), word_bytes(0, full)), kCheckFailed, "A_M = 0");
+    submit(message, with(layout::crt_bm(cls), key.n), kCheckFailed, "B_M = N");
+    submit(message, with(layout::crt_am(cls), key.n), kCheckFailed, "A_M = N");
+    std::vector<uint8_t> other = crt_pair_random(b.rng(), key);
+    submit(message, with(layout::crt_bm(cls), std::vector<uint8_t>(other.begin() + full, other.end())),
+           kCheckFailed, "A B^e != 1");
+    submit(message, with(layout::crt_e(cls), exponent_bytes(3)), kCheckFailed, "e other than the key's");
+    submit(message, good, kOk, "valid after the failures");
+    b.check(spans.size() == 1, "class %u: malformed inputs give %zu different spans", cls, spans.size());
+  }
+  final_checks(b);
+}
+
+void dh_malformed(Bench& b) {
+  begin(b);
+  for (unsigned cls : {1u, 2u}) {
+    DhKey key = make_dh_key(b.rng(), cls);
+    if (!b.check(!key.prime.empty(), "class %u: no prime in dv/tests/cases/dh_primes.txt", cls)) continue;
+    BIGNUM* prime = from_bytes(key.prime);
+    BN_sub_word(prime, 2);
+    BIGNUM* r = random_below(b.rng(), prime);
+    BN_add_word(r, 2);
+    BN_free(prime);
+    std::vector<uint8_t> pair = dh_pair(key, r);
+    std::vector<uint8_t> good = dh_block(key, pair);
+    std::vector<uint8_t> base = random_below_bytes(b, key.prime);
+    size_t full = 64 * cls;
+    std::set<uint64_t> spans;
+    auto submit = [&](const std::vector<uint8_t>& g, const std::vector<uint8_t>& block, const DhKey& used,
+                      uint8_t code, const char* what) {
+      PrivateJob job = place_private(b, 0, kOpDhModexp, cls, g, block);
+      run(b, 0, 1, private_timeout(cls, 4));
+      std::vector<uint8_t> before = pair_of(block, layout::dh_rm(cls), cls);
+      expect_outcome(b, job, code, code == kOk ? dh_expected(used, g) : std::vector<uint8_t>(), before, used.prime,
+                     what);
+      spans.insert(job.job->span);
+    };
+    auto with = [&](uint64_t offset, const std::vector<uint8_t>& field) {
+      std::vector<uint8_t> block = good;
+      replace(block, offset, field);
+      return block;
+    };
+
+    submit(base, good, key, kOk, "valid reference");
+    std::vector<uint8_t> even_p = key.prime;
+    even_p.back() &= 0xfe;
+    submit(base, with(layout::dh_p(cls), even_p), key, kBadModulus, "even P");
+    std::vector<uint8_t> short_p(full, 0);
+    std::copy(key.prime.begin(), key.prime.end() - 1, short_p.begin() + 1);
+    short_p.back() |= 1;
+    submit(word_bytes(3, full), with(layout::dh_p(cls), short_p), key, kBadModulus, "P eight bits short");
+    submit(key.prime, good, key, kBadOperand, "base = P");
+    submit(add_word(key.prime, 1), good, key, kBadOperand, "base = P + 1");
+    submit(std::vector<uint8_t>(full, 0xff), good, key, kBadOperand, "base all ones");
+
+    // x above P with a pair that matches it, so only the range check can refuse it
+    DhKey wide = key;
+    wide.x = add_word(key.prime, 2);
+    submit(base, dh_block(wide, dh_pair(wide, r)), wide, kCheckFailed, "x = P + 2");
+    submit(base, with(layout::dh_rm(cls), word_bytes(0, full)), key, kCheckFailed, "r_M = 0");
+    submit(base, with(layout::dh_sm(cls), key.prime), key, kCheckFailed, "s_M = P");
+    std::vector<uint8_t> other = dh_pair_random(b.rng(), key);
+    submit(base, with(layout::dh_sm(cls), std::vector<uint8_t>(other.begin() + full, other.end())), key,
+           kCheckFailed, "r^x s != 1");
+
+    // a pair cut short after its first burst: r^2 written, r^-x old
+    std::vector<uint8_t> next = refreshed(pair, key.prime);
+    submit(base, with(layout::dh_rm(cls), std::vector<uint8_t>(next.begin(), next.begin() + full)), key,
+           kCheckFailed, "half-updated pair");
+    submit(base, dh_block(key, next), key, kOk, "refreshed pair");
+    b.check(spans.size() == 1, "class %u: malformed DH inputs give %zu different spans", cls, spans.size());
+    BN_free(r);
+  }
+  final_checks(b);
+}
+
+// a read error on the message, the key or the pair fails the job, keeps the old pair, and a retry succeeds
+void private_retry(Bench& b) {
+  begin(b);
+  b.set_irq_enable(0, reg::kIrqDone | reg::kIrqError);
+  AxiMemory& mem = b.memory();
+  unsigned cls = 2;
+  CrtKey key = make_crt_key(b.rng(), cls);
+  std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+  std::vector<uint8_t> block = crt_block(key, pair);
+  struct Fault {
+    const char* what;
+    bool on_message;
+    uint64_t offset;
+    uint8_t resp;
+  };
+  const Fault faults[] = {{"SLVERR mid-message", true, 32, kRespSlvErr},
+                          {"SLVERR on d_q", false, layout::crt_dq(cls) + 16, kRespSlvErr},
+                          {"DECERR on q_inv", false, layout::crt_qinv(cls), kRespDecErr},
+                          {"SLVERR on B_M", false, layout::crt_bm(cls) + 48, kRespSlvErr},
+                          {"SLVERR on A_M", false, layout::crt_am(cls), kRespSlvErr}};
+  uint64_t keyptr = 0;
+  for (const Fault& fault : faults) {
+    std::vector<uint8_t> message = random_below_bytes(b, key.n);
+    PrivateJob failed = keyptr ? place_private_at(b, 0, kOpRsaPrivateCrt, cls, b.alloc(0, 64 * cls), keyptr,
+                                                  b.alloc(0, 64 * cls), message, {}, kFlagKeyInline | kFlagIrq)
+                               : place_private(b, 0, kOpRsaPrivateCrt, cls, message, block, kFlagKeyInline | kFlagIrq);
+    keyptr = failed.keyptr;
+    uint64_t addr = fault.on_message ? failed.src0 + fault.offset : keyptr + fault.offset;
+    mem.faults.read[addr] = fault.resp;
+    run(b, 0, 1, private_timeout(cls, 1));
+    mem.faults.read.erase(addr);
+    expect_outcome(b, failed, kReadBus, {}, pair, key.n, fault.what);
+
+    PrivateJob retry = place_private_at(b, 0, kOpRsaPrivateCrt, cls, failed.src0, keyptr, failed.dst, {}, {},
+                                        kFlagKeyInline | kFlagIrq);
+    run(b, 0, 1, private_timeout(cls, 1));
+    char what[80];
+    snprintf(what, sizeof what, "retry after %s", fault.what);
+    expect_outcome(b, retry, kOk, crt_expected(key, message), pair, key.n, what);
+    if (retry.job->code == kOk) pair = refreshed(pair, key.n);
+  }
+
+  DhKey dh = make_dh_key(b.rng(), 1);
+  if (b.check(!dh.prime.empty(), "no class 1 DH prime")) {
+    std::vector<uint8_t> dh_old = dh_pair_random(b.rng(), dh);
+    std::vector<uint8_t> base = random_below_bytes(b, dh.prime);
+    PrivateJob failed = place_private(b, 0, kOpDhModexp, 1, base, dh_block(dh, dh_old));
+    uint64_t addr = failed.keyptr + layout::dh_sm(1) + 16;
+    mem.faults.read[addr] = kRespDecErr;
+    run(b, 0, 1, private_timeout(1, 4));
+    mem.faults.read.erase(addr);
+    expect_outcome(b, failed, kReadBus, {}, dh_old, dh.prime, "DH DECERR on s_M");
+    PrivateJob retry =
+        place_private_at(b, 0, kOpDhModexp, 1, failed.src0, failed.keyptr, failed.dst, {}, {}, kFlagKeyInline);
+    run(b, 0, 1, private_timeout(1, 4));
+    expect_outcome(b, retry, kOk, dh_expected(dh, base), dh_old, dh.prime, "DH retry");
+  }
+  final_checks(b);
+}
+
+// a starved DRBG fails the job with ENTROPY_STALL and zeros, the pair stays, and a retry succeeds
+void private_entropy(Bench& b) {
+  begin(b);
+  b.check_spans = false;
+  b.model.entropy_code = kEntropyStall;
+  CrtKey key = make_crt_key(b.rng(), 1);
+  std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+  std::vector<uint8_t> message = random_below_bytes(b, key.n);
+  PrivateJob starved = place_private(b, 0, kOpRsaPrivateCrt, 1, message, crt_block(key, pair));
+  run(b, 0, 1, private_timeout(1, 1) + 4 * kEntropyStallBound);
+  expect_outcome(b, starved, kEntropyStall, {}, pair, key.n, "starved RSA_PRIVATE_CRT");
+  b.info("starved RSA_PRIVATE_CRT class 1: span %llu", (unsigned long long)starved.job->span);
+
+  DhKey dh = make_dh_key(b.rng(), 1);
+  std::vector<uint8_t> dh_old;
+  PrivateJob dh_starved;
+  if (b.check(!dh.prime.empty(), "no class 1 DH prime")) {
+    dh_old = dh_pair_random(b.rng(), dh);
+    dh_starved = place_private(b, 0, kOpDhModexp, 1, random_below_bytes(b, dh.prime), dh_block(dh, dh_old));
+    run(b, 0, 1, private_timeout(1, 4) + 4 * kEntropyStallBound);
+    expect_outcome(b, dh_starved, kEntropyStall, {}, dh_old, dh.prime, "starved DH_MODEXP");
+  }
+
+  RsaJob public_job = place_rsa(b, 0, 1, random_rsa(b.rng(), 1));
+  run(b, 0, 1, rsa_timeout(1, 1));
+  b.check(public_job.job->code == kOk, "RSA_PUBLIC with a starved DRBG posted %s", code_name(public_job.job->code));
+
+  b.entropy().stall = 0;
+  b.model.entropy_code = kOk;
+  b.check_spans = true;
+  b.tick(200);
+  PrivateJob retry = place_private_at(b, 0, kOpRsaPrivateCrt, 1, starved.src0, starved.keyptr, starved.dst, {}, {});
+  run(b, 0, 1, private_timeout(1, 1));
+  expect_outcome(b, retry, kOk, crt_expected(key, message), pair, key.n, "retry after ENTROPY_STALL");
+  if (dh_starved.job) {
+    PrivateJob dh_retry =
+        place_private_at(b, 0, kOpDhModexp, 1, dh_starved.src0, dh_starved.keyptr, dh_starved.dst, {}, {});
+    run(b, 0, 1, private_timeout(1, 4));
+    expect_outcome(b, dh_retry, kOk, dh_expected(dh, b.get(dh_starved.src0, 64)), dh_old, dh.prime,
+                   "DH retry after ENTROPY_STALL");
+  }
+  final_checks(b);
+}
+
+// ring abort, engine abort and reset while a private job runs its sequencer
+void private_aborts(Bench& b) {
+  unsigned cls = 2;
+  CrtKey key = make_crt_key(b.rng(), cls);
+  std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+  DhKey dh = make_dh_key(b.rng(), 1);
+  b.check(!dh.prime.empty(), "no class 1 DH prime");
+  uint64_t into_sequencer = timing::private_fill(kOpRsaPrivateCrt, cls, true) + 3000;
+
+  // ring abort of a running and a queued job, the other ring untouched
+  begin(b, 2);
+  std::vector<uint8_t> message = random_below_bytes(b, key.n);
+  PrivateJob running = place_private(b, 0, kOpRsaPrivateCrt, cls, message, crt_block(key, pair));
+  PrivateJob queued = place_private_at(b, 0, kOpRsaPrivateCrt, cls, b.alloc(0, 64 * cls), running.keyptr,
+                                       b.alloc(0, 64 * cls), random_below_bytes(b, key.n), {});
+  std::vector<uint8_t> dh_pair_old = dh_pair_random(b.rng(), dh);
+  std::vector<uint8_t> base = random_below_bytes(b, dh.prime);
+  PrivateJob neighbour = place_private(b, 1, kOpDhModexp, 1, base, dh_block(dh, dh_pair_old));
+  std::vector<uint8_t> stale = b.get(queued.dst, 64 * cls);
+  b.doorbell(0, 2);
+  b.doorbell(1, 1);
+  b.wait_until([&] { return running.job->fetched; }, 2000);
+  b.tick(into_sequencer);
+  b.check(!running.job->done, "ring abort: the job ended before the abort");
+  b.abort_ring(0);
+  bool done = b.wait_until([&] { return b.read(reg::ring(0, reg::kRingCtrl)) == 0; }, private_timeout(cls, 3));
+  b.check(done, "ring abort did not complete");
+  b.ring(0).aborting = false;
+  b.ring(0).enabled = false;
+  b.wait_jobs(private_timeout(cls, 3));
+  expect_outcome(b, running, kAborted, {}, pair, key.n, "ring abort of a running job");
+  b.check(queued.job->done && queued.job->code == kAborted, "queued job posted %s", code_name(queued.job->code));
+  b.check(b.get(queued.dst, 64 * cls) == stale, "queued job that never started wrote its destination");
+  expect_outcome(b, neighbour, kOk, dh_expected(dh, base), dh_pair_old, dh.prime, "ring 1 DH during the abort");
+  b.check(b.enable_ring(0) == kRespOkay, "ring 0 enable after the abort");
+  PrivateJob again = place_private_at(b, 0, kOpRsaPrivateCrt, cls, running.src0, running.keyptr, running.dst, {}, {});
+  run(b, 0, 1, private_timeout(cls, 1));
+  expect_outcome(b, again, kOk, crt_expected(key, message), pair, key.n, "retry after the ring abort");
+  if (again.job->code == kOk) pair = refreshed(pair, key.n);
+  final_checks(b);
+
+  // engine abort in the sequencer: no record, no write, the job runs again from its descriptor
+  begin(b, 1);
+  message = random_below_bytes(b, key.n);
+  PrivateJob flying = place_private(b, 0, kOpRsaPrivateCrt, cls, message, crt_block(key, pair));
+  stale = b.get(flying.dst, 64 * cls);
+  b.doorbell(0, 1);
+  b.wait_until([&] { return flying.job->fetched; }, 2000);
+  b.tick(into_sequencer);
+  b.check(!flying.job->done, "engine abort: the job ended before the abort");
+  b.engine_abort();
+  bool idle = b.wait_until(
+      [&] {
+        uint32_t status = b.read(reg::kStatus);
+        return !(status & reg::kStatusAborting) && (status & reg::kStatusDmaIdle);
+      },
+      private_timeout(cls, 1));
+  b.check(idle, "ABORTING did not clear with DMA_IDLE set");
+  b.check(b.ring(0).tail == 0, "a record was posted after the engine abort");
+  b.check(b.get(flying.pair.addr, flying.pair.bytes) == pair, "engine abort changed the pair area");
+  b.check(b.get(flying.dst, 64 * cls) == stale, "engine abort in the sequencer wrote the destination");
+  b.engine_abort_settled();
+  b.check(b.enable_ring(0) == kRespOkay, "ring 0 enable after the engine abort");
+  b.wait_jobs(private_timeout(cls, 1));
+  expect_outcome(b, flying, kOk, crt_expected(key, message), pair, key.n, "second run after the engine abort");
+  if (flying.job->code == kOk) pair = refreshed(pair, key.n);
+  final_checks(b);
+
+  // reset in the sequencer, a register read in the first cycle after it, then the same key again
+  for (uint8_t opcode : {kOpRsaPrivateCrt, kOpDhModexp}) {
+    begin(b, 1);
+    bool rsa = opcode == kOpRsaPrivateCrt;
+    unsigned job_cls = rsa ? cls : 1;
+    std::vector<uint8_t> input = rsa ? random_below_bytes(b, key.n) : random_below_bytes(b, dh.prime);
+    std::vector<uint8_t> old = rsa ? pair : dh_pair_old;
+    PrivateJob cut = place_private(b, 0, opcode, job_cls, input, rsa ? crt_block(key, old) : dh_block(dh, old));
+    b.doorbell(0, 1);
+    b.wait_until([&] { return cut.job->fetched; }, 2000);
+    b.tick(timing::private_fill(opcode, job_cls, true) + 2000);
+    b.check(!cut.job->done, "reset: the job ended before the reset");
+    b.assert_reset();
+    b.tick(3);
+    b.release_reset();
+    uint64_t first = b.reset_release();
+    b.axil().start_read(reg::kId);
+    b.tick();
+    while (b.axil().busy() && b.cycle() < first + 100) b.tick();
+    b.check(b.axil().read_accept_cycle == first, "read in the first cycle after reset accepted at +%llu",
+            (unsigned long long)(b.axil().read_accept_cycle - first));
+    b.check(b.axil().read_resp == kRespOkay && b.axil().read_data == reg::kIdValue, "ID after reset 0x%08x",
+            b.axil().read_data);
+    b.expect_read(reg::ring(0, reg::kTail), 0, "TAIL after reset");
+    b.wait_zeroized();
+    b.check(b.memory().reads_outstanding() == 0 && b.memory().writes_outstanding() == 0, "bursts survived reset");
+    b.check(b.get(cut.pair.addr, cut.pair.bytes) == old, "reset in the sequencer changed the pair area");
+    b.configure_ring(0, standard_ring(0));
+    b.check(b.enable_ring(0) == kRespOkay, "ring 0 enable after reset");
+    PrivateJob after = place_private_at(b, 0, opcode, job_cls, b.alloc(0, 64 * job_cls), cut.keyptr,
+                                        b.alloc(0, 64 * job_cls), input, {});
+    run(b, 0, 1, private_timeout(job_cls, 4));
+    expect_outcome(b, after, kOk, rsa ? crt_expected(key, input) : dh_expected(dh, input), old,
+                   rsa ? key.n : dh.prime, "job after reset");
+    if (after.job->code == kOk) (rsa ? pair : dh_pair_old) = refreshed(old, rsa ? key.n : dh.prime);
+    final_checks(b);
+  }
+}
+
+// private jobs on two rings with register reads throughout; every write beat and read is scanned
+void private_scan(Bench& b) {
+  b.entropy().stall = 0.2;
+  begin(b, 2);
+  uint64_t beats = b.memory().write_beats();
+  std::vector<PrivateJob> jobs;
+  std::vector<std::vector<uint8_t>> expected, pairs, moduli;
+  for (unsigned i = 0; i < 6; i++) {
+    unsigned r = i % 2, cls = 1 + i % 2;
+    if (i % 3 == 2) {
+      DhKey dh = make_dh_key(b.rng(), cls);
+      if (!b.check(!dh.prime.empty(), "no class %u DH prime", cls)) continue;
+      std::vector<uint8_t> pair = dh_pair_random(b.rng(), dh);
+      std::vector<uint8_t> base = random_below_bytes(b, dh.prime);
+      jobs.push_back(place_private(b, r, kOpDhModexp, cls, base, dh_block(dh, pair), kFlagKeyInline | kFlagIrq));
+      expected.push_back(dh_expected(dh, base));
+      pairs.push_back(pair);
+      moduli.push_back(dh.prime);
+    } else {
+      CrtKey key = make_crt_key(b.rng(), cls);
+      std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+      std::vector<uint8_t> message = random_below_bytes(b, key.n);
+      jobs.push_back(
+          place_private(b, r, kOpRsaPrivateCrt, cls, message, crt_block(key, pair), kFlagKeyInline | kFlagIrq));
+      expected.push_back(crt_expected(key, message));
+      pairs.push_back(pair);
+      moduli.push_back(key.n);
+    }
+  }
+  b.doorbell(0, 3);
+  b.doorbell(1, 3);
+  size_t most = 0;
+  unsigned reads = 0;
+  const uint16_t polled[] = {reg::kStatus, reg::ring(0, reg::kRingStatus), reg::ring(1, reg::kTail), reg::kAlarm,
+                             reg::kSlotStatus, reg::ring(1, reg::kIrqStatus)};
+  b.wait_until(
+      [&] {
+        most = std::max(most, b.job_secret_words());
+        b.read(polled[reads++ % 6]);
+        return b.completed().size() >= jobs.size();
+      },
+      private_timeout(2, 8));
+  b.wait_jobs(private_timeout(2, 2));
+  for (size_t i = 0; i < jobs.size(); i++)
+    expect_outcome(b, jobs[i], kOk, expected[i], pairs[i], moduli[i], "scanned job");
+  b.check(most > 50, "only %zu key and intermediate words tracked by the scanner", most);
+  b.check(b.job_secret_words() == 0, "%zu words still tracked after the jobs", b.job_secret_words());
+  b.info("words tracked at most %zu, register reads %u, write beats scanned %llu", most, reads,
+         (unsigned long long)(b.memory().write_beats() - beats));
+  final_checks(b);
+}
+
+// measured span per class at the ports
+void cycles(Bench& b, uint8_t opcode) {
+  begin(b);
+  bool rsa = opcode == kOpRsaPrivateCrt;
+  b.info("%-6s %-6s %-10s %-10s", "class", "bits", "measured", "model");
+  for (unsigned cls = 1; cls <= 8; cls++) {
+    PrivateJob job;
+    if (rsa) {
+      CrtKey key = make_crt_key(b.rng(), cls);
+      job = place_private(b, 0, opcode, cls, random_below_bytes(b, key.n), crt_block(key, crt_pair_random(b.rng(), key)));
+    } else {
+      DhKey key = make_dh_key(b.rng(), cls);
+      if (!b.check(!key.prime.empty(), "no class %u DH prime", cls)) continue;
+      job = place_private(b, 0, opcode, cls, random_below_bytes(b, key.prime), dh_block(key, dh_pair_random(b.rng(), key)));
+    }
+    run(b, 0, 1, private_timeout(cls, rsa ? 1 : 4));
+    b.check(job.job->code == kOk, "class %u posted %s", cls, code_name(job.job->code));
+    uint64_t val = 0, seq = 0;
+    bool known = timing::private_schedule(opcode, cls, &val, &seq);
+    char model[24] = "unspecified";
+    if (known)
+      snprintf(model, sizeof model, "%llu",
+               (unsigned long long)(timing::private_fill(opcode, cls, true) + val + seq +
+                                    timing::private_drain(opcode, cls, true)));
+    b.info("%-6u %-6u %-10llu %-10s", cls, 512 * cls, (unsigned long long)job.job->span, model);
+    if (rsa && cls == 4)
+      b.check(job.job->done && job.job->span <= kCrtTarget, "RSA-2048 CRT span %llu above the target of %llu cycles",
+              (unsigned long long)job.job->span, (unsigned long long)kCrtTarget);
+  }
+  if (rsa) b.info("target for class 4: at most %llu cycles", (unsigned long long)kCrtTarget);
+}
+
+}  // namespace
+
 const std::vector<TestCase>& private_test_cases() {
-  static const std::vector<TestCase> cases = {};
+  static const std::vector<TestCase> cases = {
+      {"crt-classes", nullptr, [](Bench& b) { crt_classes(b, 1, 8); }},
+      {"crt-chosen", nullptr, crt_chosen},
+      {"crt-malformed", nullptr, crt_malformed},
+      {"dh-classes", nullptr, [](Bench& b) { dh_classes(b, 1, 4); }},
+      {"dh-classes-large", nullptr, [](Bench& b) { dh_classes(b, 5, 8); }},
+      {"dh-malformed", nullptr, dh_malformed},
+      {"private-retry", nullptr, private_retry},
+      {"private-entropy", [](BenchOptions& options) { options.entropy_stall = 1.0; }, private_entropy},
+      {"private-aborts", nullptr, private_aborts},
+      {"private-scan", nullptr, private_scan},
+      {"rsa-crt-cycles", nullptr, [](Bench& b) { cycles(b, kOpRsaPrivateCrt); }},
+      {"dh-cycles", nullptr, [](Bench& b) { cycles(b, kOpDhModexp); }},
+  };
   return cases;
 }
 
