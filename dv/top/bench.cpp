@@ -819,11 +819,12 @@ void Bench::check_job(Job* job) {
     return;
   }
   const Field& dst = p.dst;
+  unsigned miscounted = 0;
+  uint64_t first_miscounted = 0;
   for (uint64_t beat = dst.addr; beat < dst.end(); beat += kBeatBytes) {
     auto it = job->dst_count.find(beat);
     unsigned count = it == job->dst_count.end() ? 0 : it->second;
-    check(count == 1, "ring %u job %u destination beat 0x%llx written %u times", job->ring, job->k,
-          (unsigned long long)beat, count);
+    if (count != 1 && miscounted++ == 0) first_miscounted = beat;
     uint64_t first = beat - dst.addr;
     uint16_t mask = 0;
     for (unsigned i = 0; i < kBeatBytes; i++)
@@ -831,6 +832,8 @@ void Bench::check_job(Job* job) {
     if (count) check(job->dst_strobe[beat] == mask, "ring %u job %u destination beat 0x%llx strobes 0x%04x, "
                      "expected 0x%04x", job->ring, job->k, (unsigned long long)beat, job->dst_strobe[beat], mask);
   }
+  check(miscounted == 0, "ring %u job %u: %u of %llu destination beats not written exactly once, first 0x%llx",
+        job->ring, job->k, miscounted, (unsigned long long)dst.beats(), (unsigned long long)first_miscounted);
   for (auto& [beat, count] : job->dst_count)
     check(dst.holds_beat(beat) || (p.pair_present && p.pair.holds_beat(beat)),
           "ring %u job %u wrote 0x%llx outside its destination and pair area", job->ring, job->k,
@@ -866,12 +869,11 @@ void Bench::check_job(Job* job) {
 void Bench::check_pair(Job* job) {
   const JobPrediction& p = job->pred;
   bool success = job->code == kOk;
-  unsigned wrong = 0;
+  unsigned wrong = 0, miscounted = 0;
   for (uint64_t beat = p.pair.addr; beat < p.pair.end(); beat += kBeatBytes) {
     auto it = job->dst_count.find(beat);
     unsigned count = it == job->dst_count.end() ? 0 : it->second;
-    check(count == 1, "ring %u job %u pair beat 0x%llx written %u times", job->ring, job->k, (unsigned long long)beat,
-          count);
+    miscounted += count != 1;
     if (!count) continue;
     uint16_t strobe = job->dst_strobe[beat];
     check(strobe == (success ? 0xffff : 0), "ring %u job %u (%s) pair beat 0x%llx strobes 0x%04x, expected 0x%04x",
@@ -879,6 +881,8 @@ void Bench::check_pair(Job* job) {
     if (success && p.pair_written)
       wrong += memcmp(job->dst_seen[beat].data(), &p.pair_data[beat - p.pair.addr], kBeatBytes) != 0;
   }
+  check(miscounted == 0, "ring %u job %u: %u of %llu pair beats not written exactly once", job->ring, job->k,
+        miscounted, (unsigned long long)p.pair.beats());
   check(wrong == 0, "ring %u job %u refreshed pair differs from the model in %u beats", job->ring, job->k, wrong);
 }
 

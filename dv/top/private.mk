@@ -1,4 +1,4 @@
-TOP_CASES += crt-classes crt-chosen crt-malformed dh-classes dh-malformed private-retry private-entropy \
+TOP_CASES += private-model private-decode crt-classes crt-chosen crt-malformed dh-classes dh-malformed private-retry private-entropy \
              private-aborts private-scan
 
 # DH at classes 5 to 8 runs for minutes, so it stays out of the test list

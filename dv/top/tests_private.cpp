@@ -1,6 +1,7 @@
 #include <openssl/bn.h>
 
 #include <cstdio>
+#include <functional>
 #include <set>
 
 #include "jobs.h"
@@ -267,61 +268,119 @@ void crt_chosen(Bench& b) {
   final_checks(b);
 }
 
+struct PrivateCase {
+  const char* what;
+  std::vector<uint8_t> input;
+  std::vector<uint8_t> block;
+  uint8_t code;
+};
+
+std::vector<uint8_t> with(const std::vector<uint8_t>& block, uint64_t offset, const std::vector<uint8_t>& field) {
+  std::vector<uint8_t> out = block;
+  replace(out, offset, field);
+  return out;
+}
+
+std::vector<uint8_t> shorter(const std::vector<uint8_t>& modulus) {
+  std::vector<uint8_t> out(modulus.size(), 0);
+  std::copy(modulus.begin(), modulus.end() - 1, out.begin() + 1);
+  out.back() |= 1;
+  return out;
+}
+
+// malformed inputs of one RSA key, the first and the last valid
+std::vector<PrivateCase> crt_cases(Bench& b, const CrtKey& key, const std::vector<uint8_t>& good,
+                                   const std::vector<uint8_t>& message) {
+  unsigned cls = key.cls;
+  size_t full = 64 * cls, half = 32 * cls;
+  std::vector<uint8_t> even_n = key.n;
+  even_n.back() &= 0xfe;
+  std::vector<uint8_t> even_p = key.p;
+  even_p.back() &= 0xfe;
+  std::vector<uint8_t> other = crt_pair_random(b.rng(), key);
+  return {
+      {"valid reference", message, good, kOk},
+      {"even N", message, with(good, layout::crt_n(cls), even_n), kBadModulus},
+      {"N eight bits short", word_bytes(5, full), with(good, layout::crt_n(cls), shorter(key.n)), kBadModulus},
+      {"c = N", key.n, good, kBadOperand},
+      {"c all ones", std::vector<uint8_t>(full, 0xff), good, kBadOperand},
+      {"e even", message, with(good, layout::crt_e(cls), exponent_bytes(65536)), kBadExponent},
+      {"e = 1", message, with(good, layout::crt_e(cls), exponent_bytes(1)), kBadExponent},
+      {"e = 2^17", message, with(good, layout::crt_e(cls), exponent_bytes(1u << 17)), kBadExponent},
+      {"even N and c >= N", key.n, with(good, layout::crt_n(cls), even_n), kBadModulus},
+      {"even p", message, with(good, layout::crt_p(cls), even_p), kCheckFailed},
+      {"c >= N and even p", key.n, with(good, layout::crt_p(cls), even_p), kBadOperand},
+      {"e = 2^17 and B_M = N", message,
+       with(with(good, layout::crt_e(cls), exponent_bytes(1u << 17)), layout::crt_bm(cls), key.n), kBadExponent},
+      {"d_p = p - 1", message, with(good, layout::crt_dp(cls), add_word(key.p, -1)), kCheckFailed},
+      {"d_p all ones", message, with(good, layout::crt_dp(cls), std::vector<uint8_t>(half, 0xff)), kCheckFailed},
+      {"d_q = 0", message, with(good, layout::crt_dq(cls), word_bytes(0, half)), kCheckFailed},
+      {"q_inv + 1", message, with(good, layout::crt_qinv(cls), add_word(key.qinv, 1)), kCheckFailed},
+      {"A_M = 0", message, with(good, layout::crt_am(cls), word_bytes(0, full)), kCheckFailed},
+      {"B_M = N", message, with(good, layout::crt_bm(cls), key.n), kCheckFailed},
+      {"A_M = N", message, with(good, layout::crt_am(cls), key.n), kCheckFailed},
+      {"A B^e != 1", message,
+       with(good, layout::crt_bm(cls), std::vector<uint8_t>(other.begin() + full, other.end())), kCheckFailed},
+      {"e other than the key's", message, with(good, layout::crt_e(cls), exponent_bytes(3)), kCheckFailed},
+      {"valid after the failures", message, good, kOk},
+  };
+}
+
+std::vector<PrivateCase> dh_cases(Bench& b, const DhKey& key, const BIGNUM* r, const std::vector<uint8_t>& base) {
+  unsigned cls = key.cls;
+  size_t full = 64 * cls;
+  std::vector<uint8_t> pair = dh_pair(key, r);
+  std::vector<uint8_t> good = dh_block(key, pair);
+  std::vector<uint8_t> even_p = key.prime;
+  even_p.back() &= 0xfe;
+  DhKey wide = key;
+  wide.x = add_word(key.prime, 2);
+  std::vector<uint8_t> other = dh_pair_random(b.rng(), key);
+  std::vector<uint8_t> next = refreshed(pair, key.prime);
+  return {
+      {"valid reference", base, good, kOk},
+      {"even P", base, with(good, layout::dh_p(cls), even_p), kBadModulus},
+      {"P eight bits short", word_bytes(3, full), with(good, layout::dh_p(cls), shorter(key.prime)), kBadModulus},
+      {"base = P", key.prime, good, kBadOperand},
+      {"base = P + 1", add_word(key.prime, 1), good, kBadOperand},
+      {"base all ones", std::vector<uint8_t>(full, 0xff), good, kBadOperand},
+      {"base = P and r_M = 0", key.prime, with(good, layout::dh_rm(cls), word_bytes(0, full)), kBadOperand},
+      // x above P with a pair that matches it, so only the range check can refuse it
+      {"x = P + 2", base, dh_block(wide, dh_pair(wide, r)), kCheckFailed},
+      {"r_M = 0", base, with(good, layout::dh_rm(cls), word_bytes(0, full)), kCheckFailed},
+      {"s_M = P", base, with(good, layout::dh_sm(cls), key.prime), kCheckFailed},
+      {"r^x s != 1", base,
+       with(good, layout::dh_sm(cls), std::vector<uint8_t>(other.begin() + full, other.end())), kCheckFailed},
+      // a pair cut short after its first burst: r^2 written, r^-x old
+      {"half-updated pair", base,
+       with(good, layout::dh_rm(cls), std::vector<uint8_t>(next.begin(), next.begin() + full)), kCheckFailed},
+      {"refreshed pair", base, dh_block(key, next), kOk},
+  };
+}
+
+BIGNUM* dh_blinding(Bench& b, const DhKey& key) {
+  BIGNUM* prime = from_bytes(key.prime);
+  BN_sub_word(prime, 2);
+  BIGNUM* r = random_below(b.rng(), prime);
+  BN_add_word(r, 2);
+  BN_free(prime);
+  return r;
+}
+
 // public checks give their code, secret checks CHECK_FAILED, all with the span of a valid job
 void crt_malformed(Bench& b) {
   begin(b);
   for (unsigned cls : {1u, 2u}) {
     CrtKey key = make_crt_key(b.rng(), cls);
-    std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
-    std::vector<uint8_t> good = crt_block(key, pair);
-    std::vector<uint8_t> message = random_below_bytes(b, key.n);
-    size_t full = 64 * cls, half = 32 * cls;
+    std::vector<uint8_t> good = crt_block(key, crt_pair_random(b.rng(), key));
     std::set<uint64_t> spans;
-    auto submit = [&](const std::vector<uint8_t>& c, const std::vector<uint8_t>& block, uint8_t code,
-                      const char* what) {
-      PrivateJob job = place_private(b, 0, kOpRsaPrivateCrt, cls, c, block);
+    for (const PrivateCase& c : crt_cases(b, key, good, random_below_bytes(b, key.n))) {
+      PrivateJob job = place_private(b, 0, kOpRsaPrivateCrt, cls, c.input, c.block);
       run(b, 0, 1, private_timeout(cls, 1));
-      std::vector<uint8_t> before = pair_of(block, layout::crt_am(cls), cls);
-      expect_outcome(b, job, code, code == kOk ? crt_expected(key, c) : std::vector<uint8_t>(), before, key.n, what);
+      expect_outcome(b, job, c.code, c.code == kOk ? crt_expected(key, c.input) : std::vector<uint8_t>(),
+                     pair_of(c.block, layout::crt_am(cls), cls), key.n, c.what);
       spans.insert(job.job->span);
-    };
-    auto with = [&](uint64_t offset, const std::vector<uint8_t>& field) {
-      std::vector<uint8_t> block = good;
-      replace(block, offset, field);
-      return block;
-    };
-
-    submit(message, good, kOk, "valid reference");
-    std::vector<uint8_t> even_n = key.n;
-    even_n.back() &= 0xfe;
-    submit(message, with(layout::crt_n(cls), even_n), kBadModulus, "even N");
-    std::vector<uint8_t> short_n(full, 0);
-    std::copy(key.n.begin(), key.n.end() - 1, short_n.begin() + 1);
-    short_n.back() |= 1;
-    submit(word_bytes(5, full), with(layout::crt_n(cls), short_n), kBadModulus, "N eight bits short");
-    submit(key.n, good, kBadOperand, "c = N");
-    submit(std::vector<uint8_t>(full, 0xff), good, kBadOperand, "c all ones");
-    submit(message, with(layout::crt_e(cls), exponent_bytes(65536)), kBadExponent, "e even");
-    submit(message, with(layout::crt_e(cls), exponent_bytes(1)), kBadExponent, "e = 1");
-    submit(message, with(layout::crt_e(cls), exponent_bytes(1u << 17)), kBadExponent, "e = 2^17");
-    submit(key.n, with(layout::crt_n(cls), even_n), kBadModulus, "even N and c >= N");
-
-    std::vector<uint8_t> even_p = key.p;
-    even_p.back() &= 0xfe;
-    submit(message, with(layout::crt_p(cls), even_p), kCheckFailed, "even p");
-    submit(key.n, with(layout::crt_p(cls), even_p), kBadOperand, "c >= N and even p");
-    submit(message, with(layout::crt_dp(cls), add_word(key.p, -1)), kCheckFailed, "d_p = p - 1");
-    submit(message, with(layout::crt_dp(cls), std::vector<uint8_t>(half, 0xff)), kCheckFailed, "d_p all ones");
-    submit(message, with(layout::crt_dq(cls), word_bytes(0, half)), kCheckFailed, "d_q = 0");
-    submit(message, with(layout::crt_qinv(cls), add_word(key.qinv, 1)), kCheckFailed, "q_inv + 1");
-    submit(message, with(layout::crt_am(cls), word_bytes(0, full)), kCheckFailed, "A_M = 0");
-    submit(message, with(layout::crt_bm(cls), key.n), kCheckFailed, "B_M = N");
-    submit(message, with(layout::crt_am(cls), key.n), kCheckFailed, "A_M = N");
-    std::vector<uint8_t> other = crt_pair_random(b.rng(), key);
-    submit(message, with(layout::crt_bm(cls), std::vector<uint8_t>(other.begin() + full, other.end())),
-           kCheckFailed, "A B^e != 1");
-    submit(message, with(layout::crt_e(cls), exponent_bytes(3)), kCheckFailed, "e other than the key's");
-    submit(message, good, kOk, "valid after the failures");
+    }
     b.check(spans.size() == 1, "class %u: malformed inputs give %zu different spans", cls, spans.size());
   }
   final_checks(b);
@@ -332,60 +391,187 @@ void dh_malformed(Bench& b) {
   for (unsigned cls : {1u, 2u}) {
     DhKey key = make_dh_key(b.rng(), cls);
     if (!b.check(!key.prime.empty(), "class %u: no prime in dv/tests/cases/dh_primes.txt", cls)) continue;
-    BIGNUM* prime = from_bytes(key.prime);
-    BN_sub_word(prime, 2);
-    BIGNUM* r = random_below(b.rng(), prime);
-    BN_add_word(r, 2);
-    BN_free(prime);
-    std::vector<uint8_t> pair = dh_pair(key, r);
-    std::vector<uint8_t> good = dh_block(key, pair);
-    std::vector<uint8_t> base = random_below_bytes(b, key.prime);
-    size_t full = 64 * cls;
+    BIGNUM* r = dh_blinding(b, key);
     std::set<uint64_t> spans;
-    auto submit = [&](const std::vector<uint8_t>& g, const std::vector<uint8_t>& block, const DhKey& used,
-                      uint8_t code, const char* what) {
-      PrivateJob job = place_private(b, 0, kOpDhModexp, cls, g, block);
+    for (const PrivateCase& c : dh_cases(b, key, r, random_below_bytes(b, key.prime))) {
+      PrivateJob job = place_private(b, 0, kOpDhModexp, cls, c.input, c.block);
       run(b, 0, 1, private_timeout(cls, 4));
-      std::vector<uint8_t> before = pair_of(block, layout::dh_rm(cls), cls);
-      expect_outcome(b, job, code, code == kOk ? dh_expected(used, g) : std::vector<uint8_t>(), before, used.prime,
-                     what);
+      // the refused wide x runs with another P-sized key, its pair is still compared bytewise
+      expect_outcome(b, job, c.code, c.code == kOk ? dh_expected(key, c.input) : std::vector<uint8_t>(),
+                     pair_of(c.block, layout::dh_rm(cls), cls), key.prime, c.what);
       spans.insert(job.job->span);
-    };
-    auto with = [&](uint64_t offset, const std::vector<uint8_t>& field) {
-      std::vector<uint8_t> block = good;
-      replace(block, offset, field);
-      return block;
-    };
-
-    submit(base, good, key, kOk, "valid reference");
-    std::vector<uint8_t> even_p = key.prime;
-    even_p.back() &= 0xfe;
-    submit(base, with(layout::dh_p(cls), even_p), key, kBadModulus, "even P");
-    std::vector<uint8_t> short_p(full, 0);
-    std::copy(key.prime.begin(), key.prime.end() - 1, short_p.begin() + 1);
-    short_p.back() |= 1;
-    submit(word_bytes(3, full), with(layout::dh_p(cls), short_p), key, kBadModulus, "P eight bits short");
-    submit(key.prime, good, key, kBadOperand, "base = P");
-    submit(add_word(key.prime, 1), good, key, kBadOperand, "base = P + 1");
-    submit(std::vector<uint8_t>(full, 0xff), good, key, kBadOperand, "base all ones");
-
-    // x above P with a pair that matches it, so only the range check can refuse it
-    DhKey wide = key;
-    wide.x = add_word(key.prime, 2);
-    submit(base, dh_block(wide, dh_pair(wide, r)), wide, kCheckFailed, "x = P + 2");
-    submit(base, with(layout::dh_rm(cls), word_bytes(0, full)), key, kCheckFailed, "r_M = 0");
-    submit(base, with(layout::dh_sm(cls), key.prime), key, kCheckFailed, "s_M = P");
-    std::vector<uint8_t> other = dh_pair_random(b.rng(), key);
-    submit(base, with(layout::dh_sm(cls), std::vector<uint8_t>(other.begin() + full, other.end())), key,
-           kCheckFailed, "r^x s != 1");
-
-    // a pair cut short after its first burst: r^2 written, r^-x old
-    std::vector<uint8_t> next = refreshed(pair, key.prime);
-    submit(base, with(layout::dh_rm(cls), std::vector<uint8_t>(next.begin(), next.begin() + full)), key,
-           kCheckFailed, "half-updated pair");
-    submit(base, dh_block(key, next), key, kOk, "refreshed pair");
+    }
     b.check(spans.size() == 1, "class %u: malformed DH inputs give %zu different spans", cls, spans.size());
     BN_free(r);
+  }
+  final_checks(b);
+}
+
+// the model alone against OpenSSL: results, refreshed pairs, codes, decode and the fill and drain terms
+void private_model(Bench& b) {
+  for (unsigned cls = 1; cls <= 8; cls++) {
+    CrtKey key = make_crt_key(b.rng(), cls);
+    std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+    std::vector<uint8_t> message = random_below_bytes(b, key.n);
+    PrivateResult crt = Model::rsa_private_crt(cls, message, crt_block(key, pair));
+    b.check(crt.code == kOk && crt.result == crt_expected(key, message), "class %u: CRT result or code %s", cls,
+            code_name(crt.code));
+    b.check(crt.pair == refreshed(pair, key.n), "class %u: refreshed RSA pair", cls);
+    b.check(crt.secrets.size() >= 14, "class %u: %zu RSA secrets listed", cls, crt.secrets.size());
+    b.check(timing::private_fill(kOpRsaPrivateCrt, cls, true) == 160 + 2 * (26 * cls + 5) &&
+                timing::private_fill(kOpRsaPrivateCrt, cls, false) == 160 + 2 * (4 * cls + 4) &&
+                timing::private_drain(kOpRsaPrivateCrt, cls, true) == 96 + 2 * (12 * cls) &&
+                timing::private_drain(kOpRsaPrivateCrt, cls, false) == 96 + 2 * (4 * cls),
+            "class %u: RSA_PRIVATE_CRT fill or drain", cls);
+    b.check(timing::private_fill(kOpDhModexp, cls, true) == 160 + 2 * (20 * cls + 4) &&
+                timing::private_drain(kOpDhModexp, cls, true) == 96 + 2 * (12 * cls),
+            "class %u: DH_MODEXP fill or drain", cls);
+
+    DhKey dh = make_dh_key(b.rng(), cls);
+    if (!b.check(!dh.prime.empty(), "class %u: no prime in dv/tests/cases/dh_primes.txt", cls)) continue;
+    std::vector<uint8_t> dh_old = dh_pair_random(b.rng(), dh);
+    std::vector<uint8_t> base = random_below_bytes(b, dh.prime);
+    PrivateResult y = Model::dh_modexp(cls, base, dh_block(dh, dh_old));
+    b.check(y.code == kOk && y.result == dh_expected(dh, base), "class %u: DH result or code %s", cls,
+            code_name(y.code));
+    b.check(y.pair == refreshed(dh_old, dh.prime), "class %u: refreshed DH pair", cls);
+  }
+
+  for (unsigned cls : {1u, 2u}) {
+    CrtKey key = make_crt_key(b.rng(), cls);
+    std::vector<uint8_t> good = crt_block(key, crt_pair_random(b.rng(), key));
+    for (const PrivateCase& c : crt_cases(b, key, good, random_below_bytes(b, key.n))) {
+      PrivateResult out = Model::rsa_private_crt(cls, c.input, c.block);
+      b.check(out.code == c.code, "class %u RSA %s: model gives %s", cls, c.what, code_name(out.code));
+    }
+    DhKey dh = make_dh_key(b.rng(), cls);
+    if (dh.prime.empty()) continue;
+    BIGNUM* r = dh_blinding(b, dh);
+    for (const PrivateCase& c : dh_cases(b, dh, r, random_below_bytes(b, dh.prime))) {
+      PrivateResult out = Model::dh_modexp(cls, c.input, c.block);
+      b.check(out.code == c.code, "class %u DH %s: model gives %s", cls, c.what, code_name(out.code));
+    }
+    BN_free(r);
+  }
+
+  // decode of the private opcodes, the key block judged whole
+  Model model;
+  model.support(kOpRsaPrivateCrt);
+  model.support(kOpDhModexp);
+  Window window{0x10000, 0x20000};
+  Descriptor d;
+  d.opcode = kOpRsaPrivateCrt;
+  d.cls = 2;
+  d.flags = kFlagKeyInline;
+  d.src0 = 0x10000;
+  d.dst = 0x10100;
+  d.keyptr = window.limit - layout::crt_block(2);
+  d.src1 = 3;
+  d.src2 = 5;
+  d.slot = 12;
+  b.check(model.decode(d, window) == kOk, "key block ending at the limit");
+  d.keyptr += 16;
+  b.check(model.decode(d, window) == kBadPointer, "key block 16 bytes over the limit");
+  d.keyptr = 0x10208;
+  b.check(model.decode(d, window) == kBadPointer, "misaligned KEYPTR");
+  d.flags = 0;
+  b.check(model.decode(d, window) == kBadFlags, "slot 12 with the key from a slot");
+  d.slot = 7;
+  b.check(model.decode(d, window) == kOk, "KEYPTR unused with the key from slot 7");
+  d.opcode = kOpDhModexp;
+  d.keyptr = window.limit - layout::dh_block(2);
+  d.slot = 12;
+  b.check(model.decode(d, window) == kOk, "DH key block ending at the limit, SLOT ignored");
+  d.keyptr += 16;
+  b.check(model.decode(d, window) == kBadPointer, "DH key block over the limit without KEY_INLINE");
+  d.keyptr = uint64_t(1) << 48;
+  b.check(model.decode(d, window) == kBadPointer, "DH KEYPTR at 2^48");
+  b.check(Model().decode(Descriptor{kOpDhModexp, 2, kFlagKeyInline, 0, 0, 0x10000, 0x10000, 0, 0, 0x10100},
+                         window) == kUnsupported,
+          "DH_MODEXP unsupported by a model without it");
+}
+
+// early errors of the private opcodes against the design, and key blocks that just fit
+void private_decode(Bench& b) {
+  begin(b);
+  const RingSetup& ring = b.ring(0).setup;
+  Window window{ring.win_base, ring.win_limit};
+  unsigned cls = 2;
+  CrtKey key = make_crt_key(b.rng(), cls);
+  std::vector<uint8_t> block = crt_block(key, crt_pair_random(b.rng(), key));
+  std::vector<uint8_t> message = random_below_bytes(b, key.n);
+  PrivateJob valid = place_private(b, 0, kOpRsaPrivateCrt, cls, message, block);
+  run(b, 0, 1, private_timeout(cls, 1));
+  Descriptor base = valid.job->desc;
+
+  struct Case {
+    const char* what;
+    Descriptor desc;
+  };
+  std::vector<Case> cases;
+  auto add = [&](const char* what, const std::function<void(Descriptor&)>& change) {
+    Descriptor d = base;
+    change(d);
+    cases.push_back({what, d});
+  };
+  add("key block over the limit", [&](Descriptor& d) { d.keyptr = ring.win_limit - layout::crt_block(cls) + 16; });
+  add("key block below the base", [&](Descriptor& d) { d.keyptr = ring.win_base - 16; });
+  add("KEYPTR misaligned", [](Descriptor& d) { d.keyptr += 8; });
+  add("KEYPTR above 2^48", [](Descriptor& d) { d.keyptr |= uint64_t(1) << 48; });
+  add("reserved flag", [](Descriptor& d) { d.flags |= 0x10; });
+  add("slot 8 from a slot", [](Descriptor& d) {
+    d.flags = 0;
+    d.slot = 8;
+  });
+  add("class 9", [](Descriptor& d) { d.cls = 9; });
+  add("class 0", [](Descriptor& d) { d.cls = 0; });
+  add("DST over the limit", [&](Descriptor& d) { d.dst = ring.win_limit - 64 * cls + 16; });
+  add("DH key block over the limit", [&](Descriptor& d) {
+    d.opcode = kOpDhModexp;
+    d.keyptr = ring.win_limit - layout::dh_block(cls) + 16;
+  });
+  add("DH KEYPTR misaligned", [](Descriptor& d) {
+    d.opcode = kOpDhModexp;
+    d.keyptr += 4;
+  });
+  add("DH class 9", [](Descriptor& d) {
+    d.opcode = kOpDhModexp;
+    d.cls = 9;
+  });
+  add("DH reserved flag", [](Descriptor& d) {
+    d.opcode = kOpDhModexp;
+    d.flags = 0x80 | kFlagKeyInline;
+  });
+  for (auto& c : cases) {
+    Job* job = b.place(0, c.desc);
+    run(b, 0, 1, 20000);
+    uint8_t expected = b.model.decode(c.desc, window);
+    b.check(job->done && job->code == expected && expected != kOk, "%s: code %s, model %s", c.what,
+            code_name(job->code), code_name(expected));
+    b.check(job->span == kDecFailSpan, "%s: span %llu, expected %llu", c.what, (unsigned long long)job->span,
+            (unsigned long long)kDecFailSpan);
+  }
+
+  // key blocks ending exactly at the window limit, unused pointers and SLOT ignored
+  uint64_t edge = ring.win_limit - layout::crt_block(cls);
+  PrivateJob fits = place_private_at(b, 0, kOpRsaPrivateCrt, cls, valid.src0, edge, b.alloc(0, 64 * cls), {},
+                                     crt_block(key, crt_pair_random(b.rng(), key)));
+  fits.job->desc.slot = 200;
+  uint8_t bytes[kDescBytes];
+  fits.job->desc.pack(bytes);
+  b.put(fits.job->desc_addr, std::vector<uint8_t>(bytes, bytes + kCplOffset));
+  run(b, 0, 1, private_timeout(cls, 1));
+  b.check(fits.job->done && fits.job->code == kOk, "key block at the window limit with SLOT 200: %s",
+          code_name(fits.job->code));
+
+  DhKey dh = make_dh_key(b.rng(), cls);
+  if (b.check(!dh.prime.empty(), "no class %u DH prime", cls)) {
+    PrivateJob dh_fits = place_private_at(b, 0, kOpDhModexp, cls, b.alloc(0, 64 * cls),
+                                          ring.win_limit - layout::dh_block(cls) - 0x1000, b.alloc(0, 64 * cls),
+                                          random_below_bytes(b, dh.prime), dh_block(dh, dh_pair_random(b.rng(), dh)));
+    run(b, 0, 1, private_timeout(cls, 4));
+    b.check(dh_fits.job->done && dh_fits.job->code == kOk, "DH with unused SRC1 and SRC2: %s",
+            code_name(dh_fits.job->code));
   }
   final_checks(b);
 }
@@ -692,6 +878,8 @@ const std::vector<TestCase>& private_test_cases() {
       {"crt-classes", nullptr, [](Bench& b) { crt_classes(b, 1, 8); }},
       {"crt-chosen", nullptr, crt_chosen},
       {"crt-malformed", nullptr, crt_malformed},
+      {"private-model", nullptr, private_model},
+      {"private-decode", nullptr, private_decode},
       {"dh-classes", nullptr, [](Bench& b) { dh_classes(b, 1, 4); }},
       {"dh-classes-large", nullptr, [](Bench& b) { dh_classes(b, 5, 8); }},
       {"dh-malformed", nullptr, dh_malformed},
