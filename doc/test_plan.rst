@@ -70,6 +70,50 @@ weighted rings, interrupts, completion order, chained jobs, ring and engine
 aborts, reset in mid-job, the register map, and the scan of every DMA write
 beat and register read for entropy and key words.
 
+Private operations
+~~~~~~~~~~~~~~~~~~
+
+RSA_PRIVATE_CRT and DH_MODEXP are tested at the top level with inline keys
+against OpenSSL: every result against c^d mod N with the full private
+exponent or g^x mod P, and every pair area in memory against the square of
+each half in the Montgomery domain on success, or the input pair on a
+failure. The targets are listed in ``dv/top/README.rst``.
+
+=================================== ==========================================
+Target                              Cover points
+=================================== ==========================================
+test-top-private-model              Model results, refreshed pairs and codes
+                                    against OpenSSL without the design
+test-top-private-decode             KEYPTR window, alignment and 2^48 checks
+                                    over the whole key block, flags, SLOT,
+                                    class
+test-top-crt-classes                Classes 1 to 8, pairs refreshed from job
+                                    to job, equal spans per class
+test-top-crt-chosen                 Messages -1, R^-1, all ones and near zero
+                                    in the Montgomery domain, chosen A_M, zero
+                                    runs in d_p, d_q and the message, p < q,
+                                    a 2,047-bit modulus in class 4
+test-top-crt-malformed              Every public code and the order, secret
+                                    checks and an inconsistent pair giving
+                                    CHECK_FAILED, all with a valid job's span
+test-top-dh-classes                 Classes 1 to 4
+test-top-dh-malformed               Public codes, secret checks, the pair
+                                    half updated by a cut-short write
+test-top-private-retry              READ_BUS on the message, key and pair,
+                                    the old pair kept, a retry refreshing it
+test-top-private-entropy            ENTROPY_STALL from a silent DRBG, then
+                                    retries
+test-top-private-aborts             Ring abort, engine abort and reset during
+                                    the sequencer, first-cycle access
+test-top-private-scan               Key, pair and intermediate words never on
+                                    the bus or in a register read
+test-top-dh-classes-large           Classes 5 to 8, outside ``make test``
+=================================== ==========================================
+
+Every private job fails its span check until the specification gives T_VAL
+and T_SEQ of the private operations. The in-class equality of spans is
+checked regardless.
+
 Planned tests
 -------------
 
@@ -80,13 +124,6 @@ built.
 =========================================== ==================================
 Case                                        Rule under test
 =========================================== ==================================
-DH job after a pair cut short by an alarm   The pair check r^x' r^-x = 1
-(r^2, r^-x)                                 fails the job with CHECK_FAILED
-RSA_PRIVATE_CRT inline key with SLVERR on   The pair area is written with
-B_M, then a retry                           every strobe clear and the retry
-                                            succeeds
-Inline-key job failing with ENTROPY_STALL,  The pair is never zeroed and the
-then a retry                                retry succeeds
 Two jobs on one slot, zeroize between key   The second job copies the
 copy and write-back                         refreshed pair; a dropped
                                             write-back leaves no pair in a
