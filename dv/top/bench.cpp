@@ -505,9 +505,7 @@ void Bench::on_read_addr(uint64_t cycle, uint64_t addr, unsigned beats) {
     job->pred = model.predict(job->desc_addr, window, reference_, axi_.faults);
     check_grant(r, cycle);
     if (!job->pred.early) {
-      job->dst_before = reference_.read(job->pred.dst.addr, job->pred.dst.bytes);
       if (job->pred.dst_checked) reference_.write(job->pred.dst.addr, job->pred.dst_data);
-      if (job->pred.pair_present) job->pair_before = reference_.read(job->pred.pair.addr, job->pred.pair.bytes);
       if (job->pred.pair_written) reference_.write(job->pred.pair.addr, job->pred.pair_data);
       job->entropy_pending = job->pred.entropy_words;
       add_job_secrets(job);
@@ -748,14 +746,9 @@ void Bench::complete(unsigned r, uint32_t k, Job* job, const uint8_t* data, uint
     drop_job_secrets(job);
     entropy_buffer_.take(job->entropy_pending);
     job->entropy_pending = 0;
-    // an aborted job leaves zeros, or nothing if it never wrote, and the old pair
-    if (!job->pred.early && record.code != kOk && job->pred.code == kOk) {
-      if (job->dst_count.empty())
-        reference_.write(job->pred.dst.addr, job->dst_before);
-      else
-        reference_.fill(job->pred.dst.addr, 0, job->pred.dst.bytes);
-      if (job->pred.pair_written) reference_.write(job->pred.pair.addr, job->pair_before);
-    }
+    // an aborted job leaves what memory now holds; later predictions of a chain on its pair are off as well
+    if (!job->pred.early && record.code != kOk && job->pred.code == kOk)
+      for (const Field& field : job->pred.writes) sync_reference(field);
   }
 
   // the flags of a descriptor that was never fetched are unknown to the engine

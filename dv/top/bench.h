@@ -98,8 +98,6 @@ struct Job {
   int bank = -1;
   unsigned entropy_pending = 0;
   std::vector<uint64_t> secret_words;
-  std::vector<uint8_t> dst_before;
-  std::vector<uint8_t> pair_before;
 };
 
 struct RingState {

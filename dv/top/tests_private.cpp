@@ -712,7 +712,10 @@ void private_aborts(Bench& b) {
   b.wait_jobs(private_timeout(cls, 3));
   expect_outcome(b, running, kAborted, {}, pair, key.n, "ring abort of a running job");
   b.check(queued.job->done && queued.job->code == kAborted, "queued job posted %s", code_name(queued.job->code));
-  b.check(b.get(queued.dst, 64 * cls) == stale, "queued job that never started wrote its destination");
+  // a prefetched job may have started its fill, and then it writes zeros
+  std::vector<uint8_t> queued_dst = b.get(queued.dst, 64 * cls);
+  b.check(queued_dst == stale || queued_dst == std::vector<uint8_t>(64 * cls, 0),
+          "aborted queued job left its destination neither untouched nor zeroed");
   expect_outcome(b, neighbour, kOk, dh_expected(dh, base), dh_pair_old, dh.prime, "ring 1 DH during the abort");
   b.check(b.enable_ring(0) == kRespOkay, "ring 0 enable after the abort");
   PrivateJob again = place_private_at(b, 0, kOpRsaPrivateCrt, cls, running.src0, running.keyptr, running.dst, {}, {});
