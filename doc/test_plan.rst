@@ -108,6 +108,8 @@ test-top-private-aborts             Ring abort, engine abort and reset during
 test-top-private-scan               Key, pair and intermediate words never on
                                     the bus or in a register read
 test-top-dh-classes-large           Classes 5 to 8, outside ``make test``
+test-top-private-random-N           Queued jobs on two rings with failures
+                                    and backpressure, outside ``make test``
 =================================== ==========================================
 
 Every private job fails its span check until the specification gives T_VAL

@@ -1,15 +1,20 @@
 TOP_CASES += private-model private-decode crt-classes crt-chosen crt-malformed dh-classes dh-malformed private-retry private-entropy \
              private-aborts private-scan
 
-# DH at classes 5 to 8 runs for minutes, so it stays out of the test list
+# DH at classes 5 to 8 and the random runs take minutes, so they stay out of the test list
 PRIVATE_LONG := dh-classes-large
+PRIVATE_RANDOM_SEEDS := 1 2 3 4
 PRIVATE_FIGURES := rsa-crt-cycles dh-cycles
 FIGURES += $(PRIVATE_FIGURES)
 
-.PHONY: $(addprefix test-top-,$(PRIVATE_LONG)) $(PRIVATE_FIGURES)
+.PHONY: $(addprefix test-top-,$(PRIVATE_LONG)) $(addprefix test-top-private-random-,$(PRIVATE_RANDOM_SEEDS)) \
+        $(PRIVATE_FIGURES)
 
 $(addprefix test-top-,$(PRIVATE_LONG)): test-top-%: $(TOP_BIN)
 	$(TOP_BIN) +test=$* $(TOP_RUNFLAGS)
+
+$(addprefix test-top-private-random-,$(PRIVATE_RANDOM_SEEDS)): test-top-private-random-%: $(TOP_BIN)
+	$(TOP_BIN) +test=private-random +verilator+rand+reset+2 +verilator+seed+$* +seed=$*
 
 $(PRIVATE_FIGURES): $(TOP_BIN)
 	$(TOP_BIN) +test=$@ $(TOP_RUNFLAGS)

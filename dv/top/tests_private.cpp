@@ -842,6 +842,97 @@ void private_scan(Bench& b) {
   final_checks(b);
 }
 
+// queued private jobs on two rings at random latencies, some failing, each key block refreshed once per success
+void private_random(Bench& b) {
+  begin(b, 2);
+  struct Block {
+    unsigned ring;
+    uint8_t opcode;
+    unsigned cls;
+    uint64_t keyptr;
+    std::vector<uint8_t> modulus;
+    std::vector<uint8_t> pair;
+    unsigned successes;
+  };
+  std::vector<Block> blocks;
+  for (unsigned r = 0; r < 2; r++) {
+    for (uint8_t opcode : {kOpRsaPrivateCrt, kOpDhModexp}) {
+      unsigned cls = 1 + b.rng()() % 2;
+      Block block{r, opcode, cls, 0, {}, {}, 0};
+      std::vector<uint8_t> bytes;
+      if (opcode == kOpRsaPrivateCrt) {
+        CrtKey key = make_crt_key(b.rng(), cls);
+        block.modulus = key.n;
+        block.pair = crt_pair_random(b.rng(), key);
+        bytes = crt_block(key, block.pair);
+      } else {
+        DhKey key = make_dh_key(b.rng(), cls);
+        if (!b.check(!key.prime.empty(), "no class %u DH prime", cls)) continue;
+        block.modulus = key.prime;
+        block.pair = dh_pair_random(b.rng(), key);
+        bytes = dh_block(key, block.pair);
+      }
+      block.keyptr = b.alloc(r, bytes.size());
+      b.put(block.keyptr, bytes);
+      blocks.push_back(block);
+    }
+  }
+
+  std::vector<std::pair<Job*, uint8_t>> expected;
+  for (unsigned round = 0; round < 3; round++) {
+    AxiMemoryConfig cfg = b.memory().config;
+    cfg.read_latency = 1 + b.rng()() % 32;
+    cfg.write_latency = 1 + b.rng()() % 32;
+    double pressure = round == 2 ? 0.2 : 0;
+    cfg.ar_stall = cfg.aw_stall = cfg.w_stall = cfg.r_stall = cfg.b_stall = pressure;
+    b.memory().configure(cfg);
+    b.check_spans = pressure == 0;
+    std::vector<uint64_t> faulted;
+    unsigned placed[2] = {0, 0};
+    for (unsigned i = 0; i < 8; i++) {
+      Block& block = blocks[b.rng()() % blocks.size()];
+      unsigned variant = b.rng()() % 8;
+      std::vector<uint8_t> input = random_below_bytes(b, block.modulus);
+      uint8_t code = kOk;
+      if (variant == 6) {
+        code = kBadOperand;
+        input = block.modulus;
+      }
+      PrivateJob job = place_private_at(b, block.ring, block.opcode, block.cls, b.alloc(block.ring, 64 * block.cls),
+                                        block.keyptr, b.alloc(block.ring, 64 * block.cls), input, {},
+                                        kFlagKeyInline | (i % 2 ? kFlagIrq : 0));
+      if (variant == 7) {
+        code = kReadBus;
+        uint64_t beat = job.src0 + 16 * (b.rng()() % (4 * block.cls));
+        b.memory().faults.read[beat] = kRespSlvErr;
+        faulted.push_back(beat);
+      }
+      if (code == kOk) block.successes++;
+      expected.push_back({job.job, code});
+      placed[block.ring]++;
+    }
+    b.set_irq_enable(0, reg::kIrqDone | reg::kIrqError);
+    for (unsigned r = 0; r < 2; r++)
+      if (placed[r]) b.doorbell(r, placed[r]);
+    b.wait_jobs(private_timeout(2, 8 * (pressure ? 3 : 1)));
+    for (uint64_t beat : faulted) b.memory().faults.read.erase(beat);
+  }
+  b.check_spans = true;
+
+  for (auto& [job, code] : expected)
+    b.check(job->done && job->code == code, "ring %u job %u posted %s, expected %s", job->ring, job->k,
+            job->done ? code_name(job->code) : "nothing", code_name(code));
+  for (const Block& block : blocks) {
+    std::vector<uint8_t> pair = block.pair;
+    for (unsigned i = 0; i < block.successes; i++) pair = refreshed(pair, block.modulus);
+    uint64_t offset = block.opcode == kOpRsaPrivateCrt ? layout::crt_am(block.cls) : layout::dh_rm(block.cls);
+    b.check(b.get(block.keyptr + offset, 128 * block.cls) == pair,
+            "ring %u opcode 0x%02x class %u: pair area is not the pair squared %u times", block.ring, block.opcode,
+            block.cls, block.successes);
+  }
+  final_checks(b);
+}
+
 // measured span per class at the ports
 void cycles(Bench& b, uint8_t opcode) {
   begin(b);
@@ -890,6 +981,7 @@ const std::vector<TestCase>& private_test_cases() {
       {"private-entropy", [](BenchOptions& options) { options.entropy_stall = 1.0; }, private_entropy},
       {"private-aborts", nullptr, private_aborts},
       {"private-scan", nullptr, private_scan},
+      {"private-random", nullptr, private_random},
       {"rsa-crt-cycles", nullptr, [](Bench& b) { cycles(b, kOpRsaPrivateCrt); }},
       {"dh-cycles", nullptr, [](Bench& b) { cycles(b, kOpDhModexp); }},
   };
