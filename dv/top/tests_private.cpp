@@ -176,7 +176,8 @@ void dh_classes(Bench& b, unsigned first_class, unsigned last_class) {
     std::vector<uint8_t> block = dh_block(key, pair);
     std::set<uint64_t> spans;
     uint64_t keyptr = 0;
-    unsigned count = cls >= 5 ? 1 : private_jobs_of_class(cls);
+    static const unsigned dh_jobs[9] = {0, 3, 2, 1, 1, 1, 1, 1, 1};
+    unsigned count = dh_jobs[cls];
     for (unsigned i = 0; i < count; i++) {
       std::vector<uint8_t> base = random_below_bytes(b, key.prime);
       uint8_t flags = kFlagKeyInline | (i % 2 ? kFlagIrq : 0);
