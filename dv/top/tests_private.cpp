@@ -198,7 +198,6 @@ void dh_classes(Bench& b, unsigned first_class, unsigned last_class) {
 // chosen messages, pairs and keys, one span per class
 void crt_chosen(Bench& b) {
   begin(b);
-  BN_CTX* ctx = BN_CTX_new();
   for (unsigned cls : {1u, 4u}) {
     std::set<uint64_t> spans;
     struct Chosen {
@@ -265,7 +264,6 @@ void crt_chosen(Bench& b) {
     }
     report_spans(b, "RSA_PRIVATE_CRT chosen", cls, spans, kOpRsaPrivateCrt);
   }
-  BN_CTX_free(ctx);
   final_checks(b);
 }
 
