@@ -110,7 +110,9 @@ void expect_outcome(Bench& b, const PrivateJob& job, uint8_t code, const std::ve
   b.check(job.job->done && job.job->code == code, "%s: class %u posted %s, expected %s", what, job.cls,
           job.job->done ? code_name(job.job->code) : "nothing", code_name(code));
   std::vector<uint8_t> dst = b.get(job.dst, 64 * job.cls);
-  if (code == kOk)
+  if (code == kWriteBus) {
+    // the memory drops the failed burst, so the destination holds no defined value
+  } else if (code == kOk)
     b.check(dst == result, "%s: class %u result differs from OpenSSL", what, job.cls);
   else
     b.check(dst == std::vector<uint8_t>(64 * job.cls, 0), "%s: class %u destination not zeroed", what, job.cls);
@@ -615,6 +617,21 @@ void private_retry(Bench& b) {
     snprintf(what, sizeof what, "retry after %s", fault.what);
     expect_outcome(b, retry, kOk, crt_expected(key, message), pair, key.n, what);
     if (retry.job->code == kOk) pair = refreshed(pair, key.n);
+  }
+
+  // a failed result write: the pair area still gets no strobes
+  {
+    std::vector<uint8_t> message = random_below_bytes(b, key.n);
+    PrivateJob failed = place_private_at(b, 0, kOpRsaPrivateCrt, cls, b.alloc(0, 64 * cls), keyptr,
+                                         b.alloc(0, 64 * cls), message, {}, kFlagKeyInline | kFlagIrq);
+    uint64_t addr = failed.dst + 64 * cls - 16;
+    mem.faults.write[addr] = kRespSlvErr;
+    run(b, 0, 1, private_timeout(cls, 1));
+    mem.faults.write.erase(addr);
+    expect_outcome(b, failed, kWriteBus, {}, pair, key.n, "SLVERR on the last result beat");
+    PrivateJob retry = place_private_at(b, 0, kOpRsaPrivateCrt, cls, failed.src0, keyptr, failed.dst, {}, {});
+    run(b, 0, 1, private_timeout(cls, 1));
+    expect_outcome(b, retry, kOk, crt_expected(key, message), pair, key.n, "retry after WRITE_BUS");
   }
 
   DhKey dh = make_dh_key(b.rng(), 1);
