@@ -1,9 +1,837 @@
+#include <openssl/bn.h>
+#include <openssl/ec.h>
+#include <openssl/evp.h>
+#include <openssl/obj_mac.h>
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <set>
+
+#include "jobs.h"
+#include "keys_slots.h"
 #include "tests.h"
+
+#ifdef RPK_FAULT_BUILD
+#include "keys_fault.h"
+#include "verilated.h"
+#endif
 
 namespace rpk {
 
+namespace {
+
+// a slot-key job is far longer than RSA_PUBLIC, so its time-out is generous
+constexpr uint64_t kSlotJobTimeout = 1'500'000;
+
+uint16_t slot_status_reg(unsigned s) { return uint16_t(reg::kSlotStatus + 4 * s); }
+
+void check_slots(Bench& b, const SlotModel& model, const char* when) {
+  for (unsigned s = 0; s < kSlots; s++) {
+    uint8_t resp = 0;
+    uint32_t value = b.read(slot_status_reg(s), &resp);
+    uint32_t mask = model.mask(s);
+    b.check(resp == kRespOkay && (value & mask) == (model.status(s) & mask),
+            "%s: SLOT_STATUS[%u] reads 0x%08x resp %u, expected 0x%08x under mask 0x%08x", when, s, value, resp,
+            model.status(s), mask);
+  }
+}
+
+// reset and zeroization; the key port keeps ready low until STATUS shows ZEROIZED
+void restart(Bench& b, SlotModel& model, unsigned rings = 1) {
+  b.reset();
+  model.reset();
+  uint64_t clear_seen = b.reset_release();
+  size_t entropy_at_release = b.entropy().delivered.size();
+  size_t entropy_at_clear = entropy_at_release;
+  uint64_t start = b.cycle();
+  while (!(b.read(reg::kStatus) & reg::kStatusZeroized) && b.cycle() - start < 4 * reg::kZeroizeBound) {
+    clear_seen = b.axil().read_accept_cycle;
+    entropy_at_clear = b.entropy().delivered.size();
+  }
+  b.wait_zeroized();
+
+  const KeySource& keys = b.keys();
+  b.check(keys.ready_in_reset == 0, "s_key_ready high in %llu reset cycles", (unsigned long long)keys.ready_in_reset);
+  b.check(!keys.ready_seen || keys.first_ready >= clear_seen,
+          "s_key_ready high at cycle %llu, STATUS read at %llu still showed ZEROIZED clear",
+          (unsigned long long)keys.first_ready, (unsigned long long)clear_seen);
+  b.check(entropy_at_clear == entropy_at_release, "entropy port took %zu words before ZEROIZED",
+          entropy_at_clear - entropy_at_release);
+  for (unsigned r = 0; r < rings; r++) {
+    b.configure_ring(r, standard_ring(r));
+    b.check(b.enable_ring(r) == kRespOkay, "ring %u enable refused", r);
+  }
+}
+
+// offers a load and reads its slot's status until the last word is taken
+bool load_slot(Bench& b, uint8_t slot, const std::vector<uint64_t>& words, const std::vector<bool>& secret,
+               const char* what) {
+  size_t id = b.keys().load(slot, words, secret);
+  uint64_t start = b.cycle();
+  uint64_t timeout = 8 * words.size() + 400;
+  bool loading_seen = false;
+  while (!b.keys().loads[id].finished && b.cycle() - start < timeout) {
+    uint32_t value = b.read(slot_status_reg(slot));
+    const KeySource::Load& load = b.keys().loads[id];
+    uint64_t accept = b.axil().read_accept_cycle;
+    bool running = load.sent > 0 && load.first_accept + 2 < accept && !load.finished;
+    if (running) {
+      loading_seen = true;
+      b.check((value & (slot_bits::kLoading | slot_bits::kValid)) == slot_bits::kLoading,
+              "%s: SLOT_STATUS[%u] 0x%08x during the load, loading set and valid clear expected", what, slot, value);
+    }
+  }
+  const KeySource::Load& load = b.keys().loads[id];
+  if (!b.check(load.finished, "%s: slot %u load took %zu of %zu words in %llu cycles", what, slot, load.sent,
+               words.size(), (unsigned long long)timeout)) {
+    b.keys().drop();
+    return false;
+  }
+  if (words.size() > 24)
+    b.check(loading_seen, "%s: no SLOT_STATUS read fell inside the %zu-word load", what, words.size());
+  b.tick(4);
+  return true;
+}
+
+struct SlotJob {
+  Job* job = nullptr;
+  uint64_t src0 = 0;
+  uint64_t dst = 0;
+  unsigned dst_bytes = 0;
+};
+
+// a private operation that takes its key from a slot
+SlotJob place_slot_job(Bench& b, unsigned r, uint8_t opcode, uint8_t cls, uint8_t slot,
+                       const std::vector<uint8_t>& input, unsigned dst_bytes) {
+  SlotJob job;
+  job.src0 = b.alloc(r, std::max<size_t>(input.size(), 16));
+  job.dst = b.alloc(r, dst_bytes);
+  job.dst_bytes = dst_bytes;
+  b.put(job.src0, input);
+  std::vector<uint8_t> stale(dst_bytes);
+  for (auto& byte : stale) byte = uint8_t(b.rng()());
+  b.put(job.dst, stale);
+
+  Descriptor desc;
+  desc.opcode = opcode;
+  desc.cls = cls;
+  desc.flags = 0;
+  desc.slot = slot;
+  desc.tag = uint32_t(b.rng()());
+  desc.keyptr = job.src0;
+  desc.src0 = job.src0;
+  desc.dst = job.dst;
+  job.job = b.place(r, desc);
+  return job;
+}
+
+SlotJob place_crt(Bench& b, unsigned r, uint8_t slot, unsigned cls, const std::vector<uint8_t>& message) {
+  return place_slot_job(b, r, kOpRsaPrivateCrt, uint8_t(cls), slot, message, 64 * cls);
+}
+
+// the code and destination of a completed slot job, independent of the model's prediction
+void expect_job(Bench& b, const SlotJob& slot_job, uint8_t code, const std::vector<uint8_t>& result,
+                const char* what) {
+  Job* job = slot_job.job;
+  if (!b.check(job->done, "%s: no completion record", what)) return;
+  if (!b.check(job->code == code, "%s: completed with %s, expected %s", what, code_name(job->code), code_name(code)))
+    return;
+  std::vector<uint8_t> seen = b.get(slot_job.dst, slot_job.dst_bytes);
+  if (code == kOk)
+    b.check(seen == result, "%s: destination differs from the OpenSSL result", what);
+  else
+    b.check(std::all_of(seen.begin(), seen.end(), [](uint8_t byte) { return byte == 0; }),
+            "%s: destination of the failed job is not zeros", what);
+}
+
+std::vector<uint8_t> zeros(size_t bytes) { return std::vector<uint8_t>(bytes, 0); }
+
+// x of d Q on a NIST curve, with Q a random point; input is x then y, each from a 16-byte boundary
+struct EcdhCase {
+  std::vector<uint8_t> input;
+  std::vector<uint8_t> result;
+};
+
+EcdhCase ecdh_case(std::mt19937_64& rng, uint8_t curve, const std::vector<uint64_t>& scalar_words_le) {
+  static const int nids[4] = {0, NID_X9_62_prime256v1, NID_secp384r1, NID_secp521r1};
+  unsigned bytes = (curve_bits(curve) + 7) / 8;
+  unsigned padded = (bytes + 15) / 16 * 16;
+  EC_GROUP* group = EC_GROUP_new_by_curve_name(nids[curve]);
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* k = BN_new();
+  std::vector<uint8_t> seed(bytes);
+  for (auto& byte : seed) byte = uint8_t(rng());
+  BN_bin2bn(seed.data(), int(seed.size()), k);
+  BN_mod(k, k, EC_GROUP_get0_order(group), ctx);
+  if (BN_is_zero(k)) BN_one(k);
+  EC_POINT* peer = EC_POINT_new(group);
+  EC_POINT_mul(group, peer, k, nullptr, nullptr, ctx);
+
+  std::vector<uint8_t> le(8 * scalar_words_le.size());
+  for (size_t w = 0; w < scalar_words_le.size(); w++)
+    for (unsigned i = 0; i < 8; i++) le[8 * w + i] = uint8_t(scalar_words_le[w] >> (8 * i));
+  BIGNUM* d = BN_lebin2bn(le.data(), int(le.size()), nullptr);
+  EC_POINT* shared = EC_POINT_new(group);
+  EC_POINT_mul(group, shared, nullptr, peer, d, ctx);
+
+  BIGNUM* x = BN_new();
+  BIGNUM* y = BN_new();
+  EcdhCase out;
+  out.input.assign(2 * padded, 0);
+  EC_POINT_get_affine_coordinates(group, peer, x, y, ctx);
+  BN_bn2binpad(x, out.input.data(), int(bytes));
+  BN_bn2binpad(y, out.input.data() + padded, int(bytes));
+  EC_POINT_get_affine_coordinates(group, shared, x, y, ctx);
+  out.result.assign(bytes, 0);
+  BN_bn2binpad(x, out.result.data(), int(bytes));
+
+  for (BIGNUM* value : {k, d, x, y}) BN_clear_free(value);
+  EC_POINT_free(peer);
+  EC_POINT_free(shared);
+  BN_CTX_free(ctx);
+  EC_GROUP_free(group);
+  return out;
+}
+
+// k and u little-endian as RFC 7748 has them; the slot's words give k least significant first
+EcdhCase x25519_case(std::mt19937_64& rng, const std::vector<uint64_t>& scalar_words_le) {
+  std::vector<uint8_t> k(32), u(32);
+  for (unsigned w = 0; w < 4; w++)
+    for (unsigned i = 0; i < 8; i++) k[8 * w + i] = uint8_t(scalar_words_le[w] >> (8 * i));
+  for (auto& byte : u) byte = uint8_t(rng());
+  u[31] &= 0x7f;
+  EVP_PKEY* own = EVP_PKEY_new_raw_private_key(EVP_PKEY_X25519, nullptr, k.data(), k.size());
+  EVP_PKEY* peer = EVP_PKEY_new_raw_public_key(EVP_PKEY_X25519, nullptr, u.data(), u.size());
+  EVP_PKEY_CTX* ctx = EVP_PKEY_CTX_new(own, nullptr);
+  EcdhCase out;
+  out.input = u;
+  out.result.assign(32, 0);
+  size_t length = 32;
+  bool ok = ctx && EVP_PKEY_derive_init(ctx) == 1 && EVP_PKEY_derive_set_peer(ctx, peer) == 1 &&
+            EVP_PKEY_derive(ctx, out.result.data(), &length) == 1;
+  if (!ok) out.result.clear();
+  EVP_PKEY_CTX_free(ctx);
+  EVP_PKEY_free(own);
+  EVP_PKEY_free(peer);
+  return out;
+}
+
+uint32_t read_slot(Bench& b, unsigned slot) { return b.read(slot_status_reg(slot)); }
+
+// waits until SLOT_STATUS shows the slot locked, the sign that the job has copied it
+bool wait_locked(Bench& b, unsigned slot, const Job* job, uint64_t timeout) {
+  uint64_t start = b.cycle();
+  while (b.cycle() - start < timeout && !job->done)
+    if (read_slot(b, slot) & slot_bits::kLocked) return true;
+  return false;
+}
+
+// every type and class, wrong counts, SLOT_STATUS after each, and jobs on the loaded slots
+void keys_load(Bench& b) {
+  SlotModel model;
+  b.keys().seed(b.rng()());
+  b.keys().gap = 0.4;
+  restart(b, model);
+  check_slots(b, model, "after reset");
+
+  std::vector<std::unique_ptr<RsaCrtKey>> rsa;
+  for (unsigned cls = 1; cls <= 8; cls++) {
+    rsa.push_back(std::make_unique<RsaCrtKey>(b.rng(), cls));
+    uint8_t slot = uint8_t(cls - 1);
+    char what[48];
+    snprintf(what, sizeof what, "RSA CRT class %u", cls);
+    if (load_slot(b, slot, rsa.back()->words(), rsa.back()->secret_words(), what)) model.loaded(slot, kKeyRsaCrt, cls);
+    check_slots(b, model, what);
+  }
+
+  std::vector<std::vector<uint64_t>> scalars(5);
+  for (uint8_t curve = 1; curve <= 4; curve++) {
+    scalars[curve] = ecc_scalar_words(b.rng(), curve);
+    char what[48];
+    snprintf(what, sizeof what, "ECC scalar curve %u", curve);
+    if (load_slot(b, curve - 1, scalars[curve], {}, what)) model.loaded(curve - 1, kKeyEcc, curve);
+    check_slots(b, model, what);
+  }
+
+  // one word short and one word long leave the slot empty with its error bit
+  std::vector<uint64_t> words = rsa[4]->words();
+  words.pop_back();
+  std::vector<bool> secret = rsa[4]->secret_words();
+  secret.pop_back();
+  if (load_slot(b, 4, words, secret, "RSA class 5 one word short")) model.failed(4);
+  check_slots(b, model, "RSA class 5 one word short");
+
+  words = ecc_scalar_words(b.rng(), 2);
+  words.push_back(b.rng()());
+  if (load_slot(b, 5, words, {}, "P-384 scalar one word long")) model.failed(5);
+  check_slots(b, model, "P-384 scalar one word long");
+
+  RsaCrtKey key(b.rng(), 1);
+  words = key.words();
+  words.push_back(b.rng()());
+  secret = key.secret_words();
+  secret.push_back(true);
+  if (load_slot(b, 6, words, secret, "RSA class 1 one word long")) model.failed(6);
+  check_slots(b, model, "RSA class 1 one word long");
+
+  // a good load clears the error
+  if (load_slot(b, 6, key.words(), key.secret_words(), "RSA class 1 after an error")) model.loaded(6, kKeyRsaCrt, 1);
+  check_slots(b, model, "RSA class 1 after an error");
+
+  // jobs: the class 1 key, an errored slot, a slot of the wrong type, ECDH and X25519 with loaded scalars
+  std::vector<uint8_t> message = key.random_message(b.rng());
+  SlotJob good = place_crt(b, 0, 6, 1, message);
+  SlotJob empty = place_crt(b, 0, 4, 1, key.random_message(b.rng()));
+  SlotJob wrong_type = place_crt(b, 0, 0, 1, key.random_message(b.rng()));
+  EcdhCase p256 = ecdh_case(b.rng(), 1, std::vector<uint64_t>(scalars[1].begin() + 1, scalars[1].end()));
+  SlotJob ecdh = place_slot_job(b, 0, kOpEcdh, 1, 0, p256.input, 32);
+  EcdhCase curve25519 = x25519_case(b.rng(), std::vector<uint64_t>(scalars[4].begin() + 1, scalars[4].end()));
+  b.check(!curve25519.result.empty(), "OpenSSL X25519 derive failed");
+  SlotJob x25519 = place_slot_job(b, 0, kOpX25519, 4, 3, curve25519.input, 32);
+  run(b, 0, 5, 5 * kSlotJobTimeout);
+  expect_job(b, good, kOk, key.sign(message), "RSA_PRIVATE_CRT on a loaded class 1 slot");
+  expect_job(b, empty, kKeySlot, {}, "RSA_PRIVATE_CRT on a slot left empty by a short load");
+  expect_job(b, wrong_type, kKeySlot, {}, "RSA_PRIVATE_CRT on a P-256 slot");
+  expect_job(b, ecdh, kOk, p256.result, "ECDH P-256 with the slot 0 scalar");
+  expect_job(b, x25519, kOk, curve25519.result, "X25519 with the slot 3 scalar");
+  check_slots(b, model, "after the jobs");
+}
+
+// per-slot and all-slot zeroize, and zeroize against queued and running jobs
+void keys_zeroize(Bench& b) {
+  SlotModel model;
+  b.keys().seed(b.rng()());
+  b.keys().gap = 0.2;
+  restart(b, model);
+
+  std::vector<std::unique_ptr<RsaCrtKey>> rsa(kSlots);
+  for (uint8_t curve = 1; curve <= 4; curve++)
+    if (load_slot(b, curve - 1, ecc_scalar_words(b.rng(), curve), {}, "ECC load")) model.loaded(curve - 1, kKeyEcc, curve);
+  for (unsigned s = 4; s < kSlots; s++) {
+    rsa[s] = std::make_unique<RsaCrtKey>(b.rng(), 1);
+    if (load_slot(b, uint8_t(s), rsa[s]->words(), rsa[s]->secret_words(), "RSA load")) model.loaded(s, kKeyRsaCrt, 1);
+  }
+  check_slots(b, model, "eight slots loaded");
+
+  b.expect_write(reg::kSlotZeroize, 1u << 5, kRespOkay, "SLOT_ZEROIZE slot 5");
+  model.zeroized(5);
+  check_slots(b, model, "slot 5 zeroized");
+  b.expect_write(reg::kSlotZeroize, 0, kRespOkay, "SLOT_ZEROIZE of no slot");
+  check_slots(b, model, "SLOT_ZEROIZE of no slot");
+  b.expect_write(reg::kSlotZeroize, (1u << 0) | (1u << 6), kRespOkay, "SLOT_ZEROIZE slots 0 and 6");
+  model.zeroized(0);
+  model.zeroized(6);
+  check_slots(b, model, "slots 0 and 6 zeroized");
+  b.expect_read(reg::kSlotZeroize, 0, "SLOT_ZEROIZE reads 0");
+  b.expect_write(reg::kSlotZeroize, 1u << 8, kRespOkay, "SLOT_ZEROIZE every slot");
+  model.zeroized_all();
+  check_slots(b, model, "every slot zeroized");
+
+  // a zeroized slot fails its job, a reloaded one serves it
+  RsaCrtKey fresh(b.rng(), 1);
+  if (load_slot(b, 5, fresh.words(), fresh.secret_words(), "reload of slot 5")) model.loaded(5, kKeyRsaCrt, 1);
+  check_slots(b, model, "slot 5 reloaded");
+  std::vector<uint8_t> message = fresh.random_message(b.rng());
+  SlotJob zeroized_job = place_crt(b, 0, 4, 1, fresh.random_message(b.rng()));
+  SlotJob reloaded_job = place_crt(b, 0, 5, 1, message);
+  run(b, 0, 2, 2 * kSlotJobTimeout);
+  expect_job(b, zeroized_job, kKeySlot, {}, "RSA_PRIVATE_CRT on a zeroized slot");
+  expect_job(b, reloaded_job, kOk, fresh.sign(message), "RSA_PRIVATE_CRT on a reloaded slot");
+
+  // zeroize after the decode and before the key copy
+  RsaJob ahead = place_rsa(b, 0, 8, random_rsa(b.rng(), 8));
+  SlotJob queued = place_crt(b, 0, 5, 1, fresh.random_message(b.rng()));
+  b.doorbell(0, 2);
+  bool decoded = b.wait_until([&] { return queued.job->fetched; }, 4000);
+  b.check(decoded && !ahead.job->done, "slot job not decoded behind the class 8 job");
+  b.expect_write(reg::kSlotZeroize, 1u << 5, kRespOkay, "SLOT_ZEROIZE slot 5 with a job queued");
+  model.zeroized(5);
+  b.wait_jobs(rsa_timeout(8, 1) + kSlotJobTimeout);
+  b.check(ahead.job->code == kOk, "class 8 job ahead posted %s", code_name(ahead.job->code));
+  expect_job(b, queued, kKeySlot, {}, "slot zeroized between decode and key copy");
+  check_slots(b, model, "slot 5 zeroized with a job queued");
+
+  // zeroize after the key copy: the job completes and its pair write-back is dropped
+  if (load_slot(b, 5, fresh.words(), fresh.secret_words(), "second reload of slot 5")) model.loaded(5, kKeyRsaCrt, 1);
+  message = fresh.random_message(b.rng());
+  SlotJob running = place_crt(b, 0, 5, 1, message);
+  b.doorbell(0, 1);
+  bool locked = wait_locked(b, 5, running.job, kSlotJobTimeout);
+  b.check(locked, "SLOT_STATUS[5] never showed the slot locked by its job");
+  b.expect_write(reg::kSlotZeroize, 1u << 5, kRespOkay, "SLOT_ZEROIZE slot 5 with its job running");
+  model.zeroized(5);
+  b.wait_jobs(kSlotJobTimeout);
+  expect_job(b, running, kOk, fresh.sign(message), "slot zeroized after the key copy");
+  check_slots(b, model, "slot 5 zeroized under its running job");
+  SlotJob after = place_crt(b, 0, 5, 1, fresh.random_message(b.rng()));
+  run(b, 0, 1, kSlotJobTimeout);
+  expect_job(b, after, kKeySlot, {}, "job after a zeroize that dropped the write-back");
+}
+
+// a reload while a decoded job waits fails that job, a load for a locked slot waits for the lock
+void keys_reload_queued(Bench& b) {
+  SlotModel model;
+  b.keys().seed(b.rng()());
+  b.keys().gap = 0.3;
+  restart(b, model);
+  RsaCrtKey first(b.rng(), 1), second(b.rng(), 1), third(b.rng(), 1);
+  if (load_slot(b, 2, first.words(), first.secret_words(), "first key")) model.loaded(2, kKeyRsaCrt, 1);
+
+  RsaJob ahead = place_rsa(b, 0, 8, random_rsa(b.rng(), 8));
+  SlotJob queued = place_crt(b, 0, 2, 1, first.random_message(b.rng()));
+  b.doorbell(0, 2);
+  bool decoded = b.wait_until([&] { return queued.job->fetched; }, 4000);
+  b.check(decoded && !ahead.job->done, "slot job not decoded behind the class 8 job");
+  if (load_slot(b, 2, second.words(), second.secret_words(), "reload with a job queued")) model.loaded(2, kKeyRsaCrt, 1);
+  b.check(!ahead.job->done, "the reload of an unlocked slot did not finish while the class 8 job ran");
+  check_slots(b, model, "reloaded with a job queued");
+  b.wait_jobs(rsa_timeout(8, 1) + kSlotJobTimeout);
+  expect_job(b, queued, kKeySlot, {}, "job decoded before a reload of its slot");
+
+  std::vector<uint8_t> message = second.random_message(b.rng());
+  SlotJob reloaded = place_crt(b, 0, 2, 1, message);
+  run(b, 0, 1, kSlotJobTimeout);
+  expect_job(b, reloaded, kOk, second.sign(message), "job after the reload");
+
+  // no word of a load is taken while SLOT_STATUS shows the slot locked
+  message = second.random_message(b.rng());
+  SlotJob holder = place_crt(b, 0, 2, 1, message);
+  b.doorbell(0, 1);
+  bool locked = wait_locked(b, 2, holder.job, kSlotJobTimeout);
+  b.check(locked, "SLOT_STATUS[2] never showed the slot locked by its job");
+  size_t id = b.keys().load(2, third.words(), third.secret_words());
+  uint64_t start = b.cycle();
+  uint64_t limit = 8 * third.words().size() + 400;
+  while (!b.keys().loads[id].finished && b.cycle() - start < 2 * kSlotJobTimeout &&
+         !(holder.job->done && b.cycle() > holder.job->cpl_valid + limit)) {
+    uint32_t value = read_slot(b, 2);
+    const KeySource::Load& load = b.keys().loads[id];
+    if (value & slot_bits::kLocked)
+      b.check(load.sent == 0 || load.first_accept + 2 >= b.axil().read_accept_cycle,
+              "load word taken at cycle %llu while SLOT_STATUS[2] read locked at %llu",
+              (unsigned long long)load.first_accept, (unsigned long long)b.axil().read_accept_cycle);
+  }
+  b.check(b.keys().loads[id].finished, "load for a locked slot never finished");
+  if (b.keys().loads[id].finished) model.loaded(2, kKeyRsaCrt, 1);
+  b.wait_jobs(kSlotJobTimeout);
+  expect_job(b, holder, kOk, second.sign(message), "job that held the lock during a load");
+  message = third.random_message(b.rng());
+  SlotJob last = place_crt(b, 0, 2, 1, message);
+  run(b, 0, 1, kSlotJobTimeout);
+  expect_job(b, last, kOk, third.sign(message), "job after the load that waited for the lock");
+  check_slots(b, model, "after the locked-slot load");
+}
+
+// a load behind a tenant that keeps naming the slot waits at most one job
+void keys_load_bound(Bench& b) {
+  SlotModel model;
+  b.keys().seed(b.rng()());
+  restart(b, model);
+  RsaCrtKey old_key(b.rng(), 1), new_key(b.rng(), 1);
+  if (load_slot(b, 3, old_key.words(), old_key.secret_words(), "tenant key")) model.loaded(3, kKeyRsaCrt, 1);
+
+  std::vector<uint8_t> message = old_key.random_message(b.rng());
+  SlotJob alone = place_crt(b, 0, 3, 1, message);
+  run(b, 0, 1, kSlotJobTimeout);
+  expect_job(b, alone, kOk, old_key.sign(message), "single tenant job");
+  uint64_t span = alone.job->done ? alone.job->span : 0;
+  b.info("single RSA_PRIVATE_CRT class 1 span %llu", (unsigned long long)span);
+
+  constexpr unsigned kTenantJobs = 6;
+  std::vector<SlotJob> jobs;
+  std::vector<std::vector<uint8_t>> messages;
+  for (unsigned i = 0; i < kTenantJobs; i++) {
+    messages.push_back(old_key.random_message(b.rng()));
+    jobs.push_back(place_crt(b, 0, 3, 1, messages.back()));
+  }
+  b.doorbell(0, kTenantJobs);
+  b.wait_until([&] { return jobs[1].job->fetched; }, kSlotJobTimeout);
+  bool locked = wait_locked(b, 3, jobs[1].job, kSlotJobTimeout);
+  b.check(locked, "SLOT_STATUS[3] never showed the tenant's lock");
+  size_t id = b.keys().load(3, new_key.words(), new_key.secret_words());
+  b.wait_until([&] { return b.keys().loads[id].finished; }, 2 * span + 8 * new_key.words().size() + 400);
+  const KeySource::Load& load = b.keys().loads[id];
+  uint64_t bound = span + load.words.size() + 16;
+  if (b.check(load.finished, "load behind the tenant never finished")) {
+    model.loaded(3, kKeyRsaCrt, 1);
+    b.check(load.done - load.first_offer <= bound, "load behind the tenant took %llu cycles, bound %llu (one job)",
+            (unsigned long long)(load.done - load.first_offer), (unsigned long long)bound);
+    b.info("load behind the tenant took %llu cycles", (unsigned long long)(load.done - load.first_offer));
+  }
+  b.wait_jobs(kTenantJobs * kSlotJobTimeout);
+
+  // each job ran with the old key, failed with KEY_SLOT, or ran with the new key once the load began
+  unsigned with_new = 0;
+  for (unsigned i = 0; i < kTenantJobs; i++) {
+    Job* job = jobs[i].job;
+    if (!b.check(job->done, "tenant job %u did not complete", i)) continue;
+    std::vector<uint8_t> seen = b.get(jobs[i].dst, 64);
+    bool old_result = job->code == kOk && seen == old_key.sign(messages[i]);
+    bool new_result = job->code == kOk && seen == new_key.sign(messages[i]);
+    bool refused = job->code == kKeySlot && seen == zeros(64);
+    with_new += new_result;
+    b.check(old_result || new_result || refused, "tenant job %u posted %s with a result of neither key", i,
+            code_name(job->code));
+    if (old_result || refused)
+      b.check(!load.finished || job->t0 < load.done, "tenant job %u fetched after the load used the old key", i);
+    if (new_result) b.check(load.sent && job->t0 > load.first_accept, "tenant job %u used the new key too early", i);
+  }
+  b.check(with_new > 0, "no tenant job ran with the new key");
+  check_slots(b, model, "after the tenant");
+}
+
+// m1 = p k hides a pair defect that is -1 mod p and 1 mod q; its square has none
+void keys_crt_blinding(Bench& b) {
+  SlotModel model;
+  b.keys().seed(b.rng()());
+  restart(b, model);
+  RsaCrtKey key(b.rng(), 1);
+
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* q_inv = BN_mod_inverse(nullptr, key.q(), key.p(), ctx);
+  BIGNUM* scale = BN_new();
+  BN_set_word(scale, 2);
+  BN_mod_mul(scale, scale, q_inv, key.p(), ctx);
+  BN_sub(scale, key.p(), scale);
+  BIGNUM* defect = BN_new();
+  BN_mul(defect, key.q(), scale, ctx);
+  BN_add_word(defect, 1);
+  BIGNUM* a = BN_new();
+  BN_mod_mul(a, key.a(), defect, key.n(), ctx);
+  BIGNUM* b_value = BN_dup(key.b());
+  RsaCrtKey consistent(b.rng(), 1);
+  key.set_pair(a, b_value);
+
+  std::vector<uint8_t> hidden(64);
+  std::vector<uint8_t> seed(40);
+  for (auto& byte : seed) byte = uint8_t(b.rng()());
+  BIGNUM* k = BN_bin2bn(seed.data(), int(seed.size()), nullptr);
+  BN_mod(k, k, key.q(), ctx);
+  if (BN_is_zero(k)) BN_one(k);
+  BIGNUM* m1 = BN_new();
+  BN_mul(m1, key.p(), k, ctx);
+  BN_bn2binpad(m1, hidden.data(), 64);
+
+  for (unsigned s = 1; s <= 2; s++)
+    if (load_slot(b, uint8_t(s), key.words(), key.secret_words(), "key with a defective pair"))
+      model.loaded(s, kKeyRsaCrt, 1);
+  if (load_slot(b, 0, consistent.words(), consistent.secret_words(), "key with a consistent pair"))
+    model.loaded(0, kKeyRsaCrt, 1);
+
+  // the defect shows on an ordinary message
+  std::vector<uint8_t> plain = key.random_message(b.rng());
+  SlotJob control = place_crt(b, 0, 2, 1, plain);
+  run(b, 0, 1, kSlotJobTimeout);
+  expect_job(b, control, kCheckFailed, {}, "ordinary message with the defective pair");
+
+  // back to back on slot 1: the hidden message passes with the pair, the next jobs need its square
+  std::vector<std::vector<uint8_t>> messages{hidden, key.random_message(b.rng()), key.random_message(b.rng())};
+  std::vector<SlotJob> jobs;
+  for (const auto& message : messages) jobs.push_back(place_crt(b, 0, 1, 1, message));
+  std::vector<uint8_t> first = consistent.random_message(b.rng()), second = consistent.random_message(b.rng());
+  SlotJob base0 = place_crt(b, 0, 0, 1, first);
+  SlotJob base1 = place_crt(b, 0, 0, 1, second);
+  run(b, 0, 5, 5 * kSlotJobTimeout);
+  expect_job(b, jobs[0], kOk, key.sign(hidden), "message p k with the defective pair");
+  expect_job(b, jobs[1], kOk, key.sign(messages[1]), "next job on the slot, refreshed pair expected");
+  expect_job(b, jobs[2], kOk, key.sign(messages[2]), "third job on the slot");
+  expect_job(b, base0, kOk, consistent.sign(first), "consistent pair, first job");
+  expect_job(b, base1, kOk, consistent.sign(second), "consistent pair, second job");
+  check_slots(b, model, "after the blinding jobs");
+
+  for (BIGNUM* value : {q_inv, scale, defect, a, b_value, k, m1}) BN_free(value);
+  BN_CTX_free(ctx);
+}
+
+// reset in mid-traffic with a load half taken, and words offered in the first cycle after reset
+void keys_reset(Bench& b) {
+  SlotModel model;
+  b.keys().seed(b.rng()());
+  b.keys().gap = 0.3;
+  b.entropy().stall = 0.2;
+  restart(b, model, 2);
+  RsaCrtKey held(b.rng(), 1), late(b.rng(), 4), after(b.rng(), 1);
+  if (load_slot(b, 1, held.words(), held.secret_words(), "key before the reset")) model.loaded(1, kKeyRsaCrt, 1);
+  if (load_slot(b, 2, ecc_scalar_words(b.rng(), 1), {}, "scalar before the reset")) model.loaded(2, kKeyEcc, 1);
+
+  for (unsigned round = 0; round < 2; round++) {
+    place_rsa(b, 0, 2, random_rsa(b.rng(), 2));
+    place_crt(b, 1, 1, 1, held.random_message(b.rng()));
+    b.doorbell(0, 1);
+    b.doorbell(1, 1);
+    size_t id = b.keys().load(4, late.words(), late.secret_words());
+    b.wait_until([&] { return b.keys().loads[id].sent > b.keys().loads[id].words.size() / 2; }, 4000);
+    b.check(b.keys().loads[id].sent > 0 && !b.keys().loads[id].finished, "round %u: the load is not half taken",
+            round);
+    b.tick(round * 700);
+
+    // the root of trust restarts its load, so a header is valid in the first cycle after reset
+    b.assert_reset();
+    b.tick(3);
+    b.keys().drop();
+    b.keys().gap = 0;
+    size_t again = b.keys().load(4, after.words(), after.secret_words());
+    b.tick(2);
+    b.release_reset();
+    model.reset();
+    uint64_t first = b.reset_release();
+    size_t entropy_at_release = b.entropy().delivered.size();
+    uint64_t clear_seen = first;
+    size_t entropy_at_clear = entropy_at_release;
+    uint64_t start = b.cycle();
+    while (!(b.read(reg::kStatus) & reg::kStatusZeroized) && b.cycle() - start < 4 * reg::kZeroizeBound) {
+      clear_seen = b.axil().read_accept_cycle;
+      entropy_at_clear = b.entropy().delivered.size();
+    }
+    b.wait_zeroized();
+    const KeySource& keys = b.keys();
+    b.check(keys.ready_in_reset == 0, "round %u: s_key_ready high in reset", round);
+    b.check(!keys.ready_seen || keys.first_ready >= clear_seen,
+            "round %u: s_key_ready high at +%llu after reset, STATUS at +%llu showed ZEROIZED clear", round,
+            (unsigned long long)(keys.first_ready - first), (unsigned long long)(clear_seen - first));
+    b.check(keys.loads[again].first_offer <= first, "round %u: no key word valid in the first cycle after reset",
+            round);
+    b.check(entropy_at_clear == entropy_at_release, "round %u: entropy port took %zu words before ZEROIZED", round,
+            entropy_at_clear - entropy_at_release);
+    b.keys().gap = 0.3;
+    b.wait_until([&] { return b.keys().loads[again].finished; }, 8 * after.words().size() + 400);
+    b.check(b.keys().loads[again].finished, "round %u: load after reset never finished", round);
+    if (b.keys().loads[again].finished) model.loaded(4, kKeyRsaCrt, 1);
+    b.tick(4);
+    check_slots(b, model, "after a reset in mid-load");
+
+    for (unsigned r = 0; r < 2; r++) {
+      b.configure_ring(r, standard_ring(r));
+      b.check(b.enable_ring(r) == kRespOkay, "ring %u enable after reset", r);
+    }
+    std::vector<uint8_t> message = after.random_message(b.rng());
+    SlotJob emptied = place_crt(b, 0, 1, 1, held.random_message(b.rng()));
+    SlotJob loaded = place_crt(b, 0, 4, 1, message);
+    RsaJob plain = place_rsa(b, 1, 1, random_rsa(b.rng(), 1));
+    b.doorbell(1, 1);
+    run(b, 0, 2, 2 * kSlotJobTimeout);
+    expect_job(b, emptied, kKeySlot, {}, "slot loaded before the reset");
+    expect_job(b, loaded, kOk, after.sign(message), "slot loaded in the first cycles after reset");
+    b.check(plain.job->code == kOk, "RSA_PUBLIC after reset posted %s", code_name(plain.job->code));
+    if (load_slot(b, 1, held.words(), held.secret_words(), "key for the next round")) model.loaded(1, kKeyRsaCrt, 1);
+  }
+  b.check_counters();
+}
+
+#ifdef RPK_FAULT_BUILD
+
+std::string plusarg(const char* name, const char* fallback) {
+  std::string match = Verilated::threadContextp()->commandArgsPlusMatch(name);
+  std::string prefix = std::string("+") + name;
+  return match.size() > prefix.size() ? match.substr(prefix.size()) : fallback;
+}
+
+// the bench counts an alarm as an error unless it offers a way to expect one
+template <class B>
+auto expect_alarm(B& bench, int) -> decltype(bench.alarm_expected = true, bool()) {
+  bench.alarm_expected = true;
+  return true;
+}
+template <class B>
+bool expect_alarm(B&, long) {
+  return false;
+}
+
+struct FaultState {
+  uint64_t alarm_cycle = 0;
+  bool alarmed = false;
+  std::set<Job*> rewriting;
+  std::map<Job*, std::set<uint64_t>> zero_after_alarm;
+  uint64_t first_result_beat = 0;
+  Job* watched = nullptr;
+};
+
+// one injection: alarm and cause, FAULT records, zeros, zeroized stores, idle master, no dispatch
+void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizeProbe>& probes, bool drain) {
+  SlotModel model;
+  restart(b, model, 2);
+  b.check_spans = true;
+  if (load_slot(b, 0, ecc_scalar_words(b.rng(), 1), {}, "scalar before the fault")) model.loaded(0, kKeyEcc, 1);
+  RsaCrtKey key(b.rng(), 1);
+  if (load_slot(b, 1, key.words(), key.secret_words(), "key before the fault")) model.loaded(1, kKeyRsaCrt, 1);
+
+  FaultState state;
+  auto previous = b.memory().on_write_beat;
+  struct Restore {
+    AxiMemory& memory;
+    std::function<void(uint64_t, uint64_t, const uint8_t*, uint16_t)> callback;
+    ~Restore() { memory.on_write_beat = callback; }
+  } restore{b.memory(), previous};
+  b.memory().on_write_beat = [&state, previous](uint64_t cycle, uint64_t addr, const uint8_t* data,
+                                                    uint16_t strobe) {
+    Job* watched = state.watched;
+    if (watched && !state.first_result_beat && watched->pred.dst.holds_beat(addr)) state.first_result_beat = cycle;
+    for (Job* job : state.rewriting) {
+      if (!job->pred.dst.holds_beat(addr)) continue;
+      bool clear = std::all_of(data, data + kBeatBytes, [](uint8_t byte) { return byte == 0; });
+      if (clear) state.zero_after_alarm[job].insert(addr);
+      // the destination is written again from its first beat, so the bench sees each beat once
+      auto it = job->dst_count.find(addr);
+      if (it != job->dst_count.end() && it->second > 0) it->second--;
+    }
+    previous(cycle, addr, data, strobe);
+  };
+
+  RsaJob running = place_rsa(b, 0, 4, random_rsa(b.rng(), 4));
+  RsaJob prefetched = place_rsa(b, 0, 4, random_rsa(b.rng(), 4));
+  RsaJob waiting = place_rsa(b, 1, 1, random_rsa(b.rng(), 1));
+  state.watched = running.job;
+  b.doorbell(0, 2);
+  b.wait_until([&] { return running.job->fetched && prefetched.job->fetched; }, 4000);
+  if (drain) {
+    b.wait_until([&] { return state.first_result_beat != 0; }, rsa_timeout(4, 1));
+    b.check(state.first_result_beat != 0, "%s: the running job never drained", point.name.c_str());
+  } else {
+    const JobPrediction& p = running.job->pred;
+    uint64_t target = running.job->t0 + p.fill + p.val + p.seq / 2;
+    if (target > b.cycle()) b.tick(unsigned(target - b.cycle()));
+  }
+  b.doorbell(1, 1);
+
+  Signal target;
+  if (!b.check(target.resolve(point.name), "fault point line %u: '%s' does not resolve in the built model",
+               point.line, point.name.c_str()))
+    return;
+  Signal alarm, cause;
+  b.check(alarm.resolve("alarm") && cause.resolve("alarm_cause"), "alarm pins do not resolve");
+  if (!expect_alarm(b, 0)) b.info("note: the bench has no alarm_expected flag and counts the alarm as an error");
+  std::string error;
+  uint64_t injected = b.cycle();
+  if (!b.check(target.flip(point.bits, &error), "fault point line %u: %s", point.line, error.c_str())) return;
+  b.info("line %u: flipped %s at cycle %llu (%s)", point.line, target.path().c_str(), (unsigned long long)injected,
+         point.description.c_str());
+
+  state.alarmed = b.wait_until([&] { return alarm.low_bits() != 0; }, reg::kZeroizeBound);
+  if (!b.check(state.alarmed, "line %u: no alarm within %u cycles of the flip of %s", point.line, reg::kZeroizeBound,
+               target.path().c_str()))
+    return;
+  state.alarm_cycle = b.cycle();
+  b.info("line %u: alarm %llu cycles after the flip", point.line, (unsigned long long)(state.alarm_cycle - injected));
+  b.check(cause.low_bits() == point.cause, "line %u: alarm_cause 0x%02llx, expected 0x%02x", point.line,
+          (unsigned long long)cause.low_bits(), point.cause);
+  b.check_spans = false;
+  std::vector<Job*> in_flight(b.in_flight().begin(), b.in_flight().end());
+  for (Job* job : in_flight) {
+    job->pred.code = kFault;
+    if (!job->dst_count.empty()) state.rewriting.insert(job);
+  }
+  b.check(in_flight.size() == 2, "line %u: %zu jobs in flight at the alarm, two expected", point.line,
+          in_flight.size());
+
+  // the stores are clear within the zeroization bound of the alarm
+  uint64_t zeroized_by = state.alarm_cycle + reg::kZeroizeBound;
+  if (zeroized_by > b.cycle()) b.tick(unsigned(zeroized_by - b.cycle()));
+  for (const ZeroizeProbe& probe : probes) {
+    Signal store;
+    if (!b.check(store.resolve(probe.name), "zeroize probe line %u: '%s' does not resolve in the built model",
+                 probe.line, probe.name.c_str()))
+      continue;
+    std::string first_set;
+    b.check(store.zero(&first_set), "line %u: %s (%s) not zeroized %u cycles after the alarm: %s", point.line,
+            probe.name.c_str(), probe.description.c_str(), reg::kZeroizeBound, first_set.c_str());
+  }
+  model.zeroized_all();
+  check_slots(b, model, "after the alarm");
+
+  // every job in flight posts FAULT over a zeroed destination, then the master goes idle
+  bool settled = b.wait_until(
+      [&] {
+        return b.in_flight().empty() && b.memory().reads_outstanding() == 0 && b.memory().writes_outstanding() == 0;
+      },
+      rsa_timeout(4, 2));
+  b.check(settled, "line %u: jobs in flight or bursts open long after the alarm", point.line);
+  for (Job* job : in_flight) {
+    b.check(job->done && job->code == kFault, "line %u: ring %u job %u posted %s, FAULT expected", point.line,
+            job->ring, job->k, job->done ? code_name(job->code) : "nothing");
+    std::vector<uint8_t> seen = b.get(job->pred.dst.addr, job->pred.dst.bytes);
+    b.check(seen == zeros(seen.size()), "line %u: ring %u job %u destination not zeros after FAULT", point.line,
+            job->ring, job->k);
+  }
+  for (Job* job : state.rewriting) {
+    unsigned beats = unsigned(job->pred.dst.beats());
+    b.check(state.zero_after_alarm[job].size() == beats,
+            "line %u: draining job rewrote %zu of %u destination beats with zeros after the alarm", point.line,
+            state.zero_after_alarm[job].size(), beats);
+  }
+  b.tick(50);
+  uint8_t resp = 0;
+  uint32_t status = b.read(reg::kStatus, &resp);
+  uint32_t alarm_reg = b.read(reg::kAlarm);
+  b.check((status & (reg::kStatusAlarm | reg::kStatusDmaIdle)) == (reg::kStatusAlarm | reg::kStatusDmaIdle) &&
+              (status >> 8 & 0xff) == point.cause,
+          "line %u: STATUS 0x%08x, ALARM, DMA_IDLE and cause 0x%02x expected", point.line, status, point.cause);
+  b.check(alarm_reg == (1u | point.cause << 8), "line %u: ALARM 0x%08x, expected 0x%08x", point.line, alarm_reg,
+          1u | point.cause << 8);
+
+  // nothing more is dispatched, queued or newly doorbelled
+  place_rsa(b, 0, 1, random_rsa(b.rng(), 1));
+  b.doorbell(0, 1);
+  uint64_t quiet = b.cycle();
+  b.tick(3000);
+  b.check(!waiting.job->fetched, "line %u: ring 1 job fetched after the alarm", point.line);
+  b.check(b.memory().last_request_cycle() < quiet, "line %u: bus request %llu cycles after the master went idle",
+          point.line, (unsigned long long)(b.memory().last_request_cycle() - quiet));
+  b.check(alarm.low_bits() == 1 && cause.low_bits() == point.cause, "line %u: alarm or cause changed before reset",
+          point.line);
+
+  // a reset clears the alarm and the engine works again
+  restart(b, model);
+  b.expect_read(reg::kAlarm, 0, "ALARM after reset");
+  b.check(alarm.low_bits() == 0, "line %u: alarm still high after reset", point.line);
+  RsaJob fresh = place_rsa(b, 0, 1, random_rsa(b.rng(), 1));
+  run(b, 0, 1, rsa_timeout(1, 1));
+  b.check(fresh.job->code == kOk, "line %u: job after reset posted %s", point.line, code_name(fresh.job->code));
+}
+
+bool read_lists(Bench& b, std::vector<FaultPoint>* points, std::vector<ZeroizeProbe>* probes) {
+  std::string error;
+  bool ok = b.check(read_fault_points(plusarg("fault-points=", "dv/tests/cases/fault_points.txt"), points, &error),
+                    "%s", error.c_str());
+  error.clear();
+  ok &= b.check(read_zeroize_probes(plusarg("zeroize-probes=", "dv/tests/cases/zeroize_probes.txt"), probes, &error),
+                "%s", error.c_str());
+  return ok;
+}
+
+void keys_fault(Bench& b) {
+  std::vector<FaultPoint> points;
+  std::vector<ZeroizeProbe> probes;
+  if (!read_lists(b, &points, &probes)) return;
+  for (const FaultPoint& point : points) fault_round(b, point, probes, false);
+}
+
+// the first point of the list while the running job drains its result
+void keys_fault_drain(Bench& b) {
+  std::vector<FaultPoint> points;
+  std::vector<ZeroizeProbe> probes;
+  if (!read_lists(b, &points, &probes)) return;
+  fault_round(b, points.front(), probes, true);
+}
+
+#endif
+
+}  // namespace
+
 const std::vector<TestCase>& key_test_cases() {
-  static const std::vector<TestCase> cases = {};
+  static const std::vector<TestCase> cases = {
+      {"keys-load", nullptr, keys_load},
+      {"keys-zeroize", nullptr, keys_zeroize},
+      {"keys-reload-queued", nullptr, keys_reload_queued},
+      {"keys-load-bound", nullptr, keys_load_bound},
+      {"keys-crt-blinding", nullptr, keys_crt_blinding},
+      {"keys-reset", nullptr, keys_reset},
+#ifdef RPK_FAULT_BUILD
+      {"keys-fault", nullptr, keys_fault},
+      {"keys-fault-drain", nullptr, keys_fault_drain},
+#endif
+  };
   return cases;
 }
 

@@ -1,0 +1,27 @@
+# key port, key slots, zeroization and resets
+TOP_HARNESS += dv/top/keys_slots.cpp
+TOP_CASES   += keys-load keys-zeroize keys-reload-queued keys-load-bound keys-crt-blinding keys-reset
+
+# a second build of the top whose registers the harness can write, for fault injection
+TOP_FAULT_DIR    := $(BUILD)/top-fault
+TOP_FAULT_BIN    := $(TOP_FAULT_DIR)/Vrpk_top
+TOP_FAULT_CASES  := keys-fault keys-fault-drain
+TOP_FAULT_LISTS  := +fault-points=$(ROOT)/dv/tests/cases/fault_points.txt \
+                    +zeroize-probes=$(ROOT)/dv/tests/cases/zeroize_probes.txt
+
+TEST_PREREQS += $(TOP_FAULT_BIN)
+TOP_TESTS    += $(addprefix test-top-,$(TOP_FAULT_CASES))
+
+.PHONY: $(addprefix test-top-,$(TOP_FAULT_CASES))
+
+$(TOP_FAULT_BIN): $(TOP_HARNESS) dv/top/keys_fault.cpp $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKERS) rtl/rpk_defs.vh \
+                  rtl/rpk_top.f rtl/macros.f
+	@mkdir -p $(TOP_FAULT_DIR)
+	$(TOP_SIM) $(TOP_SIMFLAGS) --vpi --public-flat-rw -CFLAGS -DRPK_FAULT_BUILD --Mdir $(TOP_FAULT_DIR)/obj \
+	  -o $(TOP_FAULT_BIN) -f rtl/rpk_top.f -f rtl/macros.f $(TOP_CHECKERS) \
+	  $(addprefix $(ROOT)/,$(TOP_HARNESS) dv/top/keys_fault.cpp) \
+	  >$(TOP_FAULT_DIR)/build.log 2>&1 || { tail -n 40 $(TOP_FAULT_DIR)/build.log; exit 1; }
+
+$(addprefix test-top-,$(TOP_FAULT_CASES)): test-top-%: $(TOP_FAULT_BIN) dv/tests/cases/fault_points.txt \
+                                            dv/tests/cases/zeroize_probes.txt
+	$(TOP_FAULT_BIN) +test=$* $(TOP_RUNFLAGS) $(TOP_FAULT_LISTS)

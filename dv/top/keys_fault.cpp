@@ -1,0 +1,203 @@
+#include "keys_fault.h"
+
+#include <cstdlib>
+#include <fstream>
+#include <sstream>
+
+#include "vpi_user.h"
+
+namespace rpk {
+
+static std::string trim(const std::string& text) {
+  size_t first = text.find_first_not_of(" \t\r");
+  if (first == std::string::npos) return "";
+  size_t last = text.find_last_not_of(" \t\r");
+  return text.substr(first, last - first + 1);
+}
+
+static bool parse_number(const std::string& text, unsigned* value) {
+  if (text.empty()) return false;
+  char* end = nullptr;
+  unsigned long parsed = strtoul(text.c_str(), &end, 0);
+  if (*end != '\0') return false;
+  *value = unsigned(parsed);
+  return true;
+}
+
+// name, bits (comma-separated), cause, description
+bool read_fault_points(const std::string& path, std::vector<FaultPoint>* points, std::string* error) {
+  std::ifstream file(path);
+  if (!file) {
+    *error = "cannot open " + path;
+    return false;
+  }
+  std::string text;
+  unsigned line = 0;
+  while (std::getline(file, text)) {
+    line++;
+    text = trim(text.substr(0, text.find('#')));
+    if (text.empty()) continue;
+    std::istringstream fields(text);
+    FaultPoint point;
+    point.line = line;
+    std::string bits, cause;
+    if (!(fields >> point.name >> bits >> cause)) {
+      *error = path + ":" + std::to_string(line) + ": expected a name, bits and a cause";
+      return false;
+    }
+    std::getline(fields, point.description);
+    point.description = trim(point.description);
+    std::istringstream list(bits);
+    std::string bit;
+    while (std::getline(list, bit, ',')) {
+      unsigned value = 0;
+      if (!parse_number(bit, &value)) {
+        *error = path + ":" + std::to_string(line) + ": bit '" + bit + "' is not a number";
+        return false;
+      }
+      point.bits.push_back(value);
+    }
+    if (point.bits.empty() || !parse_number(cause, &point.cause) || point.cause == 0 || point.cause > 0xff) {
+      *error = path + ":" + std::to_string(line) + ": bad bits or cause";
+      return false;
+    }
+    points->push_back(point);
+  }
+  if (points->empty()) {
+    *error = path + " lists no fault point";
+    return false;
+  }
+  return true;
+}
+
+bool read_zeroize_probes(const std::string& path, std::vector<ZeroizeProbe>* probes, std::string* error) {
+  std::ifstream file(path);
+  if (!file) {
+    *error = "cannot open " + path;
+    return false;
+  }
+  std::string text;
+  unsigned line = 0;
+  while (std::getline(file, text)) {
+    line++;
+    text = trim(text.substr(0, text.find('#')));
+    if (text.empty()) continue;
+    std::istringstream fields(text);
+    ZeroizeProbe probe;
+    probe.line = line;
+    fields >> probe.name;
+    std::getline(fields, probe.description);
+    probe.description = trim(probe.description);
+    probes->push_back(probe);
+  }
+  if (probes->empty()) {
+    *error = path + " lists no probe";
+    return false;
+  }
+  return true;
+}
+
+bool Signal::resolve(const std::string& name) {
+  handle_ = nullptr;
+  for (const std::string& prefix : {std::string("TOP.rpk_top."), std::string("TOP."), std::string()}) {
+    std::string full = prefix + name;
+    vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(full.c_str()), nullptr);
+    if (!handle) continue;
+    handle_ = handle;
+    path_ = full;
+    return true;
+  }
+  return false;
+}
+
+static bool is_memory(vpiHandle handle) {
+  PLI_INT32 type = vpi_get(vpiType, handle);
+  return type == vpiRegArray || type == vpiMemory || type == vpiNetArray;
+}
+
+static std::string binary(vpiHandle handle) {
+  s_vpi_value value;
+  value.format = vpiBinStrVal;
+  vpi_get_value(handle, &value);
+  return value.value.str ? std::string(value.value.str) : std::string();
+}
+
+unsigned Signal::width() const {
+  if (!handle_ || is_memory(vpiHandle(handle_))) return 0;
+  return unsigned(binary(vpiHandle(handle_)).size());
+}
+
+bool Signal::flip(const std::vector<unsigned>& bits, std::string* error) {
+  vpiHandle handle = vpiHandle(handle_);
+  if (!handle) {
+    *error = "not resolved";
+    return false;
+  }
+  if (is_memory(handle)) {
+    *error = path_ + " is a memory, name one word with an index";
+    return false;
+  }
+  std::string value = binary(handle);
+  for (unsigned bit : bits) {
+    if (bit >= value.size()) {
+      *error = path_ + " has " + std::to_string(value.size()) + " bits, bit " + std::to_string(bit) + " asked";
+      return false;
+    }
+    char& c = value[value.size() - 1 - bit];
+    c = c == '1' ? '0' : '1';
+  }
+  s_vpi_value put;
+  put.format = vpiBinStrVal;
+  put.value.str = const_cast<PLI_BYTE8*>(value.c_str());
+  vpi_put_value(handle, &put, nullptr, vpiNoDelay);
+  if (binary(handle) != value) {
+    *error = path_ + " did not take the written value";
+    return false;
+  }
+  return true;
+}
+
+bool Signal::zero(std::string* first_set) const {
+  vpiHandle handle = vpiHandle(handle_);
+  if (!handle) {
+    *first_set = "not resolved";
+    return false;
+  }
+  if (!is_memory(handle)) {
+    std::string value = binary(handle);
+    if (value.find_first_not_of('0') == std::string::npos) return true;
+    *first_set = path_ + " = " + value;
+    return false;
+  }
+  vpiHandle words = vpi_iterate(vpiReg, handle);
+  if (!words) {
+    *first_set = path_ + ": words cannot be listed";
+    return false;
+  }
+  bool clear = true;
+  unsigned index = 0;
+  while (vpiHandle word = vpi_scan(words)) {
+    std::string value = binary(word);
+    if (clear && value.find_first_not_of('0') != std::string::npos) {
+      *first_set = path_ + " word " + std::to_string(index) + " = " + value;
+      clear = false;
+    }
+    index++;
+  }
+  if (index == 0) {
+    *first_set = path_ + " has no words";
+    return false;
+  }
+  return clear;
+}
+
+uint64_t Signal::low_bits() const {
+  if (!handle_) return 0;
+  std::string value = binary(vpiHandle(handle_));
+  uint64_t out = 0;
+  size_t start = value.size() > 64 ? value.size() - 64 : 0;
+  for (size_t i = start; i < value.size(); i++) out = out << 1 | (value[i] == '1');
+  return out;
+}
+
+}  // namespace rpk

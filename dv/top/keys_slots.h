@@ -1,0 +1,110 @@
+#pragma once
+
+#include <openssl/bn.h>
+
+#include <cstdint>
+#include <random>
+#include <vector>
+
+namespace rpk {
+
+constexpr unsigned kSlots = 8;
+constexpr uint8_t kKeyRsaCrt = 1;
+constexpr uint8_t kKeyEcc = 2;
+
+namespace slot_bits {
+constexpr uint32_t kValid = 1u << 0;
+constexpr uint32_t kError = 1u << 1;
+constexpr uint32_t kLoading = 1u << 2;
+constexpr uint32_t kLocked = 1u << 3;
+}  // namespace slot_bits
+
+// RSA CRT key of class L with its blinding pair (A, B) = (r^e, r^-1) mod N
+class RsaCrtKey {
+ public:
+  RsaCrtKey(std::mt19937_64& rng, unsigned cls, uint64_t e = 65537);
+  RsaCrtKey(const RsaCrtKey&) = delete;
+  RsaCrtKey& operator=(const RsaCrtKey&) = delete;
+  ~RsaCrtKey();
+
+  unsigned cls() const { return cls_; }
+  const BIGNUM* n() const { return n_; }
+  const BIGNUM* p() const { return p_; }
+  const BIGNUM* q() const { return q_; }
+  uint64_t e() const { return e_; }
+
+  // sets the pair from r, or from A and B directly
+  void set_pair(const BIGNUM* r);
+  void set_pair(const BIGNUM* a, const BIGNUM* b);
+  const BIGNUM* a() const { return a_; }
+  const BIGNUM* b() const { return b_; }
+
+  // header and fields p, q, d_p, d_q, q_inv, N, e, A_M, B_M, least significant word first
+  std::vector<uint64_t> words() const;
+  std::vector<bool> secret_words() const;
+
+  // m^d mod N, big-endian in 64L bytes
+  std::vector<uint8_t> sign(const std::vector<uint8_t>& message) const;
+  std::vector<uint8_t> random_message(std::mt19937_64& rng) const;
+
+ private:
+  unsigned cls_;
+  uint64_t e_;
+  BIGNUM* p_ = nullptr;
+  BIGNUM* q_ = nullptr;
+  BIGNUM* n_ = nullptr;
+  BIGNUM* d_ = nullptr;
+  BIGNUM* dp_ = nullptr;
+  BIGNUM* dq_ = nullptr;
+  BIGNUM* qinv_ = nullptr;
+  BIGNUM* a_ = nullptr;
+  BIGNUM* b_ = nullptr;
+};
+
+// field bits of curves 1 to 4 and the scalar's word count
+unsigned curve_bits(uint8_t curve);
+unsigned scalar_words(uint8_t curve);
+std::vector<uint64_t> ecc_scalar_words(std::mt19937_64& rng, uint8_t curve);
+
+uint64_t key_header(uint8_t type, uint8_t cls);
+std::vector<uint64_t> bn_words(const BIGNUM* value, unsigned words);
+
+// SLOT_STATUS predicted from the loads, zeroizes and resets the test has made
+class SlotModel {
+ public:
+  struct Slot {
+    bool valid = false;
+    bool error = false;
+    uint8_t type = 0;
+    uint8_t cls = 0;
+    uint16_t generation = 0;
+  };
+
+  Slot slot[kSlots];
+
+  void reset() {
+    for (Slot& s : slot) s = Slot{};
+  }
+  void loaded(unsigned s, uint8_t type, uint8_t cls) {
+    slot[s].valid = true;
+    slot[s].error = false;
+    slot[s].type = type;
+    slot[s].cls = cls;
+    slot[s].generation++;
+  }
+  void failed(unsigned s) {
+    slot[s].valid = false;
+    slot[s].error = true;
+    slot[s].generation++;
+  }
+  void zeroized(unsigned s) { slot[s].valid = false; }
+  void zeroized_all() {
+    for (Slot& s : slot) s.valid = false;
+  }
+
+  // the bits a register read must match, and their values
+  uint32_t mask(unsigned s) const;
+  uint32_t status(unsigned s) const;
+};
+
+}  // namespace rpk
