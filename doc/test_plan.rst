@@ -104,6 +104,74 @@ Fixed-versus-random Welch t-test over       abs(t) below 4.5 at every index
 2,000 RSA-512 private operations
 =========================================== ==================================
 
+Key store, zeroization and faults
+---------------------------------
+
+The key tests load slots over the key port with a loader model that offers
+one load at a time, word by word, with random gaps between words, and holds
+each word until it is taken. Key material comes from OpenSSL: RSA CRT keys
+with p and q of 256L bits, blinding pairs in the Montgomery domain, and
+scalars below the group order. A slot job's code and destination are checked
+against OpenSSL in the test itself, apart from the model's prediction, and
+SLOT_STATUS is read back after every load, zeroize and reset. The loader
+records when ``s_key_ready`` rises, and every test checks that it stays low in
+reset and until STATUS shows ZEROIZED. Every offered key word except the
+header, N and e joins the bus scan.
+
+=================== ==========================================================
+Target              Cover points
+=================== ==========================================================
+keys-load           RSA CRT at classes 1 to 8 and scalars of curves 1 to 4,
+                    loading bit during a load, one word short and one word
+                    long, a good load after an error, slot jobs on a loaded,
+                    an errored and a wrong-type slot, ECDH P-256 and X25519
+                    with loaded scalars
+keys-zeroize        One slot, no slot, two slots and every slot, a reload,
+                    zeroize between decode and key copy (KEY_SLOT), zeroize
+                    after the copy (the job passes, the slot stays empty)
+keys-reload-queued  Reload of a slot while a decoded job naming it waits
+                    (KEY_SLOT), a load for a locked slot taking no word while
+                    SLOT_STATUS shows it locked, later jobs on the new keys
+keys-load-bound     A load behind six queued jobs on its slot completes within
+                    one job's span, each job runs on the old key, fails with
+                    KEY_SLOT or runs on the new key, consistent with its fetch
+keys-crt-blinding   Back-to-back RSA_PRIVATE_CRT jobs on one slot use
+                    different blinding pairs (see below)
+keys-reset          Reset with a load half taken and jobs on two rings, a key
+                    word and a DRBG word valid in the first cycle after reset,
+                    no word taken before ZEROIZED, every slot empty after
+                    reset, twice
+keys-fault          One injection per line of ``dv/tests/cases/fault_points.txt``
+                    while a job is in its sequencer and another is prefetched
+keys-fault-drain    The first fault point while the running job drains
+=================== ==========================================================
+
+The blinding pair is observed through results. Two slots are loaded with a
+key whose pair carries a defect, A multiplied by a value that is -1 mod p and
+1 mod q. On an ordinary message the defect reaches the signature, and that
+job must fail with CHECK_FAILED. The message p k is 0 mod p, which hides the
+defect, so the first job on the other slot must pass. The square of the pair
+has no defect, so the next job, on an ordinary message, passes only if it
+received the refreshed pair. A slot with a consistent pair runs two jobs as a
+baseline.
+
+Fault injection uses a second build of the top, ``$(BUILD)/top-fault``, in
+which every signal is public. The harness inverts the listed bits of a
+register through the simulator's VPI, which changes the model's state and
+leaves the RTL as it is. A round then checks:
+
+* the alarm rises within 2,100 cycles of the flip, with the listed cause on
+  ``alarm_cause``, in ALARM and in STATUS, and holds until reset,
+* every store in ``dv/tests/cases/zeroize_probes.txt`` reads zero 2,100
+  cycles after the alarm, and every slot reads empty,
+* both jobs in flight post FAULT with zeros over their destinations, and a
+  job that was draining rewrites its whole destination with zeros,
+* the master then goes idle with DMA_IDLE set, no descriptor is fetched
+  after the alarm, and a reset brings the engine back.
+
+A list entry whose name does not resolve in the built model fails the run.
+Entries named ``?`` are causes whose registers the design has not yet named.
+
 Mutants
 -------
 
