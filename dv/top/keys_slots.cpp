@@ -149,6 +149,44 @@ std::vector<uint8_t> RsaCrtKey::sign(const std::vector<uint8_t>& message) const 
   return out;
 }
 
+bool RsaCrtKey::blinded_sign(const std::vector<uint8_t>& message, std::vector<uint8_t>* signature) const {
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* m = BN_bin2bn(message.data(), int(message.size()), nullptr);
+  BIGNUM* blinded = BN_new();
+  BIGNUM* sp = BN_new();
+  BIGNUM* sq = BN_new();
+  BIGNUM* h = BN_new();
+  BIGNUM* s = BN_new();
+  BIGNUM* check = BN_new();
+  BIGNUM* exponent = BN_new();
+  BN_set_word(exponent, e_);
+
+  // Garner recombination, s' = s_q + q (q_inv (s_p - s_q) mod p)
+  BN_mod_mul(blinded, m, a_, n_, ctx);
+  BN_mod_exp(sp, blinded, dp_, p_, ctx);
+  BN_mod_exp(sq, blinded, dq_, q_, ctx);
+  BN_mod_sub(h, sp, sq, p_, ctx);
+  BN_mod_mul(h, h, qinv_, p_, ctx);
+  BN_mul(s, h, q_, ctx);
+  BN_add(s, s, sq);
+  BN_mod_mul(s, s, b_, n_, ctx);
+  BN_mod_exp(check, s, exponent, n_, ctx);
+  bool passed = BN_cmp(check, m) == 0;
+
+  signature->assign(64 * cls_, 0);
+  BN_bn2binpad(s, signature->data(), int(signature->size()));
+  for (BIGNUM* value : {m, blinded, sp, sq, h, s, check, exponent}) BN_clear_free(value);
+  BN_CTX_free(ctx);
+  return passed;
+}
+
+void RsaCrtKey::square_pair() {
+  BN_CTX* ctx = BN_CTX_new();
+  BN_mod_sqr(a_, a_, n_, ctx);
+  BN_mod_sqr(b_, b_, n_, ctx);
+  BN_CTX_free(ctx);
+}
+
 std::vector<uint8_t> RsaCrtKey::random_message(std::mt19937_64& rng) const {
   BN_CTX* ctx = BN_CTX_new();
   std::vector<uint8_t> bytes(64 * cls_);

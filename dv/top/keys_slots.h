@@ -45,6 +45,9 @@ class RsaCrtKey {
 
   // m^d mod N, big-endian in 64L bytes
   std::vector<uint8_t> sign(const std::vector<uint8_t>& message) const;
+  // m A through d_p and d_q, times B, then s^e against m; false when that check fails
+  bool blinded_sign(const std::vector<uint8_t>& message, std::vector<uint8_t>* signature) const;
+  void square_pair();
   std::vector<uint8_t> random_message(std::mt19937_64& rng) const;
 
  private:

@@ -514,14 +514,25 @@ void keys_crt_blinding(Bench& b) {
   BN_mul(m1, key.p(), k, ctx);
   BN_bn2binpad(m1, hidden.data(), 64);
 
+  // the premise, on a software CRT with the same pair
+  std::vector<uint8_t> plain = key.random_message(b.rng());
+  std::vector<uint8_t> signature;
+  b.check(!key.blinded_sign(plain, &signature), "reference: the defective pair passes an ordinary message");
+  b.check(key.blinded_sign(hidden, &signature) && signature == key.sign(hidden),
+          "reference: the defective pair does not pass the message p k");
+  std::vector<uint64_t> words = key.words();
+  key.square_pair();
+  b.check(key.blinded_sign(plain, &signature) && signature == key.sign(plain),
+          "reference: the squared pair does not pass an ordinary message");
+  key.set_pair(a, b_value);
+
   for (unsigned s = 1; s <= 2; s++)
-    if (load_slot(b, uint8_t(s), key.words(), key.secret_words(), "key with a defective pair"))
+    if (load_slot(b, uint8_t(s), words, key.secret_words(), "key with a defective pair"))
       model.loaded(s, kKeyRsaCrt, 1);
   if (load_slot(b, 0, consistent.words(), consistent.secret_words(), "key with a consistent pair"))
     model.loaded(0, kKeyRsaCrt, 1);
 
   // the defect shows on an ordinary message
-  std::vector<uint8_t> plain = key.random_message(b.rng());
   SlotJob control = place_crt(b, 0, 2, 1, plain);
   run(b, 0, 1, kSlotJobTimeout);
   expect_job(b, control, kCheckFailed, {}, "ordinary message with the defective pair");
@@ -572,6 +583,7 @@ void keys_reset(Bench& b) {
     b.tick(3);
     b.keys().drop();
     b.keys().gap = 0;
+    b.entropy().stall = 0;
     size_t again = b.keys().load(4, after.words(), after.secret_words());
     b.tick(2);
     b.release_reset();
@@ -596,6 +608,7 @@ void keys_reset(Bench& b) {
     b.check(entropy_at_clear == entropy_at_release, "round %u: entropy port took %zu words before ZEROIZED", round,
             entropy_at_clear - entropy_at_release);
     b.keys().gap = 0.3;
+    b.entropy().stall = 0.2;
     b.wait_until([&] { return b.keys().loads[again].finished; }, 8 * after.words().size() + 400);
     b.check(b.keys().loads[again].finished, "round %u: load after reset never finished", round);
     if (b.keys().loads[again].finished) model.loaded(4, kKeyRsaCrt, 1);
