@@ -233,8 +233,8 @@ std::vector<uint64_t> ecc_scalar_words(std::mt19937_64& rng, uint8_t curve) {
 }
 
 uint32_t SlotModel::mask(unsigned s) const {
-  // type and class of a slot without a key are not defined
-  return slot[s].valid ? 0xffffffffu : 0xffff000fu;
+  // type and class after a failed load are not defined
+  return slot[s].known ? 0xffffffffu : 0xffff000fu;
 }
 
 uint32_t SlotModel::status(unsigned s) const {

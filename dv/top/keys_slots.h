@@ -78,6 +78,7 @@ class SlotModel {
   struct Slot {
     bool valid = false;
     bool error = false;
+    bool known = true;
     uint8_t type = 0;
     uint8_t cls = 0;
     uint16_t generation = 0;
@@ -89,20 +90,29 @@ class SlotModel {
     for (Slot& s : slot) s = Slot{};
   }
   void loaded(unsigned s, uint8_t type, uint8_t cls) {
-    slot[s].valid = true;
-    slot[s].error = false;
-    slot[s].type = type;
-    slot[s].cls = cls;
-    slot[s].generation++;
+    Slot& k = slot[s];
+    k.valid = true;
+    k.error = false;
+    k.known = true;
+    k.type = type;
+    k.cls = cls;
+    k.generation++;
   }
-  void failed(unsigned s) {
-    slot[s].valid = false;
-    slot[s].error = true;
-    slot[s].generation++;
+  void failed(unsigned s, unsigned headers = 1) {
+    Slot& k = slot[s];
+    k.valid = false;
+    k.error = true;
+    k.known = false;
+    k.generation = uint16_t(k.generation + headers);
   }
-  void zeroized(unsigned s) { slot[s].valid = false; }
+  void zeroized(unsigned s) {
+    Slot& k = slot[s];
+    uint16_t generation = k.generation;
+    k = Slot{};
+    k.generation = uint16_t(generation + 1);
+  }
   void zeroized_all() {
-    for (Slot& s : slot) s.valid = false;
+    for (unsigned s = 0; s < kSlots; s++) zeroized(s);
   }
 
   // the bits a register read must match, and their values

@@ -65,22 +65,40 @@ void restart(Bench& b, SlotModel& model, unsigned rings = 1) {
   }
 }
 
+// the erase before a load's first key field holds ready low for 512 cycles or more, taken as at most the
+// zeroization bound; jobs' key commands add windows of up to 294 cycles
+constexpr uint64_t kEraseBound = reg::kZeroizeBound;
+constexpr uint64_t kKeyCommandCycles = 294;
+
+uint64_t load_timeout(size_t words) { return 8 * words + kEraseBound + 4 * kKeyCommandCycles; }
+
+// word count of a well-formed load with this header, 0 for a header the key store refuses
+size_t load_words(uint64_t header) {
+  uint8_t type = uint8_t(header), cls = uint8_t(header >> 8);
+  if (type == kKeyRsaCrt && cls >= 1 && cls <= 8) return 44 * cls + 2;
+  if (type == kKeyEcc && cls >= 1 && cls <= 4) return 1 + scalar_words(cls);
+  return 0;
+}
+
 // offers a load and reads its slot's status until the last word is taken
 bool load_slot(Bench& b, uint8_t slot, const std::vector<uint64_t>& words, const std::vector<bool>& secret,
                const char* what) {
   size_t id = b.keys().load(slot, words, secret);
+  bool good = load_words(words[0]) == words.size();
+  uint32_t fields = uint32_t(words[0] & 0xff) << 4 | uint32_t(words[0] >> 8 & 0xff) << 8;
   uint64_t start = b.cycle();
-  uint64_t timeout = 8 * words.size() + 400;
+  uint64_t timeout = load_timeout(words.size());
   bool loading_seen = false;
   while (!b.keys().loads[id].finished && b.cycle() - start < timeout) {
     uint32_t value = b.read(slot_status_reg(slot));
     const KeySource::Load& load = b.keys().loads[id];
     uint64_t accept = b.axil().read_accept_cycle;
     bool running = load.sent > 0 && load.first_accept + 2 < accept && !load.finished;
-    if (running) {
+    if (running && good) {
       loading_seen = true;
-      b.check((value & (slot_bits::kLoading | slot_bits::kValid)) == slot_bits::kLoading,
-              "%s: SLOT_STATUS[%u] 0x%08x during the load, loading set and valid clear expected", what, slot, value);
+      b.check((value & 0xfff7) == (slot_bits::kLoading | fields),
+              "%s: SLOT_STATUS[%u] 0x%08x during the load, LOADING with type and class 0x%03x expected", what, slot,
+              value, fields);
     }
   }
   const KeySource::Load& load = b.keys().loads[id];
@@ -89,9 +107,8 @@ bool load_slot(Bench& b, uint8_t slot, const std::vector<uint64_t>& words, const
     b.keys().drop();
     return false;
   }
-  if (words.size() > 24)
-    b.check(loading_seen, "%s: no SLOT_STATUS read fell inside the %zu-word load", what, words.size());
-  b.tick(4);
+  if (good) b.check(loading_seen, "%s: no SLOT_STATUS read fell inside the load", what);
+  b.tick(2);
   return true;
 }
 
@@ -276,9 +293,26 @@ void keys_load(Bench& b) {
   if (load_slot(b, 6, words, secret, "RSA class 1 one word long")) model.failed(6);
   check_slots(b, model, "RSA class 1 one word long");
 
+  // unknown type, class or curve out of range
+  const struct {
+    uint64_t header;
+    const char* what;
+  } refused[] = {{key_header(3, 1), "type 3"},         {key_header(0, 1), "type 0"},
+                 {key_header(kKeyRsaCrt, 0), "RSA class 0"}, {key_header(kKeyRsaCrt, 9), "RSA class 9"},
+                 {key_header(kKeyEcc, 0), "ECC curve 0"},    {key_header(kKeyEcc, 5), "ECC curve 5"}};
+  for (const auto& header : refused) {
+    words = {header.header};
+    for (unsigned i = 0; i < 4; i++) words.push_back(b.rng()());
+    if (load_slot(b, 7, words, {}, header.what)) model.failed(7);
+    check_slots(b, model, header.what);
+  }
+
   // a good load clears the error
   if (load_slot(b, 6, key.words(), key.secret_words(), "RSA class 1 after an error")) model.loaded(6, kKeyRsaCrt, 1);
   check_slots(b, model, "RSA class 1 after an error");
+  if (load_slot(b, 7, rsa[1]->words(), rsa[1]->secret_words(), "RSA class 2 after a refused header"))
+    model.loaded(7, kKeyRsaCrt, 2);
+  check_slots(b, model, "RSA class 2 after a refused header");
 
   // jobs: the class 1 key, an errored slot, a slot of the wrong type, ECDH and X25519 with loaded scalars
   std::vector<uint8_t> message = key.random_message(b.rng());
@@ -290,12 +324,18 @@ void keys_load(Bench& b) {
   EcdhCase curve25519 = x25519_case(b.rng(), std::vector<uint64_t>(scalars[4].begin() + 1, scalars[4].end()));
   b.check(!curve25519.result.empty(), "OpenSSL X25519 derive failed");
   SlotJob x25519 = place_slot_job(b, 0, kOpX25519, 4, 3, curve25519.input, 32);
-  run(b, 0, 5, 5 * kSlotJobTimeout);
+  SlotJob other_class = place_crt(b, 0, 7, 1, key.random_message(b.rng()));
+  std::vector<uint8_t> modulus(64);
+  BN_bn2binpad(key.n(), modulus.data(), 64);
+  SlotJob too_large = place_crt(b, 0, 6, 1, modulus);
+  run(b, 0, 7, 7 * kSlotJobTimeout);
   expect_job(b, good, kOk, key.sign(message), "RSA_PRIVATE_CRT on a loaded class 1 slot");
   expect_job(b, empty, kKeySlot, {}, "RSA_PRIVATE_CRT on a slot left empty by a short load");
   expect_job(b, wrong_type, kKeySlot, {}, "RSA_PRIVATE_CRT on a P-256 slot");
   expect_job(b, ecdh, kOk, p256.result, "ECDH P-256 with the slot 0 scalar");
   expect_job(b, x25519, kOk, curve25519.result, "X25519 with the slot 3 scalar");
+  expect_job(b, other_class, kKeySlot, {}, "class 1 job on a class 2 slot");
+  expect_job(b, too_large, kBadOperand, {}, "message N on a loaded slot");
   check_slots(b, model, "after the jobs");
 }
 
@@ -368,6 +408,30 @@ void keys_zeroize(Bench& b) {
   SlotJob after = place_crt(b, 0, 5, 1, fresh.random_message(b.rng()));
   run(b, 0, 1, kSlotJobTimeout);
   expect_job(b, after, kKeySlot, {}, "job after a zeroize that dropped the write-back");
+
+  // a zeroize of the slot being loaded discards the load, which ends with ERROR
+  RsaCrtKey wide(b.rng(), 2);
+  size_t id = b.keys().load(6, wide.words(), wide.secret_words());
+  bool midway = b.wait_until([&] { return b.keys().loads[id].sent > wide.words().size() / 3; },
+                             load_timeout(wide.words().size()));
+  b.check(midway, "the class 2 load of slot 6 never got a third of its words in");
+  b.expect_write(reg::kSlotZeroize, 1u << 6, kRespOkay, "SLOT_ZEROIZE slot 6 during its load");
+  b.check(!b.keys().loads[id].finished, "the class 2 load ended before the zeroize");
+  model.zeroized(6);
+  b.wait_until([&] { return b.keys().loads[id].finished; }, load_timeout(wide.words().size()));
+  if (b.check(b.keys().loads[id].finished, "the discarded load of slot 6 never ended")) model.failed(6);
+  b.tick(2);
+  check_slots(b, model, "slot 6 zeroized during its load");
+
+  // an engine abort zeroizes every slot
+  if (load_slot(b, 4, fresh.words(), fresh.secret_words(), "slot 4 before the engine abort"))
+    model.loaded(4, kKeyRsaCrt, 1);
+  b.engine_abort();
+  model.zeroized_all();
+  bool settled = b.wait_until([&] { return !(b.read(reg::kStatus) & reg::kStatusAborting); }, 20000);
+  b.check(settled, "ABORTING did not clear");
+  b.engine_abort_settled();
+  check_slots(b, model, "after an engine abort");
 }
 
 // a reload while a decoded job waits fails that job, a load for a locked slot waits for the lock
@@ -403,7 +467,7 @@ void keys_reload_queued(Bench& b) {
   b.check(locked, "SLOT_STATUS[2] never showed the slot locked by its job");
   size_t id = b.keys().load(2, third.words(), third.secret_words());
   uint64_t start = b.cycle();
-  uint64_t limit = 8 * third.words().size() + 400;
+  uint64_t limit = load_timeout(third.words().size());
   while (!b.keys().loads[id].finished && b.cycle() - start < 2 * kSlotJobTimeout &&
          !(holder.job->done && b.cycle() > holder.job->cpl_valid + limit)) {
     uint32_t value = read_slot(b, 2);
@@ -451,9 +515,10 @@ void keys_load_bound(Bench& b) {
   bool locked = wait_locked(b, 3, jobs[1].job, kSlotJobTimeout);
   b.check(locked, "SLOT_STATUS[3] never showed the tenant's lock");
   size_t id = b.keys().load(3, new_key.words(), new_key.secret_words());
-  b.wait_until([&] { return b.keys().loads[id].finished; }, 2 * span + 8 * new_key.words().size() + 400);
+  b.wait_until([&] { return b.keys().loads[id].finished; }, 2 * span + load_timeout(new_key.words().size()));
   const KeySource::Load& load = b.keys().loads[id];
-  uint64_t bound = span + load.words.size() + 16;
+  // one job's lock, the erase, one cycle a word and two key commands of later jobs
+  uint64_t bound = span + kEraseBound + load.words.size() + 2 * kKeyCommandCycles;
   if (b.check(load.finished, "load behind the tenant never finished")) {
     model.loaded(3, kKeyRsaCrt, 1);
     b.check(load.done - load.first_offer <= bound, "load behind the tenant took %llu cycles, bound %llu (one job)",
@@ -609,7 +674,7 @@ void keys_reset(Bench& b) {
             entropy_at_clear - entropy_at_release);
     b.keys().gap = 0.3;
     b.entropy().stall = 0.2;
-    b.wait_until([&] { return b.keys().loads[again].finished; }, 8 * after.words().size() + 400);
+    b.wait_until([&] { return b.keys().loads[again].finished; }, load_timeout(after.words().size()));
     b.check(b.keys().loads[again].finished, "round %u: load after reset never finished", round);
     if (b.keys().loads[again].finished) model.loaded(4, kKeyRsaCrt, 1);
     b.tick(4);
