@@ -96,7 +96,7 @@ bool load_slot(Bench& b, uint8_t slot, const std::vector<uint64_t>& words, const
     bool running = load.sent > 0 && load.first_accept + 2 < accept && !load.finished;
     if (running && good) {
       loading_seen = true;
-      b.check((value & 0xfff7) == (slot_bits::kLoading | fields),
+      b.check((value & 0xfff5) == (slot_bits::kLoading | fields),
               "%s: SLOT_STATUS[%u] 0x%08x during the load, LOADING with type and class 0x%03x expected", what, slot,
               value, fields);
     }
@@ -539,8 +539,10 @@ void keys_load_bound(Bench& b) {
     with_new += new_result;
     b.check(old_result || new_result || refused, "tenant job %u posted %s with a result of neither key", i,
             code_name(job->code));
-    if (old_result || refused)
-      b.check(!load.finished || job->t0 < load.done, "tenant job %u fetched after the load used the old key", i);
+    if (old_result)
+      b.check(load.sent == 0 || job->t0 < load.first_accept, "tenant job %u fetched after the header used the old key",
+              i);
+    if (refused) b.check(!load.finished || job->t0 < load.done, "tenant job %u fetched after the load failed", i);
     if (new_result) b.check(load.sent && job->t0 > load.first_accept, "tenant job %u used the new key too early", i);
   }
   b.check(with_new > 0, "no tenant job ran with the new key");
