@@ -127,6 +127,34 @@ std::vector<uint64_t> RsaCrtKey::words() const {
   return out;
 }
 
+std::vector<uint8_t> RsaCrtKey::inline_block() const {
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* r = BN_new();
+  BN_set_bit(r, int(512 * cls_));
+  BIGNUM* a_m = BN_new();
+  BIGNUM* b_m = BN_new();
+  BN_mod_mul(a_m, a_, r, n_, ctx);
+  BN_mod_mul(b_m, b_, r, n_, ctx);
+  BIGNUM* e = BN_new();
+  BN_set_word(e, e_);
+
+  std::vector<uint8_t> block;
+  auto add = [&block](const BIGNUM* value, size_t bytes) {
+    std::vector<uint8_t> field(bytes);
+    BN_bn2binpad(value, field.data(), int(bytes));
+    block.insert(block.end(), field.begin(), field.end());
+  };
+  for (const BIGNUM* half : {p_, q_, dp_, dq_, qinv_}) add(half, 32 * cls_);
+  add(n_, 64 * cls_);
+  add(e, 16);
+  add(a_m, 64 * cls_);
+  add(b_m, 64 * cls_);
+
+  for (BIGNUM* value : {r, a_m, b_m, e}) BN_clear_free(value);
+  BN_CTX_free(ctx);
+  return block;
+}
+
 // N and e are public, the header is not a key word
 std::vector<bool> RsaCrtKey::secret_words() const {
   std::vector<bool> secret(1 + 5 * 4 * cls_, true);

@@ -41,6 +41,8 @@ class RsaCrtKey {
 
   // header and fields p, q, d_p, d_q, q_inv, N, e, A_M, B_M, least significant word first
   std::vector<uint64_t> words() const;
+  // the same fields as an inline key block, big-endian, e in 16 bytes
+  std::vector<uint8_t> inline_block() const;
   std::vector<bool> secret_words() const;
 
   // m^d mod N, big-endian in 64L bytes
@@ -82,15 +84,27 @@ class SlotModel {
     uint8_t type = 0;
     uint8_t cls = 0;
     uint16_t generation = 0;
+    std::vector<uint8_t> block;
   };
 
   Slot slot[kSlots];
+  // set on every change, for a copy of the slots kept elsewhere
+  bool dirty[kSlots] = {true, true, true, true, true, true, true, true};
 
   void reset() {
-    for (Slot& s : slot) s = Slot{};
+    for (unsigned s = 0; s < kSlots; s++) {
+      slot[s] = Slot{};
+      dirty[s] = true;
+    }
+  }
+  void loaded(unsigned s, const RsaCrtKey& key) {
+    loaded(s, kKeyRsaCrt, uint8_t(key.cls()));
+    slot[s].block = key.inline_block();
   }
   void loaded(unsigned s, uint8_t type, uint8_t cls) {
     Slot& k = slot[s];
+    dirty[s] = true;
+    k.block.clear();
     k.valid = true;
     k.error = false;
     k.known = true;
@@ -100,6 +114,8 @@ class SlotModel {
   }
   void failed(unsigned s, unsigned headers = 1) {
     Slot& k = slot[s];
+    dirty[s] = true;
+    k.block.clear();
     k.valid = false;
     k.error = true;
     k.known = false;
@@ -107,6 +123,7 @@ class SlotModel {
   }
   void zeroized(unsigned s) {
     Slot& k = slot[s];
+    dirty[s] = true;
     uint16_t generation = k.generation;
     k = Slot{};
     k.generation = uint16_t(generation + 1);

@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -112,6 +113,64 @@ bool load_slot(Bench& b, uint8_t slot, const std::vector<uint64_t>& words, const
   return true;
 }
 
+// the model predicts slot jobs from its own copy of the slots, where it keeps one; a slot is copied only
+// after it changed, so the pairs the model refreshes from job to job stay
+template <class M>
+auto share_slot(M& model, unsigned s, const SlotModel::Slot& slot, int) -> decltype((void)model.slots[s].bm) {
+  auto& copy = model.slots[s];
+  copy = {};
+  copy.valid = slot.valid;
+  copy.type = slot.type;
+  copy.cls = slot.cls;
+  if (!slot.valid || slot.type != kKeyRsaCrt) return;
+  size_t at = 0;
+  auto take = [&slot, &at](size_t bytes) {
+    std::vector<uint8_t> field(slot.block.begin() + at, slot.block.begin() + at + bytes);
+    at += bytes;
+    return field;
+  };
+  size_t half = 32 * slot.cls, full = 64 * slot.cls;
+  copy.p = take(half);
+  copy.q = take(half);
+  copy.dp = take(half);
+  copy.dq = take(half);
+  copy.qinv = take(half);
+  copy.n = take(full);
+  copy.e = take(16);
+  copy.am = take(full);
+  copy.bm = take(full);
+}
+template <class M>
+void share_slot(M&, unsigned, const SlotModel::Slot&, long) {}
+
+void share_slots(Bench& b, SlotModel& model) {
+  for (unsigned s = 0; s < kSlots; s++) {
+    if (!model.dirty[s]) continue;
+    share_slot(b.model, s, model.slot[s], 0);
+    model.dirty[s] = false;
+  }
+}
+
+// a hook ahead of the bench's own on every AXI write beat, removed with its scope
+class WriteBeatHook {
+ public:
+  using Callback = std::function<void(uint64_t cycle, uint64_t addr, const uint8_t* data, uint16_t strobe)>;
+  WriteBeatHook(Bench& b, const Callback& hook) : memory_(b.memory()), previous_(b.memory().on_write_beat) {
+    Callback previous = previous_;
+    memory_.on_write_beat = [hook, previous](uint64_t cycle, uint64_t addr, const uint8_t* data, uint16_t strobe) {
+      hook(cycle, addr, data, strobe);
+      previous(cycle, addr, data, strobe);
+    };
+  }
+  WriteBeatHook(const WriteBeatHook&) = delete;
+  WriteBeatHook& operator=(const WriteBeatHook&) = delete;
+  ~WriteBeatHook() { memory_.on_write_beat = previous_; }
+
+ private:
+  AxiMemory& memory_;
+  Callback previous_;
+};
+
 struct SlotJob {
   Job* job = nullptr;
   uint64_t src0 = 0;
@@ -120,8 +179,9 @@ struct SlotJob {
 };
 
 // a private operation that takes its key from a slot
-SlotJob place_slot_job(Bench& b, unsigned r, uint8_t opcode, uint8_t cls, uint8_t slot,
+SlotJob place_slot_job(Bench& b, SlotModel& model, unsigned r, uint8_t opcode, uint8_t cls, uint8_t slot,
                        const std::vector<uint8_t>& input, unsigned dst_bytes) {
+  share_slots(b, model);
   SlotJob job;
   job.src0 = b.alloc(r, std::max<size_t>(input.size(), 16));
   job.dst = b.alloc(r, dst_bytes);
@@ -144,8 +204,18 @@ SlotJob place_slot_job(Bench& b, unsigned r, uint8_t opcode, uint8_t cls, uint8_
   return job;
 }
 
-SlotJob place_crt(Bench& b, unsigned r, uint8_t slot, unsigned cls, const std::vector<uint8_t>& message) {
-  return place_slot_job(b, r, kOpRsaPrivateCrt, uint8_t(cls), slot, message, 64 * cls);
+SlotJob place_crt(Bench& b, SlotModel& model, unsigned r, uint8_t slot, unsigned cls,
+                  const std::vector<uint8_t>& message) {
+  return place_slot_job(b, model, r, kOpRsaPrivateCrt, uint8_t(cls), slot, message, 64 * cls);
+}
+
+// the model predicted the job from the slot at its decode, the design must refuse it at its key copy
+void expect_refused(Bench& b, const SlotJob& slot_job) {
+  JobPrediction& p = slot_job.job->pred;
+  if (p.early) return;
+  p.code = kKeySlot;
+  p.dst_data.assign(slot_job.dst_bytes, 0);
+  b.reference().write(slot_job.dst, p.dst_data);
 }
 
 // the code and destination of a completed slot job, independent of the model's prediction
@@ -259,7 +329,7 @@ void keys_load(Bench& b) {
     uint8_t slot = uint8_t(cls - 1);
     char what[48];
     snprintf(what, sizeof what, "RSA CRT class %u", cls);
-    if (load_slot(b, slot, rsa.back()->words(), rsa.back()->secret_words(), what)) model.loaded(slot, kKeyRsaCrt, cls);
+    if (load_slot(b, slot, rsa.back()->words(), rsa.back()->secret_words(), what)) model.loaded(slot, *rsa.back());
     check_slots(b, model, what);
   }
 
@@ -308,26 +378,26 @@ void keys_load(Bench& b) {
   }
 
   // a good load clears the error
-  if (load_slot(b, 6, key.words(), key.secret_words(), "RSA class 1 after an error")) model.loaded(6, kKeyRsaCrt, 1);
+  if (load_slot(b, 6, key.words(), key.secret_words(), "RSA class 1 after an error")) model.loaded(6, key);
   check_slots(b, model, "RSA class 1 after an error");
   if (load_slot(b, 7, rsa[1]->words(), rsa[1]->secret_words(), "RSA class 2 after a refused header"))
-    model.loaded(7, kKeyRsaCrt, 2);
+    model.loaded(7, *rsa[1]);
   check_slots(b, model, "RSA class 2 after a refused header");
 
   // jobs: the class 1 key, an errored slot, a slot of the wrong type, ECDH and X25519 with loaded scalars
   std::vector<uint8_t> message = key.random_message(b.rng());
-  SlotJob good = place_crt(b, 0, 6, 1, message);
-  SlotJob empty = place_crt(b, 0, 4, 1, key.random_message(b.rng()));
-  SlotJob wrong_type = place_crt(b, 0, 0, 1, key.random_message(b.rng()));
+  SlotJob good = place_crt(b, model, 0, 6, 1, message);
+  SlotJob empty = place_crt(b, model, 0, 4, 1, key.random_message(b.rng()));
+  SlotJob wrong_type = place_crt(b, model, 0, 0, 1, key.random_message(b.rng()));
   EcdhCase p256 = ecdh_case(b.rng(), 1, std::vector<uint64_t>(scalars[1].begin() + 1, scalars[1].end()));
-  SlotJob ecdh = place_slot_job(b, 0, kOpEcdh, 1, 0, p256.input, 32);
+  SlotJob ecdh = place_slot_job(b, model, 0, kOpEcdh, 1, 0, p256.input, 32);
   EcdhCase curve25519 = x25519_case(b.rng(), std::vector<uint64_t>(scalars[4].begin() + 1, scalars[4].end()));
   b.check(!curve25519.result.empty(), "OpenSSL X25519 derive failed");
-  SlotJob x25519 = place_slot_job(b, 0, kOpX25519, 4, 3, curve25519.input, 32);
-  SlotJob other_class = place_crt(b, 0, 7, 1, key.random_message(b.rng()));
+  SlotJob x25519 = place_slot_job(b, model, 0, kOpX25519, 4, 3, curve25519.input, 32);
+  SlotJob other_class = place_crt(b, model, 0, 7, 1, key.random_message(b.rng()));
   std::vector<uint8_t> modulus(64);
   BN_bn2binpad(key.n(), modulus.data(), 64);
-  SlotJob too_large = place_crt(b, 0, 6, 1, modulus);
+  SlotJob too_large = place_crt(b, model, 0, 6, 1, modulus);
   run(b, 0, 7, 7 * kSlotJobTimeout);
   expect_job(b, good, kOk, key.sign(message), "RSA_PRIVATE_CRT on a loaded class 1 slot");
   expect_job(b, empty, kKeySlot, {}, "RSA_PRIVATE_CRT on a slot left empty by a short load");
@@ -351,7 +421,7 @@ void keys_zeroize(Bench& b) {
     if (load_slot(b, curve - 1, ecc_scalar_words(b.rng(), curve), {}, "ECC load")) model.loaded(curve - 1, kKeyEcc, curve);
   for (unsigned s = 4; s < kSlots; s++) {
     rsa[s] = std::make_unique<RsaCrtKey>(b.rng(), 1);
-    if (load_slot(b, uint8_t(s), rsa[s]->words(), rsa[s]->secret_words(), "RSA load")) model.loaded(s, kKeyRsaCrt, 1);
+    if (load_slot(b, uint8_t(s), rsa[s]->words(), rsa[s]->secret_words(), "RSA load")) model.loaded(s, *rsa[s]);
   }
   check_slots(b, model, "eight slots loaded");
 
@@ -371,32 +441,33 @@ void keys_zeroize(Bench& b) {
 
   // a zeroized slot fails its job, a reloaded one serves it
   RsaCrtKey fresh(b.rng(), 1);
-  if (load_slot(b, 5, fresh.words(), fresh.secret_words(), "reload of slot 5")) model.loaded(5, kKeyRsaCrt, 1);
+  if (load_slot(b, 5, fresh.words(), fresh.secret_words(), "reload of slot 5")) model.loaded(5, fresh);
   check_slots(b, model, "slot 5 reloaded");
   std::vector<uint8_t> message = fresh.random_message(b.rng());
-  SlotJob zeroized_job = place_crt(b, 0, 4, 1, fresh.random_message(b.rng()));
-  SlotJob reloaded_job = place_crt(b, 0, 5, 1, message);
+  SlotJob zeroized_job = place_crt(b, model, 0, 4, 1, fresh.random_message(b.rng()));
+  SlotJob reloaded_job = place_crt(b, model, 0, 5, 1, message);
   run(b, 0, 2, 2 * kSlotJobTimeout);
   expect_job(b, zeroized_job, kKeySlot, {}, "RSA_PRIVATE_CRT on a zeroized slot");
   expect_job(b, reloaded_job, kOk, fresh.sign(message), "RSA_PRIVATE_CRT on a reloaded slot");
 
   // zeroize after the decode and before the key copy
   RsaJob ahead = place_rsa(b, 0, 8, random_rsa(b.rng(), 8));
-  SlotJob queued = place_crt(b, 0, 5, 1, fresh.random_message(b.rng()));
+  SlotJob queued = place_crt(b, model, 0, 5, 1, fresh.random_message(b.rng()));
   b.doorbell(0, 2);
   bool decoded = b.wait_until([&] { return queued.job->fetched; }, 4000);
   b.check(decoded && !ahead.job->done, "slot job not decoded behind the class 8 job");
   b.expect_write(reg::kSlotZeroize, 1u << 5, kRespOkay, "SLOT_ZEROIZE slot 5 with a job queued");
   model.zeroized(5);
+  expect_refused(b, queued);
   b.wait_jobs(rsa_timeout(8, 1) + kSlotJobTimeout);
   b.check(ahead.job->code == kOk, "class 8 job ahead posted %s", code_name(ahead.job->code));
   expect_job(b, queued, kKeySlot, {}, "slot zeroized between decode and key copy");
   check_slots(b, model, "slot 5 zeroized with a job queued");
 
   // zeroize after the key copy: the job completes and its pair write-back is dropped
-  if (load_slot(b, 5, fresh.words(), fresh.secret_words(), "second reload of slot 5")) model.loaded(5, kKeyRsaCrt, 1);
+  if (load_slot(b, 5, fresh.words(), fresh.secret_words(), "second reload of slot 5")) model.loaded(5, fresh);
   message = fresh.random_message(b.rng());
-  SlotJob running = place_crt(b, 0, 5, 1, message);
+  SlotJob running = place_crt(b, model, 0, 5, 1, message);
   b.doorbell(0, 1);
   bool locked = wait_locked(b, 5, running.job, kSlotJobTimeout);
   b.check(locked, "SLOT_STATUS[5] never showed the slot locked by its job");
@@ -405,7 +476,7 @@ void keys_zeroize(Bench& b) {
   b.wait_jobs(kSlotJobTimeout);
   expect_job(b, running, kOk, fresh.sign(message), "slot zeroized after the key copy");
   check_slots(b, model, "slot 5 zeroized under its running job");
-  SlotJob after = place_crt(b, 0, 5, 1, fresh.random_message(b.rng()));
+  SlotJob after = place_crt(b, model, 0, 5, 1, fresh.random_message(b.rng()));
   run(b, 0, 1, kSlotJobTimeout);
   expect_job(b, after, kKeySlot, {}, "job after a zeroize that dropped the write-back");
 
@@ -425,7 +496,7 @@ void keys_zeroize(Bench& b) {
 
   // an engine abort zeroizes every slot
   if (load_slot(b, 4, fresh.words(), fresh.secret_words(), "slot 4 before the engine abort"))
-    model.loaded(4, kKeyRsaCrt, 1);
+    model.loaded(4, fresh);
   b.engine_abort();
   model.zeroized_all();
   bool settled = b.wait_until([&] { return !(b.read(reg::kStatus) & reg::kStatusAborting); }, 20000);
@@ -441,27 +512,28 @@ void keys_reload_queued(Bench& b) {
   b.keys().gap = 0.3;
   restart(b, model);
   RsaCrtKey first(b.rng(), 1), second(b.rng(), 1), third(b.rng(), 1);
-  if (load_slot(b, 2, first.words(), first.secret_words(), "first key")) model.loaded(2, kKeyRsaCrt, 1);
+  if (load_slot(b, 2, first.words(), first.secret_words(), "first key")) model.loaded(2, first);
 
   RsaJob ahead = place_rsa(b, 0, 8, random_rsa(b.rng(), 8));
-  SlotJob queued = place_crt(b, 0, 2, 1, first.random_message(b.rng()));
+  SlotJob queued = place_crt(b, model, 0, 2, 1, first.random_message(b.rng()));
   b.doorbell(0, 2);
   bool decoded = b.wait_until([&] { return queued.job->fetched; }, 4000);
   b.check(decoded && !ahead.job->done, "slot job not decoded behind the class 8 job");
-  if (load_slot(b, 2, second.words(), second.secret_words(), "reload with a job queued")) model.loaded(2, kKeyRsaCrt, 1);
+  if (load_slot(b, 2, second.words(), second.secret_words(), "reload with a job queued")) model.loaded(2, second);
+  expect_refused(b, queued);
   b.check(!ahead.job->done, "the reload of an unlocked slot did not finish while the class 8 job ran");
   check_slots(b, model, "reloaded with a job queued");
   b.wait_jobs(rsa_timeout(8, 1) + kSlotJobTimeout);
   expect_job(b, queued, kKeySlot, {}, "job decoded before a reload of its slot");
 
   std::vector<uint8_t> message = second.random_message(b.rng());
-  SlotJob reloaded = place_crt(b, 0, 2, 1, message);
+  SlotJob reloaded = place_crt(b, model, 0, 2, 1, message);
   run(b, 0, 1, kSlotJobTimeout);
   expect_job(b, reloaded, kOk, second.sign(message), "job after the reload");
 
   // no word of a load is taken while SLOT_STATUS shows the slot locked
   message = second.random_message(b.rng());
-  SlotJob holder = place_crt(b, 0, 2, 1, message);
+  SlotJob holder = place_crt(b, model, 0, 2, 1, message);
   b.doorbell(0, 1);
   bool locked = wait_locked(b, 2, holder.job, kSlotJobTimeout);
   b.check(locked, "SLOT_STATUS[2] never showed the slot locked by its job");
@@ -478,11 +550,11 @@ void keys_reload_queued(Bench& b) {
               (unsigned long long)load.first_accept, (unsigned long long)b.axil().read_accept_cycle);
   }
   b.check(b.keys().loads[id].finished, "load for a locked slot never finished");
-  if (b.keys().loads[id].finished) model.loaded(2, kKeyRsaCrt, 1);
+  if (b.keys().loads[id].finished) model.loaded(2, third);
   b.wait_jobs(kSlotJobTimeout);
   expect_job(b, holder, kOk, second.sign(message), "job that held the lock during a load");
   message = third.random_message(b.rng());
-  SlotJob last = place_crt(b, 0, 2, 1, message);
+  SlotJob last = place_crt(b, model, 0, 2, 1, message);
   run(b, 0, 1, kSlotJobTimeout);
   expect_job(b, last, kOk, third.sign(message), "job after the load that waited for the lock");
   check_slots(b, model, "after the locked-slot load");
@@ -494,10 +566,10 @@ void keys_load_bound(Bench& b) {
   b.keys().seed(b.rng()());
   restart(b, model);
   RsaCrtKey old_key(b.rng(), 1), new_key(b.rng(), 1);
-  if (load_slot(b, 3, old_key.words(), old_key.secret_words(), "tenant key")) model.loaded(3, kKeyRsaCrt, 1);
+  if (load_slot(b, 3, old_key.words(), old_key.secret_words(), "tenant key")) model.loaded(3, old_key);
 
   std::vector<uint8_t> message = old_key.random_message(b.rng());
-  SlotJob alone = place_crt(b, 0, 3, 1, message);
+  SlotJob alone = place_crt(b, model, 0, 3, 1, message);
   run(b, 0, 1, kSlotJobTimeout);
   expect_job(b, alone, kOk, old_key.sign(message), "single tenant job");
   uint64_t span = alone.job->done ? alone.job->span : 0;
@@ -508,8 +580,18 @@ void keys_load_bound(Bench& b) {
   std::vector<std::vector<uint8_t>> messages;
   for (unsigned i = 0; i < kTenantJobs; i++) {
     messages.push_back(old_key.random_message(b.rng()));
-    jobs.push_back(place_crt(b, 0, 3, 1, messages.back()));
+    jobs.push_back(place_crt(b, model, 0, 3, 1, messages.back()));
   }
+  // the model cannot tell which jobs meet the load; the checks below judge each job's code and result
+  WriteBeatHook judge(b, [&jobs](uint64_t, uint64_t addr, const uint8_t* data, uint16_t) {
+    for (SlotJob& slot_job : jobs) {
+      Job* job = slot_job.job;
+      if (addr != job->desc_addr + kCplOffset || !job->fetched || job->pred.early) continue;
+      if (data[1] != kOk && data[1] != kKeySlot) continue;
+      job->pred.code = data[1];
+      job->pred.dst_checked = false;
+    }
+  });
   b.doorbell(0, kTenantJobs);
   b.wait_until([&] { return jobs[1].job->fetched; }, kSlotJobTimeout);
   bool locked = wait_locked(b, 3, jobs[1].job, kSlotJobTimeout);
@@ -520,7 +602,7 @@ void keys_load_bound(Bench& b) {
   // one job's lock, the erase, one cycle a word and two key commands of later jobs
   uint64_t bound = span + kEraseBound + load.words.size() + 2 * kKeyCommandCycles;
   if (b.check(load.finished, "load behind the tenant never finished")) {
-    model.loaded(3, kKeyRsaCrt, 1);
+    model.loaded(3, new_key);
     b.check(load.done - load.first_offer <= bound, "load behind the tenant took %llu cycles, bound %llu (one job)",
             (unsigned long long)(load.done - load.first_offer), (unsigned long long)bound);
     b.info("load behind the tenant took %llu cycles", (unsigned long long)(load.done - load.first_offer));
@@ -595,22 +677,22 @@ void keys_crt_blinding(Bench& b) {
 
   for (unsigned s = 1; s <= 2; s++)
     if (load_slot(b, uint8_t(s), words, key.secret_words(), "key with a defective pair"))
-      model.loaded(s, kKeyRsaCrt, 1);
+      model.loaded(s, key);
   if (load_slot(b, 0, consistent.words(), consistent.secret_words(), "key with a consistent pair"))
-    model.loaded(0, kKeyRsaCrt, 1);
+    model.loaded(0, consistent);
 
   // the defect shows on an ordinary message
-  SlotJob control = place_crt(b, 0, 2, 1, plain);
+  SlotJob control = place_crt(b, model, 0, 2, 1, plain);
   run(b, 0, 1, kSlotJobTimeout);
   expect_job(b, control, kCheckFailed, {}, "ordinary message with the defective pair");
 
   // back to back on slot 1: the hidden message passes with the pair, the next jobs need its square
   std::vector<std::vector<uint8_t>> messages{hidden, key.random_message(b.rng()), key.random_message(b.rng())};
   std::vector<SlotJob> jobs;
-  for (const auto& message : messages) jobs.push_back(place_crt(b, 0, 1, 1, message));
+  for (const auto& message : messages) jobs.push_back(place_crt(b, model, 0, 1, 1, message));
   std::vector<uint8_t> first = consistent.random_message(b.rng()), second = consistent.random_message(b.rng());
-  SlotJob base0 = place_crt(b, 0, 0, 1, first);
-  SlotJob base1 = place_crt(b, 0, 0, 1, second);
+  SlotJob base0 = place_crt(b, model, 0, 0, 1, first);
+  SlotJob base1 = place_crt(b, model, 0, 0, 1, second);
   run(b, 0, 5, 5 * kSlotJobTimeout);
   expect_job(b, jobs[0], kOk, key.sign(hidden), "message p k with the defective pair");
   expect_job(b, jobs[1], kOk, key.sign(messages[1]), "next job on the slot, refreshed pair expected");
@@ -631,12 +713,12 @@ void keys_reset(Bench& b) {
   b.entropy().stall = 0.2;
   restart(b, model, 2);
   RsaCrtKey held(b.rng(), 1), late(b.rng(), 4), after(b.rng(), 1);
-  if (load_slot(b, 1, held.words(), held.secret_words(), "key before the reset")) model.loaded(1, kKeyRsaCrt, 1);
+  if (load_slot(b, 1, held.words(), held.secret_words(), "key before the reset")) model.loaded(1, held);
   if (load_slot(b, 2, ecc_scalar_words(b.rng(), 1), {}, "scalar before the reset")) model.loaded(2, kKeyEcc, 1);
 
   for (unsigned round = 0; round < 2; round++) {
     place_rsa(b, 0, 2, random_rsa(b.rng(), 2));
-    place_crt(b, 1, 1, 1, held.random_message(b.rng()));
+    place_crt(b, model, 1, 1, 1, held.random_message(b.rng()));
     b.doorbell(0, 1);
     b.doorbell(1, 1);
     size_t id = b.keys().load(4, late.words(), late.secret_words());
@@ -678,7 +760,7 @@ void keys_reset(Bench& b) {
     b.entropy().stall = 0.2;
     b.wait_until([&] { return b.keys().loads[again].finished; }, load_timeout(after.words().size()));
     b.check(b.keys().loads[again].finished, "round %u: load after reset never finished", round);
-    if (b.keys().loads[again].finished) model.loaded(4, kKeyRsaCrt, 1);
+    if (b.keys().loads[again].finished) model.loaded(4, after);
     b.tick(4);
     check_slots(b, model, "after a reset in mid-load");
 
@@ -687,15 +769,15 @@ void keys_reset(Bench& b) {
       b.check(b.enable_ring(r) == kRespOkay, "ring %u enable after reset", r);
     }
     std::vector<uint8_t> message = after.random_message(b.rng());
-    SlotJob emptied = place_crt(b, 0, 1, 1, held.random_message(b.rng()));
-    SlotJob loaded = place_crt(b, 0, 4, 1, message);
+    SlotJob emptied = place_crt(b, model, 0, 1, 1, held.random_message(b.rng()));
+    SlotJob loaded = place_crt(b, model, 0, 4, 1, message);
     RsaJob plain = place_rsa(b, 1, 1, random_rsa(b.rng(), 1));
     b.doorbell(1, 1);
     run(b, 0, 2, 2 * kSlotJobTimeout);
     expect_job(b, emptied, kKeySlot, {}, "slot loaded before the reset");
     expect_job(b, loaded, kOk, after.sign(message), "slot loaded in the first cycles after reset");
     b.check(plain.job->code == kOk, "RSA_PUBLIC after reset posted %s", code_name(plain.job->code));
-    if (load_slot(b, 1, held.words(), held.secret_words(), "key for the next round")) model.loaded(1, kKeyRsaCrt, 1);
+    if (load_slot(b, 1, held.words(), held.secret_words(), "key for the next round")) model.loaded(1, held);
   }
   b.check_counters();
 }
@@ -735,17 +817,10 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
   b.check_spans = true;
   if (load_slot(b, 0, ecc_scalar_words(b.rng(), 1), {}, "scalar before the fault")) model.loaded(0, kKeyEcc, 1);
   RsaCrtKey key(b.rng(), 1);
-  if (load_slot(b, 1, key.words(), key.secret_words(), "key before the fault")) model.loaded(1, kKeyRsaCrt, 1);
+  if (load_slot(b, 1, key.words(), key.secret_words(), "key before the fault")) model.loaded(1, key);
 
   FaultState state;
-  auto previous = b.memory().on_write_beat;
-  struct Restore {
-    AxiMemory& memory;
-    std::function<void(uint64_t, uint64_t, const uint8_t*, uint16_t)> callback;
-    ~Restore() { memory.on_write_beat = callback; }
-  } restore{b.memory(), previous};
-  b.memory().on_write_beat = [&state, previous](uint64_t cycle, uint64_t addr, const uint8_t* data,
-                                                    uint16_t strobe) {
+  WriteBeatHook watch(b, [&state](uint64_t cycle, uint64_t addr, const uint8_t* data, uint16_t) {
     Job* watched = state.watched;
     if (watched && !state.first_result_beat && watched->pred.dst.holds_beat(addr)) state.first_result_beat = cycle;
     for (Job* job : state.rewriting) {
@@ -756,8 +831,7 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
       auto it = job->dst_count.find(addr);
       if (it != job->dst_count.end() && it->second > 0) it->second--;
     }
-    previous(cycle, addr, data, strobe);
-  };
+  });
 
   RsaJob running = place_rsa(b, 0, 4, random_rsa(b.rng(), 4));
   RsaJob prefetched = place_rsa(b, 0, 4, random_rsa(b.rng(), 4));
