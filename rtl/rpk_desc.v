@@ -315,6 +315,7 @@ module rpk_desc (
         field_bytes[P_DST] = rsa_bytes;
       end
       `RPK_OP_RSA_CRT: begin
+        op_built = 1'b1;
         uses_slot = !key_inline;
         uses[P_SRC0] = 1'b1;
         uses[P_KEY] = key_inline;
@@ -325,6 +326,7 @@ module rpk_desc (
         field_bytes[P_DST] = rsa_bytes;
       end
       `RPK_OP_DH_MODEXP: begin
+        op_built = 1'b1;
         uses[P_SRC0] = 1'b1;
         uses[P_KEY] = 1'b1;
         uses[P_DST] = 1'b1;

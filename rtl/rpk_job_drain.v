@@ -44,6 +44,7 @@ module rpk_job_drain (
   reg     [STEP_W-1:0] rsp_reg       [0:SLOTS-1];
   reg                  issued_reg    [0:SLOTS-1];
   reg                  redo_reg      [0:SLOTS-1];
+  reg                  bad_reg       [0:SLOTS-1];
   reg                  hold_reg;
   reg                  hold_slot_reg;
 
@@ -73,10 +74,13 @@ module rpk_job_drain (
   // the commands of one slot back to back, the older slot first
   assign pick = draining[head] ? head : !head;
   assign slot = hold_reg ? hold_slot_reg : pick;
-  assign go = draining[slot] && !issued_reg[slot] && !engine_abort && !pause;
+  // The pair waits for the result's response and goes out with its strobes off when that write
+  // failed, so memory keeps the old pair whenever the job fails.
+  assign go = draining[slot] && !issued_reg[slot] && !engine_abort && !pause &&
+      ((cmd_reg[slot] == {STEP_W{1'b0}}) || (rsp_reg[slot] != {STEP_W{1'b0}}));
   assign slot_zero = zero[slot];
   assign step = cmd_reg[slot];
-  assign slot_open = released[slot] && !failed[slot];
+  assign slot_open = released[slot] && !failed[slot] && !bad_reg[slot];
 
   // an engine abort flushes the dma engine, so a presented command may be withdrawn
   assign wrc_valid = hold_reg ? !engine_abort : go;
@@ -95,6 +99,7 @@ module rpk_job_drain (
         rsp_reg[s]    <= {STEP_W{1'b0}};
         issued_reg[s] <= 1'b0;
         redo_reg[s]   <= 1'b0;
+        bad_reg[s]    <= 1'b0;
       end
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
@@ -103,6 +108,7 @@ module rpk_job_drain (
           rsp_reg[s]    <= {STEP_W{1'b0}};
           issued_reg[s] <= 1'b0;
           redo_reg[s]   <= 1'b0;
+          bad_reg[s]    <= 1'b0;
         end else begin
           if (take && (slot == s[0])) begin
             cmd_reg[s] <= cmd_reg[s] + STEP_ONE;
@@ -114,6 +120,9 @@ module rpk_job_drain (
             rsp_reg[s] <= rsp_reg[s] + STEP_ONE;
             if (wrr_err == `RPK_DERR_INTEGRITY) begin
               redo_reg[s] <= 1'b1;
+            end
+            if (wrr_err != `RPK_DERR_OK) begin
+              bad_reg[s] <= 1'b1;
             end
           end
         end
