@@ -275,9 +275,9 @@ Bytes  Field    Description
 ====== ======== ===========================================================
 0      OPCODE   Operation, see "Opcodes"
 1      CLASS    RSA or DH length class L (1 to 8), or curve (1 to 4)
-2      FLAGS    Bit 0 KEY_INLINE (key from KEYPTR, else from slot SLOT),
-                bit 1 IRQ (raise DONE when the job completes). Bits 7:2
-                must be 0
+2      FLAGS    Bit 0 KEY_INLINE (key from KEYPTR, else from slot SLOT,
+                and always set for DH_MODEXP), bit 1 IRQ (raise DONE when
+                the job completes). Bits 7:2 must be 0
 3      SLOT     Key slot number 0 to 7
 4-7    TAG      Software tag, returned in the completion record
 8-15   KEYPTR   Inline key block address
@@ -289,8 +289,9 @@ Bytes  Field    Description
 ====== ======== ===========================================================
 
 Every pointer that the opcode uses must be 16-byte aligned, below 2^48, and
-the whole field it addresses must lie inside the ring's window. Pointers that
-the opcode does not use are ignored. The descriptor's own completion area is
+the whole field it addresses must lie inside the ring's window. For KEYPTR the
+field is the whole inline key block, pair area included. Pointers that the
+opcode does not use are ignored. The descriptor's own completion area is
 inside the window because the descriptor area is.
 
 Completion record
@@ -377,14 +378,22 @@ ECDH            d (field length)
 X25519          k (32 bytes, little-endian)
 =============== ============================================================
 
-The last two fields of an RSA or DH block are the pair area. The RSA blinding
+The RSA_PRIVATE_CRT block is 352L + 16 bytes long and the DH_MODEXP block
+256L bytes. SRC0 holds the message c or the DH base (64L bytes) and DST
+receives c^d mod N or base^x mod P (64L bytes).
+
+The last two fields of an RSA or DH block are the pair area, at KEYPTR +
+224L + 16 for RSA_PRIVATE_CRT and KEYPTR + 128L for DH_MODEXP, 128L bytes
+long. A job with a slot key has no pair area in memory, and its refreshed
+pair stays in the slot. The RSA blinding
 pair is (A, B) = (r^e, r^-1) mod N and the DH pair is (r, r^-x) mod P, both in
 the Montgomery domain of the modulus with R = 2^(512L) (A_M = A R mod N). The
 pair area is an output of every job that reads it. On success it receives the
 refreshed pair (A^2, B^2), or (r^2, r^-2x) for DH, in the Montgomery domain.
-When the job fails for any reason it receives the same beats with every
-strobe clear, so memory keeps the input pair. The pair area is never written
-with zeros. Because a pair written by two bursts can be left half updated
+The engine writes the pair after the write response of the destination. When
+the job fails for any reason, a failed write of the destination included, it
+receives the same beats with every strobe clear, so memory keeps the input
+pair. The pair area is never written with zeros. Because a pair written by two bursts can be left half updated
 when the second burst is cut short by an alarm, every DH job also checks its
 pair as r^x' * (r^-x) = 1 for its blinded exponent x' before release, and
 fails with CHECK_FAILED otherwise.
@@ -501,7 +510,9 @@ Code   Name              Early    Retry  Cause
 0x00   OK                .        .      Success
 0x01   BAD_OPCODE        yes      no     Opcode not defined
 0x02   BAD_CLASS         yes      no     Class or curve not valid for opcode
-0x03   BAD_FLAGS         yes      no     Reserved flag bit set, or SLOT > 7
+0x03   BAD_FLAGS         yes      no     Reserved flag bit set, SLOT > 7
+                                         for a slot key, or KEY_INLINE
+                                         clear for DH_MODEXP
 0x04   BAD_POINTER       yes      no     Pointer misaligned, above 2^48 or
                                          field outside the window
 0x05   DESC_BUS          yes      yes    SLVERR or DECERR on descriptor fetch
@@ -558,6 +569,31 @@ The span of a job that passes decode is::
     span = T_FILL + T_VAL + T_SEQ + T_DRAIN
     T_FILL  = 160 + 2 * (read beats, descriptor included)
     T_DRAIN = 96 + 2 * (write beats of the destination and pair area)
+
+The read and write beats of each opcode, descriptor excluded, are:
+
+=============== ================== ===================== ==================
+Opcode          Read beats         Write beats           Fill commands
+=============== ================== ===================== ==================
+RSA_PUBLIC      8L + 1             4L                    3
+RSA_PRIVATE_CRT 26L + 1            12L                   10 inline, 1 slot
+DH_MODEXP       20L                12L                   5
+=============== ================== ===================== ==================
+
+so T_FILL is 170 + 16L, 170 + 52L and 168 + 40L, and T_DRAIN is 96 + 8L,
+96 + 24L and 96 + 24L. A job with a slot key reads only SRC0, and its
+validator still starts at t0 + T_FILL and its record still waits until its
+release plus T_DRAIN, so its span equals that of an inline-key job of the
+same opcode and class. The drain writes DST and then the pair area, A_M
+before B_M, and the pair waits for the write response of DST.
+
+The phases of a job follow each other without gaps. The validator starts at
+t0 + T_FILL, the sequencer in the cycle of the validator's done, and the
+release decision is taken in the cycle of the sequencer's done. The write
+address of the completion record is first valid T_DRAIN cycles after the
+release. The sequencer takes the job's entropy words, RPK_ENT_WORDS_CRT (2)
+or RPK_ENT_WORDS_DH (1), which are reserved in the cycle the validator
+starts, so the stall bound counts from there.
 
 ``T_VAL`` and ``T_SEQ`` are the validator's and the sequencer's schedules. A
 schedule of commands with latencies T_1 to T_n takes ``sum(T_k + 1) + 1``
@@ -642,16 +678,18 @@ drain then follow as for a single job, so the span grows by the wait. The
 fill issues its reads in the order of the operand table, the first read
 command in the latest of these cycles: the second cycle after the descriptor
 is decoded, the cycle after an operand bank is free, and, when a field it
-reads overlaps the destination or the completion area of the job ahead, the
-third cycle after the last write response of that destination or completion.
+reads overlaps the destination, the pair area or the completion area of the
+job ahead, the third cycle after the last write response of that job's
+outputs or completion.
 The read address follows its command by two cycles. Each job holds one of
 the two operand banks from the start of its fill until the last write
-response of its result, or until it ends unstarted after a ring abort. The
-bank is then cleared. The clear starts three cycles after that response, or
+response of its result and pair area, or until it ends unstarted after a
+ring abort. The bank is then cleared. The clear starts three cycles after that response, or
 in the cycle after the other bank's clear ends if that is later. It clears
 the words that the job's operand layout can have written, one word a cycle,
-and lasts 386 cycles for RSA_PUBLIC. The bank is free in the cycle after it
-ends.
+and lasts 386 cycles for RSA_PUBLIC (words 0 to 383) and 2,050 cycles for
+RSA_PRIVATE_CRT and DH_MODEXP (words 0 to 2047). The bank is free in the
+cycle after it ends.
 
 Ordering and contention
 -----------------------
@@ -734,8 +772,18 @@ protocol error (0x05), a parity error (0x06), or a command to a busy unit
 (0x07). It stays high until reset and keeps the first cause. On the alarm the
 engine closes the release gate for every job in flight, zeroizes the key
 store, operand memory, multiplier stores and entropy buffer within 2,100
-cycles, completes outstanding transactions, posts FAULT for each job in
-flight, and dispatches nothing more until reset.
+cycles, completes outstanding transactions with zero data and every strobe
+clear, posts FAULT for each job in flight, and dispatches nothing more until
+reset.
+
+A job that runs its validator or sequencer when the alarm rises ends at once.
+A job that fills stops issuing reads and waits for the reads it has issued.
+Each job that holds an operand bank then writes zeros over its whole
+destination, and a job that was draining its result rewrites its destination
+with zeros from its first beat. The pair area is not written again. These
+writes and the FAULT records wait until the zeroization has ended and the
+master is idle, because the master refuses commands while it is zeroized.
+A job that held no bank writes nothing to its destination.
 
 Leakage probe
 -------------
@@ -748,8 +796,8 @@ sums their Hamming distance over an operation:
 Implementation status
 ---------------------
 
-The present RTL implements RSA_PUBLIC. Every other defined opcode completes
-with UNSUPPORTED as an early error. The key store, the ECC sequencer and the
-fault monitor are not yet built: ``s_key_ready`` stays low, SLOT_STATUS reads
-0, SLOT_ZEROIZE writes are accepted and have no effect, and ``alarm`` and
-``alarm_cause`` stay 0.
+The present RTL implements RSA_PUBLIC, RSA_PRIVATE_CRT and DH_MODEXP, the key
+store and the fault monitor. ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519
+complete with UNSUPPORTED as an early error, because the ECC sequencer is not
+built. The specification gives no T_VAL for RSA_PRIVATE_CRT and DH_MODEXP
+yet.

@@ -177,6 +177,51 @@ done. The release decision is taken in the cycle of the sequencer's done
 ``t_rel + T_DRAIN``, or after the last write response of the job's result if
 that is later.
 
+The job controller holds two job slots, each with its own state machine and
+a complemented copy of its state register. It is split into these units:
+
+=================== =========================================================
+Unit                Role
+=================== =========================================================
+``rpk_job_ctrl``    Slot state machines, order pointers, arithmetic grant,
+                    failure flags and the key store and entropy hooks
+``rpk_job_record``  Ring, sequence, tag, opcode, class, key source, slot and
+                    recorded load generation of each slot, and the job age
+``rpk_job_addr``    Pointers and field ends, overlap hazards, the fill and
+                    drain command lists, T_FILL and T_DRAIN of each slot
+``rpk_job_fill``    Read commands of the fill and their responses
+``rpk_job_drain``   Write commands of the drain and their responses
+``rpk_job_release`` Error code and release gate pair at the release
+``rpk_job_banks``   Operand bank ownership and the clear after each job
+=================== =========================================================
+
+The fill list reads SRC0 into MSG and then the inline key block or SRC1 field
+by field, each from the running address after the previous field. The drain
+list writes RES to DST and then AM_NEW and BM_NEW to the pair area with
+``keep`` set. The pair commands wait for the response of the DST command and
+carry the shut code when that write failed.
+
+The release unit forms its own code pair from the job's failure flags, the
+open rail from the error code and the shut rail from the causes themselves,
+and combines it bit by bit with the sequencer's pair. Bits that are set in
+``RPK_GATE_OPEN`` take the AND of the two codes and the other bits the OR, and
+the complement rail the reverse, so the result is open only when both inputs
+are open and every single upset leaves a pair that is not a code. The pair is
+registered per slot and reaches the DMA unchanged.
+
+At decode the record unit keeps the load generation of the slot named by a
+slot-key job (SLOT_STATUS bits 31:16). The key store sees the slot, key
+source, key type, class and generation of the executing job, and in the
+cycle of the release ``job_end`` with ``pair_commit`` when the code is OK and
+``pair_drop`` otherwise. The entropy words are reserved in the cycle the
+validator starts, and a reservation left at the release is cancelled.
+
+On the alarm the controller ends a running job at once, stops the fills,
+withdraws the command grant and holds every write command and record until
+the fault monitor's ``zeroize`` has fallen and the DMA is idle, because the
+DMA retires every command with a bus error while it is zeroized. The
+descriptor unit then fetches nothing more.
+
 Private operations
 ------------------
 
