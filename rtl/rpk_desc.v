@@ -327,6 +327,7 @@ module rpk_desc (
       end
       `RPK_OP_DH_MODEXP: begin
         op_built = 1'b1;
+        key_missing = !key_inline;
         uses[P_SRC0] = 1'b1;
         uses[P_KEY] = 1'b1;
         uses[P_DST] = 1'b1;
