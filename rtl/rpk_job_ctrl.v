@@ -239,7 +239,7 @@ module rpk_job_ctrl (
           !fill_hazard[g] && !faulted_reg[g];
       assign can_start[g] = (state_reg[g] == S_READY) && fill_done[g] &&
           (age[g*AGE_W+:AGE_W] >= fill_time[g*AGE_W+:AGE_W]) && in_order[g] && !arith_busy &&
-          !engine_abort && !aborted_reg[g] && !faulted_reg[g];
+          !engine_abort && !aborted_reg[g] && !faulted_reg[g] && !alarm;
       assign skip[g] = (state_reg[g] == S_READY) && fill_done[g] && aborted_reg[g] && !engine_abort &&
           !faulted_reg[g];
       // after the alarm a job stops its fill and sends zeros over its destination from its bank

@@ -33,7 +33,11 @@ module rpk_job_ctrl_chk (
     input logic        rec_ready,
     input logic        turn,
     input logic        engine_abort,
-    input logic        fault_state
+    input logic        fault_state,
+    input logic        alarm,
+    input logic        key_end,
+    input logic        pair_commit,
+    input logic        pair_drop
 );
 
   localparam logic [3:0] S_VAL = 4'd4;
@@ -84,6 +88,17 @@ module rpk_job_ctrl_chk (
       turn
   )));
 
+  // the key store hears one verdict per ending job
+  a_pair_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   key_end ? (pair_commit != pair_drop) : !(pair_commit || pair_drop));
+
+  // after the alarm nothing starts and no master holds the command bus
+  a_alarm_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) alarm |-> !val_start && !exp_start);
+  a_alarm_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) alarm |-> (grant == 2'd0));
+
   c_two_jobs :
   cover property (@(posedge clk) (state0 != 4'd0) && (state1 != 4'd0));
 
@@ -124,7 +139,11 @@ bind rpk_job_ctrl rpk_job_ctrl_chk u_job_ctrl_chk (
     .rec_ready   (rec_ready),
     .turn        (turn_reg),
     .engine_abort(engine_abort),
-    .fault_state (fault_state)
+    .fault_state (fault_state),
+    .alarm       (alarm),
+    .key_end     (key_end),
+    .pair_commit (pair_commit),
+    .pair_drop   (pair_drop)
 );
 
 // a held command is one the slot would still present, so the hold never hides a hazard

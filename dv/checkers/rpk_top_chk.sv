@@ -23,6 +23,7 @@ module rpk_top_chk (
     input logic         s_key_ready,
     input logic [  3:0] irq,
     input logic         alarm,
+    input logic [  7:0] alarm_cause,
     input logic [191:0] win_base,
     input logic [191:0] win_limit,
     input logic         rec_fire,
@@ -86,6 +87,10 @@ module rpk_top_chk (
   a_cpl_order :
   assert property (@(posedge clk) disable iff (!rst_n) rec_fire |-> (rec_seq == next_seq[rec_ring]));
 
+  // the alarm and its cause hold until reset
+  a_alarm_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) alarm |=> alarm && $stable(alarm_cause));
+
   c_record :
   cover property (@(posedge clk) rec_fire);
 
@@ -116,6 +121,7 @@ bind rpk_top rpk_top_chk u_top_chk (
     .s_key_ready    (s_key_ready),
     .irq            (irq),
     .alarm          (alarm),
+    .alarm_cause    (alarm_cause),
     .win_base       (win_base),
     .win_limit      (win_limit),
     .rec_fire       (rec_valid && rec_ready),
