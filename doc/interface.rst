@@ -146,10 +146,8 @@ Offset     Name                Access Reset        Description
 0x008      CTRL                W      0            Bit 0 ENGINE_ABORT: writing
                                                    1 starts an engine abort
 0x00C      STATUS              RO     0            See below
-0x010      SLOT_ZEROIZE        W      0            Bit s zeroizes slot s, bit
-                                                   8 zeroizes every slot
-0x014      ALARM               RO     0            Bit 0 alarm, bits 15:8
-                                                   first cause
+0x010      SLOT_ZEROIZE        W      0            See below
+0x014      ALARM               RO     0            See below
 0x040+4s   SLOT_STATUS[s]      RO     0            Slot s, see "Key slots"
 0x080+4c   ERRCNT[c]           RW     0            Jobs completed with code
                                                    c (0 to 0x16), saturating
@@ -157,10 +155,39 @@ Offset     Name                Access Reset        Description
 ========== =================== ====== ============ ===========================
 
 Reads of write-only registers (CTRL, SLOT_ZEROIZE, and DOORBELL of the ring
-pages) return 0 with OKAY. STATUS fields: bit 0 ZEROIZED (post-reset zeroization of the operand memory
-and key store is complete), bit 1 ALARM, bit 2 ABORTING (an engine abort is in
-progress), bit 3 DMA_IDLE (no AXI transaction is outstanding and none is
-queued), bits 15:8 the alarm cause.
+pages) return 0 with OKAY.
+
+===== ========= ==============================================================
+Bit   STATUS    Meaning
+===== ========= ==============================================================
+0     ZEROIZED  Post-reset zeroization of both the operand memory and the key
+                store is complete
+1     ALARM     The alarm is raised
+2     ABORTING  An engine abort is in progress
+3     DMA_IDLE  No AXI transaction is outstanding and none is queued
+15:8  CAUSE     First fault cause while ALARM is set, otherwise 0
+===== ========= ==============================================================
+
+======= ============= ========================================================
+Bit     SLOT_ZEROIZE  Meaning of a 1 written
+======= ============= ========================================================
+7:0     SLOT          Zeroize slot s for each bit s
+8       ALL           Zeroize every slot
+======= ============= ========================================================
+
+===== ========= ==============================================================
+Bit   ALARM     Meaning
+===== ========= ==============================================================
+0     ON        The alarm is raised (the ``alarm`` port)
+15:8  CAUSE     First fault cause (``alarm_cause``) while ON is set,
+                otherwise 0
+===== ========= ==============================================================
+
+The causes are listed under "Reset, zeroization and interrupts". Every
+configuration register of the ring pages (BASE, SIZE, the window, WEIGHT,
+IRQ_ENABLE and the ENABLE and ABORT bits of CTRL) and the engine abort state
+carry a parity bit that is checked in every cycle. A mismatch raises the
+alarm with cause PARITY (0x06).
 
 Ring page
 ~~~~~~~~~
@@ -248,9 +275,9 @@ Bytes  Field    Description
 ====== ======== ===========================================================
 0      OPCODE   Operation, see "Opcodes"
 1      CLASS    RSA or DH length class L (1 to 8), or curve (1 to 4)
-2      FLAGS    Bit 0 KEY_INLINE (key from KEYPTR, else from slot SLOT),
-                bit 1 IRQ (raise DONE when the job completes). Bits 7:2
-                must be 0
+2      FLAGS    Bit 0 KEY_INLINE (key from KEYPTR, else from slot SLOT,
+                and always set for DH_MODEXP), bit 1 IRQ (raise DONE when
+                the job completes). Bits 7:2 must be 0
 3      SLOT     Key slot number 0 to 7
 4-7    TAG      Software tag, returned in the completion record
 8-15   KEYPTR   Inline key block address
@@ -262,8 +289,9 @@ Bytes  Field    Description
 ====== ======== ===========================================================
 
 Every pointer that the opcode uses must be 16-byte aligned, below 2^48, and
-the whole field it addresses must lie inside the ring's window. Pointers that
-the opcode does not use are ignored. The descriptor's own completion area is
+the whole field it addresses must lie inside the ring's window. For KEYPTR the
+field is the whole inline key block, pair area included. Pointers that the
+opcode does not use are ignored. The descriptor's own completion area is
 inside the window because the descriptor area is.
 
 Completion record
@@ -350,14 +378,22 @@ ECDH            d (field length)
 X25519          k (32 bytes, little-endian)
 =============== ============================================================
 
-The last two fields of an RSA or DH block are the pair area. The RSA blinding
+The RSA_PRIVATE_CRT block is 352L + 16 bytes long and the DH_MODEXP block
+256L bytes. SRC0 holds the message c or the DH base (64L bytes) and DST
+receives c^d mod N or base^x mod P (64L bytes).
+
+The last two fields of an RSA or DH block are the pair area, at KEYPTR +
+224L + 16 for RSA_PRIVATE_CRT and KEYPTR + 128L for DH_MODEXP, 128L bytes
+long. A job with a slot key has no pair area in memory, and its refreshed
+pair stays in the slot. The RSA blinding
 pair is (A, B) = (r^e, r^-1) mod N and the DH pair is (r, r^-x) mod P, both in
 the Montgomery domain of the modulus with R = 2^(512L) (A_M = A R mod N). The
 pair area is an output of every job that reads it. On success it receives the
 refreshed pair (A^2, B^2), or (r^2, r^-2x) for DH, in the Montgomery domain.
-When the job fails for any reason it receives the same beats with every
-strobe clear, so memory keeps the input pair. The pair area is never written
-with zeros. Because a pair written by two bursts can be left half updated
+The engine writes the pair after the write response of the destination. When
+the job fails for any reason, a failed write of the destination included, it
+receives the same beats with every strobe clear, so memory keeps the input
+pair. The pair area is never written with zeros. Because a pair written by two bursts can be left half updated
 when the second burst is cut short by an alarm, every DH job also checks its
 pair as r^x' * (r^-x) = 1 for its blinded exponent x' before release, and
 fails with CHECK_FAILED otherwise.
@@ -369,24 +405,101 @@ verify, so it is exempt from the range check.
 Key slots
 ~~~~~~~~~
 
+The engine holds eight key slots. A slot holds either an RSA CRT key of class
+1 to 8 with its public values and its blinding pair, or an ECC scalar with its
+curve. Slots are write-only. Their contents reach only the operand memory of a
+job that names the slot, never register read data or AXI write data.
+
 A slot is loaded over the key port as a header word followed by the key
 fields, least significant word first, with ``s_key_last`` on the final word.
-Header bits 7:0 give the type (1 RSA CRT, 2 ECC scalar), bits 15:8 the class
-or curve. RSA CRT fields follow in the order p, q, d_p, d_q, q_inv (4L words
-each), N (8L), e (1 word), A_M, B_M (8L each). An ECC scalar is
-ceil(field bits / 64) words. A load with the wrong word count leaves the slot
-empty with its error bit set. SLOT_STATUS bits: 0 valid, 1 error, 2 loading,
-3 locked, 7:4 type, 15:8 class or curve, 31:16 load generation.
 
-A slot is invalid from the first word of a load until its last word is
-accepted. A slot is locked from the copy of its secret fields into a job until
-that job ends, pass or fail, and not from decode, so a load waits at most one
-job. A load for a locked slot holds ``s_key_ready`` low until the lock ends,
-and a waiting load goes ahead of the next job's key copy. The decoder records
-each slot's load generation, and the key copy fails the job with KEY_SLOT when
-the generation has changed. A slot's refreshed pair is written back before the
-next job copies that slot's secret fields, and is dropped when the slot's
-generation has changed since the copy.
+======== ===================================================================
+Bits     Header word
+======== ===================================================================
+7:0      Type: 1 RSA CRT, 2 ECC scalar
+15:8     Class 1 to 8 for RSA CRT, curve 1 to 4 for ECC
+63:16    Ignored
+======== ===================================================================
+
+============ =============================================== ===============
+Type         Fields after the header, in order               Words, header
+                                                             included
+============ =============================================== ===============
+RSA CRT, L   p, q, d_p, d_q, q_inv (4L words each), N (8L),   44L + 2
+             e (1 word), A_M, B_M (8L words each)
+ECC, curve c d (ceil(field bits / 64) words)                 5, 7, 10 and 5
+                                                             for curves 1
+                                                             to 4
+============ =============================================== ===============
+
+The header starts the load. The slot becomes invalid with LOADING set, its
+load generation advances, and its previous contents are erased before the
+first key field is accepted, which holds ``s_key_ready`` low for at least 512
+cycles. The slot becomes valid in the cycle after its last word is accepted,
+with the blinding pair of the load. A load with an unknown type, with a
+class or curve outside the range of its type, or with the wrong word count
+leaves the slot empty with ERROR set, and the words it wrote are erased.
+
+===== ============ ============================================================
+Bit   SLOT_STATUS  Meaning
+===== ============ ============================================================
+0     VALID        The slot holds a key
+1     ERROR        The last load failed. Cleared by the next load or a zeroize
+2     LOADING      A load of this slot is in progress
+3     LOCKED       A job has copied the secret fields and has not yet ended
+7:4   TYPE         Type of the key, or of the load in progress
+15:8  CLASS        Class or curve of the key, or of the load in progress
+31:16 GEN          Load generation, 0 after reset, advanced by each load
+                   header and each zeroize request of the slot, modulo 2^16
+===== ============ ============================================================
+
+When a job is decoded, the slot's generation is recorded. Its key copy fails
+the job with KEY_SLOT when the slot is not valid, holds another type or
+class, or has a different generation. Only the public fields (N and e, or the
+curve) are copied before the validator's public checks, and the secret fields
+follow only when those checks passed.
+
+A slot is locked from the copy of its secret fields into a job until that job
+ends, pass or fail. A load whose header names a locked slot holds
+``s_key_ready`` low until the lock ends. While a load header waits on the
+port, a copy of the secret fields of that slot fails with KEY_SLOT rather
+than lock it, so the load goes ahead of the next job and waits for the lock of
+at most one job.
+
+The refreshed blinding pair of a job that passed is written back to the slot
+atomically. It is written to a shadow area during the job and selected when
+the job passes, before the job ends and before any later job can copy the
+slot. It is dropped when the job fails, when the slot's generation changed
+after the copy, or when a zeroize interrupts the write-back.
+
+Key port
+~~~~~~~~
+
+A word transfers in a cycle in which ``s_key_valid`` and ``s_key_ready`` are
+both high. Once the source raises ``s_key_valid`` it holds it, with
+``s_key_slot``, ``s_key_data`` and ``s_key_last``, until the word is accepted.
+``s_key_ready`` is low:
+
+* during reset and until STATUS.ZEROIZED is set,
+* while a zeroization or the erase of a load is in progress,
+* for a header that names a locked slot, until the lock ends,
+* for the words after the header, while a key command of a job is in
+  progress (at most 294 cycles each).
+
+Zeroization
+~~~~~~~~~~~
+
+A slot is zeroized by SLOT_ZEROIZE, by an engine abort, by the alarm and
+after reset. From the cycle after the request the slot is invalid, ERROR,
+TYPE and CLASS read 0 and the generation has advanced. Its storage, including
+the shadow pair, is overwritten with zeros within 2,100 cycles of the request
+(``RPK_ZEROIZE_BOUND``), however many other requests arrive. A load of the slot
+that is in progress is discarded and ends with ERROR set. The key port holds
+``s_key_ready`` low until every zeroization is complete.
+
+The slots are stored in two groups (0 to 3 and 4 to 7). While a zeroization
+of a slot is pending or in progress, a key copy of any slot of the same group
+fails with KEY_SLOT, and a pair write-back into that group is dropped.
 
 Error codes
 -----------
@@ -397,7 +510,9 @@ Code   Name              Early    Retry  Cause
 0x00   OK                .        .      Success
 0x01   BAD_OPCODE        yes      no     Opcode not defined
 0x02   BAD_CLASS         yes      no     Class or curve not valid for opcode
-0x03   BAD_FLAGS         yes      no     Reserved flag bit set, or SLOT > 7
+0x03   BAD_FLAGS         yes      no     Reserved flag bit set, SLOT > 7
+                                         for a slot key, or KEY_INLINE
+                                         clear for DH_MODEXP
 0x04   BAD_POINTER       yes      no     Pointer misaligned, above 2^48 or
                                          field outside the window
 0x05   DESC_BUS          yes      yes    SLVERR or DECERR on descriptor fetch
@@ -455,6 +570,31 @@ The span of a job that passes decode is::
     T_FILL  = 160 + 2 * (read beats, descriptor included)
     T_DRAIN = 96 + 2 * (write beats of the destination and pair area)
 
+The read and write beats of each opcode, descriptor excluded, are:
+
+=============== ================== ===================== ==================
+Opcode          Read beats         Write beats           Fill commands
+=============== ================== ===================== ==================
+RSA_PUBLIC      8L + 1             4L                    3
+RSA_PRIVATE_CRT 26L + 1            12L                   10 inline, 1 slot
+DH_MODEXP       20L                12L                   5
+=============== ================== ===================== ==================
+
+so T_FILL is 170 + 16L, 170 + 52L and 168 + 40L, and T_DRAIN is 96 + 8L,
+96 + 24L and 96 + 24L. A job with a slot key reads only SRC0, and its
+validator still starts at t0 + T_FILL and its record still waits until its
+release plus T_DRAIN, so its span equals that of an inline-key job of the
+same opcode and class. The drain writes DST and then the pair area, A_M
+before B_M, and the pair waits for the write response of DST.
+
+The phases of a job follow each other without gaps. The validator starts at
+t0 + T_FILL, the sequencer in the cycle of the validator's done, and the
+release decision is taken in the cycle of the sequencer's done. The write
+address of the completion record is first valid T_DRAIN cycles after the
+release. The sequencer takes the job's entropy words, RPK_ENT_WORDS_CRT (2)
+or RPK_ENT_WORDS_DH (1), which are reserved in the cycle the validator
+starts, so the stall bound counts from there.
+
 ``T_VAL`` and ``T_SEQ`` are the validator's and the sequencer's schedules. A
 schedule of commands with latencies T_1 to T_n takes ``sum(T_k + 1) + 1``
 cycles. The command latencies, with ``c(m) = ceil(m/4)`` and
@@ -489,6 +629,47 @@ Montgomery domain with the first ladder swap, runs 17 Montgomery ladder steps
 over bits 16 to 0 of e, and converts out while writing the result. The
 make target ``rsa-public-cycles`` prints the measured span per class.
 
+The private schedules also use ``ADD3(m) = 4m + 6`` (MODADD, MODSUB),
+``ADD2(m) = 3m + 6`` (SUB), ``ONE(m) = m + 6`` (CONST, ENT),
+``WMAC(m) = 3m + 13``, ``KEY(w) = w + 6`` and the sequencer's own delay
+``DELAY(m) = 2m + 2``. Two groups recur, in which multiplier 1 runs behind
+multiplier 0::
+
+    PAIR(m)  = 1 + 2 (LOAD(m) + 1) + (MUL_OUT(m) + 1)
+    AFTER(m) = 1 + (DELAY(m) + 1) + (MUL_OUT(m) + 1)
+
+For RSA_PRIVATE_CRT of class L, with M = 8L, K = 4L and S = 64 (K + 1) + 1
+ladder steps::
+
+    T_SEQ = (PROBE(1) + 1) + 3 (CONST_W + 1) + 2 (LOAD(M) + 1) + 2 (LOADW + 1)
+          + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
+          + 2 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
+          + (RMODN(M) + 1)
+          + 4 (LOAD(K) + 1) + 2 (LOADW + 1)
+          + 2 (RMODN(K) + 1) + 2 L (DBL(K) + 1) + 8 (MUL(K) + 1) + 1
+          + 2 AFTER(K) + 2 (LOAD(K) + 1)
+          + (ONE(2) + 1) + (ONE(K) + 1) + 2 (ADD2(K) + 1) + 2 (WMAC(K) + 1)
+          + 12 (LOAD(K) + 1) + AFTER(K) + 2 (ADD3(K) + 1)
+          + 2 (PROBE(K + 2) + 1) + 1 + S (MUL(K) + 1) + 1
+          + 5 (LOAD(K) + 1) + 3 (MUL_OUT(K) + 1) + (ADD3(K) + 1) + K (WMAC(K) + 1)
+          + 10 (LOAD(M) + 1) + 2 (LOADW + 1) + 3 + 18 (MUL(M) + 1) + AFTER(M)
+          + 3 (CMP(M) + 1) + 1 + (MUL(M) + 1) + (MUL_OUT(M) + 1) + 1
+
+For DH_MODEXP of class L, with M = 8L and S = 64 (M + 1) + 1::
+
+    T_SEQ = (CONST_W + 1) + 2 (LOAD(M) + 1) + 2 (LOADW + 1)
+          + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
+          + 2 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
+          + (RMODN(M) + 1) + 2 L (DBL(M) + 1) + 2 (LOAD(M) + 1)
+          + 8 (MUL(M) + 1) + 2 (MUL_OUT(M) + 1)
+          + (ONE(1) + 1) + (ONE(M) + 1) + (ADD2(M) + 1) + (WMAC(M) + 1)
+          + 4 (LOAD(M) + 1) + 2 (PROBE(1) + 1) + 1 + S (MUL(M) + 1) + 1
+          + 2 (LOAD(M) + 1) + 1 + 2 (MUL_OUT(M) + 1) + 2 (CMP(M) + 1) + 1
+
+Both spans hold for valid, rejected, poisoned and check-failed jobs alike. The
+unit test ``test-expseq`` measures T_SEQ for classes 1 and 2 and
+``test-expseq-long`` for classes 3 to 8, against these formulas.
+
 When jobs are queued, a job's validator starts in the latest of three
 cycles: t0 + T_FILL, the cycle after its fill has written its last field to
 the operand memory, and the cycle of the previous job's sequencer done (that
@@ -497,16 +678,18 @@ drain then follow as for a single job, so the span grows by the wait. The
 fill issues its reads in the order of the operand table, the first read
 command in the latest of these cycles: the second cycle after the descriptor
 is decoded, the cycle after an operand bank is free, and, when a field it
-reads overlaps the destination or the completion area of the job ahead, the
-third cycle after the last write response of that destination or completion.
+reads overlaps the destination, the pair area or the completion area of the
+job ahead, the third cycle after the last write response of that job's
+outputs or completion.
 The read address follows its command by two cycles. Each job holds one of
 the two operand banks from the start of its fill until the last write
-response of its result, or until it ends unstarted after a ring abort. The
-bank is then cleared. The clear starts three cycles after that response, or
+response of its result and pair area, or until it ends unstarted after a
+ring abort. The bank is then cleared. The clear starts three cycles after that response, or
 in the cycle after the other bank's clear ends if that is later. It clears
 the words that the job's operand layout can have written, one word a cycle,
-and lasts 386 cycles for RSA_PUBLIC. The bank is free in the cycle after it
-ends.
+and lasts 386 cycles for RSA_PUBLIC (words 0 to 383) and 2,050 cycles for
+RSA_PRIVATE_CRT and DH_MODEXP (words 0 to 2047). The bank is free in the
+cycle after it ends.
 
 Ordering and contention
 -----------------------
@@ -589,8 +772,18 @@ protocol error (0x05), a parity error (0x06), or a command to a busy unit
 (0x07). It stays high until reset and keeps the first cause. On the alarm the
 engine closes the release gate for every job in flight, zeroizes the key
 store, operand memory, multiplier stores and entropy buffer within 2,100
-cycles, completes outstanding transactions, posts FAULT for each job in
-flight, and dispatches nothing more until reset.
+cycles, completes outstanding transactions with zero data and every strobe
+clear, posts FAULT for each job in flight, and dispatches nothing more until
+reset.
+
+A job that runs its validator or sequencer when the alarm rises ends at once.
+A job that fills stops issuing reads and waits for the reads it has issued.
+Each job that holds an operand bank then writes zeros over its whole
+destination, and a job that was draining its result rewrites its destination
+with zeros from its first beat. The pair area is not written again. These
+writes and the FAULT records wait until the zeroization has ended and the
+master is idle, because the master refuses commands while it is zeroized.
+A job that held no bank writes nothing to its destination.
 
 Leakage probe
 -------------
@@ -603,8 +796,8 @@ sums their Hamming distance over an operation:
 Implementation status
 ---------------------
 
-The present RTL implements RSA_PUBLIC. Every other defined opcode completes
-with UNSUPPORTED as an early error. The key store, the ECC sequencer and the
-fault monitor are not yet built: ``s_key_ready`` stays low, SLOT_STATUS reads
-0, SLOT_ZEROIZE writes are accepted and have no effect, and ``alarm`` and
-``alarm_cause`` stay 0.
+The present RTL implements RSA_PUBLIC, RSA_PRIVATE_CRT and DH_MODEXP, the key
+store and the fault monitor. ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519
+complete with UNSUPPORTED as an early error, because the ECC sequencer is not
+built. The specification gives no T_VAL for RSA_PRIVATE_CRT and DH_MODEXP
+yet.

@@ -214,6 +214,51 @@ done. The release decision is taken in the cycle of the sequencer's done
 ``t_rel + T_DRAIN``, or after the last write response of the job's result if
 that is later.
 
+The job controller holds two job slots, each with its own state machine and
+a complemented copy of its state register. It is split into these units:
+
+=================== =========================================================
+Unit                Role
+=================== =========================================================
+``rpk_job_ctrl``    Slot state machines, order pointers, arithmetic grant,
+                    failure flags and the key store and entropy hooks
+``rpk_job_record``  Ring, sequence, tag, opcode, class, key source, slot and
+                    recorded load generation of each slot, and the job age
+``rpk_job_addr``    Pointers and field ends, overlap hazards, the fill and
+                    drain command lists, T_FILL and T_DRAIN of each slot
+``rpk_job_fill``    Read commands of the fill and their responses
+``rpk_job_drain``   Write commands of the drain and their responses
+``rpk_job_release`` Error code and release gate pair at the release
+``rpk_job_banks``   Operand bank ownership and the clear after each job
+=================== =========================================================
+
+The fill list reads SRC0 into MSG and then the inline key block or SRC1 field
+by field, each from the running address after the previous field. The drain
+list writes RES to DST and then AM_NEW and BM_NEW to the pair area with
+``keep`` set. The pair commands wait for the response of the DST command and
+carry the shut code when that write failed.
+
+The release unit forms its own code pair from the job's failure flags, the
+open rail from the error code and the shut rail from the causes themselves,
+and combines it bit by bit with the sequencer's pair. Bits that are set in
+``RPK_GATE_OPEN`` take the AND of the two codes and the other bits the OR, and
+the complement rail the reverse, so the result is open only when both inputs
+are open and every single upset leaves a pair that is not a code. The pair is
+registered per slot and reaches the DMA unchanged.
+
+At decode the record unit keeps the load generation of the slot named by a
+slot-key job (SLOT_STATUS bits 31:16). The key store sees the slot, key
+source, key type, class and generation of the executing job, and in the
+cycle of the release ``job_end`` with ``pair_commit`` when the code is OK and
+``pair_drop`` otherwise. The entropy words are reserved in the cycle the
+validator starts, and a reservation left at the release is cancelled.
+
+On the alarm the controller ends a running job at once, stops the fills,
+withdraws the command grant and holds every write command and record until
+the fault monitor's ``zeroize`` has fallen and the DMA is idle, because the
+DMA retires every command with a bus error while it is zeroized. The
+descriptor unit then fetches nothing more.
+
 Private operations
 ------------------
 
@@ -256,6 +301,85 @@ not there is written as zero and nothing is popped. Such a job has already
 failed with ENTROPY_STALL, because the lane command comes later than the
 stall bound after dispatch.
 
+Exponentiation sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rpk_expseq`` runs RSA_PUBLIC on its own two-step state machine and the
+private operations on a small program engine (``rpk_expseq_run``). The
+program is a constant table (``rpk_expseq_prog``), with the CRT schedule at
+entry 0 and the DH schedule at entry 128. Each entry names a unit, an
+operation, a length (M = 8L, the ladder length K, K + 1, K + 2, 1 or 2
+words), four addresses, each optionally offset by K, by the loop count or by
+the exponent word index, and the set of units that must be idle before it
+issues. An entry fires in the first cycle in which its own unit and every
+unit it waits for have returned their done, so the span depends only on the
+opcode and the class. Unit 6 is a delay timer of 2m + 2 cycles inside the
+sequencer, used to keep two result outputs of the multipliers apart on the
+operand memory port. Every entry that touches the memory waits for every
+other unit that can be using the port, except where the table overlaps an
+output with the other multiplier's product phase.
+
+One loop is active at a time. An up-counter and a down-counter run together
+and their sum must equal the loop's last count, otherwise ``fault_counter``
+pulses, the down-counter is rebuilt and the gate stays shut. The state and the
+program counter are kept with their complements, and a mismatch drops the job
+with ``fault_state``.
+
+=============== =====================================================
+Output          Meaning
+=============== =====================================================
+done            One-cycle pulse at the end of either program
+gate, gate_n    RPK_GATE_OPEN or RPK_GATE_SHUT and its complement,
+                valid with done
+fault_state     State or program counter differs from its complement
+fault_counter   Loop counters out of step
+fault_bits      Consumed exponent bits differ from the second read
+                (cause COUNTER)
+=============== =====================================================
+
+RSA_PRIVATE_CRT runs in this order:
+
+1. W for N, p and q, with e read by a probe. Both multipliers load N.
+2. The pair is squared on both multipliers, multiplier 0 writing AM_NEW and
+   BM_NEW, and both results are compared.
+3. c' = c A' is formed as MM(c + A'_M, A'_M) - A''_M, where the second
+   context of the same product gives A''_M. Both multipliers compute it and
+   the two products are compared. R mod N is computed for the checks.
+4. For p on multiplier 0 and q on multiplier 1, R mod p is doubled L times
+   and squared eight times, which gives R_p^2 in every store. One output
+   with the Y store as one gives R_p mod p and R_p^3 mod p, and a second
+   with R_p mod p loaded gives R_p^2 mod p.
+5. Two entropy words are moved to ENT, and d_p + k_p (p - 1) and
+   d_q + k_q (q - 1) are formed with CONST_WMAC, d_q' directly after d_p'.
+6. c' is reduced into each half as MM(c'_hi, R^3) + MM(c'_lo, R^2), which
+   is c' R_p mod p, and both ladders run 64 (K + 1) + 1 steps in parallel.
+7. Garner: x_q = MM_q(s_q, R_q^2) is X mod q, multiplier 0 forms
+   (x_p - x_q) R_p mod p from MM_p(s_p, R_p^3) and MM_p(x_q, R_p^2), and
+   h = MM_p(t, q_inv). X = x_q + q h is accumulated in place by K word
+   multiply-accumulates, so X = s' R mod N for either order of p and q.
+8. KEY_PAIR is issued, then multiplier 0 checks s'^e = c' and multiplier 1
+   checks A' B'^e = 1, each with an 18-step ladder over bits 16 to 0 of e.
+9. s = MM(X, B'_M) converted out, on both multipliers, and compared.
+
+DH_MODEXP refreshes and blinds in the same way with P in place of N, forms
+R^2 mod P with 2L doublings and eight squarings on multiplier 0, and blinds
+the exponent as x + k (P - 1). Multiplier 0 raises g r' to x', and
+multiplier 1 raises r' to the same x' from the same probe, multiplies by
+r^-2x and must reach 1. The result is unblinded with both contexts of
+multiplier 0 and compared.
+
+The exponent bits reach the swap through ``rpk_expseq_bits``. A probe of K +
+2 words at word j of d_p' returns that word and word j of d_q' together, one
+word ahead of its use. Each rail holds its word on a true and a false
+register, so the swap reaches the multiplier dual-rail. The bits that drove
+the swaps are shifted into a second register as they are used, and one step
+after a word is spent the same word is probed again and compared, which
+raises ``fault_bits`` on any difference. DH loads both rails from one word.
+
+The gate opens only when all seven check codes are RPK_XCHK_PASS, no
+counter or exponent fault was seen, and the job was not dropped. DH sets the
+unused seventh code to pass at its start.
+
 Key store on the command port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -292,6 +416,83 @@ runs the same commands, so that no secret value enters a multiplier. Its
 ``err`` carries the public code, and ``poison`` is set when a secret check
 fails, which ends the job with CHECK_FAILED. The exponentiation sequencer
 issues KEY_PAIR after the refreshed pair is in AM_NEW and BM_NEW.
+
+Key store
+~~~~~~~~~
+
+``rpk_keystore`` holds the slot status in registers and the key words in
+``rpk_keystore_mem``, two RAMs of 2048 words of 72 bits (a 64-bit word with
+SECDED), each built from two fakeram7_2048x39 macros behind the RAM wrapper.
+Slots 0 to 3 are in the first RAM and 4 to 7 in the second, with a stride of
+512 words. The pair area has two banks, and a select bit per slot names the
+current one. A load writes bank 0 and clears the select bit.
+
+======== ====== ================================================
+Field    Word   Words
+======== ====== ================================================
+p        0      4L, or the ECC scalar d from word 0
+q        32     4L
+d_p      64     4L
+d_q      96     4L
+q_inv    128    4L
+N        160    8L
+e        224    1
+A_M      256    8L in bank 0, at 384 in bank 1
+B_M      320    8L in bank 0, at 448 in bank 1
+======== ====== ================================================
+
+The memory has one access port, used by the key commands and the key port,
+and one sweep engine per RAM that writes zeros over whole slots, one word a
+cycle. A zeroize request makes its slot pending at once. The engine takes the
+pending slots in turn, starting after the slot it swept last, so a slot waits
+for at most three others and the sweep of a slot takes 512 cycles. While a
+zeroize request of its RAM is pending or in progress the engine has the RAM to
+itself, and key command accesses to that RAM are refused. The erase that a
+load header or a failed load requests runs in the same way but gives way to
+key commands, unless a zeroize request of the same RAM is waiting. A request
+for the slot being swept is already covered and is not queued again, because
+nothing writes a slot while it is swept. After reset every slot is pending,
+and ``zeroized`` rises 2,050 cycles after reset.
+
+``zeroize_all`` starts a sweep of every slot on its rising edge and holds the
+key port's ready low while it is high, so the fault monitor can hold it as a
+level until ``zeroize_busy`` falls. ``zeroize_slots`` is taken as a pulse.
+
+A key command walks the job's fields one word a cycle, from the cycle after
+the issue, for w cycles. A key read returns from the RAM one cycle later and
+is decoded and registered in the next, so the operand memory write of word i
+of KEY_PUB or KEY_SEC is in cycle i + 3 after the issue. KEY_PAIR presents
+the operand memory read of word i in cycle i + 2, takes the data two cycles
+later and writes the shadow bank in cycle i + 5. Every access ends before
+``done`` in cycle w + 6. The layout follows ``job_type`` and ``job_class``,
+not the slot, so a command that fails still writes the value 1 in every
+position. A read is refused when the slot's generation or validity changed
+since the issue, or a zeroize holds the RAM, and the command then ends with
+``key_err`` (KEY_PUB and KEY_SEC) or spoils the shadow pair (KEY_PAIR).
+
+For an ECC slot key KEY_PUB moves nothing, because the curve is compared with
+``job_class``, KEY_SEC writes the scalar's words to ``cmd_d`` onwards, and
+KEY_PAIR moves nothing. An undefined key operation counts w = 0 words and
+raises ``key_err``.
+
+The job path must keep these rules:
+
+* KEY_SEC takes the lock only when no other lock is held, so the previous job
+  that copied a slot must have ended (``job_end``) before the next KEY_SEC
+  of any slot, or that copy fails with ``key_err``.
+* ``pair_commit`` or ``pair_drop`` comes after the KEY_PAIR done and no later
+  than the cycle of ``job_end``. A pair that has neither by ``job_end`` is
+  dropped.
+* KEY_PAIR writes the shadow only for the job that holds the lock, with the
+  generation recorded at its KEY_SEC.
+
+The control registers that guard the key data are kept twice, the second copy
+complemented: the valid and select bits of every slot, the lock and the
+command busy flag. A complement changes only by the difference of its
+register's update, so an upset in either copy stays a mismatch, and
+``fault_state`` is raised in every cycle that follows one. ``fault_ecc``
+pulses for each key read with an uncorrectable SECDED error. A single error is
+corrected and not reported.
 
 Fault monitor
 ~~~~~~~~~~~~~
