@@ -819,7 +819,7 @@ void runPrivateSuite(Bench& bench, Rng& rng, BN_CTX* c, int first, int last, boo
       expectCrt(hi, c);
       suite.run(hi);
     }
-    if (cls == 4 && every) {
+    if (cls == 4) {
       PrivJob s = crtJob("2047-bit N, p<q", 4, rng, c, 1023, 1024);
       if (BN_cmp(s.p.get(), s.q.get()) > 0) {
         std::swap(s.p, s.q);
