@@ -31,10 +31,24 @@ module rpk_expseq_prog (
 );
 
   localparam AW = `RPK_OPM_AW;
+  localparam PC_W = `RPK_XPC_W;
   localparam AT_W = `RPK_XOFF_W + AW;
   localparam CTL_W = 24;
   localparam ROW_W = `RPK_UNIT_W + `RPK_CMDOP_W + `RPK_XMK_W + 4 * AT_W + `RPK_SEL_W + 2 +
                      `RPK_XU_MASK_W + CTL_W;
+
+  // control fields
+  localparam SWAP_LSB = 5;
+  localparam CAP_LSB = 7;
+  localparam CHK_LSB = 10;
+  localparam COND_LSB = 13;
+  localparam ENTER_LSB = 15;
+  localparam LOOP_LSB = 17;
+  localparam BACK_LSB = 20;
+
+  // program entries
+  localparam [PC_W-1:0] PC_CRT = 8'd0;
+  localparam [PC_W-1:0] PC_DH = 8'd128;
 
   // job layout
   localparam [AW-1:0] MSG = `RPK_LAY_PRV_MSG;
@@ -52,7 +66,7 @@ module rpk_expseq_prog (
   localparam [AW-1:0] BM_NEW = `RPK_LAY_PRV_BM_NEW;
   localparam [AW-1:0] ENT = `RPK_LAY_PRV_ENT;
 
-  // scratch, full-length vectors in 64-word slots
+  // scratch slots of 64 words
   localparam [AW-1:0] TA1 = `RPK_LAY_PRV_SCR;
   localparam [AW-1:0] TB1 = TA1 + 11'd64;
   localparam [AW-1:0] TC = TA1 + 11'd128;
@@ -67,13 +81,13 @@ module rpk_expseq_prog (
   localparam [AW-1:0] CK = TA1 + 11'd704;
   localparam [AW-1:0] RES2 = TA1 + 11'd768;
   localparam [AW-1:0] TRF = TA1 + 11'd832;
-  // blinded exponents, d_q' right after d_p' so one probe reads both
+  // d_q' is placed one word after d_p', so a single probe returns both words
   localparam [AW-1:0] DPB = TA1 + 11'd896;
   localparam [AW-1:0] WN = 11'd2040;
   localparam [AW-1:0] WP = 11'd2041;
   localparam [AW-1:0] WQ = 11'd2042;
 
-  // half-length vectors reuse the slots of the refresh and the blinding
+  // half-length vectors in freed slots
   localparam [AW-1:0] ONEP = TA1;
   localparam [AW-1:0] ONEQ = TA1 + 11'd32;
   localparam [AW-1:0] R2P = TB1;
@@ -96,6 +110,43 @@ module rpk_expseq_prog (
   localparam [AW-1:0] R2N = TA1;
   localparam [AW-1:0] DBLN = U0;
 
+  // units
+  localparam [`RPK_UNIT_W-1:0] MM0 = `RPK_UNIT_MM0;
+  localparam [`RPK_UNIT_W-1:0] MM1 = `RPK_UNIT_MM1;
+  localparam [`RPK_UNIT_W-1:0] LANE0 = `RPK_UNIT_LANE0;
+  localparam [`RPK_UNIT_W-1:0] CONST = `RPK_UNIT_CONST;
+  localparam [`RPK_UNIT_W-1:0] KEY = `RPK_UNIT_KEY;
+  localparam [`RPK_UNIT_W-1:0] TIMER = `RPK_XU_TIMER;
+  localparam [`RPK_UNIT_W-1:0] NO_UNIT = `RPK_XU_NONE;
+
+  // operations
+  localparam [`RPK_CMDOP_W-1:0] NOP = 4'd0;
+  localparam [`RPK_CMDOP_W-1:0] MM_LOAD = `RPK_MM_LOAD;
+  localparam [`RPK_CMDOP_W-1:0] MM_LOADW = `RPK_MM_LOADW;
+  localparam [`RPK_CMDOP_W-1:0] MM_MUL = `RPK_MM_MUL;
+  localparam [`RPK_CMDOP_W-1:0] MM_LADDER = `RPK_MM_LADDER;
+  localparam [`RPK_CMDOP_W-1:0] MM_MUL_OUT = `RPK_MM_MUL_OUT;
+  localparam [`RPK_CMDOP_W-1:0] LANE_MODADD = `RPK_LANE_MODADD;
+  localparam [`RPK_CMDOP_W-1:0] LANE_MODSUB = `RPK_LANE_MODSUB;
+  localparam [`RPK_CMDOP_W-1:0] LANE_SUB = `RPK_LANE_SUB;
+  localparam [`RPK_CMDOP_W-1:0] LANE_CMP = `RPK_LANE_CMP;
+  localparam [`RPK_CMDOP_W-1:0] LANE_DBL = `RPK_LANE_DBL;
+  localparam [`RPK_CMDOP_W-1:0] LANE_PROBE = `RPK_LANE_PROBE;
+  localparam [`RPK_CMDOP_W-1:0] LANE_CONST = `RPK_LANE_CONST;
+  localparam [`RPK_CMDOP_W-1:0] LANE_ENT = `RPK_LANE_ENT;
+  localparam [`RPK_CMDOP_W-1:0] CONST_W = `RPK_CONST_W;
+  localparam [`RPK_CMDOP_W-1:0] CONST_RMODN = `RPK_CONST_RMODN;
+  localparam [`RPK_CMDOP_W-1:0] CONST_WMAC = `RPK_CONST_WMAC;
+  localparam [`RPK_CMDOP_W-1:0] KEY_PAIR = `RPK_KEY_PAIR;
+
+  // lengths
+  localparam [`RPK_XMK_W-1:0] LEN_M = `RPK_XMK_M;
+  localparam [`RPK_XMK_W-1:0] LEN_K = `RPK_XMK_K;
+  localparam [`RPK_XMK_W-1:0] LEN_K2 = `RPK_XMK_K2;
+  localparam [`RPK_XMK_W-1:0] LEN_ONE = `RPK_XMK_ONE;
+  localparam [`RPK_XMK_W-1:0] LEN_TWO = `RPK_XMK_TWO;
+
+  // multiplier stores
   localparam [`RPK_SEL_W-1:0] SEL_NONE = {`RPK_SEL_W{1'b0}};
   localparam [`RPK_SEL_W-1:0] SEL_N = 1 << `RPK_SEL_N;
   localparam [`RPK_SEL_W-1:0] SEL_XA = 1 << `RPK_SEL_XA;
@@ -103,19 +154,71 @@ module rpk_expseq_prog (
   localparam [`RPK_SEL_W-1:0] SEL_XB = 1 << `RPK_SEL_XB;
   localparam [`RPK_SEL_W-1:0] SEL_YB = 1 << `RPK_SEL_YB;
 
-  localparam [`RPK_XU_MASK_W-1:0] WAIT_M0 = 1 << `RPK_UNIT_MM0;
-  localparam [`RPK_XU_MASK_W-1:0] WAIT_M1 = 1 << `RPK_UNIT_MM1;
-  localparam [`RPK_XU_MASK_W-1:0] WAIT_L0 = 1 << `RPK_UNIT_LANE0;
-  localparam [`RPK_XU_MASK_W-1:0] WAIT_T = 1 << `RPK_XU_TIMER;
+  // y replaced by one, per context
+  localparam [1:0] YONE_NONE = 2'd0;
+  localparam [1:0] YONE_A = 2'd1;
+  localparam [1:0] YONE_B = 2'd2;
+  localparam [1:0] YONE_AB = 2'd3;
+
+  // wait sets
+  localparam [`RPK_XU_MASK_W-1:0] WAIT_MM0 = 1 << `RPK_UNIT_MM0;
+  localparam [`RPK_XU_MASK_W-1:0] WAIT_MM1 = 1 << `RPK_UNIT_MM1;
+  localparam [`RPK_XU_MASK_W-1:0] WAIT_LANE0 = 1 << `RPK_UNIT_LANE0;
+  localparam [`RPK_XU_MASK_W-1:0] WAIT_TIMER = 1 << `RPK_XU_TIMER;
   localparam [`RPK_XU_MASK_W-1:0] WAIT_ALL = {`RPK_XU_MASK_W{1'b1}};
+  localparam [`RPK_XU_MASK_W-1:0] WAIT_EXCEPT_MM0 = WAIT_ALL & ~WAIT_MM0;
+  localparam [`RPK_XU_MASK_W-1:0] WAIT_EXCEPT_MM1 = WAIT_ALL & ~WAIT_MM1;
 
   // control flags
-  localparam [CTL_W-1:0] NO_CTL = {CTL_W{1'b0}};
-  localparam [CTL_W-1:0] F_YFIRST = 24'h000001;
-  localparam [CTL_W-1:0] F_IMM = 24'h000002;
-  localparam [CTL_W-1:0] F_SHIFT = 24'h000004;
-  localparam [CTL_W-1:0] F_LAST = 24'h000008;
-  localparam [CTL_W-1:0] F_FIN = 24'h000010;
+  localparam [CTL_W-1:0] CTL_NONE = {CTL_W{1'b0}};
+  localparam [CTL_W-1:0] CTL_YONE_FIRST = 24'h000001;
+  localparam [CTL_W-1:0] CTL_IMM = 24'h000002;
+  localparam [CTL_W-1:0] CTL_SHIFT = 24'h000004;
+  localparam [CTL_W-1:0] CTL_LAST = 24'h000008;
+  localparam [CTL_W-1:0] CTL_FIN = 24'h000010;
+
+  function [CTL_W-1:0] swap_field;
+    input [`RPK_XSW_W-1:0] value;
+    swap_field = {{(CTL_W - `RPK_XSW_W - SWAP_LSB) {1'b0}}, value, {SWAP_LSB{1'b0}}};
+  endfunction
+
+  function [CTL_W-1:0] cap_field;
+    input [`RPK_XCAP_W-1:0] value;
+    cap_field = {{(CTL_W - `RPK_XCAP_W - CAP_LSB) {1'b0}}, value, {CAP_LSB{1'b0}}};
+  endfunction
+
+  function [CTL_W-1:0] cond_field;
+    input [`RPK_XCOND_W-1:0] value;
+    cond_field = {{(CTL_W - `RPK_XCOND_W - COND_LSB) {1'b0}}, value, {COND_LSB{1'b0}}};
+  endfunction
+
+  function [CTL_W-1:0] enter_field;
+    input [`RPK_XENT_W-1:0] value;
+    enter_field = {{(CTL_W - `RPK_XENT_W - ENTER_LSB) {1'b0}}, value, {ENTER_LSB{1'b0}}};
+  endfunction
+
+  function [CTL_W-1:0] loop_field;
+    input [`RPK_XLK_W-1:0] value;
+    loop_field = {{(CTL_W - `RPK_XLK_W - LOOP_LSB) {1'b0}}, value, {LOOP_LSB{1'b0}}};
+  endfunction
+
+  // control values
+  localparam [CTL_W-1:0] SWAP_P = swap_field(`RPK_XSW_P);
+  localparam [CTL_W-1:0] SWAP_Q = swap_field(`RPK_XSW_Q);
+  localparam [CTL_W-1:0] CAP_NEXT = cap_field(`RPK_XCAP_NEXT);
+  localparam [CTL_W-1:0] CAP_CMP = cap_field(`RPK_XCAP_CMP);
+  localparam [CTL_W-1:0] CAP_CHK = cap_field(`RPK_XCAP_CHK);
+  localparam [CTL_W-1:0] CAP_EXP = cap_field(`RPK_XCAP_EXP);
+  localparam [CTL_W-1:0] COND_PREF = cond_field(`RPK_XCOND_PREF);
+  localparam [CTL_W-1:0] COND_CMP = cond_field(`RPK_XCOND_CMP);
+  localparam [CTL_W-1:0] ENTER_PLAIN = enter_field(`RPK_XENT_PLAIN);
+  localparam [CTL_W-1:0] ENTER_NEXT = enter_field(`RPK_XENT_NEXT);
+  localparam [CTL_W-1:0] ENTER_EXP = enter_field(`RPK_XENT_EXP);
+  localparam [CTL_W-1:0] LOOP_MAIN = loop_field(`RPK_XLK_MAIN);
+  localparam [CTL_W-1:0] LOOP_CHECK = loop_field(`RPK_XLK_CHECK);
+  localparam [CTL_W-1:0] LOOP_WORDS = loop_field(`RPK_XLK_WORDS);
+  localparam [CTL_W-1:0] LOOP_DBL = loop_field(`RPK_XLK_DBL);
+  localparam [CTL_W-1:0] LOOP_SQR = loop_field(`RPK_XLK_SQR);
 
   localparam [AT_W-1:0] NOWHERE = {AT_W{1'b0}};
 
@@ -139,391 +242,267 @@ module rpk_expseq_prog (
     at_word = {`RPK_XOFF_WORD, base};
   endfunction
 
-  function [CTL_W-1:0] swap_of;
-    input [`RPK_XSW_W-1:0] value;
-    swap_of = {{(CTL_W - 7) {1'b0}}, value, 5'd0};
+  function [CTL_W-1:0] check_slot;
+    input [2:0] slot;
+    check_slot = {{(CTL_W - 3 - CHK_LSB) {1'b0}}, slot, {CHK_LSB{1'b0}}} | CAP_CHK;
   endfunction
 
-  function [CTL_W-1:0] cap_of;
-    input [`RPK_XCAP_W-1:0] value;
-    cap_of = {{(CTL_W - 10) {1'b0}}, value, 7'd0};
+  // distance counts back from this entry to the loop head
+  function [CTL_W-1:0] loop_end;
+    input [3:0] distance;
+    loop_end = {distance, {BACK_LSB{1'b0}}} | CTL_LAST;
   endfunction
 
-  function [CTL_W-1:0] slot_of;
-    input [2:0] value;
-    slot_of = {{(CTL_W - 13) {1'b0}}, value, 10'd0};
-  endfunction
-
-  function [CTL_W-1:0] cond_of;
-    input [`RPK_XCOND_W-1:0] value;
-    cond_of = {{(CTL_W - 15) {1'b0}}, value, 13'd0};
-  endfunction
-
-  function [CTL_W-1:0] enter_of;
-    input [`RPK_XENT_W-1:0] value;
-    enter_of = {{(CTL_W - 17) {1'b0}}, value, 15'd0};
-  endfunction
-
-  function [CTL_W-1:0] loop_of;
-    input [`RPK_XLK_W-1:0] value;
-    loop_of = {{(CTL_W - 20) {1'b0}}, value, 17'd0};
-  endfunction
-
-  function [CTL_W-1:0] back_of;
-    input [3:0] value;
-    back_of = {value, 20'd0} | F_LAST;
+  function [ROW_W-1:0] cmd;
+    input [`RPK_UNIT_W-1:0] target;
+    input [`RPK_CMDOP_W-1:0] operation;
+    input [`RPK_XMK_W-1:0] length;
+    input [AT_W-1:0] a_at;
+    input [AT_W-1:0] b_at;
+    input [AT_W-1:0] n_at;
+    input [AT_W-1:0] d_at;
+    input [`RPK_SEL_W-1:0] stores;
+    input [1:0] y_one;
+    input [`RPK_XU_MASK_W-1:0] waits;
+    input [CTL_W-1:0] control;
+    cmd = {target, operation, length, a_at, b_at, n_at, d_at, stores, y_one, waits, control};
   endfunction
 
   reg [ROW_W-1:0] row;
 
-  // the schedule of RSA_PRIVATE_CRT from 0, of DH_MODEXP from 128
   // verilog_format: off
   always @(*) begin
     case (pc)
-      // probe e
-      8'd0: row = {`RPK_UNIT_LANE0, `RPK_LANE_PROBE, `RPK_XMK_ONE, at(E), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_EXP)};
-      // w n
-      8'd1: row = {`RPK_UNIT_CONST, `RPK_CONST_W, `RPK_XMK_M, at(N), NOWHERE, NOWHERE, at(WN), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // w p
-      8'd2: row = {`RPK_UNIT_CONST, `RPK_CONST_W, `RPK_XMK_M, at(P), NOWHERE, NOWHERE, at(WP), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // w q
-      8'd3: row = {`RPK_UNIT_CONST, `RPK_CONST_W, `RPK_XMK_M, at(Q), NOWHERE, NOWHERE, at(WQ), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // n0
-      8'd4: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(N), NOWHERE, NOWHERE, NOWHERE, SEL_N, 2'd0, WAIT_ALL, NO_CTL};
-      // w0
-      8'd5: row = {`RPK_UNIT_MM0, `RPK_MM_LOADW, `RPK_XMK_M, at(WN), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // n1
-      8'd6: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(N), NOWHERE, NOWHERE, NOWHERE, SEL_N, 2'd0, WAIT_ALL, NO_CTL};
-      // w1
-      8'd7: row = {`RPK_UNIT_MM1, `RPK_MM_LOADW, `RPK_XMK_M, at(WN), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // am0
-      8'd8: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(AM), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA, 2'd0, WAIT_ALL, NO_CTL};
-      // bm0
-      8'd9: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(BM), NOWHERE, NOWHERE, NOWHERE, SEL_XB | SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // fresh0
-      8'd10: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(BM_NEW), NOWHERE, at(AM_NEW), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // am1
-      8'd11: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(AM), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // bm1
-      8'd12: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(BM), NOWHERE, NOWHERE, NOWHERE, SEL_XB | SEL_YB, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // fresh1
-      8'd13: row = {`RPK_UNIT_MM1, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(TB1), NOWHERE, at(TA1), SEL_NONE, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // cmp a
-      8'd14: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(AM_NEW), at(TA1), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd0)};
-      // cmp b
-      8'd15: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(BM_NEW), at(TB1), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd1)};
-      // sum
-      8'd16: row = {`RPK_UNIT_LANE0, `RPK_LANE_MODADD, `RPK_XMK_M, at(MSG), at(AM_NEW), at(N), at(TC), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // sum0
-      8'd17: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(TC), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL, NO_CTL};
-      // pair0
-      8'd18: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(AM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // blind0
-      8'd19: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(V0), NOWHERE, at(U0), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // sum1
-      8'd20: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(TC), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // pair1
-      8'd21: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(AM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // blind1
-      8'd22: row = {`RPK_UNIT_MM1, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(V1), NOWHERE, at(U1), SEL_NONE, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // cmp u
-      8'd23: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(U0), at(U1), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd2)};
-      // cmp v
-      8'd24: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(V0), at(V1), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd3)};
-      // unsum
-      8'd25: row = {`RPK_UNIT_LANE0, `RPK_LANE_MODSUB, `RPK_XMK_M, at(U0), at(V0), at(N), at(CP), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // one n
-      8'd26: row = {`RPK_UNIT_CONST, `RPK_CONST_RMODN, `RPK_XMK_M, at(N), NOWHERE, NOWHERE, at(ONEN), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // p0
-      8'd27: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(P), NOWHERE, NOWHERE, NOWHERE, SEL_N, 2'd0, WAIT_ALL, NO_CTL};
-      // wp0
-      8'd28: row = {`RPK_UNIT_MM0, `RPK_MM_LOADW, `RPK_XMK_K, at(WP), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // q1
-      8'd29: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_K, at(Q), NOWHERE, NOWHERE, NOWHERE, SEL_N, 2'd0, WAIT_ALL, NO_CTL};
-      // wq1
-      8'd30: row = {`RPK_UNIT_MM1, `RPK_MM_LOADW, `RPK_XMK_K, at(WQ), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // rp
-      8'd31: row = {`RPK_UNIT_CONST, `RPK_CONST_RMODN, `RPK_XMK_K, at(P), NOWHERE, NOWHERE, at(DBLP), SEL_NONE, 2'd0, WAIT_ALL, enter_of(`RPK_XENT_PLAIN) | loop_of(`RPK_XLK_DBL)};
-      // dblp
-      8'd32: row = {`RPK_UNIT_LANE0, `RPK_LANE_DBL, `RPK_XMK_K, at(DBLP), NOWHERE, at(P), at(DBLP), SEL_NONE, 2'd0, WAIT_ALL, back_of(4'd0)};
-      // rq
-      8'd33: row = {`RPK_UNIT_CONST, `RPK_CONST_RMODN, `RPK_XMK_K, at(Q), NOWHERE, NOWHERE, at(DBLQ), SEL_NONE, 2'd0, WAIT_ALL, enter_of(`RPK_XENT_PLAIN) | loop_of(`RPK_XLK_DBL)};
-      // dblq
-      8'd34: row = {`RPK_UNIT_LANE0, `RPK_LANE_DBL, `RPK_XMK_K, at(DBLQ), NOWHERE, at(Q), at(DBLQ), SEL_NONE, 2'd0, WAIT_ALL, back_of(4'd0)};
-      // sqp
-      8'd35: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(DBLP), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA | SEL_XB | SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // sqq
-      8'd36: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_K, at(DBLQ), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA | SEL_XB | SEL_YB, 2'd0, WAIT_ALL, enter_of(`RPK_XENT_PLAIN) | loop_of(`RPK_XLK_SQR)};
-      // sq0
-      8'd37: row = {`RPK_UNIT_MM0, `RPK_MM_MUL, `RPK_XMK_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_M0, NO_CTL};
-      // sq1
-      8'd38: row = {`RPK_UNIT_MM1, `RPK_MM_MUL, `RPK_XMK_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_M1, back_of(4'd1)};
-      // r3p
-      8'd39: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_K, NOWHERE, at(R3P), NOWHERE, at(ONEP), SEL_NONE, 2'd1, WAIT_ALL, NO_CTL};
-      // gap0
-      8'd40: row = {`RPK_XU_TIMER, 4'd0, `RPK_XMK_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_T, NO_CTL};
-      // r3q
-      8'd41: row = {`RPK_UNIT_MM1, `RPK_MM_MUL_OUT, `RPK_XMK_K, NOWHERE, at(R3Q), NOWHERE, at(ONEQ), SEL_NONE, 2'd1, WAIT_T | WAIT_M1, NO_CTL};
-      // onep
-      8'd42: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(ONEP), NOWHERE, NOWHERE, NOWHERE, SEL_YA, 2'd0, WAIT_ALL, NO_CTL};
-      // oneq
-      8'd43: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_K, at(ONEQ), NOWHERE, NOWHERE, NOWHERE, SEL_YA, 2'd0, WAIT_ALL, NO_CTL};
-      // r2p
-      8'd44: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_K, NOWHERE, at(TRH), NOWHERE, at(R2P), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // gap1
-      8'd45: row = {`RPK_XU_TIMER, 4'd0, `RPK_XMK_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_T, NO_CTL};
-      // r2q
-      8'd46: row = {`RPK_UNIT_MM1, `RPK_MM_MUL_OUT, `RPK_XMK_K, NOWHERE, at(TRH), NOWHERE, at(R2Q), SEL_NONE, 2'd0, WAIT_T | WAIT_M1, NO_CTL};
-      // ent
-      8'd47: row = {`RPK_UNIT_LANE0, `RPK_LANE_ENT, `RPK_XMK_TWO, NOWHERE, NOWHERE, NOWHERE, at(ENT), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // unit
-      8'd48: row = {`RPK_UNIT_LANE0, `RPK_LANE_CONST, `RPK_XMK_K, NOWHERE, NOWHERE, NOWHERE, at(ONEV), SEL_NONE, 2'd0, WAIT_ALL, F_IMM};
-      // pm1
-      8'd49: row = {`RPK_UNIT_LANE0, `RPK_LANE_SUB, `RPK_XMK_K, at(P), at(ONEV), NOWHERE, at(PM1), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // qm1
-      8'd50: row = {`RPK_UNIT_LANE0, `RPK_LANE_SUB, `RPK_XMK_K, at(Q), at(ONEV), NOWHERE, at(QM1), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // dpb
-      8'd51: row = {`RPK_UNIT_CONST, `RPK_CONST_WMAC, `RPK_XMK_K, at(PM1), at(DP), at(ENT), at(DPB), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // dqb
-      8'd52: row = {`RPK_UNIT_CONST, `RPK_CONST_WMAC, `RPK_XMK_K, at(QM1), at(DQ), at(ENT + 1), at_k(DPB + 1), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // hi0
-      8'd53: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at_k(CP), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL, NO_CTL};
-      // r3p0
-      8'd54: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(R3P), NOWHERE, NOWHERE, NOWHERE, SEL_YA, 2'd0, WAIT_ALL, NO_CTL};
-      // lo0
-      8'd55: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(CP), NOWHERE, NOWHERE, NOWHERE, SEL_XB, 2'd0, WAIT_ALL, NO_CTL};
-      // r2p0
-      8'd56: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(R2P), NOWHERE, NOWHERE, NOWHERE, SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // hi1
-      8'd57: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_K, at_k(CP), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL, NO_CTL};
-      // r3q1
-      8'd58: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_K, at(R3Q), NOWHERE, NOWHERE, NOWHERE, SEL_YA, 2'd0, WAIT_ALL, NO_CTL};
-      // lo1
-      8'd59: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_K, at(CP), NOWHERE, NOWHERE, NOWHERE, SEL_XB, 2'd0, WAIT_ALL, NO_CTL};
-      // r2q1
-      8'd60: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_K, at(R2Q), NOWHERE, NOWHERE, NOWHERE, SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // red0
-      8'd61: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_K, NOWHERE, at(T2P), NOWHERE, at(T1P), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // gap2
-      8'd62: row = {`RPK_XU_TIMER, 4'd0, `RPK_XMK_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_T, NO_CTL};
-      // red1
-      8'd63: row = {`RPK_UNIT_MM1, `RPK_MM_MUL_OUT, `RPK_XMK_K, NOWHERE, at(T2Q), NOWHERE, at(T1Q), SEL_NONE, 2'd0, WAIT_T | WAIT_M1, NO_CTL};
-      // xp
-      8'd64: row = {`RPK_UNIT_LANE0, `RPK_LANE_MODADD, `RPK_XMK_K, at(T1P), at(T2P), at(P), at(T1P), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // xq
-      8'd65: row = {`RPK_UNIT_LANE0, `RPK_LANE_MODADD, `RPK_XMK_K, at(T1Q), at(T2Q), at(Q), at(T1Q), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // base0
-      8'd66: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(T1P), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL, NO_CTL};
-      // init0
-      8'd67: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(ONEP), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // base1
-      8'd68: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_K, at(T1Q), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL, NO_CTL};
-      // init1
-      8'd69: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_K, at(ONEQ), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // top
-      8'd70: row = {`RPK_UNIT_LANE0, `RPK_LANE_PROBE, `RPK_XMK_K2, at_k(DPB), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_NEXT)};
-      // enter
-      8'd71: row = {`RPK_XU_NONE, 4'd0, `RPK_XMK_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, enter_of(`RPK_XENT_NEXT) | loop_of(`RPK_XLK_MAIN)};
-      // step0
-      8'd72: row = {`RPK_UNIT_MM0, `RPK_MM_LADDER, `RPK_XMK_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_M0, F_SHIFT | swap_of(`RPK_XSW_P)};
-      // step1
-      8'd73: row = {`RPK_UNIT_MM1, `RPK_MM_LADDER, `RPK_XMK_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_M1, F_SHIFT | swap_of(`RPK_XSW_Q)};
-      // fetch
-      8'd74: row = {`RPK_UNIT_LANE0, `RPK_LANE_PROBE, `RPK_XMK_K2, at_word(DPB - 1), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_L0, cap_of(`RPK_XCAP_NEXT) | cond_of(`RPK_XCOND_PREF)};
-      // recheck
-      8'd75: row = {`RPK_UNIT_LANE0, `RPK_LANE_PROBE, `RPK_XMK_K2, at_word(DPB + 1), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_L0, cap_of(`RPK_XCAP_CMP) | cond_of(`RPK_XCOND_CMP) | back_of(4'd3)};
-      // recheck0
-      8'd76: row = {`RPK_UNIT_LANE0, `RPK_LANE_PROBE, `RPK_XMK_K2, at(DPB), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CMP)};
-      // r2q2
-      8'd77: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_K, at(R2Q), NOWHERE, NOWHERE, NOWHERE, SEL_YA, 2'd0, WAIT_ALL, NO_CTL};
-      // xq2
-      8'd78: row = {`RPK_UNIT_MM1, `RPK_MM_MUL_OUT, `RPK_XMK_K, NOWHERE, at(TRH), NOWHERE, at(X), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // zero
-      8'd79: row = {`RPK_UNIT_LANE0, `RPK_LANE_CONST, `RPK_XMK_K, NOWHERE, NOWHERE, NOWHERE, at_k(X), SEL_NONE, 2'd0, WAIT_ALL & ~WAIT_M1, NO_CTL};
-      // r3p2
-      8'd80: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(R3P), NOWHERE, NOWHERE, NOWHERE, SEL_YA, 2'd0, WAIT_ALL & ~WAIT_M1, NO_CTL};
-      // xq3
-      8'd81: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(X), NOWHERE, NOWHERE, NOWHERE, SEL_XB, 2'd0, WAIT_ALL, NO_CTL};
-      // r2p3
-      8'd82: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(R2P), NOWHERE, NOWHERE, NOWHERE, SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // g0
-      8'd83: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_K, NOWHERE, at(G2), NOWHERE, at(G1), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // g1
-      8'd84: row = {`RPK_UNIT_LANE0, `RPK_LANE_MODSUB, `RPK_XMK_K, at(G1), at(G2), at(P), at(G1), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // g2
-      8'd85: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(G1), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL, NO_CTL};
-      // qinv
-      8'd86: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_K, at(QINV), NOWHERE, NOWHERE, NOWHERE, SEL_YA, 2'd0, WAIT_ALL, NO_CTL};
-      // hh
-      8'd87: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_K, NOWHERE, at(TRH), NOWHERE, at(H), SEL_NONE, 2'd0, WAIT_ALL, enter_of(`RPK_XENT_PLAIN) | loop_of(`RPK_XLK_WORDS)};
-      // mac
-      8'd88: row = {`RPK_UNIT_CONST, `RPK_CONST_WMAC, `RPK_XMK_K, at(Q), at_i(X), at_i(H), at_i(X), SEL_NONE, 2'd0, WAIT_ALL, back_of(4'd0)};
-      // cn0
-      8'd89: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(N), NOWHERE, NOWHERE, NOWHERE, SEL_N, 2'd0, WAIT_ALL, NO_CTL};
-      // cw0
-      8'd90: row = {`RPK_UNIT_MM0, `RPK_MM_LOADW, `RPK_XMK_M, at(WN), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // cn1
-      8'd91: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(N), NOWHERE, NOWHERE, NOWHERE, SEL_N, 2'd0, WAIT_ALL, NO_CTL};
-      // cw1
-      8'd92: row = {`RPK_UNIT_MM1, `RPK_MM_LOADW, `RPK_XMK_M, at(WN), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // cx0
-      8'd93: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(X), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL, NO_CTL};
-      // co0
-      8'd94: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(ONEN), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // cb1
-      8'd95: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(BM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL, NO_CTL};
-      // co1
-      8'd96: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(ONEN), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // key
-      8'd97: row = {`RPK_UNIT_KEY, `RPK_KEY_PAIR, `RPK_XMK_M, at(AM_NEW), at(BM_NEW), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, enter_of(`RPK_XENT_EXP) | loop_of(`RPK_XLK_CHECK)};
-      // cs0
-      8'd98: row = {`RPK_UNIT_MM0, `RPK_MM_LADDER, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_M0, F_SHIFT | swap_of(`RPK_XSW_P)};
-      // cs1
-      8'd99: row = {`RPK_UNIT_MM1, `RPK_MM_LADDER, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_M1, F_SHIFT | swap_of(`RPK_XSW_Q) | back_of(4'd1)};
-      // se
-      8'd100: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(TRF), NOWHERE, at(SE), SEL_NONE, 2'd1, WAIT_ALL, NO_CTL};
-      // ca1
-      8'd101: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(AM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // gap3
-      8'd102: row = {`RPK_XU_TIMER, 4'd0, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_T, NO_CTL};
-      // ck
-      8'd103: row = {`RPK_UNIT_MM1, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(TRF), NOWHERE, at(CK), SEL_NONE, 2'd0, WAIT_T | WAIT_M1, NO_CTL};
-      // cmp s
-      8'd104: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(SE), at(CP), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd4)};
-      // cmp 1
-      8'd105: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(CK), at(ONEN), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd5)};
-      // ux0
-      8'd106: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(X), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL, NO_CTL};
-      // ub0
-      8'd107: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(BM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA, 2'd0, WAIT_ALL, NO_CTL};
-      // um0
-      8'd108: row = {`RPK_UNIT_MM0, `RPK_MM_MUL, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_M0, NO_CTL};
-      // ux1
-      8'd109: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(X), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // ub1
-      8'd110: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(BM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // um1
-      8'd111: row = {`RPK_UNIT_MM1, `RPK_MM_MUL, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_M1, NO_CTL};
-      // uo0
-      8'd112: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(TRF), NOWHERE, at(RES), SEL_NONE, 2'd1, WAIT_ALL & ~WAIT_M1, NO_CTL};
-      // gap4
-      8'd113: row = {`RPK_XU_TIMER, 4'd0, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_T, NO_CTL};
-      // uo1
-      8'd114: row = {`RPK_UNIT_MM1, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(TRF), NOWHERE, at(RES2), SEL_NONE, 2'd1, WAIT_T | WAIT_M1, NO_CTL};
-      // cmp r
-      8'd115: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(RES), at(RES2), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd6)};
-      // fin
-      8'd116: row = {`RPK_XU_NONE, 4'd0, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, F_FIN};
-      // w n
-      8'd128: row = {`RPK_UNIT_CONST, `RPK_CONST_W, `RPK_XMK_M, at(N), NOWHERE, NOWHERE, at(WN), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // n0
-      8'd129: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(N), NOWHERE, NOWHERE, NOWHERE, SEL_N, 2'd0, WAIT_ALL, NO_CTL};
-      // w0
-      8'd130: row = {`RPK_UNIT_MM0, `RPK_MM_LOADW, `RPK_XMK_M, at(WN), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // n1
-      8'd131: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(N), NOWHERE, NOWHERE, NOWHERE, SEL_N, 2'd0, WAIT_ALL, NO_CTL};
-      // w1
-      8'd132: row = {`RPK_UNIT_MM1, `RPK_MM_LOADW, `RPK_XMK_M, at(WN), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // am0
-      8'd133: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(AM), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA, 2'd0, WAIT_ALL, NO_CTL};
-      // bm0
-      8'd134: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(BM), NOWHERE, NOWHERE, NOWHERE, SEL_XB | SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // fresh0
-      8'd135: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(BM_NEW), NOWHERE, at(AM_NEW), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // am1
-      8'd136: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(AM), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // bm1
-      8'd137: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(BM), NOWHERE, NOWHERE, NOWHERE, SEL_XB | SEL_YB, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // fresh1
-      8'd138: row = {`RPK_UNIT_MM1, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(TB1), NOWHERE, at(TA1), SEL_NONE, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // cmp a
-      8'd139: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(AM_NEW), at(TA1), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd0)};
-      // cmp b
-      8'd140: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(BM_NEW), at(TB1), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd1)};
-      // sum
-      8'd141: row = {`RPK_UNIT_LANE0, `RPK_LANE_MODADD, `RPK_XMK_M, at(MSG), at(AM_NEW), at(N), at(TC), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // sum0
-      8'd142: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(TC), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL, NO_CTL};
-      // pair0
-      8'd143: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(AM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // blind0
-      8'd144: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(V0), NOWHERE, at(U0), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // sum1
-      8'd145: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(TC), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // pair1
-      8'd146: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(AM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // blind1
-      8'd147: row = {`RPK_UNIT_MM1, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(V1), NOWHERE, at(U1), SEL_NONE, 2'd0, WAIT_ALL & ~WAIT_M0, NO_CTL};
-      // cmp u
-      8'd148: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(U0), at(U1), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd2)};
-      // cmp v
-      8'd149: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(V0), at(V1), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd3)};
-      // unsum
-      8'd150: row = {`RPK_UNIT_LANE0, `RPK_LANE_MODSUB, `RPK_XMK_M, at(U0), at(V0), at(N), at(CP), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // rn
-      8'd151: row = {`RPK_UNIT_CONST, `RPK_CONST_RMODN, `RPK_XMK_M, at(N), NOWHERE, NOWHERE, at(DBLN), SEL_NONE, 2'd0, WAIT_ALL, enter_of(`RPK_XENT_PLAIN) | loop_of(`RPK_XLK_DBL)};
-      // dbln
-      8'd152: row = {`RPK_UNIT_LANE0, `RPK_LANE_DBL, `RPK_XMK_M, at(DBLN), NOWHERE, at(N), at(DBLN), SEL_NONE, 2'd0, WAIT_ALL, back_of(4'd0)};
-      // sqn
-      8'd153: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(DBLN), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA | SEL_XB | SEL_YB, 2'd0, WAIT_ALL, enter_of(`RPK_XENT_PLAIN) | loop_of(`RPK_XLK_SQR)};
-      // sq0
-      8'd154: row = {`RPK_UNIT_MM0, `RPK_MM_MUL, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_M0, back_of(4'd0)};
-      // r3n
-      8'd155: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(TRF), NOWHERE, at(ONEN), SEL_NONE, 2'd1, WAIT_ALL, NO_CTL};
-      // onen
-      8'd156: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(ONEN), NOWHERE, NOWHERE, NOWHERE, SEL_YA, 2'd0, WAIT_ALL, NO_CTL};
-      // r2n
-      8'd157: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(TRF), NOWHERE, at(R2N), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // ent
-      8'd158: row = {`RPK_UNIT_LANE0, `RPK_LANE_ENT, `RPK_XMK_ONE, NOWHERE, NOWHERE, NOWHERE, at(ENT), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // unit
-      8'd159: row = {`RPK_UNIT_LANE0, `RPK_LANE_CONST, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, at(ONEV), SEL_NONE, 2'd0, WAIT_ALL, F_IMM};
-      // pm1
-      8'd160: row = {`RPK_UNIT_LANE0, `RPK_LANE_SUB, `RPK_XMK_M, at(N), at(ONEV), NOWHERE, at(PM1), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // xb
-      8'd161: row = {`RPK_UNIT_CONST, `RPK_CONST_WMAC, `RPK_XMK_M, at(PM1), at(E), at(ENT), at(DPB), SEL_NONE, 2'd0, WAIT_ALL, NO_CTL};
-      // base0
-      8'd162: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(CP), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL, NO_CTL};
-      // init0
-      8'd163: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(R2N), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB, 2'd0, WAIT_ALL, NO_CTL};
-      // base1
-      8'd164: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(AM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_XA, 2'd0, WAIT_ALL, NO_CTL};
-      // init1
-      8'd165: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(ONEN), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // top
-      8'd166: row = {`RPK_UNIT_LANE0, `RPK_LANE_PROBE, `RPK_XMK_ONE, at_k(DPB), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_NEXT)};
-      // enter
-      8'd167: row = {`RPK_XU_NONE, 4'd0, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, enter_of(`RPK_XENT_NEXT) | loop_of(`RPK_XLK_MAIN)};
-      // step0
-      8'd168: row = {`RPK_UNIT_MM0, `RPK_MM_LADDER, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd2, WAIT_M0, F_YFIRST | F_SHIFT | swap_of(`RPK_XSW_P)};
-      // step1
-      8'd169: row = {`RPK_UNIT_MM1, `RPK_MM_LADDER, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_M1, F_SHIFT | swap_of(`RPK_XSW_Q)};
-      // fetch
-      8'd170: row = {`RPK_UNIT_LANE0, `RPK_LANE_PROBE, `RPK_XMK_ONE, at_word(DPB - 1), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_L0, cap_of(`RPK_XCAP_NEXT) | cond_of(`RPK_XCOND_PREF)};
-      // recheck
-      8'd171: row = {`RPK_UNIT_LANE0, `RPK_LANE_PROBE, `RPK_XMK_ONE, at_word(DPB + 1), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_L0, cap_of(`RPK_XCAP_CMP) | cond_of(`RPK_XCOND_CMP) | back_of(4'd3)};
-      // recheck0
-      8'd172: row = {`RPK_UNIT_LANE0, `RPK_LANE_PROBE, `RPK_XMK_ONE, at(DPB), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CMP)};
-      // sb0
-      8'd173: row = {`RPK_UNIT_MM0, `RPK_MM_LOAD, `RPK_XMK_M, at(BM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_YB, 2'd0, WAIT_ALL, NO_CTL};
-      // sb1
-      8'd174: row = {`RPK_UNIT_MM1, `RPK_MM_LOAD, `RPK_XMK_M, at(BM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA, 2'd0, WAIT_ALL, NO_CTL};
-      // um0
-      8'd175: row = {`RPK_UNIT_MM0, `RPK_MM_MUL, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_M0, NO_CTL};
-      // ck
-      8'd176: row = {`RPK_UNIT_MM1, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(TRF), NOWHERE, at(CK), SEL_NONE, 2'd0, WAIT_M1, NO_CTL};
-      // uo0
-      8'd177: row = {`RPK_UNIT_MM0, `RPK_MM_MUL_OUT, `RPK_XMK_M, NOWHERE, at(RES2), NOWHERE, at(RES), SEL_NONE, 2'd3, WAIT_ALL, NO_CTL};
-      // cmp r
-      8'd178: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(RES), at(RES2), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd4)};
-      // cmp 1
-      8'd179: row = {`RPK_UNIT_LANE0, `RPK_LANE_CMP, `RPK_XMK_M, at(CK), at(ONEN), NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, cap_of(`RPK_XCAP_CHK) | slot_of(3'd5)};
-      // fin
-      8'd180: row = {`RPK_XU_NONE, 4'd0, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, F_FIN};
-      default: row = {`RPK_XU_NONE, 4'd0, `RPK_XMK_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, 2'd0, WAIT_ALL, F_FIN};
+      // exponent and w values
+      PC_CRT + 8'd0: row = cmd(LANE0, LANE_PROBE, LEN_ONE, at(E), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CAP_EXP);
+      PC_CRT + 8'd1: row = cmd(CONST, CONST_W, LEN_M, at(N), NOWHERE, NOWHERE, at(WN), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd2: row = cmd(CONST, CONST_W, LEN_M, at(P), NOWHERE, NOWHERE, at(WP), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd3: row = cmd(CONST, CONST_W, LEN_M, at(Q), NOWHERE, NOWHERE, at(WQ), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+
+      // n on both multipliers
+      PC_CRT + 8'd4: row = cmd(MM0, MM_LOAD, LEN_M, at(N), NOWHERE, NOWHERE, NOWHERE, SEL_N, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd5: row = cmd(MM0, MM_LOADW, LEN_M, at(WN), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd6: row = cmd(MM1, MM_LOAD, LEN_M, at(N), NOWHERE, NOWHERE, NOWHERE, SEL_N, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd7: row = cmd(MM1, MM_LOADW, LEN_M, at(WN), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+
+      // refresh blinding pair
+      PC_CRT + 8'd8: row = cmd(MM0, MM_LOAD, LEN_M, at(AM), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd9: row = cmd(MM0, MM_LOAD, LEN_M, at(BM), NOWHERE, NOWHERE, NOWHERE, SEL_XB | SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd10: row = cmd(MM0, MM_MUL_OUT, LEN_M, NOWHERE, at(BM_NEW), NOWHERE, at(AM_NEW), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd11: row = cmd(MM1, MM_LOAD, LEN_M, at(AM), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_CRT + 8'd12: row = cmd(MM1, MM_LOAD, LEN_M, at(BM), NOWHERE, NOWHERE, NOWHERE, SEL_XB | SEL_YB, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_CRT + 8'd13: row = cmd(MM1, MM_MUL_OUT, LEN_M, NOWHERE, at(TB1), NOWHERE, at(TA1), SEL_NONE, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_CRT + 8'd14: row = cmd(LANE0, LANE_CMP, LEN_M, at(AM_NEW), at(TA1), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd0));
+      PC_CRT + 8'd15: row = cmd(LANE0, LANE_CMP, LEN_M, at(BM_NEW), at(TB1), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd1));
+
+      // blind message
+      PC_CRT + 8'd16: row = cmd(LANE0, LANE_MODADD, LEN_M, at(MSG), at(AM_NEW), at(N), at(TC), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd17: row = cmd(MM0, MM_LOAD, LEN_M, at(TC), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd18: row = cmd(MM0, MM_LOAD, LEN_M, at(AM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd19: row = cmd(MM0, MM_MUL_OUT, LEN_M, NOWHERE, at(V0), NOWHERE, at(U0), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd20: row = cmd(MM1, MM_LOAD, LEN_M, at(TC), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_CRT + 8'd21: row = cmd(MM1, MM_LOAD, LEN_M, at(AM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_CRT + 8'd22: row = cmd(MM1, MM_MUL_OUT, LEN_M, NOWHERE, at(V1), NOWHERE, at(U1), SEL_NONE, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_CRT + 8'd23: row = cmd(LANE0, LANE_CMP, LEN_M, at(U0), at(U1), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd2));
+      PC_CRT + 8'd24: row = cmd(LANE0, LANE_CMP, LEN_M, at(V0), at(V1), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd3));
+      PC_CRT + 8'd25: row = cmd(LANE0, LANE_MODSUB, LEN_M, at(U0), at(V0), at(N), at(CP), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd26: row = cmd(CONST, CONST_RMODN, LEN_M, at(N), NOWHERE, NOWHERE, at(ONEN), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+
+      // p and q moduli
+      PC_CRT + 8'd27: row = cmd(MM0, MM_LOAD, LEN_K, at(P), NOWHERE, NOWHERE, NOWHERE, SEL_N, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd28: row = cmd(MM0, MM_LOADW, LEN_K, at(WP), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd29: row = cmd(MM1, MM_LOAD, LEN_K, at(Q), NOWHERE, NOWHERE, NOWHERE, SEL_N, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd30: row = cmd(MM1, MM_LOADW, LEN_K, at(WQ), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+
+      // doubling loops
+      PC_CRT + 8'd31: row = cmd(CONST, CONST_RMODN, LEN_K, at(P), NOWHERE, NOWHERE, at(DBLP), SEL_NONE, YONE_NONE, WAIT_ALL, ENTER_PLAIN | LOOP_DBL);
+      PC_CRT + 8'd32: row = cmd(LANE0, LANE_DBL, LEN_K, at(DBLP), NOWHERE, at(P), at(DBLP), SEL_NONE, YONE_NONE, WAIT_ALL, loop_end(4'd0));
+      PC_CRT + 8'd33: row = cmd(CONST, CONST_RMODN, LEN_K, at(Q), NOWHERE, NOWHERE, at(DBLQ), SEL_NONE, YONE_NONE, WAIT_ALL, ENTER_PLAIN | LOOP_DBL);
+      PC_CRT + 8'd34: row = cmd(LANE0, LANE_DBL, LEN_K, at(DBLQ), NOWHERE, at(Q), at(DBLQ), SEL_NONE, YONE_NONE, WAIT_ALL, loop_end(4'd0));
+
+      // squaring loop
+      PC_CRT + 8'd35: row = cmd(MM0, MM_LOAD, LEN_K, at(DBLP), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA | SEL_XB | SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd36: row = cmd(MM1, MM_LOAD, LEN_K, at(DBLQ), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA | SEL_XB | SEL_YB, YONE_NONE, WAIT_ALL, ENTER_PLAIN | LOOP_SQR);
+      PC_CRT + 8'd37: row = cmd(MM0, MM_MUL, LEN_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_MM0, CTL_NONE);
+      PC_CRT + 8'd38: row = cmd(MM1, MM_MUL, LEN_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_MM1, loop_end(4'd1));
+
+      // r, r^3 and r^2 out
+      PC_CRT + 8'd39: row = cmd(MM0, MM_MUL_OUT, LEN_K, NOWHERE, at(R3P), NOWHERE, at(ONEP), SEL_NONE, YONE_A, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd40: row = cmd(TIMER, NOP, LEN_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_TIMER, CTL_NONE);
+      PC_CRT + 8'd41: row = cmd(MM1, MM_MUL_OUT, LEN_K, NOWHERE, at(R3Q), NOWHERE, at(ONEQ), SEL_NONE, YONE_A, WAIT_TIMER | WAIT_MM1, CTL_NONE);
+      PC_CRT + 8'd42: row = cmd(MM0, MM_LOAD, LEN_K, at(ONEP), NOWHERE, NOWHERE, NOWHERE, SEL_YA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd43: row = cmd(MM1, MM_LOAD, LEN_K, at(ONEQ), NOWHERE, NOWHERE, NOWHERE, SEL_YA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd44: row = cmd(MM0, MM_MUL_OUT, LEN_K, NOWHERE, at(TRH), NOWHERE, at(R2P), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd45: row = cmd(TIMER, NOP, LEN_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_TIMER, CTL_NONE);
+      PC_CRT + 8'd46: row = cmd(MM1, MM_MUL_OUT, LEN_K, NOWHERE, at(TRH), NOWHERE, at(R2Q), SEL_NONE, YONE_NONE, WAIT_TIMER | WAIT_MM1, CTL_NONE);
+
+      // blind exponents
+      PC_CRT + 8'd47: row = cmd(LANE0, LANE_ENT, LEN_TWO, NOWHERE, NOWHERE, NOWHERE, at(ENT), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd48: row = cmd(LANE0, LANE_CONST, LEN_K, NOWHERE, NOWHERE, NOWHERE, at(ONEV), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_IMM);
+      PC_CRT + 8'd49: row = cmd(LANE0, LANE_SUB, LEN_K, at(P), at(ONEV), NOWHERE, at(PM1), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd50: row = cmd(LANE0, LANE_SUB, LEN_K, at(Q), at(ONEV), NOWHERE, at(QM1), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd51: row = cmd(CONST, CONST_WMAC, LEN_K, at(PM1), at(DP), at(ENT), at(DPB), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd52: row = cmd(CONST, CONST_WMAC, LEN_K, at(QM1), at(DQ), at(ENT + 1), at_k(DPB + 1), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+
+      // reduce message per half
+      PC_CRT + 8'd53: row = cmd(MM0, MM_LOAD, LEN_K, at_k(CP), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd54: row = cmd(MM0, MM_LOAD, LEN_K, at(R3P), NOWHERE, NOWHERE, NOWHERE, SEL_YA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd55: row = cmd(MM0, MM_LOAD, LEN_K, at(CP), NOWHERE, NOWHERE, NOWHERE, SEL_XB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd56: row = cmd(MM0, MM_LOAD, LEN_K, at(R2P), NOWHERE, NOWHERE, NOWHERE, SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd57: row = cmd(MM1, MM_LOAD, LEN_K, at_k(CP), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd58: row = cmd(MM1, MM_LOAD, LEN_K, at(R3Q), NOWHERE, NOWHERE, NOWHERE, SEL_YA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd59: row = cmd(MM1, MM_LOAD, LEN_K, at(CP), NOWHERE, NOWHERE, NOWHERE, SEL_XB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd60: row = cmd(MM1, MM_LOAD, LEN_K, at(R2Q), NOWHERE, NOWHERE, NOWHERE, SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd61: row = cmd(MM0, MM_MUL_OUT, LEN_K, NOWHERE, at(T2P), NOWHERE, at(T1P), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd62: row = cmd(TIMER, NOP, LEN_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_TIMER, CTL_NONE);
+      PC_CRT + 8'd63: row = cmd(MM1, MM_MUL_OUT, LEN_K, NOWHERE, at(T2Q), NOWHERE, at(T1Q), SEL_NONE, YONE_NONE, WAIT_TIMER | WAIT_MM1, CTL_NONE);
+      PC_CRT + 8'd64: row = cmd(LANE0, LANE_MODADD, LEN_K, at(T1P), at(T2P), at(P), at(T1P), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd65: row = cmd(LANE0, LANE_MODADD, LEN_K, at(T1Q), at(T2Q), at(Q), at(T1Q), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+
+      // ladder setup
+      PC_CRT + 8'd66: row = cmd(MM0, MM_LOAD, LEN_K, at(T1P), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd67: row = cmd(MM0, MM_LOAD, LEN_K, at(ONEP), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd68: row = cmd(MM1, MM_LOAD, LEN_K, at(T1Q), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd69: row = cmd(MM1, MM_LOAD, LEN_K, at(ONEQ), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd70: row = cmd(LANE0, LANE_PROBE, LEN_K2, at_k(DPB), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CAP_NEXT);
+      PC_CRT + 8'd71: row = cmd(NO_UNIT, NOP, LEN_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, ENTER_NEXT | LOOP_MAIN);
+
+      // ladder loop
+      PC_CRT + 8'd72: row = cmd(MM0, MM_LADDER, LEN_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_MM0, CTL_SHIFT | SWAP_P);
+      PC_CRT + 8'd73: row = cmd(MM1, MM_LADDER, LEN_K, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_MM1, CTL_SHIFT | SWAP_Q);
+      PC_CRT + 8'd74: row = cmd(LANE0, LANE_PROBE, LEN_K2, at_word(DPB - 1), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_LANE0, CAP_NEXT | COND_PREF);
+      PC_CRT + 8'd75: row = cmd(LANE0, LANE_PROBE, LEN_K2, at_word(DPB + 1), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_LANE0, CAP_CMP | COND_CMP | loop_end(4'd3));
+
+      // last word recheck
+      PC_CRT + 8'd76: row = cmd(LANE0, LANE_PROBE, LEN_K2, at(DPB), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CAP_CMP);
+
+      // garner recombination
+      PC_CRT + 8'd77: row = cmd(MM1, MM_LOAD, LEN_K, at(R2Q), NOWHERE, NOWHERE, NOWHERE, SEL_YA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd78: row = cmd(MM1, MM_MUL_OUT, LEN_K, NOWHERE, at(TRH), NOWHERE, at(X), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd79: row = cmd(LANE0, LANE_CONST, LEN_K, NOWHERE, NOWHERE, NOWHERE, at_k(X), SEL_NONE, YONE_NONE, WAIT_EXCEPT_MM1, CTL_NONE);
+      PC_CRT + 8'd80: row = cmd(MM0, MM_LOAD, LEN_K, at(R3P), NOWHERE, NOWHERE, NOWHERE, SEL_YA, YONE_NONE, WAIT_EXCEPT_MM1, CTL_NONE);
+      PC_CRT + 8'd81: row = cmd(MM0, MM_LOAD, LEN_K, at(X), NOWHERE, NOWHERE, NOWHERE, SEL_XB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd82: row = cmd(MM0, MM_LOAD, LEN_K, at(R2P), NOWHERE, NOWHERE, NOWHERE, SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd83: row = cmd(MM0, MM_MUL_OUT, LEN_K, NOWHERE, at(G2), NOWHERE, at(G1), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd84: row = cmd(LANE0, LANE_MODSUB, LEN_K, at(G1), at(G2), at(P), at(G1), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd85: row = cmd(MM0, MM_LOAD, LEN_K, at(G1), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd86: row = cmd(MM0, MM_LOAD, LEN_K, at(QINV), NOWHERE, NOWHERE, NOWHERE, SEL_YA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd87: row = cmd(MM0, MM_MUL_OUT, LEN_K, NOWHERE, at(TRH), NOWHERE, at(H), SEL_NONE, YONE_NONE, WAIT_ALL, ENTER_PLAIN | LOOP_WORDS);
+      PC_CRT + 8'd88: row = cmd(CONST, CONST_WMAC, LEN_K, at(Q), at_i(X), at_i(H), at_i(X), SEL_NONE, YONE_NONE, WAIT_ALL, loop_end(4'd0));
+
+      // n back on both multipliers
+      PC_CRT + 8'd89: row = cmd(MM0, MM_LOAD, LEN_M, at(N), NOWHERE, NOWHERE, NOWHERE, SEL_N, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd90: row = cmd(MM0, MM_LOADW, LEN_M, at(WN), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd91: row = cmd(MM1, MM_LOAD, LEN_M, at(N), NOWHERE, NOWHERE, NOWHERE, SEL_N, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd92: row = cmd(MM1, MM_LOADW, LEN_M, at(WN), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+
+      // public exponent checks
+      PC_CRT + 8'd93: row = cmd(MM0, MM_LOAD, LEN_M, at(X), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd94: row = cmd(MM0, MM_LOAD, LEN_M, at(ONEN), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd95: row = cmd(MM1, MM_LOAD, LEN_M, at(BM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd96: row = cmd(MM1, MM_LOAD, LEN_M, at(ONEN), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd97: row = cmd(KEY, KEY_PAIR, LEN_M, at(AM_NEW), at(BM_NEW), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, ENTER_EXP | LOOP_CHECK);
+      PC_CRT + 8'd98: row = cmd(MM0, MM_LADDER, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_MM0, CTL_SHIFT | SWAP_P);
+      PC_CRT + 8'd99: row = cmd(MM1, MM_LADDER, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_MM1, CTL_SHIFT | SWAP_Q | loop_end(4'd1));
+      PC_CRT + 8'd100: row = cmd(MM0, MM_MUL_OUT, LEN_M, NOWHERE, at(TRF), NOWHERE, at(SE), SEL_NONE, YONE_A, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd101: row = cmd(MM1, MM_LOAD, LEN_M, at(AM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_CRT + 8'd102: row = cmd(TIMER, NOP, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_TIMER, CTL_NONE);
+      PC_CRT + 8'd103: row = cmd(MM1, MM_MUL_OUT, LEN_M, NOWHERE, at(TRF), NOWHERE, at(CK), SEL_NONE, YONE_NONE, WAIT_TIMER | WAIT_MM1, CTL_NONE);
+      PC_CRT + 8'd104: row = cmd(LANE0, LANE_CMP, LEN_M, at(SE), at(CP), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd4));
+      PC_CRT + 8'd105: row = cmd(LANE0, LANE_CMP, LEN_M, at(CK), at(ONEN), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd5));
+
+      // unblind and compare
+      PC_CRT + 8'd106: row = cmd(MM0, MM_LOAD, LEN_M, at(X), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd107: row = cmd(MM0, MM_LOAD, LEN_M, at(BM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd108: row = cmd(MM0, MM_MUL, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_MM0, CTL_NONE);
+      PC_CRT + 8'd109: row = cmd(MM1, MM_LOAD, LEN_M, at(X), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_CRT + 8'd110: row = cmd(MM1, MM_LOAD, LEN_M, at(BM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_CRT + 8'd111: row = cmd(MM1, MM_MUL, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_MM1, CTL_NONE);
+      PC_CRT + 8'd112: row = cmd(MM0, MM_MUL_OUT, LEN_M, NOWHERE, at(TRF), NOWHERE, at(RES), SEL_NONE, YONE_A, WAIT_EXCEPT_MM1, CTL_NONE);
+      PC_CRT + 8'd113: row = cmd(TIMER, NOP, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_TIMER, CTL_NONE);
+      PC_CRT + 8'd114: row = cmd(MM1, MM_MUL_OUT, LEN_M, NOWHERE, at(TRF), NOWHERE, at(RES2), SEL_NONE, YONE_A, WAIT_TIMER | WAIT_MM1, CTL_NONE);
+      PC_CRT + 8'd115: row = cmd(LANE0, LANE_CMP, LEN_M, at(RES), at(RES2), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd6));
+      PC_CRT + 8'd116: row = cmd(NO_UNIT, NOP, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CTL_FIN);
+
+      // dh w value and modulus
+      PC_DH + 8'd0: row = cmd(CONST, CONST_W, LEN_M, at(N), NOWHERE, NOWHERE, at(WN), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd1: row = cmd(MM0, MM_LOAD, LEN_M, at(N), NOWHERE, NOWHERE, NOWHERE, SEL_N, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd2: row = cmd(MM0, MM_LOADW, LEN_M, at(WN), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd3: row = cmd(MM1, MM_LOAD, LEN_M, at(N), NOWHERE, NOWHERE, NOWHERE, SEL_N, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd4: row = cmd(MM1, MM_LOADW, LEN_M, at(WN), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+
+      // dh refresh blinding pair
+      PC_DH + 8'd5: row = cmd(MM0, MM_LOAD, LEN_M, at(AM), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd6: row = cmd(MM0, MM_LOAD, LEN_M, at(BM), NOWHERE, NOWHERE, NOWHERE, SEL_XB | SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd7: row = cmd(MM0, MM_MUL_OUT, LEN_M, NOWHERE, at(BM_NEW), NOWHERE, at(AM_NEW), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd8: row = cmd(MM1, MM_LOAD, LEN_M, at(AM), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_DH + 8'd9: row = cmd(MM1, MM_LOAD, LEN_M, at(BM), NOWHERE, NOWHERE, NOWHERE, SEL_XB | SEL_YB, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_DH + 8'd10: row = cmd(MM1, MM_MUL_OUT, LEN_M, NOWHERE, at(TB1), NOWHERE, at(TA1), SEL_NONE, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_DH + 8'd11: row = cmd(LANE0, LANE_CMP, LEN_M, at(AM_NEW), at(TA1), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd0));
+      PC_DH + 8'd12: row = cmd(LANE0, LANE_CMP, LEN_M, at(BM_NEW), at(TB1), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd1));
+
+      // dh blind base
+      PC_DH + 8'd13: row = cmd(LANE0, LANE_MODADD, LEN_M, at(MSG), at(AM_NEW), at(N), at(TC), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd14: row = cmd(MM0, MM_LOAD, LEN_M, at(TC), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd15: row = cmd(MM0, MM_LOAD, LEN_M, at(AM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd16: row = cmd(MM0, MM_MUL_OUT, LEN_M, NOWHERE, at(V0), NOWHERE, at(U0), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd17: row = cmd(MM1, MM_LOAD, LEN_M, at(TC), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_DH + 8'd18: row = cmd(MM1, MM_LOAD, LEN_M, at(AM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_DH + 8'd19: row = cmd(MM1, MM_MUL_OUT, LEN_M, NOWHERE, at(V1), NOWHERE, at(U1), SEL_NONE, YONE_NONE, WAIT_EXCEPT_MM0, CTL_NONE);
+      PC_DH + 8'd20: row = cmd(LANE0, LANE_CMP, LEN_M, at(U0), at(U1), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd2));
+      PC_DH + 8'd21: row = cmd(LANE0, LANE_CMP, LEN_M, at(V0), at(V1), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd3));
+      PC_DH + 8'd22: row = cmd(LANE0, LANE_MODSUB, LEN_M, at(U0), at(V0), at(N), at(CP), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+
+      // dh doubling loop
+      PC_DH + 8'd23: row = cmd(CONST, CONST_RMODN, LEN_M, at(N), NOWHERE, NOWHERE, at(DBLN), SEL_NONE, YONE_NONE, WAIT_ALL, ENTER_PLAIN | LOOP_DBL);
+      PC_DH + 8'd24: row = cmd(LANE0, LANE_DBL, LEN_M, at(DBLN), NOWHERE, at(N), at(DBLN), SEL_NONE, YONE_NONE, WAIT_ALL, loop_end(4'd0));
+
+      // dh squaring loop
+      PC_DH + 8'd25: row = cmd(MM0, MM_LOAD, LEN_M, at(DBLN), NOWHERE, NOWHERE, NOWHERE, SEL_XA | SEL_YA | SEL_XB | SEL_YB, YONE_NONE, WAIT_ALL, ENTER_PLAIN | LOOP_SQR);
+      PC_DH + 8'd26: row = cmd(MM0, MM_MUL, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_MM0, loop_end(4'd0));
+
+      // dh r and r^2 out
+      PC_DH + 8'd27: row = cmd(MM0, MM_MUL_OUT, LEN_M, NOWHERE, at(TRF), NOWHERE, at(ONEN), SEL_NONE, YONE_A, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd28: row = cmd(MM0, MM_LOAD, LEN_M, at(ONEN), NOWHERE, NOWHERE, NOWHERE, SEL_YA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd29: row = cmd(MM0, MM_MUL_OUT, LEN_M, NOWHERE, at(TRF), NOWHERE, at(R2N), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+
+      // dh blind exponent
+      PC_DH + 8'd30: row = cmd(LANE0, LANE_ENT, LEN_ONE, NOWHERE, NOWHERE, NOWHERE, at(ENT), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd31: row = cmd(LANE0, LANE_CONST, LEN_M, NOWHERE, NOWHERE, NOWHERE, at(ONEV), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_IMM);
+      PC_DH + 8'd32: row = cmd(LANE0, LANE_SUB, LEN_M, at(N), at(ONEV), NOWHERE, at(PM1), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd33: row = cmd(CONST, CONST_WMAC, LEN_M, at(PM1), at(E), at(ENT), at(DPB), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+
+      // dh ladder setup
+      PC_DH + 8'd34: row = cmd(MM0, MM_LOAD, LEN_M, at(CP), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd35: row = cmd(MM0, MM_LOAD, LEN_M, at(R2N), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd36: row = cmd(MM1, MM_LOAD, LEN_M, at(AM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_XA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd37: row = cmd(MM1, MM_LOAD, LEN_M, at(ONEN), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_XB | SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd38: row = cmd(LANE0, LANE_PROBE, LEN_ONE, at_k(DPB), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CAP_NEXT);
+      PC_DH + 8'd39: row = cmd(NO_UNIT, NOP, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, ENTER_NEXT | LOOP_MAIN);
+
+      // dh ladder loop
+      PC_DH + 8'd40: row = cmd(MM0, MM_LADDER, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_B, WAIT_MM0, CTL_YONE_FIRST | CTL_SHIFT | SWAP_P);
+      PC_DH + 8'd41: row = cmd(MM1, MM_LADDER, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_MM1, CTL_SHIFT | SWAP_Q);
+      PC_DH + 8'd42: row = cmd(LANE0, LANE_PROBE, LEN_ONE, at_word(DPB - 1), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_LANE0, CAP_NEXT | COND_PREF);
+      PC_DH + 8'd43: row = cmd(LANE0, LANE_PROBE, LEN_ONE, at_word(DPB + 1), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_LANE0, CAP_CMP | COND_CMP | loop_end(4'd3));
+
+      // dh last word recheck
+      PC_DH + 8'd44: row = cmd(LANE0, LANE_PROBE, LEN_ONE, at(DPB), NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CAP_CMP);
+
+      // dh unblind and compare
+      PC_DH + 8'd45: row = cmd(MM0, MM_LOAD, LEN_M, at(BM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA | SEL_YB, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd46: row = cmd(MM1, MM_LOAD, LEN_M, at(BM_NEW), NOWHERE, NOWHERE, NOWHERE, SEL_YA, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd47: row = cmd(MM0, MM_MUL, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_MM0, CTL_NONE);
+      PC_DH + 8'd48: row = cmd(MM1, MM_MUL_OUT, LEN_M, NOWHERE, at(TRF), NOWHERE, at(CK), SEL_NONE, YONE_NONE, WAIT_MM1, CTL_NONE);
+      PC_DH + 8'd49: row = cmd(MM0, MM_MUL_OUT, LEN_M, NOWHERE, at(RES2), NOWHERE, at(RES), SEL_NONE, YONE_AB, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd50: row = cmd(LANE0, LANE_CMP, LEN_M, at(RES), at(RES2), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd4));
+      PC_DH + 8'd51: row = cmd(LANE0, LANE_CMP, LEN_M, at(CK), at(ONEN), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd5));
+      PC_DH + 8'd52: row = cmd(NO_UNIT, NOP, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CTL_FIN);
+
+      default: row = cmd(NO_UNIT, NOP, LEN_M, NOWHERE, NOWHERE, NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CTL_FIN);
     endcase
-    // verilog_format: on
   end
+  // verilog_format: on
 
   assign {unit, op, mk, a_off, a_base, b_off, b_base, n_off, n_base, d_off, d_base, sel, yone,
           wait_mask, back, loop_kind, enter_kind, cond, chk, cap, swap, fin, last, shift, imm,
