@@ -463,17 +463,18 @@ cycles. The command latencies, with ``c(m) = ceil(m/4)`` and
 =================== ========================================================
 Command             Latency in cycles
 =================== ========================================================
-PROBE(m)            m + 6
+PROBE(m), CONST(m)  m + 6
 CMP(m)              2m + 6
+SUB(m), SEL(m)      3m + 6
 DBL(m)              3m + 6
+KEY(w)              w + 6
 CONST_W             64
-RMODN(m)            8m + 16
+RMODN(m)            67m + 6
 LOAD(m)             m + 4
 LOADW               5
 MUL(m)              m P(m) + 2 c(m) + 14 - P(m)
 MUL_OUT(m)          MUL(m) + 2m + 2
-R2(m)               RMODN(m) + 1 + m (DBL(m) + 1) + LOAD(m) + 1
-                    + 6 (MUL(m) + 1)
+R2(m)               m^2 + 4m + 6 + 2 (LOAD(m) + 1) + 7 (MUL(m) + 1)
 =================== ========================================================
 
 For RSA_PUBLIC of class L, with m = 8L words, 8L + 5 read beats and 4L write
@@ -488,6 +489,23 @@ W, loads N and W into multiplier 0, computes R^2 mod N, converts m into the
 Montgomery domain with the first ladder swap, runs 17 Montgomery ladder steps
 over bits 16 to 0 of e, and converts out while writing the result. The
 make target ``rsa-public-cycles`` prints the measured span per class.
+
+For RSA_PRIVATE_CRT and DH_MODEXP of class L, with m = 8L and h = 4L::
+
+    T_VAL(CRT) = (KEY(8L + 1) + 1) + (PROBE(m) + 1) + (CMP(m) + 1)
+                 + (PROBE(1) + 1) + (KEY(36L) + 1) + (CONST(m) + 1)
+                 + 5 (SEL(h) + 1) + 2 (SEL(m) + 1) + 2 (PROBE(h) + 1)
+                 + 2 ((PROBE(h) + 1) + (SUB(h) + 1) + (PROBE(h) + 1))
+                 + (PROBE(h) + 1) + (CMP(h) + 1)
+                 + 2 ((PROBE(m) + 1) + (CMP(m) + 1)) + 1
+    T_VAL(DH)  = (KEY(8L + 1) + 1) + 2 (PROBE(m) + 1) + (SUB(m) + 1)
+                 + (PROBE(m) + 1) + (KEY(36L) + 1) + (CONST(m) + 1)
+                 + 3 (SEL(m) + 1) + (PROBE(m) + 1) + (SUB(m) + 1)
+                 + (PROBE(m) + 1) + 2 ((PROBE(m) + 1) + (CMP(m) + 1)) + 1
+
+The validator checks the public values first, then has the key store copy
+the secret ones, replaces them by fixed values when a public check failed,
+and checks them. The count is the same whether or not any check fails.
 
 When jobs are queued, a job's validator starts in the latest of three
 cycles: t0 + T_FILL, the cycle after its fill has written its last field to

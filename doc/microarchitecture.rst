@@ -50,10 +50,12 @@ cmd_op          4      Operation of that unit
 cmd_m           7      Vector length in 64-bit words, 1 to 64
 cmd_a           11     Operand memory word address of source a
 cmd_b           11     Source b, or the second destination of ``MM_MUL_OUT``
-cmd_n           11     Address of the modulus for lane operations
+cmd_n           11     Address of the modulus for lane operations, or the
+                       context pick of a result move (bits 4:1)
 cmd_d           11     Destination address
-cmd_sel         5      Multiplier load targets (``RPK_SEL_*``), or the
-                       multiplier index for ``CONST_R2`` (bit 0)
+cmd_sel         5      Multiplier load targets (``RPK_SEL_*``), the
+                       multiplier index for ``CONST_R2`` (bit 0), or the
+                       targets of a result move
 cmd_swap_t      1      Swap bit, true rail
 cmd_swap_f      1      Swap bit, false rail (the complement of the true rail)
 cmd_yone        2      Context A (bit 0) or B (bit 1) multiplies by the
@@ -95,8 +97,9 @@ LANE_ADD/SUB/DBL    3m + 6                         d = a +- b, d = 2a mod N
 LANE_SEL            3m + 6                         d = s ? b : a
 LANE_CMP/COPY       2m + 6                         flags, or d = a
 LANE_PROBE/CONST    m + 6                          flags, or d = imm
+LANE_ENT            m + 6                          d = m entropy words (lane 0)
 CONST_W             64                             word d = -a^-1 mod 2^64
-CONST_RMODN         8m + 16                        d = 2^(64m) mod N(a)
+CONST_RMODN         67m + 6                        d = 2^(64m) mod N(a)
 CONST_R2            see ``RPK_T_R2``               the chosen multiplier's
                                                    four X and Y stores hold
                                                    R^2 mod N
@@ -104,11 +107,82 @@ CONST_R2            see ``RPK_T_R2``               the chosen multiplier's
 
 ``R`` is ``2^(64m)``. Multiplier inputs below R give a result below N when
 both inputs are below N, and a defined result below R otherwise, in the same
-number of cycles. ``CONST_R2`` runs ``CONST_RMODN`` into the scratch vector at
-d, m doublings of it on lane 0, one ``MM_LOAD`` of it into XA, YA, XB and YB of
-the multiplier named by ``cmd_sel[0]``, and six ``MM_MUL`` squarings, each
-issued in the cycle after the previous one's done. The multiplier must already
-hold N and W.
+number of cycles. ``CONST_RMODN`` and ``CONST_R2`` accept every odd modulus
+whose top word is non-zero, and ``CONST_R2`` needs m of 4 or more.
+
+The constant unit holds N, 2x and 2x - N in three word buffers and doubles a
+vector in m cycles, one word a cycle, keeping both candidates and letting the
+last borrow of a pass choose which one the next pass reads. ``CONST_RMODN``
+starts from 2^(64(m-1)), which is below N, and doubles it 64 times.
+``CONST_R2`` first shifts N up until its top bit is set (N'), starts from
+R - N', which is congruent to R modulo N, and doubles it m + 1 times modulo N'.
+The result is below R and congruent to 2^(m+1) R. It is written to the scratch
+vector at d and loaded into XA, YA, XB and YB of the multiplier named by
+``cmd_sel[0]``. Six ``MM_MUL`` squarings raise it to 2^(64(m+1)) R, still
+unreduced. The scratch vector meanwhile receives 2^(64(m-1)), which is below N,
+and a last ``MM_LOAD`` of it into YA and YB followed by one ``MM_MUL`` leaves
+exactly R^2 mod N in all four stores, because one factor is below N. Each step
+is issued in the cycle after the previous one's done, so::
+
+    T_R2(m) = m^2 + 4m + 6 + 2 (LOAD(m) + 1) + 7 (MUL(m) + 1)
+
+The multiplier must already hold N and W. The lanes stay free for the bus
+during both commands, and the constant unit uses the memory port only while it
+reads N, writes the result and writes 2^(64(m-1)).
+
+Result moves
+~~~~~~~~~~~~
+
+The 256-bit result stream of each multiplier is wired to the store inputs of
+the other one, and both reach the field register port. A product command
+(``MM_MUL``, ``MM_LADDER`` or ``MM_MUL_OUT``) with a non-zero ``cmd_sel``
+moves its result as it streams out, one quad a cycle, context A and B
+alternating, in the cycles T + 1 to T + 2c(m) after the issue, where T is
+``MM_MUL(m)``.
+
+=============== ==============================================================
+Field           Meaning for a product
+=============== ==============================================================
+cmd_sel[4:1]    Stores of the other multiplier (``RPK_SEL_XA`` .. ``YB``)
+                that take the result
+cmd_sel[0]      The result goes to the field register port (``RPK_MV_FR``)
+cmd_n[4:1]      Store s takes context B's result when bit s is set, else A's
+=============== ==============================================================
+
+An ``MM_MUL`` or ``MM_LADDER`` that moves its result reports done after the
+last quad is written, ``RPK_T_MM_MOVE(m) = MUL(m) + 2c(m) + 1`` cycles after
+the issue. ``MM_MUL_OUT`` keeps its own latency, which is longer. The other
+multiplier must be idle and receive no command in the cycles of the stream,
+and a multiplier has at most one move outstanding. Breaking either rule
+raises ``fault_cmd``.
+
+The field register port carries ``fr_res_valid``, ``fr_res_mm`` (source),
+``fr_res_ctx``, ``fr_res_quad`` and ``fr_res_data`` (256 bits) for each moved
+quad. The load port (``fr_load_valid``, ``fr_load_mm``, ``fr_load_sel``,
+``fr_load_quad``, ``fr_load_data``) writes one quad a cycle into the named
+stores of an idle multiplier, and the quad is usable from the next cycle. A
+load and a move into the same multiplier in one cycle raise ``fault_cmd``.
+
+Client ports of rpk_arith
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============== ===== ====== =================================================
+Signal          Width Dir    Meaning
+=============== ===== ====== =================================================
+key_mem_en      1     in     Key store access to the operand memory port
+key_mem_we      1     in     Write
+key_mem_addr    11    in     Word address
+key_mem_wdata   64    in     Write data, read data is the shared ``mem_rdata``
+ent_valid       1     in     An entropy word is at the head of the buffer
+ent_data        64    in     That word
+ent_pop         1     out    ``LANE_ENT`` takes the word this cycle
+fr_res_*        .     out    Field register result port, above
+fr_load_*       .     in     Field register load port, above
+=============== ===== ====== =================================================
+
+The multipliers, the lanes, the constant unit and the key store share the
+operand memory port, and the schedule keeps them apart. An assertion checks
+that no two drive it in one cycle.
 
 Operand memory
 --------------
@@ -250,11 +324,34 @@ when the job passed and dropped by ``pair_drop`` otherwise.
 The validator issues KEY_PUB first, then the public checks, then KEY_SEC with
 ``cmd_imm`` set only when every public check passed, then the secret checks.
 When a public check fails it also replaces every inline secret vector by the
-same fixed values with masked selects, in the cycles in which a passing job
-runs the same commands, so that no secret value enters a multiplier. Its
-``err`` carries the public code, and ``poison`` is set when a secret check
-fails, which ends the job with CHECK_FAILED. The exponentiation sequencer
-issues KEY_PAIR after the refreshed pair is in AM_NEW and BM_NEW.
+value 1 with ``LANE_SEL``, whose swap rails carry the public outcome, in the
+cycles in which a passing job runs the same commands, so that no secret value
+enters a multiplier. Its ``err`` carries the public code, and ``poison`` is set
+when a secret check fails, which ends the job with CHECK_FAILED. Every check
+runs on lane 0, every command runs for every job, and the program depends only
+on the opcode and class. The exponentiation sequencer issues KEY_PAIR after
+the refreshed pair is in AM_NEW and BM_NEW.
+
+With m = 8L and h = 4L, the programs are the following. The dummy value is
+written by ``LANE_CONST`` to SCR, and differences go to SCR + 64.
+
+================= ==============================================================
+Opcode            Commands in order
+================= ==============================================================
+RSA_PRIVATE_CRT   KEY_PUB, PROBE(m) N, CMP(m) c < N, PROBE(1) e, KEY_SEC,
+                  CONST(m), SEL(h) of P, Q, DP, DQ and QINV, SEL(m) of AM and
+                  BM, PROBE(h) P, PROBE(h) Q, then for d_p and d_q: PROBE(h),
+                  SUB(h) p - d_p (or q - d_q), PROBE(h) of the difference, then
+                  PROBE(h) QINV, CMP(h) q_inv < p, PROBE(m) AM, CMP(m) A_M < N,
+                  PROBE(m) BM, CMP(m) B_M < N
+DH_MODEXP         KEY_PUB, PROBE(m) P, PROBE(m) base, SUB(m) P - base, PROBE(m)
+                  of the difference, KEY_SEC, CONST(m), SEL(m) of E, AM and BM,
+                  PROBE(m) x, SUB(m) P - x, PROBE(m) of the difference,
+                  PROBE(m) AM, CMP(m) r_M < P, PROBE(m) BM, CMP(m) s_M < P
+================= ==============================================================
+
+A bound of the form v <= t - k is checked as a subtraction without borrow
+whose difference is at least k, and v >= 1 or v >= 2 by the probed words.
 
 Fault monitor
 ~~~~~~~~~~~~~
