@@ -546,6 +546,8 @@ static void zeroize_case(Tb& tb) {
     tb.step();
     tb.check(tb.top->zeroize_busy, "zeroize: busy while zeroize is high");
     tb.top->zeroize = 0;
+    tb.top->eval();
+    tb.check(tb.top->zeroize_busy, "zeroize: busy held for the cycle after zeroize");
     tb.writes.clear();
     bool quiet = true;
     for (int i = 0; i < 400; i++) {
