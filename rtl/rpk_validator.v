@@ -455,7 +455,8 @@ module rpk_validator (
   assign cmd_yone = 2'b00;
   // KEY_SEC copies the key only after every public check passed, and
   // LANE_CONST writes the dummy value 1
-  assign cmd_imm = (step_unit == `RPK_UNIT_KEY) ? !public_fail : (step_op == `RPK_LANE_CONST);
+  assign cmd_imm = (step_unit == `RPK_UNIT_KEY) ? ((step_op == `RPK_KEY_SEC) && !public_fail) :
+                   (step_op == `RPK_LANE_CONST);
 
   // first failing check in the order of the error table
   assign done = (state_reg == S_FINISH);
