@@ -112,9 +112,8 @@ test-top-private-random-N           Queued jobs on two rings with failures
                                     and backpressure, outside ``make test``
 =================================== ==========================================
 
-Every private job fails its span check until the specification gives T_VAL
-and T_SEQ of the private operations. The in-class equality of spans is
-checked regardless.
+Every span is compared with the model's T_FILL + T_VAL + T_SEQ + T_DRAIN and
+with the other spans of its class.
 
 Planned tests
 -------------

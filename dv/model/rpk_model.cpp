@@ -126,10 +126,73 @@ uint64_t private_drain(uint8_t opcode, unsigned cls, bool inline_key) {
   return kDrainBase + 2 * beats;
 }
 
-// T_VAL and T_SEQ of RSA_PRIVATE_CRT and DH_MODEXP: the specification gives no schedule for them yet
+uint64_t const_m(uint64_t m) { return m + 6; }
+uint64_t sub(uint64_t m) { return 3 * m + 6; }
+uint64_t sel(uint64_t m) { return 3 * m + 6; }
+uint64_t key(uint64_t words) { return words + 6; }
+uint64_t add3(uint64_t m) { return 4 * m + 6; }
+uint64_t add2(uint64_t m) { return 3 * m + 6; }
+uint64_t one(uint64_t m) { return m + 6; }
+uint64_t wmac(uint64_t m) { return 3 * m + 13; }
+uint64_t delay(uint64_t m) { return 2 * m + 2; }
+uint64_t pair(uint64_t m) { return 1 + 2 * (load(m) + 1) + (mul_out(m) + 1); }
+uint64_t after(uint64_t m) { return 1 + (delay(m) + 1) + (mul_out(m) + 1); }
+
+uint64_t crt_val(unsigned cls) {
+  uint64_t L = cls, m = 8 * L, h = 4 * L;
+  return (key(8 * L + 1) + 1) + (probe(m) + 1) + (cmp(m) + 1) + (probe(1) + 1) + (key(36 * L) + 1) +
+         (const_m(m) + 1) + 5 * (sel(h) + 1) + 2 * (sel(m) + 1) + 2 * (probe(h) + 1) +
+         2 * ((probe(h) + 1) + (sub(h) + 1) + (probe(h) + 1)) + (probe(h) + 1) + (cmp(h) + 1) +
+         2 * ((probe(m) + 1) + (cmp(m) + 1)) + 1;
+}
+
+uint64_t dh_val(unsigned cls) {
+  uint64_t L = cls, m = 8 * L;
+  return (key(8 * L + 1) + 1) + 2 * (probe(m) + 1) + (sub(m) + 1) + (probe(m) + 1) + (key(36 * L) + 1) +
+         (const_m(m) + 1) + 3 * (sel(m) + 1) + (probe(m) + 1) + (sub(m) + 1) + (probe(m) + 1) +
+         2 * ((probe(m) + 1) + (cmp(m) + 1)) + 1;
+}
+
+uint64_t crt_seq(unsigned cls) {
+  uint64_t L = cls, M = 8 * L, K = 4 * L, S = 64 * (K + 1) + 1;
+  return (probe(1) + 1) + 3 * (const_w() + 1) + 2 * (load(M) + 1) + 2 * (loadw() + 1) +
+         2 * (load(M) + 1) + pair(M) + 2 * (cmp(M) + 1) +
+         2 * (add3(M) + 1) + 2 * (load(M) + 1) + pair(M) + 2 * (cmp(M) + 1) +
+         (rmodn(M) + 1) +
+         4 * (load(K) + 1) + 2 * (loadw() + 1) +
+         2 * (rmodn(K) + 1) + 2 * L * (dbl(K) + 1) + 8 * (mul(K) + 1) + 1 +
+         2 * after(K) + 2 * (load(K) + 1) +
+         (one(2) + 1) + (one(K) + 1) + 2 * (add2(K) + 1) + 2 * (wmac(K) + 1) +
+         12 * (load(K) + 1) + after(K) + 2 * (add3(K) + 1) +
+         2 * (probe(K + 2) + 1) + 1 + S * (mul(K) + 1) + 1 +
+         5 * (load(K) + 1) + 3 * (mul_out(K) + 1) + (add3(K) + 1) + K * (wmac(K) + 1) +
+         10 * (load(M) + 1) + 2 * (loadw() + 1) + 3 + 18 * (mul(M) + 1) + after(M) +
+         3 * (cmp(M) + 1) + 1 + (mul(M) + 1) + (mul_out(M) + 1) + 1;
+}
+
+uint64_t dh_seq(unsigned cls) {
+  uint64_t L = cls, M = 8 * L, S = 64 * (M + 1) + 1;
+  return (const_w() + 1) + 2 * (load(M) + 1) + 2 * (loadw() + 1) +
+         2 * (load(M) + 1) + pair(M) + 2 * (cmp(M) + 1) +
+         2 * (add3(M) + 1) + 2 * (load(M) + 1) + pair(M) + 2 * (cmp(M) + 1) +
+         (rmodn(M) + 1) + 2 * L * (dbl(M) + 1) + 2 * (load(M) + 1) +
+         8 * (mul(M) + 1) + 2 * (mul_out(M) + 1) +
+         (one(1) + 1) + (one(M) + 1) + (add2(M) + 1) + (wmac(M) + 1) +
+         4 * (load(M) + 1) + 2 * (probe(1) + 1) + 1 + S * (mul(M) + 1) + 1 +
+         2 * (load(M) + 1) + 1 + 2 * (mul_out(M) + 1) + 2 * (cmp(M) + 1) + 1;
+}
+
 bool private_schedule(uint8_t opcode, unsigned cls, uint64_t* val, uint64_t* seq) {
-  (void)opcode;
-  (void)cls;
+  if (opcode == kOpRsaPrivateCrt) {
+    *val = crt_val(cls);
+    *seq = crt_seq(cls);
+    return true;
+  }
+  if (opcode == kOpDhModexp) {
+    *val = dh_val(cls);
+    *seq = dh_seq(cls);
+    return true;
+  }
   *val = 0;
   *seq = 0;
   return false;

@@ -204,6 +204,21 @@ uint64_t rsa_public_drain(unsigned cls);
 uint64_t rsa_public_span(unsigned cls);
 uint64_t private_fill(uint8_t opcode, unsigned cls, bool inline_key);
 uint64_t private_drain(uint8_t opcode, unsigned cls, bool inline_key);
+uint64_t const_m(uint64_t m);
+uint64_t sub(uint64_t m);
+uint64_t sel(uint64_t m);
+uint64_t key(uint64_t words);
+uint64_t add3(uint64_t m);
+uint64_t add2(uint64_t m);
+uint64_t one(uint64_t m);
+uint64_t wmac(uint64_t m);
+uint64_t delay(uint64_t m);
+uint64_t pair(uint64_t m);
+uint64_t after(uint64_t m);
+uint64_t crt_val(unsigned cls);
+uint64_t crt_seq(unsigned cls);
+uint64_t dh_val(unsigned cls);
+uint64_t dh_seq(unsigned cls);
 bool private_schedule(uint8_t opcode, unsigned cls, uint64_t* val, uint64_t* seq);
 }  // namespace timing
 

@@ -459,10 +459,10 @@ PrivateJob place_private_at(Bench& bench, unsigned r, uint8_t opcode, unsigned c
   return job;
 }
 
-// no private schedule is specified yet: a generous bound of two full-length ladders of the class
 uint64_t private_timeout(unsigned cls, unsigned jobs) {
-  uint64_t m = 8 * cls;
-  return (2 * 512 * cls * (timing::mul(m) + 1) + 20000) * jobs;
+  uint64_t val = 0, seq = 0;
+  timing::private_schedule(kOpDhModexp, cls, &val, &seq);
+  return (2 * (timing::private_fill(kOpDhModexp, cls, true) + val + seq) + 20000) * jobs;
 }
 
 }  // namespace rpk

@@ -187,7 +187,7 @@ void dh_classes(Bench& b, unsigned first_class, unsigned last_class) {
                               : place_private_at(b, 0, kOpDhModexp, cls, b.alloc(0, 64 * cls), keyptr,
                                                  b.alloc(0, 64 * cls), base, {}, flags);
       keyptr = job.keyptr;
-      run(b, 0, 1, private_timeout(cls, 4));
+      run(b, 0, 1, private_timeout(cls, 1));
       expect_outcome(b, job, kOk, dh_expected(key, base), pair, key.prime, "DH_MODEXP");
       if (job.job->code == kOk) pair = refreshed(pair, key.prime);
       spans.insert(job.job->span);
@@ -313,7 +313,7 @@ std::vector<PrivateCase> crt_cases(Bench& b, const CrtKey& key, const std::vecto
       {"c >= N and even p", key.n, with(good, layout::crt_p(cls), even_p), kBadOperand},
       {"e = 2^17 and B_M = N", message,
        with(with(good, layout::crt_e(cls), exponent_bytes(1u << 17)), layout::crt_bm(cls), key.n), kBadExponent},
-      {"d_p = p - 1", message, with(good, layout::crt_dp(cls), add_word(key.p, -1)), kCheckFailed},
+      {"d_p = p", message, with(good, layout::crt_dp(cls), key.p), kCheckFailed},
       {"d_p all ones", message, with(good, layout::crt_dp(cls), std::vector<uint8_t>(half, 0xff)), kCheckFailed},
       {"d_q = 0", message, with(good, layout::crt_dq(cls), word_bytes(0, half)), kCheckFailed},
       {"q_inv + 1", message, with(good, layout::crt_qinv(cls), add_word(key.qinv, 1)), kCheckFailed},
@@ -396,7 +396,7 @@ void dh_malformed(Bench& b) {
     std::set<uint64_t> spans;
     for (const PrivateCase& c : dh_cases(b, key, r, random_below_bytes(b, key.prime))) {
       PrivateJob job = place_private(b, 0, kOpDhModexp, cls, c.input, c.block);
-      run(b, 0, 1, private_timeout(cls, 4));
+      run(b, 0, 1, private_timeout(cls, 1));
       // the refused wide x runs with another P-sized key, its pair is still compared bytewise
       expect_outcome(b, job, c.code, c.code == kOk ? dh_expected(key, c.input) : std::vector<uint8_t>(),
                      pair_of(c.block, layout::dh_rm(cls), cls), key.prime, c.what);
@@ -570,7 +570,7 @@ void private_decode(Bench& b) {
     PrivateJob dh_fits = place_private_at(b, 0, kOpDhModexp, cls, b.alloc(0, 64 * cls),
                                           ring.win_limit - layout::dh_block(cls) - 0x1000, b.alloc(0, 64 * cls),
                                           random_below_bytes(b, dh.prime), dh_block(dh, dh_pair_random(b.rng(), dh)));
-    run(b, 0, 1, private_timeout(cls, 4));
+    run(b, 0, 1, private_timeout(cls, 1));
     b.check(dh_fits.job->done && dh_fits.job->code == kOk, "DH with unused SRC1 and SRC2: %s",
             code_name(dh_fits.job->code));
   }
@@ -641,12 +641,12 @@ void private_retry(Bench& b) {
     PrivateJob failed = place_private(b, 0, kOpDhModexp, 1, base, dh_block(dh, dh_old));
     uint64_t addr = failed.keyptr + layout::dh_sm(1) + 16;
     mem.faults.read[addr] = kRespDecErr;
-    run(b, 0, 1, private_timeout(1, 4));
+    run(b, 0, 1, private_timeout(1, 1));
     mem.faults.read.erase(addr);
     expect_outcome(b, failed, kReadBus, {}, dh_old, dh.prime, "DH DECERR on s_M");
     PrivateJob retry =
         place_private_at(b, 0, kOpDhModexp, 1, failed.src0, failed.keyptr, failed.dst, {}, {}, kFlagKeyInline);
-    run(b, 0, 1, private_timeout(1, 4));
+    run(b, 0, 1, private_timeout(1, 1));
     expect_outcome(b, retry, kOk, dh_expected(dh, base), dh_old, dh.prime, "DH retry");
   }
   final_checks(b);
@@ -671,7 +671,7 @@ void private_entropy(Bench& b) {
   if (b.check(!dh.prime.empty(), "no class 1 DH prime")) {
     dh_old = dh_pair_random(b.rng(), dh);
     dh_starved = place_private(b, 0, kOpDhModexp, 1, random_below_bytes(b, dh.prime), dh_block(dh, dh_old));
-    run(b, 0, 1, private_timeout(1, 4) + 4 * kEntropyStallBound);
+    run(b, 0, 1, private_timeout(1, 1) + 4 * kEntropyStallBound);
     expect_outcome(b, dh_starved, kEntropyStall, {}, dh_old, dh.prime, "starved DH_MODEXP");
   }
 
@@ -689,7 +689,7 @@ void private_entropy(Bench& b) {
   if (dh_starved.job) {
     PrivateJob dh_retry =
         place_private_at(b, 0, kOpDhModexp, 1, dh_starved.src0, dh_starved.keyptr, dh_starved.dst, {}, {});
-    run(b, 0, 1, private_timeout(1, 4));
+    run(b, 0, 1, private_timeout(1, 1));
     expect_outcome(b, dh_retry, kOk, dh_expected(dh, b.get(dh_starved.src0, 64)), dh_old, dh.prime,
                    "DH retry after ENTROPY_STALL");
   }
@@ -798,7 +798,7 @@ void private_aborts(Bench& b) {
     b.check(b.enable_ring(0) == kRespOkay, "ring 0 enable after reset");
     PrivateJob after = place_private_at(b, 0, opcode, job_cls, b.alloc(0, 64 * job_cls), cut.keyptr,
                                         b.alloc(0, 64 * job_cls), input, {});
-    run(b, 0, 1, private_timeout(job_cls, 4));
+    run(b, 0, 1, private_timeout(job_cls, 1));
     expect_outcome(b, after, kOk, rsa ? crt_expected(key, input) : dh_expected(dh, input), old,
                    rsa ? key.n : dh.prime, "job after reset");
     if (after.job->code == kOk) (rsa ? pair : dh_pair_old) = refreshed(old, rsa ? key.n : dh.prime);
@@ -964,7 +964,7 @@ void cycles(Bench& b, uint8_t opcode) {
       if (!b.check(!key.prime.empty(), "no class %u DH prime", cls)) continue;
       job = place_private(b, 0, opcode, cls, random_below_bytes(b, key.prime), dh_block(key, dh_pair_random(b.rng(), key)));
     }
-    run(b, 0, 1, private_timeout(cls, rsa ? 1 : 4));
+    run(b, 0, 1, private_timeout(cls, 1));
     b.check(job.job->code == kOk, "class %u posted %s", cls, code_name(job.job->code));
     uint64_t val = 0, seq = 0;
     bool known = timing::private_schedule(opcode, cls, &val, &seq);
