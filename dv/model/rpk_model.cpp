@@ -113,17 +113,16 @@ uint64_t rsa_public_span(unsigned cls) {
   return rsa_public_fill(cls) + rsa_public_val(cls) + rsa_public_seq(cls) + rsa_public_drain(cls);
 }
 
-uint64_t private_fill(uint8_t opcode, unsigned cls, bool inline_key) {
+// a slot-key job keeps the fill and drain of an inline one, so its span is the same
+uint64_t private_fill(uint8_t opcode, unsigned cls) {
   uint64_t beats = 4 + 4 * cls;
-  if (opcode == kOpDhModexp) beats += layout::dh_block(cls) / kBeatBytes;
-  if (opcode == kOpRsaPrivateCrt && inline_key) beats += layout::crt_block(cls) / kBeatBytes;
+  beats += (opcode == kOpDhModexp ? layout::dh_block(cls) : layout::crt_block(cls)) / kBeatBytes;
   return kFillBase + 2 * beats;
 }
 
-uint64_t private_drain(uint8_t opcode, unsigned cls, bool inline_key) {
-  uint64_t beats = 4 * cls;
-  if (opcode == kOpDhModexp || inline_key) beats += 8 * cls;
-  return kDrainBase + 2 * beats;
+uint64_t private_drain(uint8_t opcode, unsigned cls) {
+  (void)opcode;
+  return kDrainBase + 2 * (12 * cls);
 }
 
 uint64_t const_m(uint64_t m) { return m + 6; }
@@ -301,7 +300,8 @@ uint8_t Model::decode(const Descriptor& d, const Window& window) const {
   bool slot_used = (d.opcode == kOpRsaPrivateCrt || d.opcode == kOpEcdsaSign || d.opcode == kOpEcdh ||
                     d.opcode == kOpX25519) &&
                    !(d.flags & kFlagKeyInline);
-  if ((d.flags & ~kFlagsDefined) || (slot_used && d.slot > 7)) return kBadFlags;
+  bool dh_without_key = d.opcode == kOpDhModexp && !(d.flags & kFlagKeyInline);
+  if ((d.flags & ~kFlagsDefined) || (slot_used && d.slot > 7) || dh_without_key) return kBadFlags;
 
   for (auto& [addr, bytes] : used_pointers(d)) {
     if (addr % 16 || addr >= kAddrLimit || !window.contains(addr, bytes)) return kBadPointer;
@@ -636,8 +636,9 @@ void Model::predict_private(const Descriptor& d, const SparseMemory& memory, boo
                             JobPrediction* p) const {
   uint64_t L = d.cls;
   bool inline_key = d.opcode == kOpDhModexp || (d.flags & kFlagKeyInline);
-  p->fill = timing::private_fill(d.opcode, d.cls, inline_key);
-  p->drain = timing::private_drain(d.opcode, d.cls, inline_key);
+  p->fill = timing::private_fill(d.opcode, d.cls);
+  p->drain = timing::private_drain(d.opcode, d.cls);
+  p->bank_clear = kPrivateBankClearCycles;
   p->span_known = timing::private_schedule(d.opcode, d.cls, &p->val, &p->seq);
   p->span = p->fill + p->val + p->seq + p->drain;
   p->entropy_words = entropy_words(d.opcode);

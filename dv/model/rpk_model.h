@@ -64,6 +64,7 @@ constexpr unsigned kEntropyDepth = 32;
 constexpr uint64_t kEntropyStallBound = 2048;
 // bank clear after a job's result, "Job timing" (RSA_PUBLIC layout)
 constexpr uint64_t kBankClearCycles = 386;
+constexpr uint64_t kPrivateBankClearCycles = 2050;
 
 const char* code_name(unsigned code);
 
@@ -202,8 +203,8 @@ uint64_t rsa_public_seq(unsigned cls);
 uint64_t rsa_public_fill(unsigned cls);
 uint64_t rsa_public_drain(unsigned cls);
 uint64_t rsa_public_span(unsigned cls);
-uint64_t private_fill(uint8_t opcode, unsigned cls, bool inline_key);
-uint64_t private_drain(uint8_t opcode, unsigned cls, bool inline_key);
+uint64_t private_fill(uint8_t opcode, unsigned cls);
+uint64_t private_drain(uint8_t opcode, unsigned cls);
 uint64_t const_m(uint64_t m);
 uint64_t sub(uint64_t m);
 uint64_t sel(uint64_t m);

@@ -462,7 +462,7 @@ PrivateJob place_private_at(Bench& bench, unsigned r, uint8_t opcode, unsigned c
 uint64_t private_timeout(unsigned cls, unsigned jobs) {
   uint64_t val = 0, seq = 0;
   timing::private_schedule(kOpDhModexp, cls, &val, &seq);
-  return (2 * (timing::private_fill(kOpDhModexp, cls, true) + val + seq) + 20000) * jobs;
+  return (2 * (timing::private_fill(kOpDhModexp, cls) + val + seq) + 20000) * jobs;
 }
 
 }  // namespace rpk

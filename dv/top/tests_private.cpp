@@ -128,7 +128,7 @@ void expect_outcome(Bench& b, const PrivateJob& job, uint8_t code, const std::ve
 void report_spans(Bench& b, const char* name, unsigned cls, const std::set<uint64_t>& spans, uint8_t opcode) {
   uint64_t val = 0, seq = 0;
   bool known = timing::private_schedule(opcode, cls, &val, &seq);
-  uint64_t model = timing::private_fill(opcode, cls, true) + val + seq + timing::private_drain(opcode, cls, true);
+  uint64_t model = timing::private_fill(opcode, cls) + val + seq + timing::private_drain(opcode, cls);
   b.check(spans.size() == 1, "%s class %u: %zu different spans", name, cls, spans.size());
   if (spans.empty()) return;
   if (known)
@@ -419,13 +419,11 @@ void private_model(Bench& b) {
             code_name(crt.code));
     b.check(crt.pair == refreshed(pair, key.n), "class %u: refreshed RSA pair", cls);
     b.check(crt.secrets.size() >= 14, "class %u: %zu RSA secrets listed", cls, crt.secrets.size());
-    b.check(timing::private_fill(kOpRsaPrivateCrt, cls, true) == 160 + 2 * (26 * cls + 5) &&
-                timing::private_fill(kOpRsaPrivateCrt, cls, false) == 160 + 2 * (4 * cls + 4) &&
-                timing::private_drain(kOpRsaPrivateCrt, cls, true) == 96 + 2 * (12 * cls) &&
-                timing::private_drain(kOpRsaPrivateCrt, cls, false) == 96 + 2 * (4 * cls),
+    b.check(timing::private_fill(kOpRsaPrivateCrt, cls) == 170 + 52 * cls &&
+                timing::private_drain(kOpRsaPrivateCrt, cls) == 96 + 24 * cls,
             "class %u: RSA_PRIVATE_CRT fill or drain", cls);
-    b.check(timing::private_fill(kOpDhModexp, cls, true) == 160 + 2 * (20 * cls + 4) &&
-                timing::private_drain(kOpDhModexp, cls, true) == 96 + 2 * (12 * cls),
+    b.check(timing::private_fill(kOpDhModexp, cls) == 168 + 40 * cls &&
+                timing::private_drain(kOpDhModexp, cls) == 96 + 24 * cls,
             "class %u: DH_MODEXP fill or drain", cls);
 
     DhKey dh = make_dh_key(b.rng(), cls);
@@ -482,9 +480,11 @@ void private_model(Bench& b) {
   d.opcode = kOpDhModexp;
   d.keyptr = window.limit - layout::dh_block(2);
   d.slot = 12;
+  b.check(model.decode(d, window) == kBadFlags, "DH without KEY_INLINE");
+  d.flags = kFlagKeyInline;
   b.check(model.decode(d, window) == kOk, "DH key block ending at the limit, SLOT ignored");
   d.keyptr += 16;
-  b.check(model.decode(d, window) == kBadPointer, "DH key block over the limit without KEY_INLINE");
+  b.check(model.decode(d, window) == kBadPointer, "DH key block over the limit");
   d.keyptr = uint64_t(1) << 48;
   b.check(model.decode(d, window) == kBadPointer, "DH KEYPTR at 2^48");
   b.check(Model().decode(Descriptor{kOpDhModexp, 2, kFlagKeyInline, 0, 0, 0x10000, 0x10000, 0, 0, 0x10100},
@@ -542,6 +542,15 @@ void private_decode(Bench& b) {
   add("DH reserved flag", [](Descriptor& d) {
     d.opcode = kOpDhModexp;
     d.flags = 0x80 | kFlagKeyInline;
+  });
+  add("DH without KEY_INLINE", [](Descriptor& d) {
+    d.opcode = kOpDhModexp;
+    d.flags = kFlagIrq;
+  });
+  add("DH without KEY_INLINE, key block over the limit", [&](Descriptor& d) {
+    d.opcode = kOpDhModexp;
+    d.flags = 0;
+    d.keyptr = ring.win_limit - layout::dh_block(cls) + 16;
   });
   for (auto& c : cases) {
     Job* job = b.place(0, c.desc);
@@ -703,7 +712,7 @@ void private_aborts(Bench& b) {
   std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
   DhKey dh = make_dh_key(b.rng(), 1);
   b.check(!dh.prime.empty(), "no class 1 DH prime");
-  uint64_t into_sequencer = timing::private_fill(kOpRsaPrivateCrt, cls, true) + 3000;
+  uint64_t into_sequencer = timing::private_fill(kOpRsaPrivateCrt, cls) + 3000;
 
   // ring abort of a running and a queued job, the other ring untouched
   begin(b, 2);
@@ -777,7 +786,7 @@ void private_aborts(Bench& b) {
     PrivateJob cut = place_private(b, 0, opcode, job_cls, input, rsa ? crt_block(key, old) : dh_block(dh, old));
     b.doorbell(0, 1);
     b.wait_until([&] { return cut.job->fetched; }, 2000);
-    b.tick(timing::private_fill(opcode, job_cls, true) + 2000);
+    b.tick(timing::private_fill(opcode, job_cls) + 2000);
     b.check(!cut.job->done, "reset: the job ended before the reset");
     b.assert_reset();
     b.tick(3);
@@ -971,8 +980,8 @@ void cycles(Bench& b, uint8_t opcode) {
     char model[24] = "unspecified";
     if (known)
       snprintf(model, sizeof model, "%llu",
-               (unsigned long long)(timing::private_fill(opcode, cls, true) + val + seq +
-                                    timing::private_drain(opcode, cls, true)));
+               (unsigned long long)(timing::private_fill(opcode, cls) + val + seq +
+                                    timing::private_drain(opcode, cls)));
     b.info("%-6u %-6u %-10llu %-10s", cls, 512 * cls, (unsigned long long)job.job->span, model);
     if (rsa && cls == 4)
       b.check(job.job->done && job.job->span <= kCrtTarget, "RSA-2048 CRT span %llu above the target of %llu cycles",
