@@ -122,13 +122,16 @@ header, N and e joins the bus scan.
 Target              Cover points
 =================== ==========================================================
 keys-load           RSA CRT at classes 1 to 8 and scalars of curves 1 to 4,
-                    loading bit during a load, one word short and one word
-                    long, a good load after an error, slot jobs on a loaded,
-                    an errored and a wrong-type slot, ECDH P-256 and X25519
+                    LOADING, TYPE and CLASS during a load, one word short and
+                    one word long, unknown types and classes or curves out of
+                    range, a good load after an error, slot jobs on a loaded,
+                    an errored, a wrong-type and a wrong-class slot, a message
+                    of N (BAD_OPERAND ahead of the key), ECDH P-256 and X25519
                     with loaded scalars
 keys-zeroize        One slot, no slot, two slots and every slot, a reload,
                     zeroize between decode and key copy (KEY_SLOT), zeroize
-                    after the copy (the job passes, the slot stays empty)
+                    after the copy (the job passes, the slot stays empty),
+                    zeroize of a slot in mid-load (ERROR), engine abort
 keys-reload-queued  Reload of a slot while a decoded job naming it waits
                     (KEY_SLOT), a load for a locked slot taking no word while
                     SLOT_STATUS shows it locked, later jobs on the new keys
@@ -171,6 +174,17 @@ leaves the RTL as it is. A round then checks:
 
 A list entry whose name does not resolve in the built model fails the run.
 Entries named ``?`` are causes whose registers the design has not yet named.
+
+The tests read the specification as follows where it leaves a point open:
+
+* The erase that precedes a load's first key field ends within 2,100 cycles,
+  so a load behind a tenant must finish within one job's span, 2,100 cycles,
+  one cycle a word and two key commands of 294 cycles.
+* TYPE and CLASS after a failed load are not checked.
+* An X25519 scalar loaded over the key port is k read as a little-endian
+  number, so word 0 holds bytes 0 to 7 of k.
+* Every job in flight at the alarm writes zeros over its destination, and a
+  draining job's destination is written again from its first beat.
 
 Mutants
 -------
