@@ -721,11 +721,11 @@ void keys_reset(Bench& b) {
     place_crt(b, model, 1, 1, 1, held.random_message(b.rng()));
     b.doorbell(0, 1);
     b.doorbell(1, 1);
+    b.tick(round * 1500);
     size_t id = b.keys().load(4, late.words(), late.secret_words());
     b.wait_until([&] { return b.keys().loads[id].sent > b.keys().loads[id].words.size() / 2; }, 4000);
     b.check(b.keys().loads[id].sent > 0 && !b.keys().loads[id].finished, "round %u: the load is not half taken",
             round);
-    b.tick(round * 700);
 
     // the root of trust restarts its load, so a header is valid in the first cycle after reset
     b.assert_reset();
