@@ -116,7 +116,8 @@ against OpenSSL in the test itself, apart from the model's prediction, and
 SLOT_STATUS is read back after every load, zeroize and reset. The loader
 records when ``s_key_ready`` rises, and every test checks that it stays low in
 reset and until STATUS shows ZEROIZED. Every offered key word except the
-header, N and e joins the bus scan.
+header, N and e joins the bus scan, and so do the pairs of the next eight
+write-backs of every RSA slot.
 
 =================== ==========================================================
 Target              Cover points

@@ -155,6 +155,28 @@ std::vector<uint8_t> RsaCrtKey::inline_block() const {
   return block;
 }
 
+std::vector<uint64_t> RsaCrtKey::refreshed_pair_words(unsigned refreshes) const {
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* r = BN_new();
+  BN_set_bit(r, int(512 * cls_));
+  BIGNUM* a = BN_dup(a_);
+  BIGNUM* b = BN_dup(b_);
+  BIGNUM* montgomery = BN_new();
+  std::vector<uint64_t> out;
+  for (unsigned i = 0; i < refreshes; i++) {
+    BN_mod_sqr(a, a, n_, ctx);
+    BN_mod_sqr(b, b, n_, ctx);
+    for (const BIGNUM* value : {a, b}) {
+      BN_mod_mul(montgomery, value, r, n_, ctx);
+      std::vector<uint64_t> words = bn_words(montgomery, 8 * cls_);
+      out.insert(out.end(), words.begin(), words.end());
+    }
+  }
+  for (BIGNUM* value : {r, a, b, montgomery}) BN_clear_free(value);
+  BN_CTX_free(ctx);
+  return out;
+}
+
 // N and e are public, the header is not a key word
 std::vector<bool> RsaCrtKey::secret_words() const {
   std::vector<bool> secret(1 + 5 * 4 * cls_, true);

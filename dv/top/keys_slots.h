@@ -44,6 +44,8 @@ class RsaCrtKey {
   // the same fields as an inline key block, big-endian, e in 16 bytes
   std::vector<uint8_t> inline_block() const;
   std::vector<bool> secret_words() const;
+  // A_M and B_M after each of the next refreshes
+  std::vector<uint64_t> refreshed_pair_words(unsigned refreshes) const;
 
   // m^d mod N, big-endian in 64L bytes
   std::vector<uint8_t> sign(const std::vector<uint8_t>& message) const;

@@ -83,6 +83,12 @@ class KeySource {
     return loads.size() - 1;
   }
 
+  // words the key store derives from a load, scanned for like the offered ones
+  void watch(const std::vector<uint64_t>& words) {
+    for (uint64_t word : words)
+      if (scannable(word)) offered.push_back(word);
+  }
+
   // abandons the load in progress, as the root of trust does when the engine resets under it
   void drop() {
     if (next_ >= loads.size()) return;

@@ -171,6 +171,17 @@ class WriteBeatHook {
   Callback previous_;
 };
 
+// an RSA load, with the pairs its jobs will write back joining the scan
+size_t offer_key(Bench& b, uint8_t slot, const RsaCrtKey& key) {
+  b.keys().watch(key.refreshed_pair_words(8));
+  return b.keys().load(slot, key.words(), key.secret_words());
+}
+
+bool load_slot(Bench& b, uint8_t slot, const RsaCrtKey& key, const char* what) {
+  b.keys().watch(key.refreshed_pair_words(8));
+  return load_slot(b, slot, key.words(), key.secret_words(), what);
+}
+
 struct SlotJob {
   Job* job = nullptr;
   uint64_t src0 = 0;
@@ -329,7 +340,7 @@ void keys_load(Bench& b) {
     uint8_t slot = uint8_t(cls - 1);
     char what[48];
     snprintf(what, sizeof what, "RSA CRT class %u", cls);
-    if (load_slot(b, slot, rsa.back()->words(), rsa.back()->secret_words(), what)) model.loaded(slot, *rsa.back());
+    if (load_slot(b, slot, *rsa.back(), what)) model.loaded(slot, *rsa.back());
     check_slots(b, model, what);
   }
 
@@ -378,9 +389,9 @@ void keys_load(Bench& b) {
   }
 
   // a good load clears the error
-  if (load_slot(b, 6, key.words(), key.secret_words(), "RSA class 1 after an error")) model.loaded(6, key);
+  if (load_slot(b, 6, key, "RSA class 1 after an error")) model.loaded(6, key);
   check_slots(b, model, "RSA class 1 after an error");
-  if (load_slot(b, 7, rsa[1]->words(), rsa[1]->secret_words(), "RSA class 2 after a refused header"))
+  if (load_slot(b, 7, *rsa[1], "RSA class 2 after a refused header"))
     model.loaded(7, *rsa[1]);
   check_slots(b, model, "RSA class 2 after a refused header");
 
@@ -421,7 +432,7 @@ void keys_zeroize(Bench& b) {
     if (load_slot(b, curve - 1, ecc_scalar_words(b.rng(), curve), {}, "ECC load")) model.loaded(curve - 1, kKeyEcc, curve);
   for (unsigned s = 4; s < kSlots; s++) {
     rsa[s] = std::make_unique<RsaCrtKey>(b.rng(), 1);
-    if (load_slot(b, uint8_t(s), rsa[s]->words(), rsa[s]->secret_words(), "RSA load")) model.loaded(s, *rsa[s]);
+    if (load_slot(b, uint8_t(s), *rsa[s], "RSA load")) model.loaded(s, *rsa[s]);
   }
   check_slots(b, model, "eight slots loaded");
 
@@ -441,7 +452,7 @@ void keys_zeroize(Bench& b) {
 
   // a zeroized slot fails its job, a reloaded one serves it
   RsaCrtKey fresh(b.rng(), 1);
-  if (load_slot(b, 5, fresh.words(), fresh.secret_words(), "reload of slot 5")) model.loaded(5, fresh);
+  if (load_slot(b, 5, fresh, "reload of slot 5")) model.loaded(5, fresh);
   check_slots(b, model, "slot 5 reloaded");
   std::vector<uint8_t> message = fresh.random_message(b.rng());
   SlotJob zeroized_job = place_crt(b, model, 0, 4, 1, fresh.random_message(b.rng()));
@@ -465,7 +476,7 @@ void keys_zeroize(Bench& b) {
   check_slots(b, model, "slot 5 zeroized with a job queued");
 
   // zeroize after the key copy: the job completes and its pair write-back is dropped
-  if (load_slot(b, 5, fresh.words(), fresh.secret_words(), "second reload of slot 5")) model.loaded(5, fresh);
+  if (load_slot(b, 5, fresh, "second reload of slot 5")) model.loaded(5, fresh);
   message = fresh.random_message(b.rng());
   SlotJob running = place_crt(b, model, 0, 5, 1, message);
   b.doorbell(0, 1);
@@ -482,7 +493,7 @@ void keys_zeroize(Bench& b) {
 
   // a zeroize of the slot being loaded discards the load, which ends with ERROR
   RsaCrtKey wide(b.rng(), 2);
-  size_t id = b.keys().load(6, wide.words(), wide.secret_words());
+  size_t id = offer_key(b, 6, wide);
   bool midway = b.wait_until([&] { return b.keys().loads[id].sent > wide.words().size() / 3; },
                              load_timeout(wide.words().size()));
   b.check(midway, "the class 2 load of slot 6 never got a third of its words in");
@@ -495,7 +506,7 @@ void keys_zeroize(Bench& b) {
   check_slots(b, model, "slot 6 zeroized during its load");
 
   // an engine abort zeroizes every slot
-  if (load_slot(b, 4, fresh.words(), fresh.secret_words(), "slot 4 before the engine abort"))
+  if (load_slot(b, 4, fresh, "slot 4 before the engine abort"))
     model.loaded(4, fresh);
   b.engine_abort();
   model.zeroized_all();
@@ -512,14 +523,14 @@ void keys_reload_queued(Bench& b) {
   b.keys().gap = 0.3;
   restart(b, model);
   RsaCrtKey first(b.rng(), 1), second(b.rng(), 1), third(b.rng(), 1);
-  if (load_slot(b, 2, first.words(), first.secret_words(), "first key")) model.loaded(2, first);
+  if (load_slot(b, 2, first, "first key")) model.loaded(2, first);
 
   RsaJob ahead = place_rsa(b, 0, 8, random_rsa(b.rng(), 8));
   SlotJob queued = place_crt(b, model, 0, 2, 1, first.random_message(b.rng()));
   b.doorbell(0, 2);
   bool decoded = b.wait_until([&] { return queued.job->fetched; }, 4000);
   b.check(decoded && !ahead.job->done, "slot job not decoded behind the class 8 job");
-  if (load_slot(b, 2, second.words(), second.secret_words(), "reload with a job queued")) model.loaded(2, second);
+  if (load_slot(b, 2, second, "reload with a job queued")) model.loaded(2, second);
   expect_refused(b, queued);
   b.check(!ahead.job->done, "the reload of an unlocked slot did not finish while the class 8 job ran");
   check_slots(b, model, "reloaded with a job queued");
@@ -537,7 +548,7 @@ void keys_reload_queued(Bench& b) {
   b.doorbell(0, 1);
   bool locked = wait_locked(b, 2, holder.job, kSlotJobTimeout);
   b.check(locked, "SLOT_STATUS[2] never showed the slot locked by its job");
-  size_t id = b.keys().load(2, third.words(), third.secret_words());
+  size_t id = offer_key(b, 2, third);
   uint64_t start = b.cycle();
   uint64_t limit = load_timeout(third.words().size());
   while (!b.keys().loads[id].finished && b.cycle() - start < 2 * kSlotJobTimeout &&
@@ -566,7 +577,7 @@ void keys_load_bound(Bench& b) {
   b.keys().seed(b.rng()());
   restart(b, model);
   RsaCrtKey old_key(b.rng(), 1), new_key(b.rng(), 1);
-  if (load_slot(b, 3, old_key.words(), old_key.secret_words(), "tenant key")) model.loaded(3, old_key);
+  if (load_slot(b, 3, old_key, "tenant key")) model.loaded(3, old_key);
 
   std::vector<uint8_t> message = old_key.random_message(b.rng());
   SlotJob alone = place_crt(b, model, 0, 3, 1, message);
@@ -596,7 +607,7 @@ void keys_load_bound(Bench& b) {
   b.wait_until([&] { return jobs[1].job->fetched; }, kSlotJobTimeout);
   bool locked = wait_locked(b, 3, jobs[1].job, kSlotJobTimeout);
   b.check(locked, "SLOT_STATUS[3] never showed the tenant's lock");
-  size_t id = b.keys().load(3, new_key.words(), new_key.secret_words());
+  size_t id = offer_key(b, 3, new_key);
   b.wait_until([&] { return b.keys().loads[id].finished; }, 2 * span + load_timeout(new_key.words().size()));
   const KeySource::Load& load = b.keys().loads[id];
   // one job's lock, the erase, one cycle a word and two key commands of later jobs
@@ -669,16 +680,15 @@ void keys_crt_blinding(Bench& b) {
   b.check(!key.blinded_sign(plain, &signature), "reference: the defective pair passes an ordinary message");
   b.check(key.blinded_sign(hidden, &signature) && signature == key.sign(hidden),
           "reference: the defective pair does not pass the message p k");
-  std::vector<uint64_t> words = key.words();
   key.square_pair();
   b.check(key.blinded_sign(plain, &signature) && signature == key.sign(plain),
           "reference: the squared pair does not pass an ordinary message");
   key.set_pair(a, b_value);
 
   for (unsigned s = 1; s <= 2; s++)
-    if (load_slot(b, uint8_t(s), words, key.secret_words(), "key with a defective pair"))
+    if (load_slot(b, uint8_t(s), key, "key with a defective pair"))
       model.loaded(s, key);
-  if (load_slot(b, 0, consistent.words(), consistent.secret_words(), "key with a consistent pair"))
+  if (load_slot(b, 0, consistent, "key with a consistent pair"))
     model.loaded(0, consistent);
 
   // the defect shows on an ordinary message
@@ -713,7 +723,7 @@ void keys_reset(Bench& b) {
   b.entropy().stall = 0.2;
   restart(b, model, 2);
   RsaCrtKey held(b.rng(), 1), late(b.rng(), 4), after(b.rng(), 1);
-  if (load_slot(b, 1, held.words(), held.secret_words(), "key before the reset")) model.loaded(1, held);
+  if (load_slot(b, 1, held, "key before the reset")) model.loaded(1, held);
   if (load_slot(b, 2, ecc_scalar_words(b.rng(), 1), {}, "scalar before the reset")) model.loaded(2, kKeyEcc, 1);
 
   for (unsigned round = 0; round < 2; round++) {
@@ -722,7 +732,7 @@ void keys_reset(Bench& b) {
     b.doorbell(0, 1);
     b.doorbell(1, 1);
     b.tick(round * 1500);
-    size_t id = b.keys().load(4, late.words(), late.secret_words());
+    size_t id = offer_key(b, 4, late);
     b.wait_until([&] { return b.keys().loads[id].sent > b.keys().loads[id].words.size() / 2; }, 4000);
     b.check(b.keys().loads[id].sent > 0 && !b.keys().loads[id].finished, "round %u: the load is not half taken",
             round);
@@ -733,7 +743,7 @@ void keys_reset(Bench& b) {
     b.keys().drop();
     b.keys().gap = 0;
     b.entropy().stall = 0;
-    size_t again = b.keys().load(4, after.words(), after.secret_words());
+    size_t again = offer_key(b, 4, after);
     b.tick(2);
     b.release_reset();
     model.reset();
@@ -777,7 +787,7 @@ void keys_reset(Bench& b) {
     expect_job(b, emptied, kKeySlot, {}, "slot loaded before the reset");
     expect_job(b, loaded, kOk, after.sign(message), "slot loaded in the first cycles after reset");
     b.check(plain.job->code == kOk, "RSA_PUBLIC after reset posted %s", code_name(plain.job->code));
-    if (load_slot(b, 1, held.words(), held.secret_words(), "key for the next round")) model.loaded(1, held);
+    if (load_slot(b, 1, held, "key for the next round")) model.loaded(1, held);
   }
   b.check_counters();
 }
@@ -817,7 +827,7 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
   b.check_spans = true;
   if (load_slot(b, 0, ecc_scalar_words(b.rng(), 1), {}, "scalar before the fault")) model.loaded(0, kKeyEcc, 1);
   RsaCrtKey key(b.rng(), 1);
-  if (load_slot(b, 1, key.words(), key.secret_words(), "key before the fault")) model.loaded(1, key);
+  if (load_slot(b, 1, key, "key before the fault")) model.loaded(1, key);
 
   FaultState state;
   WriteBeatHook watch(b, [&state](uint64_t cycle, uint64_t addr, const uint8_t* data, uint16_t) {
