@@ -947,6 +947,7 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
 
   // a reset clears the alarm and the engine works again
   restart(b, model);
+  b.check_spans = true;
   b.expect_read(reg::kAlarm, 0, "ALARM after reset");
   b.check(alarm.low_bits() == 0, "line %u: alarm still high after reset", point.line);
   RsaJob fresh = place_rsa(b, 0, 1, random_rsa(b.rng(), 1));
