@@ -51,7 +51,11 @@ module rpk_dma_chk (
     input wire [           `RPK_GATE_W-1:0] last_gate_n,
     input wire                              last_kind,
     input wire                              last_kind_n,
-    input wire                              last_code_bad
+    input wire                              last_code_bad,
+    input wire                              zeroize,
+    input wire                              zeroize_busy,
+    input wire                              buffers_nonzero,
+    input wire                              last_codes_nonzero
 );
 
   localparam CNT_W = 8;
@@ -286,58 +290,91 @@ module rpk_dma_chk (
                    (m_axi_wdata == {`RPK_AXI_DW{1'b0}}))
   else $error("dma_chk: write data with a bad syndrome in the last register");
 
+  // every buffer is clear the cycle after a zeroize, except the codewords of
+  // a beat still presented, which report busy
+  a_zeroize_buffers :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      zeroize
+  ) |-> !buffers_nonzero && (!last_codes_nonzero || zeroize_busy))
+  else $error("dma_chk: buffer holds data after a zeroize");
+
+  a_zeroize_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) zeroize |-> !rd_issue && !wr_issue)
+  else $error("dma_chk: address issued during a zeroize");
+
 endmodule
 
 bind rpk_dma rpk_dma_chk u_dma_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .win_base     (win_base),
-    .win_limit    (win_limit),
-    .m_axi_awaddr (m_axi_awaddr),
-    .m_axi_awlen  (m_axi_awlen),
-    .m_axi_awsize (m_axi_awsize),
+    .clk(clk),
+    .rst_n(rst_n),
+    .win_base(win_base),
+    .win_limit(win_limit),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
     .m_axi_awburst(m_axi_awburst),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
-    .m_axi_wdata  (m_axi_wdata),
-    .m_axi_wstrb  (m_axi_wstrb),
-    .m_axi_wlast  (m_axi_wlast),
-    .m_axi_wvalid (m_axi_wvalid),
-    .m_axi_wready (m_axi_wready),
-    .m_axi_bvalid (m_axi_bvalid),
-    .m_axi_bready (m_axi_bready),
-    .m_axi_araddr (m_axi_araddr),
-    .m_axi_arlen  (m_axi_arlen),
-    .m_axi_arsize (m_axi_arsize),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arsize(m_axi_arsize),
     .m_axi_arburst(m_axi_arburst),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
-    .m_axi_rlast  (m_axi_rlast),
-    .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready),
-    .rdc_valid    (rdc_valid),
-    .rdc_ready    (rdc_ready),
-    .rdr_valid    (rdr_valid),
-    .wrc_valid    (wrc_valid),
-    .wrc_ready    (wrc_ready),
-    .wrr_valid    (wrr_valid),
-    .flush        (flush),
-    .idle         (idle),
-    .rd_issue     (u_rd.issue),
-    .rd_ring      (u_rd.cmd_ring_reg),
-    .wr_issue     (u_wr.issue),
-    .wr_ring      (u_wr.cmd_ring_reg),
-    .wr_cmd_valid (u_wr.cmd_valid_reg),
-    .wr_refuse    (u_wr.refuse),
-    .drop         (drop),
-    .int_push     (u_wr.mark_valid),
-    .int_room     (u_wr.unused_int_s_ready),
-    .int_valid    (u_wr.unused_int_m_valid),
-    .beat_push    (u_wr.u_data.as_push),
-    .beat_room    (u_wr.u_data.unused_beat_s_ready),
-    .last_gate    (u_wr.u_data.w_gate_reg),
-    .last_gate_n  (u_wr.u_data.w_gate_n_reg),
-    .last_kind    (u_wr.u_data.w_kind_reg),
-    .last_kind_n  (u_wr.u_data.w_kind_n_reg),
-    .last_code_bad(|u_wr.u_data.code_bad)
+    .m_axi_rlast(m_axi_rlast),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .rdc_valid(rdc_valid),
+    .rdc_ready(rdc_ready),
+    .rdr_valid(rdr_valid),
+    .wrc_valid(wrc_valid),
+    .wrc_ready(wrc_ready),
+    .wrr_valid(wrr_valid),
+    .flush(flush),
+    .idle(idle),
+    .rd_issue(u_rd.issue),
+    .rd_ring(u_rd.cmd_ring_reg),
+    .wr_issue(u_wr.issue),
+    .wr_ring(u_wr.cmd_ring_reg),
+    .wr_cmd_valid(u_wr.cmd_valid_reg),
+    .wr_refuse(u_wr.refuse),
+    .drop(drop),
+    .int_push(u_wr.mark_valid),
+    .int_room(u_wr.unused_int_s_ready),
+    .int_valid(u_wr.unused_int_m_valid),
+    .beat_push(u_wr.u_data.as_push),
+    .beat_room(u_wr.u_data.unused_beat_s_ready),
+    .last_gate(u_wr.u_data.w_gate_reg),
+    .last_gate_n(u_wr.u_data.w_gate_n_reg),
+    .last_kind(u_wr.u_data.w_kind_reg),
+    .last_kind_n(u_wr.u_data.w_kind_n_reg),
+    .last_code_bad(|u_wr.u_data.code_bad),
+    .zeroize(zeroize),
+    .zeroize_busy(zeroize_busy),
+    .buffers_nonzero(
+        (|u_rd.pk_data_reg) || (|u_rd.pk_carry_reg) || (|u_rd.rdd_data_reg) ||
+        (|u_rd.u_beat_fifo.gen_flops.mem_reg[0][`RPK_AXI_DW-1:0]) ||
+        (|u_rd.u_beat_fifo.gen_flops.mem_reg[1][`RPK_AXI_DW-1:0]) ||
+        (|u_rd.u_beat_fifo.gen_flops.mem_reg[2][`RPK_AXI_DW-1:0]) ||
+        (|u_rd.u_beat_fifo.gen_flops.mem_reg[3][`RPK_AXI_DW-1:0]) ||
+        (|u_wr.cmd_record_reg) || (|u_wr.rb_record_reg) ||
+        (|u_wr.u_burst_fifo.gen_flops.mem_reg[0][`RPK_AXI_DW-1:0]) ||
+        (|u_wr.u_burst_fifo.gen_flops.mem_reg[1][`RPK_AXI_DW-1:0]) ||
+        (|u_wr.u_burst_fifo.gen_flops.mem_reg[2][`RPK_AXI_DW-1:0]) ||
+        (|u_wr.u_burst_fifo.gen_flops.mem_reg[3][`RPK_AXI_DW-1:0]) ||
+        (|u_wr.u_data.dl_literal_reg[0]) || (|u_wr.u_data.dl_literal_reg[1]) ||
+        (|u_wr.u_data.dl_literal_reg[2]) || (|u_wr.u_data.as_carry_reg) || (|u_wr.u_data.as_first_reg) ||
+        (|u_wr.u_data.u_beat_fifo.gen_flops.mem_reg[0][3*`RPK_CODE_W-1:0]) ||
+        (|u_wr.u_data.u_beat_fifo.gen_flops.mem_reg[1][3*`RPK_CODE_W-1:0]) ||
+        (|u_wr.u_data.u_beat_fifo.gen_flops.mem_reg[2][3*`RPK_CODE_W-1:0]) ||
+        (|u_wr.u_data.u_beat_fifo.gen_flops.mem_reg[3][3*`RPK_CODE_W-1:0])),
+    .last_codes_nonzero(
+        (|u_wr.u_data.w_code_0_reg) || (|u_wr.u_data.w_code_1_reg) || (|u_wr.u_data.w_code_2_reg))
 );

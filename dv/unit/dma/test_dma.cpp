@@ -1157,6 +1157,89 @@ void test_flush(Tb& tb) {
   tb.check_memories("flush");
 }
 
+// an alarm's zeroize: held as the fault monitor holds it, outstanding bursts
+// complete without data or strobes, the buffers clear (checked by the bound
+// checker) and the engine shows idle
+void test_zeroize(Tb& tb, bool presented) {
+  std::printf("zeroize%s\n", presented ? " with a beat presented" : "");
+  tb.reset();
+  open_windows(tb);
+  tb.latency = 20;
+  tb.p_wready = presented ? 0.05 : 0.5;
+  uint64_t base = tb.win_base[1];
+  tb.fill_opm(0, 0, 512);
+  for (int i = 0; i < 6; i++) {
+    RdCmd r;
+    r.ring = 1;
+    r.addr = base + 0x400 * i;
+    r.bytes = 512;
+    r.bank = 1;
+    r.word = 64 * i;
+    r.loose = true;
+    r.tag = tag();
+    for (int k = 0; k < 512; k++) tb.poke(r.addr + k, static_cast<uint8_t>(rng()));
+    tb.rd_todo.push_back(r);
+    WrCmd w;
+    w.ring = 1;
+    w.addr = base + 0x8000 + 0x400 * i;
+    w.bytes = 512;
+    w.word = 64 * i;
+    w.tag = tag();
+    tb.wr_todo.push_back(w);
+    for (int k = 0; k < 512; k++) tb.loose_bytes.insert(w.addr + k);
+    for (int k = 0; k < 64; k++) tb.loose_words.insert({1, 64 * i + k});
+  }
+  while (tb.ar_q.size() < 3 || tb.aw_q.size() < 2 || tb.w_beats < 6 || tb.r_beats < 10 ||
+         (presented && !(tb.dut->m_axi_wvalid && !tb.prev_wready)))
+    tb.step();
+  bool beat_waiting = tb.dut->m_axi_wvalid;
+  long busy0 = tb.zeroize_busy_cycles;
+  tb.zeroize = true;
+  tb.flush_cycle = tb.cycle;
+  long start = tb.cycle;
+  long held = 0;
+  // held two cycles, then until the buffers report clear
+  while (held < 2 || tb.dut->zeroize_busy) {
+    tb.step();
+    held++;
+    if (held > 5000) break;
+  }
+  tb.zeroize = false;
+  while (!(tb.dut->idle && tb.rd_todo.empty() && tb.wr_todo.empty() && tb.rd_wait.empty() && tb.wr_wait.empty())) {
+    tb.step();
+    if (tb.cycle - start > 20000) break;
+  }
+  std::printf("  zeroize held %ld cycles, busy %ld cycles, beat presented at the start %d, idle after %ld\n", held,
+              tb.zeroize_busy_cycles - busy0, beat_waiting, tb.cycle - start);
+  tb.score.expect(tb.dut->idle, "idle after the zeroize", tb.cycle);
+  tb.score.expect(tb.ar_q.empty() && tb.aw_q.empty() && tb.b_q.empty(), "every burst completed", tb.cycle);
+  tb.score.expect(tb.w_strobed_after_flush == 0, "no write strobe after the zeroize", tb.cycle);
+  tb.score.expect(!presented || tb.zeroize_busy_cycles > busy0, "a presented beat holds zeroize_busy", tb.cycle);
+  tb.score.expect(beat_waiting || held == 2, "no beat presented: the buffers clear in one cycle", tb.cycle);
+  tb.flush_cycle = -1;
+  tb.p_wready = 1.0;
+  tb.latency = 4;
+  // the engine runs again
+  RdCmd r;
+  r.ring = 1;
+  r.addr = base + 0x6000;
+  r.bytes = 96;
+  r.word = 1700;
+  r.tag = tag();
+  for (int k = 0; k < 96; k++) tb.poke(r.addr + k, static_cast<uint8_t>(rng()));
+  tb.expect_read(r);
+  tb.fill_opm(0, 1800, 12);
+  WrCmd w;
+  w.ring = 1;
+  w.addr = base + 0x7000;
+  w.bytes = 96;
+  w.word = 1800;
+  w.tag = tag();
+  tb.expect_write(w);
+  tb.run_until_done();
+  tb.check_memories("zeroize");
+}
+
 // reset in mid-traffic, the slave resets with it, and a command arrives in the first cycle after
 void test_reset(Tb& tb) {
   std::printf("reset in mid-traffic\n");
@@ -1228,6 +1311,8 @@ int main(int argc, char** argv) {
   test_integrity_last(tb);
   test_concurrency(tb);
   test_flush(tb);
+  test_zeroize(tb, false);
+  test_zeroize(tb, true);
   test_reset(tb);
   std::printf("  write address delay checked %ld times, %ld read and %ld write bursts, %ld cycles\n",
               tb.aw_delay_checks, tb.ar_bursts, tb.aw_bursts, tb.cycle);
