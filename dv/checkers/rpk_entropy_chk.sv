@@ -15,7 +15,9 @@ module rpk_entropy_chk (
     input wire                  pop,
     input wire [`RPK_ENT_W-1:0] pop_data,
     input wire                  stall,
-    input wire                  fail
+    input wire                  fail,
+    input wire [`RPK_ENT_W-1:0] storage        [0:`RPK_ENT_DEPTH-1],
+    input wire [`RPK_ENT_W-1:0] last_word
 );
 
   localparam [6:0] DEPTH = `RPK_ENT_DEPTH;
@@ -76,6 +78,21 @@ module rpk_entropy_chk (
   ))
   else $error("entropy_chk: source withdrew or changed a word before it was accepted");
 
+  // a zeroize clears every word of the buffer and the repetition reference
+  reg     storage_nonzero;
+  integer e;
+
+  always @(*) begin
+    storage_nonzero = |last_word;
+    for (e = 0; e < `RPK_ENT_DEPTH; e = e + 1) begin
+      storage_nonzero = storage_nonzero || (|storage[e]);
+    end
+  end
+
+  a_zeroize_storage :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(zeroize) |-> !storage_nonzero)
+  else $error("entropy_chk: entropy word left in the buffer after a zeroize");
+
 endmodule
 
 bind rpk_entropy rpk_entropy_chk u_entropy_chk (
@@ -93,5 +110,7 @@ bind rpk_entropy rpk_entropy_chk u_entropy_chk (
     .pop            (pop),
     .pop_data       (pop_data),
     .stall          (stall),
-    .fail           (fail)
+    .fail           (fail),
+    .storage        (u_fifo.gen_flops.mem_reg),
+    .last_word      (last_word_reg)
 );
