@@ -582,15 +582,37 @@ set when a completion record is written for a descriptor with the IRQ flag.
 ERROR is set when a record with a non-zero code is written, or a completion
 write fails.
 
-The alarm rises on any fault: a mismatch between a state register and its
-complement (cause 0x01), between duplicated counters (0x02), a swap-mask rail
-mismatch (0x03), an uncorrectable SECDED error (0x04), a release-gate
-protocol error (0x05), a parity error (0x06), or a command to a busy unit
-(0x07). It stays high until reset and keeps the first cause. On the alarm the
-engine closes the release gate for every job in flight, zeroizes the key
-store, operand memory, multiplier stores and entropy buffer within 2,100
-cycles, completes outstanding transactions, posts FAULT for each job in
-flight, and dispatches nothing more until reset.
+Every unit checks its own state and reports faults by cause. The alarm
+rises in the cycle after the first fault and stays high until reset, and
+``alarm_cause`` and ALARM bits 15:8 keep the cause of that first fault. When
+faults of several causes arrive in one cycle, the lowest code is reported.
+
+====== ======== ==========================================================
+Code   Cause    Fault
+====== ======== ==========================================================
+0x01   STATE    A state register differs from its complement, also in the
+                fault monitor itself
+0x02   COUNTER  Duplicated counters disagree
+0x03   SWAP     The two rails of a swap mask disagree
+0x04   ECC      Uncorrectable SECDED error
+0x05   GATE     Release gate code pair or record kind pair not valid
+0x06   PARITY   Parity error
+0x07   CMD      Command to a busy unit, or an illegal command
+====== ======== ==========================================================
+
+On the alarm the engine closes the release gate of every job in flight and
+zeroizes these stores: the key store, the operand memory, the multiplier
+stores, the field register file, the entropy buffer, the DMA pack and beat
+buffers and the SRAM read registers. Zeroization starts in the cycle the
+alarm rises and ends within 2,100 cycles (``RPK_ZEROIZE_BOUND``). A fault of
+the fault monitor's own state after the alarm zeroizes the stores again.
+
+The AXI4 master issues no operand or result burst after the alarm rises.
+Bursts already issued complete, reads with their data discarded and writes with zero
+data and every strobe clear, except a write beat already presented, which
+completes as presented. Each job in flight then posts FAULT, no descriptor is
+fetched and no job is dispatched until reset, and STATUS.DMA_IDLE is set once
+no transaction is outstanding.
 
 Leakage probe
 -------------

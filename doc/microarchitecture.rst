@@ -118,11 +118,19 @@ the active bank, which serves the arithmetic port. The DMA port names its bank
 on every access. A bank is never addressed by both ports in one cycle, and an
 assertion checks this. Read data returns ``RPK_RD_LAT`` (two) cycles after the
 address. The arithmetic port returns corrected data. The DMA port returns the
-corrected 72-bit codeword, which ``rpk_dma_wr`` checks again in its last
-register before the AXI write data. A corrected single-bit error pulses
+corrected 72-bit codeword, which the DMA checks again in its last register
+before the AXI write data. A corrected single-bit error pulses
 ``sec_corrected``, and a double-bit error pulses ``ded_fault``. A scrub request
-writes zeros over the 2048 words of one bank in 2048 cycles, and zeroization
-does both banks at once.
+writes zeros over the 2048 words of one bank in 2048 cycles.
+
+Zeroization starts at reset and at a rising ``zeroize``, and does both banks at
+once. It writes zeros over the 2048 words and then reads one of them back, so
+that the macros' output latches, which a write does not clear, also hold
+zeros. ``zeroize_busy`` is high for these 2049 cycles, and every port is
+refused while it is high. A rising ``zeroize`` during a zeroization starts no
+second one. The flop variant of ``rpk_ram_sp`` clears its read register on its
+own ``zeroize`` input. The macro variant ignores that input, and its owner
+clears the latch with the read described above.
 
 Job layout of RSA_PUBLIC
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -155,15 +163,44 @@ word), ``le`` (little-endian field) and ``tag`` (3). The response
 
 Write commands (``wrc_*``): ``valid``, ``ready``, ``ring``, ``addr``,
 ``bytes``, ``le``, ``kind`` (0 field from the operand memory, 1 completion
-record in ``record`` (128)), ``bank``, ``word``, ``gate`` (8) with ``gate_n``
-(8), ``keep`` and ``tag``. The gate is open only for ``gate`` equal to
-``RPK_GATE_OPEN`` with ``gate_n`` its complement. A closed gate sends zero
-data with the same beats and strobes, or with ``keep`` set, the same beats with
-every strobe off. Any pair other than the open and shut codes is a gate
-protocol fault and is treated as closed. The response ``wrr_valid`` carries
+record in ``record`` (128)) with ``kind_n`` (its complement), ``bank``,
+``word``, ``gate`` (8) with ``gate_n`` (8), ``keep`` and ``tag``. The gate is
+open only for ``gate`` equal to ``RPK_GATE_OPEN`` with ``gate_n`` its
+complement. A closed gate sends zero data with the same beats and strobes, or
+with ``keep`` set, the same beats with every strobe off. Any gate pair other
+than the open and shut codes is a gate protocol fault and is treated as
+closed. A kind pair that is not complementary is a gate protocol fault too,
+and the command is written as a field behind a closed gate. Each such command
+pulses ``fault_gate`` once. The response ``wrr_valid`` carries
 ``wrr_err`` (0 OK, 1 bus error, 2 window, 3 integrity) after the last write
 response of the command. ``wr_aw_fire`` pulses with ``wr_aw_tag`` on the first
 address handshake of a command.
+
+Both pairs travel with every beat to the last register before
+``m_axi_wdata``, and ``rpk_release_gate`` decides there, so no single upset on
+the way opens the gate. The three codewords of a beat also reach that register
+with their check bits. Record words are encoded on their way in, so every word
+is checked. A non-zero syndrome zeroes the beat and the rest of the command,
+which answers ``wrr_err`` 3 (integrity).
+
+The control state of both directions (command, address and reader valid bits,
+the reader's slot, the packer phase) is held with its complement, and a
+mismatch pulses ``fault_state``.
+
+``zeroize`` acts as a flush and clears the data registers of both directions
+in the same cycle: the packer and descriptor registers, the read and write
+beat buffers, the record registers, the read latency line, the beat assembly
+and the codewords of the last register. The codewords of a beat already
+presented are cleared after its handshake, and ``zeroize_busy`` is high until
+then. Read data that arrives during or after the flush is stored as zeros.
+Outstanding bursts complete as after an engine abort, and ``idle`` follows
+once they have.
+
+``rpk_fifo`` clears the low ``ZERO_W`` bits of every entry on ``zeroize`` in
+one cycle and keeps the rest, so a queue of beats keeps its control bits. Its
+RAM variant cannot clear part of a row, so it takes ``ZERO_W`` equal to the
+width, empties itself, writes zeros over every word and reads one back, with
+``zeroize_busy`` high for the depth plus one cycles.
 
 Job timeline
 ------------
@@ -260,7 +297,47 @@ Fault monitor
 ~~~~~~~~~~~~~
 
 Every unit reports its faults as one-cycle flags, grouped by cause
-(``RPK_CAUSE_*``). The fault monitor latches the first cause, raises
-``alarm``, and holds ``zeroize`` high until every store reports itself clear.
+(``RPK_CAUSE_*``). ``rpk_fault_mon`` takes the OR of each cause's flags.
+
+============= ===== ===== ====================================================
+Signal        Width Dir   Meaning
+============= ===== ===== ====================================================
+fault_state   1     in    State register and complement disagree
+fault_counter 1     in    Duplicated counters disagree
+fault_swap    1     in    Swap mask rails disagree
+fault_ecc     1     in    Uncorrectable SECDED error
+fault_gate    1     in    Gate or kind pair not valid
+fault_parity  1     in    Parity error
+fault_cmd     1     in    Command to a busy unit
+alarm         1     out   High from the cycle after the first flag until reset
+alarm_cause   8     out   First cause, lowest code of that cycle, 0 without
+                          an alarm
+zeroize       1     out   Zeroize request to every store
+zeroize_busy  1     in    OR of the stores' busy outputs
+============= ===== ===== ====================================================
+
+``zeroize`` rises with ``alarm``. It is held for at least
+``RPK_FM_HOLD_MIN`` (two) cycles and then until the first cycle in which
+``zeroize_busy`` is low, and falls in the cycle after that. A store must
+therefore raise its busy output no later than the second cycle of
+``zeroize`` and keep it high until it is clear. The monitor zeroizes once per
+alarm, and the stores' busy time, at most 2,049 cycles for the operand
+memory, keeps the whole within ``RPK_ZEROIZE_BOUND``, which the monitor's
+checker asserts.
+
+The monitor's own registers are held with their complements. A mismatch is
+cause STATE, and also zeroizes again after an alarm. The outputs take either
+rail that asks for the alarm or zeroize, so no upset lowers them, and a cause
+register that disagrees with its complement reads as STATE.
+
 The job controller closes the release gate of every job in flight, posts
 FAULT for each and stops dispatch until reset.
+
+=============== ================ ============================================
+Store           Busy output      Zeroized within
+=============== ================ ============================================
+Operand memory  ``zeroize_busy`` 2,049 cycles after ``zeroize`` rises
+DMA             ``zeroize_busy`` One cycle, or the cycle after the handshake
+                                 of a write beat already presented
+Entropy buffer  none             One cycle
+=============== ================ ============================================
