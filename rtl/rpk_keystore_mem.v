@@ -157,7 +157,8 @@ module rpk_keystore_mem (
           .DEPTH(1 << RAM_AW)
       ) u_ram (
           .clk  (clk),
-          .rst_n(rst_n),
+          .rst_n  (rst_n),
+          .zeroize(|zeroize_req),
           .en   (en),
           .we   (we),
           .addr (addr),
