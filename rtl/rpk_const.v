@@ -51,6 +51,7 @@ module rpk_const (
   localparam [3:0] PHASE_MUL = 4'd7;
   localparam [3:0] PHASE_ZLOAD = 4'd8;
   localparam [3:0] PHASE_LAST = 4'd9;
+  localparam [3:0] PHASE_ZPASS = 4'd10;
 
   localparam [3:0] NEWTON_PRODUCTS = 4'd8;
   localparam [2:0] SQUARINGS = `RPK_R2_SQUARINGS;
@@ -138,7 +139,7 @@ module rpk_const (
   wire                    issue_mac;
 
   assign busy = (phase_reg != PHASE_IDLE) || done_reg;
-  assign op_legal = (cmd_op <= `RPK_CONST_WMAC);
+  assign op_legal = (cmd_op <= `RPK_CONST_R2PREP);
   assign m_legal = (cmd_op == `RPK_CONST_W) ||
                    ((cmd_m != {`RPK_M_W{1'b0}}) && (cmd_m <= `RPK_MAX_M) &&
                     ((cmd_op != `RPK_CONST_R2) || (cmd_m >= R2_MIN_M)));
@@ -146,15 +147,20 @@ module rpk_const (
   assign issue_m = {{(STEP_W - `RPK_M_W) {1'b0}}, cmd_m};
   assign issue_m2 = {issue_m[STEP_W-2:0], 1'b0};
   assign issue_m3 = issue_m + issue_m2;
-  assign issue_dbl = (cmd_op == `RPK_CONST_RMODN) || (cmd_op == `RPK_CONST_R2);
+  assign issue_dbl = (cmd_op == `RPK_CONST_RMODN) || (cmd_op == `RPK_CONST_R2) ||
+                     (cmd_op == `RPK_CONST_R2PREP);
   assign issue_mac = (cmd_op == `RPK_CONST_WMAC);
 
   wire op_w;
   wire op_r2;
+  wire op_prep;
+  wire op_norm;
   wire op_mac;
 
-  assign op_w   = (op_reg == `RPK_CONST_W);
-  assign op_r2  = (op_reg == `RPK_CONST_R2);
+  assign op_w = (op_reg == `RPK_CONST_W);
+  assign op_r2 = (op_reg == `RPK_CONST_R2);
+  assign op_prep = (op_reg == `RPK_CONST_R2PREP);
+  assign op_norm = op_r2 || op_prep;
   assign op_mac = (op_reg == `RPK_CONST_WMAC);
 
   wire             stepping;
@@ -262,6 +268,7 @@ module rpk_const (
   wire                phase_prep;
   wire                phase_dbl;
   wire                phase_write;
+  wire                phase_zpass;
   wire [  WORD_W-1:0] n_word;
   // the low half is shifted out
   /* verilator lint_off UNUSEDSIGNAL */
@@ -275,12 +282,13 @@ module rpk_const (
   assign phase_prep = (phase_reg == PHASE_PREP);
   assign phase_dbl = (phase_reg == PHASE_DBL);
   assign phase_write = (phase_reg == PHASE_WRITE);
+  assign phase_zpass = (phase_reg == PHASE_ZPASS);
   assign n_word = n_buf[word_reg];
   assign n_pair = {n_word, (word_reg == {IDX_W{1'b0}}) ? {WORD_W{1'b0}} : prev_reg} << shift_reg;
   assign n_shifted = n_pair[2*WORD_W-1:WORD_W];
   assign carry_in = (word_reg == {IDX_W{1'b0}}) | carry_reg;
   assign neg_sum = {1'b0, ~n_shifted} + {{WORD_W{1'b0}}, carry_in};
-  assign start_word = op_r2 ? neg_sum[WORD_W-1:0] : {{(WORD_W - 1) {1'b0}}, word_last};
+  assign start_word = op_norm ? neg_sum[WORD_W-1:0] : {{(WORD_W - 1) {1'b0}}, word_last};
 
   // doubling pass: both 2x and 2x - N' are kept, and the next pass reads
   // whichever the last borrow chose
@@ -304,6 +312,8 @@ module rpk_const (
   wire [    AW-1:0] pass_index;
   wire [    AW-1:0] zword_index;
   wire [WORD_W-1:0] z_word;
+  wire [    AW-1:0] m_index;
+  wire [WORD_W-1:0] z_pass_word;
 
   assign write_x = x_buf[write_word_reg[IDX_W-1:0]];
   assign write_top = (write_word_reg[IDX_W-1:0] == m_reg[IDX_W-1:0]) && (write_word_reg != 0);
@@ -312,6 +322,8 @@ module rpk_const (
   assign pass_index = {{(AW - IDX_W) {1'b0}}, word_reg};
   assign zword_index = {{(AW - IDX_W) {1'b0}}, zword_reg};
   assign z_word = {{(WORD_W - 1) {1'b0}}, zword_reg == last_word};
+  assign m_index = {{(AW - `RPK_M_W) {1'b0}}, m_reg};
+  assign z_pass_word = {{(WORD_W - 1) {1'b0}}, word_last};
 
   // sequencing
   always @(posedge clk) begin
@@ -371,7 +383,7 @@ module rpk_const (
         mul_count_reg <= 3'd0;
         word_reg <= {IDX_W{1'b0}};
         pass_reg <= 7'd0;
-        pass_end_reg <= (cmd_op == `RPK_CONST_R2) ? cmd_m : RMODN_PASSES - 1'b1;
+        pass_end_reg <= (cmd_op == `RPK_CONST_RMODN) ? RMODN_PASSES - 1'b1 : cmd_m;
         if (issue_dbl) begin
           read_end_reg <= issue_m;
           write_start_reg <= 10'd1;
@@ -393,7 +405,7 @@ module rpk_const (
           step_reg <= step_reg + 1'b1;
         end
         if (finishing) begin
-          if (op_r2 || (op_reg == `RPK_CONST_RMODN)) begin
+          if (op_norm || (op_reg == `RPK_CONST_RMODN)) begin
             phase_reg <= PHASE_PREP;
           end else begin
             done_reg  <= 1'b1;
@@ -422,7 +434,7 @@ module rpk_const (
         end
 
         // passes over the buffers, m cycles each
-        if (phase_prep || phase_dbl || phase_write) begin
+        if (phase_prep || phase_dbl || phase_write || phase_zpass) begin
           word_reg <= word_last ? {IDX_W{1'b0}} : word_reg + 1'b1;
         end
         if (word_last) begin
@@ -434,7 +446,8 @@ module rpk_const (
                 phase_reg <= PHASE_WRITE;
               end
             end
-            PHASE_WRITE: phase_reg <= PHASE_FINISH;
+            PHASE_WRITE: phase_reg <= op_prep ? PHASE_ZPASS : PHASE_FINISH;
+            PHASE_ZPASS: phase_reg <= PHASE_FINISH;
             default: begin
             end
           endcase
@@ -503,10 +516,11 @@ module rpk_const (
         end
       end
 
-      port_en_reg <= reading || writing || newton_write || phase_write || zwrite_reg;
-      port_we_reg <= writing || newton_write || phase_write || zwrite_reg;
+      port_en_reg <= reading || writing || newton_write || phase_write || phase_zpass || zwrite_reg;
+      port_we_reg <= writing || newton_write || phase_write || phase_zpass || zwrite_reg;
       port_addr_reg <= reading ? read_addr : writing ? d_reg + write_index :
                        newton_write ? d_reg : phase_write ? d_reg + pass_index :
+                       phase_zpass ? d_reg + m_index + pass_index :
                        zwrite_reg ? d_reg + zword_index : {AW{1'b0}};
       tag_valid_reg <= {tag_valid_reg[1:0], reading};
       data_valid_reg <= tag_valid_reg[2];
@@ -558,13 +572,14 @@ module rpk_const (
       data_word_reg <= tag_word_reg[2];
       data_reg <= mem_rdata;
       port_wdata_reg <= writing ? write_word : newton_write ? result_word :
-                        phase_write ? x_word : zwrite_reg ? z_word : {WORD_W{1'b0}};
+                        phase_write ? x_word : phase_zpass ? z_pass_word :
+                        zwrite_reg ? z_word : {WORD_W{1'b0}};
 
       // modulus words, and the shift that fills its top word
       if (data_n) begin
         n_buf[data_word_reg] <= data_reg;
         if (data_last) begin
-          shift_reg <= op_r2 ? top_zeros : {SHIFT_W{1'b0}};
+          shift_reg <= op_norm ? top_zeros : {SHIFT_W{1'b0}};
         end
       end
 

@@ -206,6 +206,7 @@
 `define RPK_CONST_RMODN     4'd1
 `define RPK_CONST_R2        4'd2
 `define RPK_CONST_WMAC      4'd3
+`define RPK_CONST_R2PREP    4'd4
 
 // lane flags
 `define RPK_LFLAG_W         4
@@ -229,6 +230,7 @@
 `define RPK_T_RMODN(m)      (67 * (m) + 6)
 `define RPK_T_CONST_WMAC(m) (3 * (m) + 13)
 `define RPK_R2_SQUARINGS    6
+`define RPK_T_R2PREP(m)     ((m) * (m) + 5 * (m) + 6)
 `define RPK_T_R2(m)         ((m) * (m) + 4 * (m) + 6 + 2 * (`RPK_T_MM_LOAD(m) + 1) + (`RPK_R2_SQUARINGS + 1) * (`RPK_T_MM_MUL(m) + 1))
 // operand memory layout, word addresses in a bank
 `define RPK_VEC_WORDS       64

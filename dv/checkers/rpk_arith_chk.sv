@@ -56,6 +56,8 @@ module rpk_arith_chk (
     case (op)
       `RPK_CONST_W: return `RPK_T_CONST_W;
       `RPK_CONST_RMODN: return `RPK_T_RMODN(m);
+      `RPK_CONST_R2PREP: return `RPK_T_R2PREP(m);
+      `RPK_CONST_WMAC: return `RPK_T_CONST_WMAC(m);
       default: return `RPK_T_R2(m);
     endcase
   endfunction

@@ -43,6 +43,7 @@ module rpk_modarith_chk (
         `RPK_CONST_W: const_latency = `RPK_T_CONST_W;
         `RPK_CONST_RMODN: const_latency = `RPK_T_RMODN(m);
         `RPK_CONST_R2: const_latency = `RPK_T_R2(m);
+        `RPK_CONST_R2PREP: const_latency = `RPK_T_R2PREP(m);
         default: const_latency = `RPK_T_CONST_WMAC(m);
       endcase
     end

@@ -38,3 +38,8 @@ TEST_PREREQS += $(VAL_BIN)
 
 test-validator: $(VAL_BIN)
 	$(VAL_BIN) +verilator+rand+reset+2 +verilator+seed+32
+
+FIGURES += arith-figures
+.PHONY: arith-figures
+arith-figures: $(ARITH_BIN)
+	$(ARITH_BIN) +verilator+rand+reset+2 +verilator+seed+33 +figures

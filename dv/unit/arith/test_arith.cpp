@@ -45,6 +45,7 @@ static long latency(const Cmd& c) {
       case CONST_W: return 64;
       case CONST_RMODN: return t_rmodn(m);
       case CONST_R2: return t_r2(m);
+      case CONST_R2PREP: return t_r2prep(m);
       default: return t_wmac(m);
     }
   }
@@ -481,9 +482,141 @@ static void ent_key_case(Tb& tb) {
   tb.step();
 }
 
+// the constants of RSA_PRIVATE_CRT at class 4 (W and R^2 for p, q and N),
+// scheduled as a sequencer could: each command as soon as the commands it
+// needs are done, its unit is idle and its memory cycles are free
+struct Job {
+  Cmd c;
+  std::vector<int> deps;
+  long issued = -1;
+  long done = -1;
+};
+
+static std::vector<std::pair<long, long>> mem_windows(const Cmd& c, long t) {
+  long m = c.m;
+  std::vector<std::pair<long, long>> w;
+  if (c.unit == UNIT_CONST && c.op == CONST_R2PREP) {
+    long lat = t_r2prep(m);
+    w.push_back({t + 2, t + m + 1});
+    w.push_back({t + lat - 2 * m, t + lat - 1});
+  } else if (c.unit == UNIT_CONST) {
+    w.push_back({t + 1, t + latency(c)});
+  } else if (c.op == MM_LOAD) {
+    w.push_back({t + 2, t + m + 1});
+  } else if (c.op == MM_LOADW) {
+    w.push_back({t + 2, t + 2});
+  }
+  return w;
+}
+
+static long crt_constants(Tb& tb, bool report) {
+  const long l = 4;
+  long h = 4 * l, m = 8 * l;
+  Bn p = rand_modulus(tb, h, 64 * h);
+  Bn q = rand_modulus(tb, h, 64 * h);
+  Bn n;
+  BN_mul(n.p, p.p, q.p, bn_ctx());
+  const int at_p = 1100, at_q = 1120, at_n = 1140, at_w = 1210, at_s = 1220;
+  tb.put(at_p, p, h);
+  tb.put(at_q, q, h);
+  tb.put(at_n, n, m);
+  std::vector<Job> jobs;
+  auto add = [&jobs](Cmd c, std::vector<int> deps) {
+    Job j;
+    j.c = c;
+    j.deps = deps;
+    jobs.push_back(j);
+    return static_cast<int>(jobs.size()) - 1;
+  };
+  auto cst = [](int op, long mm, int a, int d) {
+    Cmd c;
+    c.unit = UNIT_CONST;
+    c.op = op;
+    c.m = static_cast<int>(mm);
+    c.a = a;
+    c.d = d;
+    return c;
+  };
+  int wp = add(cst(CONST_W, h, at_p, at_w), {});
+  int wq = add(cst(CONST_W, h, at_q, at_w + 1), {wp});
+  int wn = add(cst(CONST_W, m, at_n, at_w + 2), {wq});
+  int pp = add(cst(CONST_R2PREP, h, at_p, at_s), {wn});
+  int pq = add(cst(CONST_R2PREP, h, at_q, at_s + 2 * h), {pp});
+  int pn = add(cst(CONST_R2PREP, m, at_n, at_s + 4 * h), {pq});
+  // one multiplier's chain: modulus, W, x, six squarings, 2^(64(m-1)), product
+  auto chain = [&](int mm, long len, int at_mod, int at_word, int at_x, int w_dep, int x_dep,
+                   int after) {
+    Cmd lw = mm_cmd(mm, MM_LOADW, len);
+    lw.a = at_word;
+    int k = add(load(mm, len, at_mod, SEL_N), after >= 0 ? std::vector<int>{after} : std::vector<int>{});
+    k = add(lw, {k, w_dep});
+    k = add(load(mm, len, at_x, SEL_XA | SEL_YA | SEL_XB | SEL_YB), {k, x_dep});
+    for (int i = 0; i < 6; i++) k = add(mm_cmd(mm, MM_MUL, len), {k});
+    k = add(load(mm, len, at_x + static_cast<int>(len), SEL_YA | SEL_YB), {k});
+    return add(mm_cmd(mm, MM_MUL, len), {k});
+  };
+  int end_p = chain(0, h, at_p, at_w, at_s, wp, pp, -1);
+  int end_q = chain(1, h, at_q, at_w + 1, at_s + 2 * static_cast<int>(h), wq, pq, -1);
+  int end_n = chain(0, m, at_n, at_w + 2, at_s + 4 * static_cast<int>(h), wn, pn, end_p);
+
+  std::vector<std::pair<long, long>> reserved;
+  std::map<int, long> unit_free;
+  long first = tb.cycle + 1;
+  size_t left = jobs.size();
+  while (left > 0 && tb.cycle - first < 100000) {
+    long now = tb.cycle;
+    int pick = -1;
+    for (size_t i = 0; i < jobs.size() && pick < 0; i++) {
+      Job& j = jobs[i];
+      if (j.issued >= 0) continue;
+      bool ready = unit_free[j.c.unit] < now;
+      for (int d : j.deps) ready = ready && jobs[d].done >= 0 && jobs[d].done < now;
+      if (!ready) continue;
+      for (auto& w : mem_windows(j.c, now))
+        for (auto& r : reserved) ready = ready && (w.second < r.first || w.first > r.second);
+      if (ready) pick = static_cast<int>(i);
+    }
+    if (pick < 0) {
+      tb.step();
+      continue;
+    }
+    Job& j = jobs[pick];
+    for (auto& w : mem_windows(j.c, now)) reserved.push_back(w);
+    j.issued = now;
+    j.done = tb.issue(j.c);
+    unit_free[j.c.unit] = j.done;
+    left--;
+  }
+  long last = std::max(jobs[end_n].done, jobs[end_q].done);
+  tb.until(last);
+  long span = last - jobs[wp].issued + 1;
+
+  // the stores hold R^2 mod n and R^2 mod q
+  out_by_one(tb, 0, m);
+  Bn rn = bn_pow2(64 * m);
+  BN_nnmod(rn.p, rn.p, n.p, bn_ctx());
+  tb.check(BN_cmp(tb.get(AT_OA, m).p, rn.p) == 0 && BN_cmp(tb.get(AT_OB, m).p, rn.p) == 0,
+           "CRT constants: R^2 mod N in multiplier 0");
+  out_by_one(tb, 1, h);
+  Bn rq = bn_pow2(64 * h);
+  BN_nnmod(rq.p, rq.p, q.p, bn_ctx());
+  tb.check(BN_cmp(tb.get(AT_OA, h).p, rq.p) == 0, "CRT constants: R^2 mod q in multiplier 1");
+  if (report) {
+    long serial = 3 * 64 + 3 + t_r2(h) + 1 + t_r2(h) + 1 + t_r2(m) + 1;
+    std::printf("RSA-2048 CRT constants (W and R^2 for p, q and N), overlapped: %ld cycles\n", span);
+    std::printf("  CONST_R2PREP m=16: %ld, m=32: %ld; CONST_R2 m=16: %ld, m=32: %ld\n",
+                t_r2prep(h), t_r2prep(m), t_r2(h), t_r2(m));
+    std::printf("  three CONST_W and three CONST_R2 one after another: %ld cycles\n", serial);
+  }
+  return span;
+}
+
 int main(int argc, char** argv) {
   VerilatedContext* ctx = new VerilatedContext;
   ctx->commandArgs(argc, argv);
+  bool figures = false;
+  for (int i = 1; i < argc; i++)
+    if (!std::strcmp(argv[i], "+figures")) figures = true;
   Tb tb(ctx, 0x61726974685f7462ULL);
   tb.check(tb.faults == 0, "no fault out of reset");
 
@@ -501,6 +634,12 @@ int main(int argc, char** argv) {
     overlap_case(tb, n, m);
   }
   ent_key_case(tb);
+  {
+    Bn n = rand_modulus(tb, 32, 2048);
+    setup(tb, n, 32);
+    long span = crt_constants(tb, figures);
+    tb.check(span > 0 && span < 100000, "CRT constants finished");
+  }
 
   for (int i = 0; i < 64; i++) tb.step();
   tb.check(tb.faults == 0, "fault raised");

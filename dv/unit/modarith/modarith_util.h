@@ -26,7 +26,7 @@ enum {
   LANE_CONST = 9,
   LANE_ENT = 10
 };
-enum { CONST_W = 0, CONST_RMODN = 1, CONST_R2 = 2, CONST_WMAC = 3 };
+enum { CONST_W = 0, CONST_RMODN = 1, CONST_R2 = 2, CONST_WMAC = 3, CONST_R2PREP = 4 };
 enum { MM_LOAD = 0, MM_LOADW = 1, MM_MUL = 2, MM_LADDER = 3, MM_MUL_OUT = 4 };
 enum { FLAG_LT = 1, FLAG_EQ = 2, FLAG_CARRY = 4, FLAG_REST_NZ = 8 };
 
@@ -40,6 +40,7 @@ inline long t_r2(long m) {
   return m * m + 4 * m + 6 + 2 * (t_mm_load(m) + 1) + 7 * (t_mm_mul(m) + 1);
 }
 inline long t_wmac(long m) { return 3 * m + 13; }
+inline long t_r2prep(long m) { return m * m + 5 * m + 6; }
 
 inline long lane_latency(int op, long m) {
   switch (op) {

@@ -483,8 +483,8 @@ static void faults(Tb& tb) {
 
   // illegal operation and lengths
   int bad_ops[][3] = {{UNIT_LANE0, 11, 4}, {UNIT_LANE1, LANE_ENT, 4}, {UNIT_LANE1, 15, 4}, {UNIT_LANE0, LANE_ADD, 0},
-                      {UNIT_LANE1, LANE_ADD, 65}, {UNIT_CONST, 4, 4}, {UNIT_CONST, CONST_RMODN, 0},
-                      {UNIT_CONST, CONST_R2, 3}};
+                      {UNIT_LANE1, LANE_ADD, 65}, {UNIT_CONST, 6, 4}, {UNIT_CONST, CONST_RMODN, 0},
+                      {UNIT_CONST, CONST_R2, 3}, {UNIT_CONST, 5, 4}};
   for (auto& bad : bad_ops) {
     before = tb.faults_cmd;
     Cmd x = c;
@@ -698,6 +698,37 @@ static long const_r2(Tb& tb, MmModel& mm, const Bn& n, long m, const std::string
   return lat;
 }
 
+// the first half of R^2 alone: x at d, congruent to 2^(m+1) R and below R,
+// and 2^(64(m-1)) at d + m
+static long const_r2prep(Tb& tb, const Bn& n, long m, const std::string& name) {
+  tb.put(BASE_N, words_bn(n, m));
+  std::vector<uint64_t> before = tb.mem;
+  Cmd c;
+  c.unit = UNIT_CONST;
+  c.op = CONST_R2PREP;
+  c.m = static_cast<int>(m);
+  c.a = BASE_N;
+  c.d = BASE_S;
+  c.sel = static_cast<int>(tb.rng() & 31);
+  tb.writes.clear();
+  long lat = tb.run(c, LIMIT);
+  std::string tag = "R2PREP " + name + " m=" + std::to_string(m);
+  tb.check(lat == t_r2prep(m), tag + ": latency " + std::to_string(lat));
+  check_writes(tb, BASE_S, 2 * m, tag);
+  Bn x = bn_words(tb.get(BASE_S, m));
+  Bn e = bn_pow2(64 * m + m + 1);
+  BN_nnmod(e.p, e.p, n.p, bn_ctx());
+  Bn xr;
+  BN_nnmod(xr.p, x.p, n.p, bn_ctx());
+  tb.check(BN_cmp(xr.p, e.p) == 0, tag + ": x congruent to 2^(m+1) R");
+  Bn z = bn_pow2(64 * (m - 1));
+  tb.check(BN_cmp(bn_words(tb.get(BASE_S + static_cast<int>(m), m)).p, z.p) == 0,
+           tag + ": 2^(64(m-1)) after x");
+  for (long i = 0; i < 2 * m; i++) before[BASE_S + i] = tb.mem[BASE_S + i];
+  tb.check(before == tb.mem, tag + ": memory outside d changed");
+  return lat;
+}
+
 static long const_wmac(Tb& tb, long m, const Bn& a, uint64_t w, const Bn& b, int d) {
   tb.put(BASE_A, words_bn(a, m));
   tb.put(BASE_B, words_bn(b, m));
@@ -840,6 +871,7 @@ int main(int argc, char** argv) {
       const_rmodn(tb, n, cv.m, cv.name);
       const_r2(tb, mm, n, cv.m, cv.name);
     }
+    for (int m : M_SET) const_r2prep(tb, rand_modulus(tb, m, 64 * (m - 1) + 1), m, "top word 1");
     for (int m : M_SET) {
       for (long bits : {64L * (m - 1) + 1, 64L * (m - 1) + 2, 64L * m - 2,
                         64L * (m - 1) + 1 + static_cast<long>(tb.rng() % 62)}) {
@@ -887,6 +919,13 @@ int main(int argc, char** argv) {
     const_rmodn(tb, n, cv.m, cv.name);
     const_r2(tb, mm, n, cv.m, cv.name);
   }
+
+  for (int m : M_SET) {
+    const_r2prep(tb, rand_modulus(tb, m, 64 * m), m, "random");
+    const_r2prep(tb, rand_modulus(tb, m, 64 * m - 1 - static_cast<long>(tb.rng() % 63)), m,
+                 "random short");
+  }
+  for (const Curve& cv : CURVES) const_r2prep(tb, bn_hex(cv.hex), cv.m, cv.name);
 
   // a bus command to lane 0 during the doubling passes of R2
   {

@@ -120,6 +120,68 @@ static R2Result r2_case(Tb& tb, const Bn& n, long m, const std::string& name) {
   return res;
 }
 
+// CONST_R2PREP and the multiplier steps issued from the bus, the sequence a
+// sequencer runs to overlap the constants of two moduli
+static long r2prep_case(Tb& tb, const Bn& n, long m, const std::string& name) {
+  std::string tag = name + " prep m=" + std::to_string(m);
+  tb.put(BASE_N, words_bn(n, m));
+  Cmd w;
+  w.unit = UNIT_CONST;
+  w.op = CONST_W;
+  w.m = static_cast<int>(m);
+  w.a = BASE_N;
+  w.d = BASE_W;
+  run_unit(tb, w, 1000);
+  Cmd load;
+  load.op = MM_LOAD;
+  load.m = static_cast<int>(m);
+  load.a = BASE_N;
+  load.sel = SEL_N;
+  run_mm(tb, load, 0, 1000);
+  Cmd loadw;
+  loadw.op = MM_LOADW;
+  loadw.m = static_cast<int>(m);
+  loadw.a = BASE_W;
+  run_mm(tb, loadw, 0, 1000);
+
+  long start = tb.cycle;
+  Cmd prep;
+  prep.unit = UNIT_CONST;
+  prep.op = CONST_R2PREP;
+  prep.m = static_cast<int>(m);
+  prep.a = BASE_N;
+  prep.d = BASE_S;
+  tb.check(run_unit(tb, prep, 200000) == t_r2prep(m), tag + ": R2PREP latency");
+  load.a = BASE_S;
+  load.sel = 0x1e;
+  tb.check(run_mm(tb, load, 0, 1000) == t_mm_load(m), tag + ": load x");
+  Cmd mul;
+  mul.op = MM_MUL;
+  mul.m = static_cast<int>(m);
+  for (int i = 0; i < 6; i++) run_mm(tb, mul, 0, 200000);
+  load.a = BASE_S + static_cast<int>(m);
+  load.sel = 0x14;
+  run_mm(tb, load, 0, 1000);
+  run_mm(tb, mul, 0, 200000);
+  long total = tb.cycle - start;
+  tb.check(total == t_r2prep(m) + 1 + 2 * (t_mm_load(m) + 1) + 7 * (t_mm_mul(m) + 1),
+           tag + ": sequence length " + std::to_string(total));
+
+  Cmd out;
+  out.op = MM_MUL_OUT;
+  out.m = static_cast<int>(m);
+  out.d = BASE_D;
+  out.b = BASE_B;
+  run_mm(tb, out, 1, 200000);
+  Bn r1 = bn_pow2(64 * m);
+  BN_nnmod(r1.p, r1.p, n.p, bn_ctx());
+  Bn r3 = bn_pow2(192 * m);
+  BN_nnmod(r3.p, r3.p, n.p, bn_ctx());
+  tb.check(BN_cmp(bn_words(tb.get(BASE_D, m)).p, r1.p) == 0, tag + ": XA = R^2 mod N");
+  tb.check(BN_cmp(bn_words(tb.get(BASE_B, m)).p, r3.p) == 0, tag + ": XB = YB = R^2 mod N");
+  return total;
+}
+
 struct Curve {
   const char* name;
   long m;
@@ -225,6 +287,10 @@ int main(int argc, char** argv) {
     }
     for (long m : {4, 5, 12, 16}) r2_case(tb, random_modulus(tb, m, 64 * m - 1), m, "random");
     for (long m : {4, 9, 16}) r2_case(tb, random_modulus(tb, m, 64 * (m - 1) + 1), m, "top word 1");
+    for (long m : {4, 9, 16, 32}) {
+      r2prep_case(tb, random_modulus(tb, m, 64 * m - static_cast<long>(tb.rng() % 64)), m, "random");
+    }
+    for (const Curve& cv : CURVES) r2prep_case(tb, bn_hex(cv.hex), cv.m, cv.name);
   }
 
   tb.check(clashes == 0, "memory port clash");
