@@ -475,6 +475,7 @@ LOADW               5
 MUL(m)              m P(m) + 2 c(m) + 14 - P(m)
 MUL_OUT(m)          MUL(m) + 2m + 2
 R2(m)               m^2 + 4m + 6 + 2 (LOAD(m) + 1) + 7 (MUL(m) + 1)
+R2PREP(m)           m^2 + 5m + 6
 =================== ========================================================
 
 For RSA_PUBLIC of class L, with m = 8L words, 8L + 5 read beats and 4L write

@@ -103,6 +103,7 @@ CONST_RMODN         67m + 6                        d = 2^(64m) mod N(a)
 CONST_R2            see ``RPK_T_R2``               the chosen multiplier's
                                                    four X and Y stores hold
                                                    R^2 mod N
+CONST_R2PREP        m^2 + 5m + 6                   d = x, d + m = 2^(64(m-1))
 =================== ============================== ===========================
 
 ``R`` is ``2^(64m)``. Multiplier inputs below R give a result below N when
@@ -125,6 +126,13 @@ exactly R^2 mod N in all four stores, because one factor is below N. Each step
 is issued in the cycle after the previous one's done, so::
 
     T_R2(m) = m^2 + 4m + 6 + 2 (LOAD(m) + 1) + 7 (MUL(m) + 1)
+
+``CONST_R2PREP`` runs the same doublings and writes x to d and 2^(64(m-1)) to
+d + m, and leaves the multiplier steps to the master: ``MM_LOAD`` of d into
+XA, YA, XB and YB, six ``MM_MUL``, ``MM_LOAD`` of d + m into YA and YB, and
+one ``MM_MUL``. The constant unit is then free for the next modulus while a
+multiplier squares, which lets a sequencer overlap the constants of p, q and
+N. The command needs 2m scratch words at d.
 
 The multiplier must already hold N and W. The lanes stay free for the bus
 during both commands, and the constant unit uses the memory port only while it
