@@ -31,7 +31,8 @@ done >"$candidates"
 if [ ! -s "$table" ]; then
   printf 'id\tfile\tline\tunit\tclass\toperator\told\tnew\ttest\n' >"$table"
 fi
-next_id=$(($(wc -l <"$table")))
+# ids keep counting over rows that left the table because their line is gone
+next_id=$(($(cut -f1 "$table" dv/mutants/retired.tsv 2>/dev/null | sed -n 's/^M0*//p' | sort -n | tail -n 1) + 1))
 
 pick() {
   local class=$1 count=$2 chosen=0 file line text name from to new
