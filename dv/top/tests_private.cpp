@@ -805,8 +805,8 @@ void private_aborts(Bench& b) {
     b.check(b.get(cut.pair.addr, cut.pair.bytes) == old, "reset in the sequencer changed the pair area");
     b.configure_ring(0, standard_ring(0));
     b.check(b.enable_ring(0) == kRespOkay, "ring 0 enable after reset");
-    PrivateJob after = place_private_at(b, 0, opcode, job_cls, b.alloc(0, 64 * job_cls), cut.keyptr,
-                                        b.alloc(0, 64 * job_cls), input, {});
+    // the ring setup starts the allocator afresh, so the job reuses the addresses of the one cut short
+    PrivateJob after = place_private_at(b, 0, opcode, job_cls, cut.src0, cut.keyptr, cut.dst, input, {});
     run(b, 0, 1, private_timeout(job_cls, 1));
     expect_outcome(b, after, kOk, rsa ? crt_expected(key, input) : dh_expected(dh, input), old,
                    rsa ? key.n : dh.prime, "job after reset");
