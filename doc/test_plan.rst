@@ -87,8 +87,9 @@ test-top-private-model              Model results, refreshed pairs and codes
 test-top-private-decode             KEYPTR window, alignment and 2^48 checks
                                     over the whole key block, flags, SLOT,
                                     class
-test-top-crt-classes                Classes 1 to 8, pairs refreshed from job
-                                    to job, equal spans per class
+test-top-crt-classes, -large        Classes 1 to 6 and 7 to 8, pairs
+                                    refreshed from job to job, equal spans
+                                    per class
 test-top-crt-chosen                 Messages -1, R^-1, all ones and near zero
                                     in the Montgomery domain, chosen A_M, zero
                                     runs in d_p, d_q and the message, p < q,
@@ -96,7 +97,7 @@ test-top-crt-chosen                 Messages -1, R^-1, all ones and near zero
 test-top-crt-malformed              Every public code and the order, secret
                                     checks and an inconsistent pair giving
                                     CHECK_FAILED, all with a valid job's span
-test-top-dh-classes                 Classes 1 to 4
+test-top-dh-classes, -5              Classes 1 to 4 and 5
 test-top-dh-malformed               Public codes, secret checks, the pair
                                     half updated by a cut-short write
 test-top-private-retry              READ_BUS on the message, key and pair,
@@ -107,7 +108,7 @@ test-top-private-aborts             Ring abort, engine abort and reset during
                                     the sequencer, first-cycle access
 test-top-private-scan               Key, pair and intermediate words never on
                                     the bus or in a register read
-test-top-dh-classes-large           Classes 5 to 8, outside ``make test``
+test-top-dh-classes-large           Classes 6 to 8, outside ``make test``
 test-top-private-random-N           Queued jobs on two rings with failures
                                     and backpressure, outside ``make test``
 =================================== ==========================================

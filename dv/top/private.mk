@@ -1,7 +1,7 @@
-TOP_CASES += private-model private-decode crt-classes crt-chosen crt-malformed dh-classes dh-malformed private-retry private-entropy \
-             private-aborts private-scan
+TOP_CASES += private-model private-decode crt-classes crt-classes-large crt-chosen crt-malformed dh-classes dh-classes-5 \
+             dh-malformed private-retry private-entropy private-aborts private-scan
 
-# DH at classes 5 to 8 and the random runs take minutes, so they stay out of the test list
+# DH at classes 6 to 8 and the random runs take minutes, so they stay out of the test list
 PRIVATE_LONG := dh-classes-large
 PRIVATE_RANDOM_SEEDS := 1 2 3 4
 PRIVATE_FIGURES := rsa-crt-cycles dh-cycles

@@ -994,13 +994,15 @@ void cycles(Bench& b, uint8_t opcode) {
 
 const std::vector<TestCase>& private_test_cases() {
   static const std::vector<TestCase> cases = {
-      {"crt-classes", nullptr, [](Bench& b) { crt_classes(b, 1, 8); }},
+      {"crt-classes", nullptr, [](Bench& b) { crt_classes(b, 1, 6); }},
+      {"crt-classes-large", nullptr, [](Bench& b) { crt_classes(b, 7, 8); }},
       {"crt-chosen", nullptr, crt_chosen},
       {"crt-malformed", nullptr, crt_malformed},
       {"private-model", nullptr, private_model},
       {"private-decode", nullptr, private_decode},
       {"dh-classes", nullptr, [](Bench& b) { dh_classes(b, 1, 4); }},
-      {"dh-classes-large", nullptr, [](Bench& b) { dh_classes(b, 5, 8); }},
+      {"dh-classes-5", nullptr, [](Bench& b) { dh_classes(b, 5, 5); }},
+      {"dh-classes-large", nullptr, [](Bench& b) { dh_classes(b, 6, 8); }},
       {"dh-malformed", nullptr, dh_malformed},
       {"private-retry", nullptr, private_retry},
       {"private-entropy", [](BenchOptions& options) { options.entropy_stall = 1.0; }, private_entropy},
