@@ -653,19 +653,23 @@ void Model::predict_private(const Descriptor& d, const SparseMemory& memory, boo
   } else if (inline_key) {
     result = rsa_private_crt(d.cls, message, memory.read(d.keyptr, layout::crt_block(d.cls)));
   } else {
+    // an empty slot holds zeros, so the validator's BAD_MODULUS outranks KEY_SLOT
     slot = &slots[d.slot];
     slot_ok = slot->valid && slot->type == 1 && slot->cls == d.cls;
-    if (slot_ok) result = rsa_private_crt(d.cls, message, crt_block(*slot));
+    if (slot_ok)
+      result = rsa_private_crt(d.cls, message, crt_block(*slot));
+    else if (!slot->valid)
+      result = rsa_private_crt(d.cls, message, std::vector<uint8_t>(layout::crt_block(d.cls), 0));
   }
 
   // code order: READ_BUS, validator, KEY_SLOT, entropy, CHECK_FAILED, WRITE_BUS
   uint8_t code = kOk;
   if (read_error)
     code = kReadBus;
-  else if (!slot_ok)
-    code = kKeySlot;
   else if (result.code != kOk && result.code != kCheckFailed)
     code = result.code;
+  else if (!slot_ok)
+    code = kKeySlot;
   else if (entropy_code != kOk)
     code = entropy_code;
   else if (result.code == kCheckFailed)

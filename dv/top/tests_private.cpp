@@ -490,6 +490,34 @@ void private_model(Bench& b) {
   b.check(Model().decode(Descriptor{kOpDhModexp, 2, kFlagKeyInline, 0, 0, 0x10000, 0x10000, 0, 0, 0x10100},
                          window) == kUnsupported,
           "DH_MODEXP unsupported by a model without it");
+
+  // slot keys: an empty slot, a slot of another class, a loaded slot whose pair is refreshed
+  SparseMemory memory;
+  CrtKey key = make_crt_key(b.rng(), 1);
+  std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+  std::vector<uint8_t> message = random_below_bytes(b, key.n);
+  Descriptor slot_desc{kOpRsaPrivateCrt, 1, 0, 3, 0x1234, 0, 0x10400, 0, 0, 0x10500};
+  uint8_t raw[kDescBytes];
+  slot_desc.pack(raw);
+  memory.write(0x10000, raw, kDescBytes);
+  memory.write(0x10400, message);
+  JobPrediction empty = model.predict(0x10000, window, memory, BusFaults());
+  b.check(empty.code == kBadModulus && !empty.early && !empty.pair_present,
+          "empty slot: %s, early %d, pair area %d", code_name(empty.code), empty.early, empty.pair_present);
+  SlotKey& slot = model.slots[3];
+  slot = SlotKey{true, 1, 2, key.p, key.q, key.dp, key.dq, key.qinv, key.n, exponent_bytes(key.e),
+                 std::vector<uint8_t>(pair.begin(), pair.begin() + 64), std::vector<uint8_t>(pair.begin() + 64, pair.end())};
+  b.check(model.predict(0x10000, window, memory, BusFaults()).code == kKeySlot, "slot of class 2 for a class 1 job");
+  slot.cls = 1;
+  JobPrediction loaded = model.predict(0x10000, window, memory, BusFaults());
+  std::vector<uint8_t> next = refreshed(pair, key.n);
+  b.check(loaded.code == kOk && loaded.dst_data == crt_expected(key, message), "slot key: %s",
+          code_name(loaded.code));
+  b.check(loaded.span == empty.span, "slot-key span %llu differs from the empty slot's %llu",
+          (unsigned long long)loaded.span, (unsigned long long)empty.span);
+  b.check(slot.am == std::vector<uint8_t>(next.begin(), next.begin() + 64) &&
+              slot.bm == std::vector<uint8_t>(next.begin() + 64, next.end()),
+          "slot pair not refreshed");
 }
 
 // early errors of the private opcodes against the design, and key blocks that just fit
