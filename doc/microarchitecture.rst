@@ -50,10 +50,12 @@ cmd_op          4      Operation of that unit
 cmd_m           7      Vector length in 64-bit words, 1 to 64
 cmd_a           11     Operand memory word address of source a
 cmd_b           11     Source b, or the second destination of ``MM_MUL_OUT``
-cmd_n           11     Address of the modulus for lane operations
+cmd_n           11     Address of the modulus for lane operations, or the
+                       context pick of a result move (bits 4:1)
 cmd_d           11     Destination address
-cmd_sel         5      Multiplier load targets (``RPK_SEL_*``), or the
-                       multiplier index for ``CONST_R2`` (bit 0)
+cmd_sel         5      Multiplier load targets (``RPK_SEL_*``), the
+                       multiplier index for ``CONST_R2`` (bit 0), or the
+                       targets of a result move
 cmd_swap_t      1      Swap bit, true rail
 cmd_swap_f      1      Swap bit, false rail (the complement of the true rail)
 cmd_yone        2      Context A (bit 0) or B (bit 1) multiplies by the
@@ -95,8 +97,9 @@ LANE_ADD/SUB/DBL    3m + 6                         d = a +- b, d = 2a mod N
 LANE_SEL            3m + 6                         d = s ? b : a
 LANE_CMP/COPY       2m + 6                         flags, or d = a
 LANE_PROBE/CONST    m + 6                          flags, or d = imm
+LANE_ENT            m + 6                          d = m entropy words (lane 0)
 CONST_W             64                             word d = -a^-1 mod 2^64
-CONST_RMODN         8m + 16                        d = 2^(64m) mod N(a)
+CONST_RMODN         67m + 6                        d = 2^(64m) mod N(a)
 CONST_R2            see ``RPK_T_R2``               the chosen multiplier's
                                                    four X and Y stores hold
                                                    R^2 mod N
@@ -104,11 +107,82 @@ CONST_R2            see ``RPK_T_R2``               the chosen multiplier's
 
 ``R`` is ``2^(64m)``. Multiplier inputs below R give a result below N when
 both inputs are below N, and a defined result below R otherwise, in the same
-number of cycles. ``CONST_R2`` runs ``CONST_RMODN`` into the scratch vector at
-d, m doublings of it on lane 0, one ``MM_LOAD`` of it into XA, YA, XB and YB of
-the multiplier named by ``cmd_sel[0]``, and six ``MM_MUL`` squarings, each
-issued in the cycle after the previous one's done. The multiplier must already
-hold N and W.
+number of cycles. ``CONST_RMODN`` and ``CONST_R2`` accept every odd modulus
+whose top word is non-zero, and ``CONST_R2`` needs m of 4 or more.
+
+The constant unit holds N, 2x and 2x - N in three word buffers and doubles a
+vector in m cycles, one word a cycle, keeping both candidates and letting the
+last borrow of a pass choose which one the next pass reads. ``CONST_RMODN``
+starts from 2^(64(m-1)), which is below N, and doubles it 64 times.
+``CONST_R2`` first shifts N up until its top bit is set (N'), starts from
+R - N', which is congruent to R modulo N, and doubles it m + 1 times modulo N'.
+The result is below R and congruent to 2^(m+1) R. It is written to the scratch
+vector at d and loaded into XA, YA, XB and YB of the multiplier named by
+``cmd_sel[0]``. Six ``MM_MUL`` squarings raise it to 2^(64(m+1)) R, still
+unreduced. The scratch vector meanwhile receives 2^(64(m-1)), which is below N,
+and a last ``MM_LOAD`` of it into YA and YB followed by one ``MM_MUL`` leaves
+exactly R^2 mod N in all four stores, because one factor is below N. Each step
+is issued in the cycle after the previous one's done, so::
+
+    T_R2(m) = m^2 + 4m + 6 + 2 (LOAD(m) + 1) + 7 (MUL(m) + 1)
+
+The multiplier must already hold N and W. The lanes stay free for the bus
+during both commands, and the constant unit uses the memory port only while it
+reads N, writes the result and writes 2^(64(m-1)).
+
+Result moves
+~~~~~~~~~~~~
+
+The 256-bit result stream of each multiplier is wired to the store inputs of
+the other one, and both reach the field register port. A product command
+(``MM_MUL``, ``MM_LADDER`` or ``MM_MUL_OUT``) with a non-zero ``cmd_sel``
+moves its result as it streams out, one quad a cycle, context A and B
+alternating, in the cycles T + 1 to T + 2c(m) after the issue, where T is
+``MM_MUL(m)``.
+
+=============== ==============================================================
+Field           Meaning for a product
+=============== ==============================================================
+cmd_sel[4:1]    Stores of the other multiplier (``RPK_SEL_XA`` .. ``YB``)
+                that take the result
+cmd_sel[0]      The result goes to the field register port (``RPK_MV_FR``)
+cmd_n[4:1]      Store s takes context B's result when bit s is set, else A's
+=============== ==============================================================
+
+An ``MM_MUL`` or ``MM_LADDER`` that moves its result reports done after the
+last quad is written, ``RPK_T_MM_MOVE(m) = MUL(m) + 2c(m) + 1`` cycles after
+the issue. ``MM_MUL_OUT`` keeps its own latency, which is longer. The other
+multiplier must be idle and receive no command in the cycles of the stream,
+and a multiplier has at most one move outstanding. Breaking either rule
+raises ``fault_cmd``.
+
+The field register port carries ``fr_res_valid``, ``fr_res_mm`` (source),
+``fr_res_ctx``, ``fr_res_quad`` and ``fr_res_data`` (256 bits) for each moved
+quad. The load port (``fr_load_valid``, ``fr_load_mm``, ``fr_load_sel``,
+``fr_load_quad``, ``fr_load_data``) writes one quad a cycle into the named
+stores of an idle multiplier, and the quad is usable from the next cycle. A
+load and a move into the same multiplier in one cycle raise ``fault_cmd``.
+
+Client ports of rpk_arith
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============== ===== ====== =================================================
+Signal          Width Dir    Meaning
+=============== ===== ====== =================================================
+key_mem_en      1     in     Key store access to the operand memory port
+key_mem_we      1     in     Write
+key_mem_addr    11    in     Word address
+key_mem_wdata   64    in     Write data, read data is the shared ``mem_rdata``
+ent_valid       1     in     An entropy word is at the head of the buffer
+ent_data        64    in     That word
+ent_pop         1     out    ``LANE_ENT`` takes the word this cycle
+fr_res_*        .     out    Field register result port, above
+fr_load_*       .     in     Field register load port, above
+=============== ===== ====== =================================================
+
+The multipliers, the lanes, the constant unit and the key store share the
+operand memory port, and the schedule keeps them apart. An assertion checks
+that no two drive it in one cycle.
 
 Multiplier issue rule
 ~~~~~~~~~~~~~~~~~~~~~
@@ -155,11 +229,19 @@ the active bank, which serves the arithmetic port. The DMA port names its bank
 on every access. A bank is never addressed by both ports in one cycle, and an
 assertion checks this. Read data returns ``RPK_RD_LAT`` (two) cycles after the
 address. The arithmetic port returns corrected data. The DMA port returns the
-corrected 72-bit codeword, which ``rpk_dma_wr`` checks again in its last
-register before the AXI write data. A corrected single-bit error pulses
+corrected 72-bit codeword, which the DMA checks again in its last register
+before the AXI write data. A corrected single-bit error pulses
 ``sec_corrected``, and a double-bit error pulses ``ded_fault``. A scrub request
-writes zeros over the 2048 words of one bank in 2048 cycles, and zeroization
-does both banks at once.
+writes zeros over the 2048 words of one bank in 2048 cycles.
+
+Zeroization starts at reset and at a rising ``zeroize``, and does both banks at
+once. It writes zeros over the 2048 words and then reads one of them back, so
+that the macros' output latches, which a write does not clear, also hold
+zeros. ``zeroize_busy`` is high for these 2049 cycles, and every port is
+refused while it is high. A rising ``zeroize`` during a zeroization starts no
+second one. The flop variant of ``rpk_ram_sp`` clears its read register on its
+own ``zeroize`` input. The macro variant ignores that input, and its owner
+clears the latch with the read described above.
 
 Job layout of RSA_PUBLIC
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -192,15 +274,44 @@ word), ``le`` (little-endian field) and ``tag`` (3). The response
 
 Write commands (``wrc_*``): ``valid``, ``ready``, ``ring``, ``addr``,
 ``bytes``, ``le``, ``kind`` (0 field from the operand memory, 1 completion
-record in ``record`` (128)), ``bank``, ``word``, ``gate`` (8) with ``gate_n``
-(8), ``keep`` and ``tag``. The gate is open only for ``gate`` equal to
-``RPK_GATE_OPEN`` with ``gate_n`` its complement. A closed gate sends zero
-data with the same beats and strobes, or with ``keep`` set, the same beats with
-every strobe off. Any pair other than the open and shut codes is a gate
-protocol fault and is treated as closed. The response ``wrr_valid`` carries
+record in ``record`` (128)) with ``kind_n`` (its complement), ``bank``,
+``word``, ``gate`` (8) with ``gate_n`` (8), ``keep`` and ``tag``. The gate is
+open only for ``gate`` equal to ``RPK_GATE_OPEN`` with ``gate_n`` its
+complement. A closed gate sends zero data with the same beats and strobes, or
+with ``keep`` set, the same beats with every strobe off. Any gate pair other
+than the open and shut codes is a gate protocol fault and is treated as
+closed. A kind pair that is not complementary is a gate protocol fault too,
+and the command is written as a field behind a closed gate. Each such command
+pulses ``fault_gate`` once. The response ``wrr_valid`` carries
 ``wrr_err`` (0 OK, 1 bus error, 2 window, 3 integrity) after the last write
 response of the command. ``wr_aw_fire`` pulses with ``wr_aw_tag`` on the first
 address handshake of a command.
+
+Both pairs travel with every beat to the last register before
+``m_axi_wdata``, and ``rpk_release_gate`` decides there, so no single upset on
+the way opens the gate. The three codewords of a beat also reach that register
+with their check bits. Record words are encoded on their way in, so every word
+is checked. A non-zero syndrome zeroes the beat and the rest of the command,
+which answers ``wrr_err`` 3 (integrity).
+
+The control state of both directions (command, address and reader valid bits,
+the reader's slot, the packer phase) is held with its complement, and a
+mismatch pulses ``fault_state``.
+
+``zeroize`` acts as a flush and clears the data registers of both directions
+in the same cycle: the packer and descriptor registers, the read and write
+beat buffers, the record registers, the read latency line, the beat assembly
+and the codewords of the last register. The codewords of a beat already
+presented are cleared after its handshake, and ``zeroize_busy`` is high until
+then. Read data that arrives during or after the flush is stored as zeros.
+Outstanding bursts complete as after an engine abort, and ``idle`` follows
+once they have.
+
+``rpk_fifo`` clears the low ``ZERO_W`` bits of every entry on ``zeroize`` in
+one cycle and keeps the rest, so a queue of beats keeps its control bits. Its
+RAM variant cannot clear part of a row, so it takes ``ZERO_W`` equal to the
+width, empties itself, writes zeros over every word and reads one back, with
+``zeroize_busy`` high for the depth plus one cycles.
 
 Job timeline
 ------------
@@ -213,6 +324,51 @@ done. The release decision is taken in the cycle of the sequencer's done
 (``t_rel``). The completion's write address is first presented at
 ``t_rel + T_DRAIN``, or after the last write response of the job's result if
 that is later.
+
+The job controller holds two job slots, each with its own state machine and
+a complemented copy of its state register. It is split into these units:
+
+=================== =========================================================
+Unit                Role
+=================== =========================================================
+``rpk_job_ctrl``    Slot state machines, order pointers, arithmetic grant,
+                    failure flags and the key store and entropy hooks
+``rpk_job_record``  Ring, sequence, tag, opcode, class, key source, slot and
+                    recorded load generation of each slot, and the job age
+``rpk_job_addr``    Pointers and field ends, overlap hazards, the fill and
+                    drain command lists, T_FILL and T_DRAIN of each slot
+``rpk_job_fill``    Read commands of the fill and their responses
+``rpk_job_drain``   Write commands of the drain and their responses
+``rpk_job_release`` Error code and release gate pair at the release
+``rpk_job_banks``   Operand bank ownership and the clear after each job
+=================== =========================================================
+
+The fill list reads SRC0 into MSG and then the inline key block or SRC1 field
+by field, each from the running address after the previous field. The drain
+list writes RES to DST and then AM_NEW and BM_NEW to the pair area with
+``keep`` set. The pair commands wait for the response of the DST command and
+carry the shut code when that write failed.
+
+The release unit forms its own code pair from the job's failure flags, the
+open rail from the error code and the shut rail from the causes themselves,
+and combines it bit by bit with the sequencer's pair. Bits that are set in
+``RPK_GATE_OPEN`` take the AND of the two codes and the other bits the OR, and
+the complement rail the reverse, so the result is open only when both inputs
+are open and every single upset leaves a pair that is not a code. The pair is
+registered per slot and reaches the DMA unchanged.
+
+At decode the record unit keeps the load generation of the slot named by a
+slot-key job (SLOT_STATUS bits 31:16). The key store sees the slot, key
+source, key type, class and generation of the executing job, and in the
+cycle of the release ``job_end`` with ``pair_commit`` when the code is OK and
+``pair_drop`` otherwise. The entropy words are reserved in the cycle the
+validator starts, and a reservation left at the release is cancelled.
+
+On the alarm the controller ends a running job at once, stops the fills,
+withdraws the command grant and holds every write command and record until
+the fault monitor's ``zeroize`` has fallen and the DMA is idle, because the
+DMA retires every command with a bus error while it is zeroized. The
+descriptor unit then fetches nothing more.
 
 Private operations
 ------------------
@@ -256,6 +412,85 @@ not there is written as zero and nothing is popped. Such a job has already
 failed with ENTROPY_STALL, because the lane command comes later than the
 stall bound after dispatch.
 
+Exponentiation sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rpk_expseq`` runs RSA_PUBLIC on its own two-step state machine and the
+private operations on a small program engine (``rpk_expseq_run``). The
+program is a constant table (``rpk_expseq_prog``), with the CRT schedule at
+entry 0 and the DH schedule at entry 128. Each entry names a unit, an
+operation, a length (M = 8L, the ladder length K, K + 1, K + 2, 1 or 2
+words), four addresses, each optionally offset by K, by the loop count or by
+the exponent word index, and the set of units that must be idle before it
+issues. An entry fires in the first cycle in which its own unit and every
+unit it waits for have returned their done, so the span depends only on the
+opcode and the class. Unit 6 is a delay timer of 2m + 2 cycles inside the
+sequencer, used to keep two result outputs of the multipliers apart on the
+operand memory port. Every entry that touches the memory waits for every
+other unit that can be using the port, except where the table overlaps an
+output with the other multiplier's product phase.
+
+One loop is active at a time. An up-counter and a down-counter run together
+and their sum must equal the loop's last count, otherwise ``fault_counter``
+pulses, the down-counter is rebuilt and the gate stays shut. The state and the
+program counter are kept with their complements, and a mismatch drops the job
+with ``fault_state``.
+
+=============== =====================================================
+Output          Meaning
+=============== =====================================================
+done            One-cycle pulse at the end of either program
+gate, gate_n    RPK_GATE_OPEN or RPK_GATE_SHUT and its complement,
+                valid with done
+fault_state     State or program counter differs from its complement
+fault_counter   Loop counters out of step
+fault_bits      Consumed exponent bits differ from the second read
+                (cause COUNTER)
+=============== =====================================================
+
+RSA_PRIVATE_CRT runs in this order:
+
+1. W for N, p and q, with e read by a probe. Both multipliers load N.
+2. The pair is squared on both multipliers, multiplier 0 writing AM_NEW and
+   BM_NEW, and both results are compared.
+3. c' = c A' is formed as MM(c + A'_M, A'_M) - A''_M, where the second
+   context of the same product gives A''_M. Both multipliers compute it and
+   the two products are compared. R mod N is computed for the checks.
+4. For p on multiplier 0 and q on multiplier 1, R mod p is doubled L times
+   and squared eight times, which gives R_p^2 in every store. One output
+   with the Y store as one gives R_p mod p and R_p^3 mod p, and a second
+   with R_p mod p loaded gives R_p^2 mod p.
+5. Two entropy words are moved to ENT, and d_p + k_p (p - 1) and
+   d_q + k_q (q - 1) are formed with CONST_WMAC, d_q' directly after d_p'.
+6. c' is reduced into each half as MM(c'_hi, R^3) + MM(c'_lo, R^2), which
+   is c' R_p mod p, and both ladders run 64 (K + 1) + 1 steps in parallel.
+7. Garner: x_q = MM_q(s_q, R_q^2) is X mod q, multiplier 0 forms
+   (x_p - x_q) R_p mod p from MM_p(s_p, R_p^3) and MM_p(x_q, R_p^2), and
+   h = MM_p(t, q_inv). X = x_q + q h is accumulated in place by K word
+   multiply-accumulates, so X = s' R mod N for either order of p and q.
+8. KEY_PAIR is issued, then multiplier 0 checks s'^e = c' and multiplier 1
+   checks A' B'^e = 1, each with an 18-step ladder over bits 16 to 0 of e.
+9. s = MM(X, B'_M) converted out, on both multipliers, and compared.
+
+DH_MODEXP refreshes and blinds in the same way with P in place of N, forms
+R^2 mod P with 2L doublings and eight squarings on multiplier 0, and blinds
+the exponent as x + k (P - 1). Multiplier 0 raises g r' to x', and
+multiplier 1 raises r' to the same x' from the same probe, multiplies by
+r^-2x and must reach 1. The result is unblinded with both contexts of
+multiplier 0 and compared.
+
+The exponent bits reach the swap through ``rpk_expseq_bits``. A probe of K +
+2 words at word j of d_p' returns that word and word j of d_q' together, one
+word ahead of its use. Each rail holds its word on a true and a false
+register, so the swap reaches the multiplier dual-rail. The bits that drove
+the swaps are shifted into a second register as they are used, and one step
+after a word is spent the same word is probed again and compared, which
+raises ``fault_bits`` on any difference. DH loads both rails from one word.
+
+The gate opens only when all seven check codes are RPK_XCHK_PASS, no
+counter or exponent fault was seen, and the job was not dropped. DH sets the
+unused seventh code to pass at its start.
+
 Key store on the command port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -287,17 +522,157 @@ when the job passed and dropped by ``pair_drop`` otherwise.
 The validator issues KEY_PUB first, then the public checks, then KEY_SEC with
 ``cmd_imm`` set only when every public check passed, then the secret checks.
 When a public check fails it also replaces every inline secret vector by the
-same fixed values with masked selects, in the cycles in which a passing job
-runs the same commands, so that no secret value enters a multiplier. Its
-``err`` carries the public code, and ``poison`` is set when a secret check
-fails, which ends the job with CHECK_FAILED. The exponentiation sequencer
-issues KEY_PAIR after the refreshed pair is in AM_NEW and BM_NEW.
+value 1 with ``LANE_SEL``, whose swap rails carry the public outcome, in the
+cycles in which a passing job runs the same commands, so that no secret value
+enters a multiplier. Its ``err`` carries the public code, and ``poison`` is set
+when a secret check fails, which ends the job with CHECK_FAILED. Every check
+runs on lane 0, every command runs for every job, and the program depends only
+on the opcode and class. The exponentiation sequencer issues KEY_PAIR after
+the refreshed pair is in AM_NEW and BM_NEW.
+
+With m = 8L and h = 4L, the programs are the following. The dummy value is
+written by ``LANE_CONST`` to SCR, and differences go to SCR + 64.
+
+================= ==============================================================
+Opcode            Commands in order
+================= ==============================================================
+RSA_PRIVATE_CRT   KEY_PUB, PROBE(m) N, CMP(m) c < N, PROBE(1) e, KEY_SEC,
+                  CONST(m), SEL(h) of P, Q, DP, DQ and QINV, SEL(m) of AM and
+                  BM, PROBE(h) P, PROBE(h) Q, then for d_p and d_q: PROBE(h),
+                  SUB(h) p - d_p (or q - d_q), PROBE(h) of the difference, then
+                  PROBE(h) QINV, CMP(h) q_inv < p, PROBE(m) AM, CMP(m) A_M < N,
+                  PROBE(m) BM, CMP(m) B_M < N
+DH_MODEXP         KEY_PUB, PROBE(m) P, PROBE(m) base, SUB(m) P - base, PROBE(m)
+                  of the difference, KEY_SEC, CONST(m), SEL(m) of E, AM and BM,
+                  PROBE(m) x, SUB(m) P - x, PROBE(m) of the difference,
+                  PROBE(m) AM, CMP(m) r_M < P, PROBE(m) BM, CMP(m) s_M < P
+================= ==============================================================
+
+A bound of the form v <= t - k is checked as a subtraction without borrow
+whose difference is at least k, and v >= 1 or v >= 2 by the probed words.
+
+Key store
+~~~~~~~~~
+
+``rpk_keystore`` holds the slot status in registers and the key words in
+``rpk_keystore_mem``, two RAMs of 2048 words of 72 bits (a 64-bit word with
+SECDED), each built from two fakeram7_2048x39 macros behind the RAM wrapper.
+Slots 0 to 3 are in the first RAM and 4 to 7 in the second, with a stride of
+512 words. The pair area has two banks, and a select bit per slot names the
+current one. A load writes bank 0 and clears the select bit.
+
+======== ====== ================================================
+Field    Word   Words
+======== ====== ================================================
+p        0      4L, or the ECC scalar d from word 0
+q        32     4L
+d_p      64     4L
+d_q      96     4L
+q_inv    128    4L
+N        160    8L
+e        224    1
+A_M      256    8L in bank 0, at 384 in bank 1
+B_M      320    8L in bank 0, at 448 in bank 1
+======== ====== ================================================
+
+The memory has one access port, used by the key commands and the key port,
+and one sweep engine per RAM that writes zeros over whole slots, one word a
+cycle. A zeroize request makes its slot pending at once. The engine takes the
+pending slots in turn, starting after the slot it swept last, so a slot waits
+for at most three others and the sweep of a slot takes 512 cycles. While a
+zeroize request of its RAM is pending or in progress the engine has the RAM to
+itself, and key command accesses to that RAM are refused. The erase that a
+load header or a failed load requests runs in the same way but gives way to
+key commands, unless a zeroize request of the same RAM is waiting. A request
+for the slot being swept is already covered and is not queued again, because
+nothing writes a slot while it is swept. After reset every slot is pending,
+and ``zeroized`` rises 2,050 cycles after reset.
+
+``zeroize_all`` starts a sweep of every slot on its rising edge and holds the
+key port's ready low while it is high, so the fault monitor can hold it as a
+level until ``zeroize_busy`` falls. ``zeroize_slots`` is taken as a pulse.
+
+A key command walks the job's fields one word a cycle, from the cycle after
+the issue, for w cycles. A key read returns from the RAM one cycle later and
+is decoded and registered in the next, so the operand memory write of word i
+of KEY_PUB or KEY_SEC is in cycle i + 3 after the issue. KEY_PAIR presents
+the operand memory read of word i in cycle i + 2, takes the data two cycles
+later and writes the shadow bank in cycle i + 5. Every access ends before
+``done`` in cycle w + 6. The layout follows ``job_type`` and ``job_class``,
+not the slot, so a command that fails still writes the value 1 in every
+position. A read is refused when the slot's generation or validity changed
+since the issue, or a zeroize holds the RAM, and the command then ends with
+``key_err`` (KEY_PUB and KEY_SEC) or spoils the shadow pair (KEY_PAIR).
+
+For an ECC slot key KEY_PUB moves nothing, because the curve is compared with
+``job_class``, KEY_SEC writes the scalar's words to ``cmd_d`` onwards, and
+KEY_PAIR moves nothing. An undefined key operation counts w = 0 words and
+raises ``key_err``.
+
+The job path must keep these rules:
+
+* KEY_SEC takes the lock only when no other lock is held, so the previous job
+  that copied a slot must have ended (``job_end``) before the next KEY_SEC
+  of any slot, or that copy fails with ``key_err``.
+* ``pair_commit`` or ``pair_drop`` comes after the KEY_PAIR done and no later
+  than the cycle of ``job_end``. A pair that has neither by ``job_end`` is
+  dropped.
+* KEY_PAIR writes the shadow only for the job that holds the lock, with the
+  generation recorded at its KEY_SEC.
+
+The control registers that guard the key data are kept twice, the second copy
+complemented: the valid and select bits of every slot, the lock and the
+command busy flag. A complement changes only by the difference of its
+register's update, so an upset in either copy stays a mismatch, and
+``fault_state`` is raised in every cycle that follows one. ``fault_ecc``
+pulses for each key read with an uncorrectable SECDED error. A single error is
+corrected and not reported.
 
 Fault monitor
 ~~~~~~~~~~~~~
 
 Every unit reports its faults as one-cycle flags, grouped by cause
-(``RPK_CAUSE_*``). The fault monitor latches the first cause, raises
-``alarm``, and holds ``zeroize`` high until every store reports itself clear.
+(``RPK_CAUSE_*``). ``rpk_fault_mon`` takes the OR of each cause's flags.
+
+============= ===== ===== ====================================================
+Signal        Width Dir   Meaning
+============= ===== ===== ====================================================
+fault_state   1     in    State register and complement disagree
+fault_counter 1     in    Duplicated counters disagree
+fault_swap    1     in    Swap mask rails disagree
+fault_ecc     1     in    Uncorrectable SECDED error
+fault_gate    1     in    Gate or kind pair not valid
+fault_parity  1     in    Parity error
+fault_cmd     1     in    Command to a busy unit
+alarm         1     out   High from the cycle after the first flag until reset
+alarm_cause   8     out   First cause, lowest code of that cycle, 0 without
+                          an alarm
+zeroize       1     out   Zeroize request to every store
+zeroize_busy  1     in    OR of the stores' busy outputs
+============= ===== ===== ====================================================
+
+``zeroize`` rises with ``alarm``. It is held for at least
+``RPK_FM_HOLD_MIN`` (two) cycles and then until the first cycle in which
+``zeroize_busy`` is low, and falls in the cycle after that. A store must
+therefore raise its busy output no later than the second cycle of
+``zeroize`` and keep it high until it is clear. The monitor zeroizes once per
+alarm, and the stores' busy time, at most 2,049 cycles for the operand
+memory, keeps the whole within ``RPK_ZEROIZE_BOUND``, which the monitor's
+checker asserts.
+
+The monitor's own registers are held with their complements. A mismatch is
+cause STATE, and also zeroizes again after an alarm. The outputs take either
+rail that asks for the alarm or zeroize, so no upset lowers them, and a cause
+register that disagrees with its complement reads as STATE.
+
 The job controller closes the release gate of every job in flight, posts
 FAULT for each and stops dispatch until reset.
+
+=============== ================ ============================================
+Store           Busy output      Zeroized within
+=============== ================ ============================================
+Operand memory  ``zeroize_busy`` 2,049 cycles after ``zeroize`` rises
+DMA             ``zeroize_busy`` One cycle, or the cycle after the handshake
+                                 of a write beat already presented
+Entropy buffer  none             One cycle
+=============== ================ ============================================

@@ -73,6 +73,8 @@
 `define RPK_DESC_BYTES      64
 `define RPK_DESC_BEATS      4
 `define RPK_CPL_OFFSET      48
+`define RPK_BYTES_W         13
+`define RPK_TAG_W           32
 
 // completion record
 `define RPK_CPL_DONE        0
@@ -124,6 +126,9 @@
 `define RPK_STATUS_ABORTING     2
 `define RPK_STATUS_DMA_IDLE     3
 `define RPK_STATUS_CAUSE        15:8
+`define RPK_ZEROIZE_ALL         8
+`define RPK_ALARM_ON            0
+`define RPK_ALARM_CAUSE         15:8
 
 // register map, ring pages
 `define RPK_RING_PAGE           16'h0100
@@ -230,11 +235,10 @@
 `define RPK_T_LANE_1(m)     (2 * (m) + 6)
 `define RPK_T_LANE_0(m)     ((m) + 6)
 `define RPK_T_CONST_W       64
-`define RPK_T_RMODN(m)      (8 * (m) + 16)
+`define RPK_T_RMODN(m)      (67 * (m) + 6)
 `define RPK_T_CONST_WMAC(m) (3 * (m) + 13)
 `define RPK_R2_SQUARINGS    6
-`define RPK_T_R2(m)         (`RPK_T_RMODN(m) + 1 + (m) * (`RPK_T_LANE_2(m) + 1) + `RPK_T_MM_LOAD(m) + 1 + `RPK_R2_SQUARINGS * (`RPK_T_MM_MUL(m) + 1))
-
+`define RPK_T_R2(m)         ((m) * (m) + 4 * (m) + 6 + 2 * (`RPK_T_MM_LOAD(m) + 1) + (`RPK_R2_SQUARINGS + 1) * (`RPK_T_MM_MUL(m) + 1))
 // operand memory layout, word addresses in a bank
 `define RPK_VEC_WORDS       64
 `define RPK_LAY_PUB_MSG     11'd0
@@ -251,6 +255,14 @@
 `define RPK_T_FILL_BASE     160
 `define RPK_T_DRAIN_BASE    96
 `define RPK_T_DECFAIL       128
+`define RPK_AGE_W           12
+`define RPK_STEP_W          4
+// operand read beats after the descriptor, and result write beats, per unit of class
+`define RPK_READ_L_PUB      8
+`define RPK_READ_L_CRT      26
+`define RPK_READ_L_DH       20
+`define RPK_WRITE_L_PUB     4
+`define RPK_WRITE_L_PRV     12
 
 // release gate codes, carried with their complement
 `define RPK_GATE_W          8
@@ -307,6 +319,11 @@
 `define RPK_ENT_WORDS_DH    6'd1
 
 // result moves between the multipliers and the field register port
+// a product with cmd_sel set sends its result to the other multiplier's
+// stores in cmd_sel, or with bit RPK_MV_FR to the field register port, and
+// cmd_n bit s set gives store s context B's result instead of A's
+`define RPK_MV_FR           0
+`define RPK_T_MM_MOVE(m)    (`RPK_T_MM_MUL(m) + 2 * `RPK_CEIL4(m) + 1)
 
 // key store unit on the command port; w is the number of words moved
 `define RPK_KEY_PUB         4'd0
@@ -316,9 +333,91 @@
 `define RPK_KEY_PUB_WORDS(l)  (8 * (l) + 1)
 `define RPK_KEY_SEC_WORDS(l)  (36 * (l))
 `define RPK_KEY_PAIR_WORDS(l) (16 * (l))
+`define RPK_KEY_TYPE_RSA    8'd1
+`define RPK_KEY_TYPE_ECC    8'd2
+`define RPK_KEY_HDR_TYPE    7:0
+`define RPK_KEY_HDR_CLASS   15:8
+// body words of a load after its header
+`define RPK_KEY_RSA_WORDS(l) (44 * (l) + 1)
+`define RPK_KEY_ECC_WORDS(c) ((c) == 8'd3 ? 9 : ((c) == 8'd2 ? 6 : 4))
+// slot storage, two rams of four slots, words from the slot base
+`define RPK_KS_AW           12
+`define RPK_KS_SLOT_AW      9
+`define RPK_KS_OFF_P        9'd0
+`define RPK_KS_OFF_Q        9'd32
+`define RPK_KS_OFF_DP       9'd64
+`define RPK_KS_OFF_DQ       9'd96
+`define RPK_KS_OFF_QINV     9'd128
+`define RPK_KS_OFF_N        9'd160
+`define RPK_KS_OFF_E        9'd224
+`define RPK_KS_OFF_AM       9'd256
+`define RPK_KS_OFF_BM       9'd320
+`define RPK_KS_OFF_D        9'd0
+`define RPK_KS_PAIR_STRIDE  9'd128
+// slot status word
+`define RPK_SS_VALID        0
+`define RPK_SS_ERROR        1
+`define RPK_SS_LOADING      2
+`define RPK_SS_LOCKED       3
+`define RPK_SS_TYPE         7:4
+`define RPK_SS_CLASS        15:8
+`define RPK_SS_GEN          31:16
+`define RPK_GEN_W           16
 
-// fault monitor
+// fault monitor, zeroize held at least this many cycles, then until no store is busy
+`define RPK_FM_HOLD_MIN     2
 
 // exponentiation sequencer
+// check results reach the gate as codes, one per compare of the private schedule
+`define RPK_XCHK_W          8
+`define RPK_XCHK_PASS       8'hc3
+`define RPK_XCHK_FAIL       8'h3c
+`define RPK_XCHK_SLOTS      7
+// private check ladders run over the low bits of e
+`define RPK_XSEQ_E_BITS     17
+// private program fields; unit 6 is the sequencer's own delay timer
+`define RPK_XU_TIMER        3'd6
+`define RPK_XU_NONE         3'd7
+`define RPK_XU_MASK_W       7
+`define RPK_XPC_W           8
+`define RPK_XMK_W           3
+`define RPK_XMK_M           3'd0
+`define RPK_XMK_K           3'd1
+`define RPK_XMK_K1          3'd2
+`define RPK_XMK_K2          3'd3
+`define RPK_XMK_ONE         3'd4
+`define RPK_XMK_TWO         3'd5
+`define RPK_XOFF_W          2
+`define RPK_XOFF_NONE       2'd0
+`define RPK_XOFF_K          2'd1
+`define RPK_XOFF_I          2'd2
+`define RPK_XOFF_WORD       2'd3
+`define RPK_XSW_W           2
+`define RPK_XSW_NONE        2'd0
+`define RPK_XSW_P           2'd1
+`define RPK_XSW_Q           2'd2
+`define RPK_XCAP_W          3
+`define RPK_XCAP_NONE       3'd0
+`define RPK_XCAP_NEXT       3'd1
+`define RPK_XCAP_CMP        3'd2
+`define RPK_XCAP_CHK        3'd3
+`define RPK_XCAP_EXP        3'd4
+`define RPK_XCOND_W         2
+`define RPK_XCOND_NONE      2'd0
+`define RPK_XCOND_PREF      2'd1
+`define RPK_XCOND_CMP       2'd2
+`define RPK_XLK_W           3
+`define RPK_XLK_MAIN        3'd0
+`define RPK_XLK_CHECK       3'd1
+`define RPK_XLK_WORDS       3'd2
+`define RPK_XLK_DBL         3'd3
+`define RPK_XLK_SQR         3'd4
+`define RPK_XENT_W          2
+`define RPK_XENT_NONE       2'd0
+`define RPK_XENT_PLAIN      2'd1
+`define RPK_XENT_NEXT       2'd2
+`define RPK_XENT_EXP        2'd3
+`define RPK_XSQUARINGS      8
+`define RPK_XCNT_W          13
 
 `endif

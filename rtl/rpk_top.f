@@ -5,12 +5,14 @@ rtl/rpk_secded_dec.v
 rtl/rpk_fifo.v
 rtl/rpk_opmem.v
 rtl/rpk_entropy.v
+rtl/rpk_fault_mon.v
 rtl/rpk_dma_window.v
 rtl/rpk_dma_pack.v
 rtl/rpk_dma_unpack.v
 rtl/rpk_release_gate.v
 rtl/rpk_dma_opm_arb.v
 rtl/rpk_dma_rd.v
+rtl/rpk_dma_wr_data.v
 rtl/rpk_dma_wr.v
 rtl/rpk_dma.v
 rtl/rpk_mul16.v
@@ -30,11 +32,24 @@ rtl/rpk_const.v
 rtl/rpk_modarith.v
 rtl/rpk_cmd_mux.v
 rtl/rpk_validator.v
+rtl/rpk_expseq_bits.v
+rtl/rpk_expseq_prog.v
+rtl/rpk_expseq_run.v
 rtl/rpk_expseq.v
+rtl/rpk_arith_route.v
 rtl/rpk_arith.v
+rtl/rpk_keystore_field.v
+rtl/rpk_keystore_mem.v
+rtl/rpk_keystore.v
 rtl/rpk_regs.v
 rtl/rpk_ring_sched.v
 rtl/rpk_desc.v
+rtl/rpk_job_addr.v
+rtl/rpk_job_release.v
+rtl/rpk_job_fill.v
+rtl/rpk_job_drain.v
+rtl/rpk_job_banks.v
+rtl/rpk_job_record.v
 rtl/rpk_job_ctrl.v
 rtl/rpk_cpl.v
 rtl/rpk_dma_cmd_mux.v

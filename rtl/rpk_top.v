@@ -70,7 +70,7 @@ module rpk_top (
 
   localparam AW = `RPK_AXI_AW;
   localparam RD_W = `RPK_RING_W + AW + 13 + 1 + 1 + `RPK_OPM_AW + 1 + `RPK_SLOT_W;
-  localparam WR_W = `RPK_RING_W + AW + 13 + 1 + 1 + `RPK_AXI_DW + 1 + `RPK_OPM_AW +
+  localparam WR_W = `RPK_RING_W + AW + 13 + 1 + 2 + `RPK_AXI_DW + 1 + `RPK_OPM_AW +
       2 * `RPK_GATE_W + 1 + `RPK_SLOT_W;
 
   // register file and ring state
@@ -182,6 +182,7 @@ module rpk_top (
   wire [                     12:0] wrc_bytes;
   wire                             wrc_le;
   wire                             wrc_kind;
+  wire                             wrc_kind_n;
   wire [          `RPK_AXI_DW-1:0] wrc_record;
   wire                             wrc_bank;
   wire [          `RPK_OPM_AW-1:0] wrc_word;
@@ -300,6 +301,7 @@ module rpk_top (
 
   // entropy
   wire                             ent_reserve;
+  wire                             ent_cancel;
   wire [                      5:0] ent_reserve_words;
   wire                             ent_reserved;
   wire                             ent_words_ready;
@@ -307,16 +309,53 @@ module rpk_top (
   wire                             ent_stall;
   wire                             ent_fail;
 
+  // key store
+  wire [        `RPK_SLOTS*32-1:0] slot_status;
+  wire [           `RPK_SLOTS-1:0] zeroize_slots;
+  wire                             zeroize_all_cmd;
+  wire                             key_zeroize_busy;
+  wire                             key_zeroized;
+  wire                             key_done;
+  wire                             key_err;
+  wire                             key_mem_en;
+  wire                             key_mem_we;
+  wire [          `RPK_OPM_AW-1:0] key_mem_addr;
+  wire [          `RPK_WORD_W-1:0] key_mem_wdata;
+  wire                             key_fault_ecc;
+  wire                             key_fault_state;
+  wire                             fault_parity;
+  wire [           `RPK_UNITS-1:0] arith_unit_done;
+  wire                             val_poison;
+  wire                             exp_fault_bits;
+  wire                             ent_pop;
+  wire [          `RPK_WIDE_W-1:0] fr_res_data;
+  wire                             fr_res_valid;
+  wire                             fr_res_mm;
+  wire                             fr_res_ctx;
+  wire [                      3:0] fr_res_quad;
+  wire [          `RPK_SLOT_W-1:0] key_slot;
+  wire                             key_inline;
+  wire [                      7:0] key_type;
+  wire [         `RPK_CLASS_W-1:0] key_class;
+  wire [                     15:0] key_gen;
+  wire                             key_end;
+  wire                             pair_commit;
+  wire                             pair_drop;
+
   // faults
   wire                             job_fault_state;
-  wire                             fault_any;
-  reg                              fault_reg;
+  wire                             desc_fault_state;
+  wire                             dma_fault_state;
+  wire                             dma_zeroize_busy;
+  wire                             fault_state_any;
+  wire                             stores_busy;
+  wire                             fm_zeroize;
   wire                             engine_clear;
   reg                              zeroized_reg;
 
   // the arithmetic complex is cleared with the operand memory after reset, and again when an
   // engine abort drops the jobs in flight; ZEROIZED reports the first clear only
-  assign engine_clear = opmem_zeroize_busy || abort_clear;
+  assign engine_clear = opmem_zeroize_busy || abort_clear || fm_zeroize;
   assign zeroized = zeroized_reg;
 
   always @(posedge clk) begin
@@ -327,23 +366,69 @@ module rpk_top (
     end
   end
 
-  // Without a fault monitor every fault flag fails the jobs in flight with FAULT and a shut
-  // gate, one cycle later; no alarm is raised.
-  assign fault_any = fault_swap || fault_cmd || ded_fault || fault_conflict || fault_gate ||
-      val_fault_state || exp_fault_state || exp_fault_counter || job_fault_state;
+  // fault monitor
+  assign fault_state_any = job_fault_state || desc_fault_state || val_fault_state ||
+      exp_fault_state || dma_fault_state || key_fault_state;
+  // The arithmetic clears its stores in the cycle of its zeroize and reports busy for as long
+  // as the input is held, so its busy stays out of the monitor's hold to avoid a loop.
+  assign stores_busy = opmem_zeroize_busy || dma_zeroize_busy || key_zeroize_busy;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fault_reg <= 1'b0;
-    end else begin
-      fault_reg <= fault_any;
-    end
-  end
+  rpk_fault_mon u_fault_mon (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fault_state  (fault_state_any),
+      .fault_counter(exp_fault_counter || exp_fault_bits),
+      .fault_swap   (fault_swap),
+      .fault_ecc    (ded_fault || key_fault_ecc),
+      .fault_gate   (fault_gate),
+      .fault_parity (fault_parity),
+      .fault_cmd    (fault_cmd || fault_conflict),
+      .alarm        (alarm),
+      .alarm_cause  (alarm_cause),
+      .zeroize      (fm_zeroize),
+      .zeroize_busy (stores_busy)
+  );
 
-  // key store, ecc sequencer and fault monitor are not built yet
-  assign s_key_ready = 1'b0;
-  assign alarm = 1'b0;
-  assign alarm_cause = `RPK_CAUSE_NONE;
+  // key store
+  rpk_keystore u_keystore (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_key_valid  (s_key_valid),
+      .s_key_ready  (s_key_ready),
+      .s_key_slot   (s_key_slot),
+      .s_key_data   (s_key_data),
+      .s_key_last   (s_key_last),
+      .slot_status  (slot_status),
+      .zeroize_slots(zeroize_slots),
+      .zeroize_all  (zeroize_all_cmd || engine_abort || fm_zeroize),
+      .zeroize_busy (key_zeroize_busy),
+      .zeroized     (key_zeroized),
+      .job_slot     (key_slot),
+      .job_inline   (key_inline),
+      .job_type     (key_type),
+      .job_class    (key_class),
+      .job_gen      (key_gen),
+      .job_end      (key_end),
+      .pair_commit  (pair_commit),
+      .pair_drop    (pair_drop),
+      .cmd_valid    (cmd_valid),
+      .cmd_unit     (cmd_unit),
+      .cmd_op       (cmd_op),
+      .cmd_d        (cmd_d),
+      .cmd_imm      (cmd_imm),
+      .done         (key_done),
+      .key_err      (key_err),
+      .key_mem_en   (key_mem_en),
+      .key_mem_we   (key_mem_we),
+      .key_mem_addr (key_mem_addr),
+      .key_mem_wdata(key_mem_wdata),
+      .mem_rdata    (mem_rdata),
+      .fault_ecc    (key_fault_ecc),
+      .fault_state  (key_fault_state)
+  );
+
+  // the key store answers as its own unit of the command port
+  assign unit_done = arith_unit_done | ({{(`RPK_UNITS - 1) {1'b0}}, key_done} << `RPK_UNIT_KEY);
 
   rpk_regs u_regs (
       .clk              (clk),
@@ -387,7 +472,14 @@ module rpk_top (
       .cpl_irq_error    (cpl_irq_error),
       .ring_abort_done  (ring_abort_done),
       .engine_abort_done(engine_abort_done),
-      .irq              (irq)
+      .irq              (irq),
+      .slot_status      (slot_status),
+      .keystore_zeroized(key_zeroized),
+      .alarm            (alarm),
+      .alarm_cause      (alarm_cause),
+      .zeroize_slots    (zeroize_slots),
+      .zeroize_all_cmd  (zeroize_all_cmd),
+      .fault_parity     (fault_parity)
   );
 
   rpk_ring_sched u_sched (
@@ -406,6 +498,8 @@ module rpk_top (
       .ring_enable    (ring_enable),
       .ring_abort     (ring_abort),
       .engine_abort   (engine_abort),
+      .halt           (alarm),
+      .fault_state    (desc_fault_state),
       .ring_base      (ring_base),
       .ring_size      (ring_size),
       .ring_head      (ring_head),
@@ -460,7 +554,8 @@ module rpk_top (
       .engine_abort_done(engine_abort_done),
       .abort_clear      (abort_clear),
       .ring_busy        (ring_busy),
-      .fault            (fault_reg),
+      .alarm            (alarm),
+      .alarm_zeroize    (fm_zeroize),
       .fault_state      (job_fault_state),
       .slot_free        (slot_free),
       .slot_id          (slot_id),
@@ -475,7 +570,9 @@ module rpk_top (
       .load_opcode      (load_opcode),
       .load_class       (load_class),
       .load_flags       (load_flags),
+      .load_slot        (load_slot[`RPK_SLOT_W-1:0]),
       .load_tag         (load_tag),
+      .load_keyptr      (load_keyptr),
       .load_src0        (load_src0),
       .load_src1        (load_src1),
       .load_dst         (load_dst),
@@ -528,14 +625,25 @@ module rpk_top (
       .val_start        (val_start),
       .val_done         (val_done),
       .val_err          (val_err),
-      .val_drop         (val_fault_state),
+      .val_poison       (val_poison),
       .exp_start        (exp_start),
       .exp_done         (exp_done),
-      .exp_drop         (exp_fault_state),
       .exp_gate         (exp_gate),
       .exp_gate_n       (exp_gate_n),
+      .slot_status      (slot_status),
+      .key_slot         (key_slot),
+      .key_inline       (key_inline),
+      .key_type         (key_type),
+      .key_class        (key_class),
+      .key_gen          (key_gen),
+      .key_end          (key_end),
+      .pair_commit      (pair_commit),
+      .pair_drop        (pair_drop),
+      .key_err          (key_err),
       .ent_reserve      (ent_reserve),
       .ent_reserve_words(ent_reserve_words),
+      .ent_cancel       (ent_cancel),
+      .ent_reserved     (ent_reserved),
       .ent_stall        (ent_stall),
       .ent_fail         (ent_fail),
       .zeroize_busy     (opmem_zeroize_busy),
@@ -627,6 +735,7 @@ module rpk_top (
         rec_wrc_bytes,
         1'b0,
         1'b1,
+        1'b0,
         rec_wrc_record,
         1'b0,
         {`RPK_OPM_AW{1'b0}},
@@ -643,6 +752,7 @@ module rpk_top (
         dst_wrc_bytes,
         dst_wrc_le,
         1'b0,
+        1'b1,
         {`RPK_AXI_DW{1'b0}},
         dst_wrc_bank,
         dst_wrc_word,
@@ -659,6 +769,7 @@ module rpk_top (
         wrc_bytes,
         wrc_le,
         wrc_kind,
+        wrc_kind_n,
         wrc_record,
         wrc_bank,
         wrc_word,
@@ -731,6 +842,7 @@ module rpk_top (
       .wrc_bytes    (wrc_bytes),
       .wrc_le       (wrc_le),
       .wrc_kind     (wrc_kind),
+      .wrc_kind_n   (wrc_kind_n),
       .wrc_record   (wrc_record),
       .wrc_bank     (wrc_bank),
       .wrc_word     (wrc_word),
@@ -750,8 +862,11 @@ module rpk_top (
       .d_wdata      (d_wdata),
       .d_rcode      (d_rcode),
       .flush        (dma_flush),
+      .zeroize      (fm_zeroize),
+      .zeroize_busy (dma_zeroize_busy),
       .idle         (dma_idle),
-      .fault_gate   (fault_gate)
+      .fault_gate   (fault_gate),
+      .fault_state  (dma_fault_state)
   );
 
   rpk_opmem u_opmem (
@@ -779,7 +894,7 @@ module rpk_top (
       .scrub_last    (scrub_last),
       .scrub_busy    (scrub_busy),
       .scrub_done    (scrub_done),
-      .zeroize       (1'b0),
+      .zeroize       (fm_zeroize),
       .zeroize_busy  (opmem_zeroize_busy),
       .sec_corrected (sec_corrected),
       .ded_fault     (ded_fault),
@@ -790,50 +905,67 @@ module rpk_top (
       .clk            (clk),
       .rst_n          (rst_n),
       .enable         (zeroized),
-      .zeroize        (opmem_zeroize_busy),
+      .zeroize        (opmem_zeroize_busy || fm_zeroize),
       .s_entropy_valid(s_entropy_valid),
       .s_entropy_ready(s_entropy_ready),
       .s_entropy_data (s_entropy_data),
       .reserve        (ent_reserve),
       .reserve_words  (ent_reserve_words),
-      .cancel         (1'b0),
+      .cancel         (ent_cancel),
       .reserved       (ent_reserved),
       .words_ready    (ent_words_ready),
-      .pop            (1'b0),
+      .pop            (ent_pop),
       .pop_data       (ent_pop_data),
       .stall          (ent_stall),
       .fail           (ent_fail)
   );
 
   rpk_arith u_arith (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cmd_valid   (cmd_valid),
-      .cmd_unit    (cmd_unit),
-      .cmd_op      (cmd_op),
-      .cmd_m       (cmd_m),
-      .cmd_a       (cmd_a),
-      .cmd_b       (cmd_b),
-      .cmd_n       (cmd_n),
-      .cmd_d       (cmd_d),
-      .cmd_sel     (cmd_sel),
-      .cmd_swap_t  (cmd_swap_t),
-      .cmd_swap_f  (cmd_swap_f),
-      .cmd_yone    (cmd_yone),
-      .cmd_imm     (cmd_imm),
-      .unit_done   (unit_done),
-      .rsp_flags   (rsp_flags),
-      .rsp_w0      (rsp_w0),
-      .rsp_wtop    (rsp_wtop),
-      .mem_en      (mem_en),
-      .mem_we      (mem_we),
-      .mem_addr    (mem_addr),
-      .mem_wdata   (mem_wdata),
-      .mem_rdata   (mem_rdata),
-      .fault_swap  (fault_swap),
-      .fault_cmd   (fault_cmd),
-      .zeroize     (engine_clear),
-      .zeroize_busy(arith_zeroize_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmd_valid    (cmd_valid),
+      .cmd_unit     (cmd_unit),
+      .cmd_op       (cmd_op),
+      .cmd_m        (cmd_m),
+      .cmd_a        (cmd_a),
+      .cmd_b        (cmd_b),
+      .cmd_n        (cmd_n),
+      .cmd_d        (cmd_d),
+      .cmd_sel      (cmd_sel),
+      .cmd_swap_t   (cmd_swap_t),
+      .cmd_swap_f   (cmd_swap_f),
+      .cmd_yone     (cmd_yone),
+      .cmd_imm      (cmd_imm),
+      .unit_done    (arith_unit_done),
+      .rsp_flags    (rsp_flags),
+      .rsp_w0       (rsp_w0),
+      .rsp_wtop     (rsp_wtop),
+      .mem_en       (mem_en),
+      .mem_we       (mem_we),
+      .mem_addr     (mem_addr),
+      .mem_wdata    (mem_wdata),
+      .mem_rdata    (mem_rdata),
+      .key_mem_en   (key_mem_en),
+      .key_mem_we   (key_mem_we),
+      .key_mem_addr (key_mem_addr),
+      .key_mem_wdata(key_mem_wdata),
+      .ent_valid    (ent_words_ready),
+      .ent_data     (ent_pop_data),
+      .ent_pop      (ent_pop),
+      .fr_res_valid (fr_res_valid),
+      .fr_res_mm    (fr_res_mm),
+      .fr_res_ctx   (fr_res_ctx),
+      .fr_res_quad  (fr_res_quad),
+      .fr_res_data  (fr_res_data),
+      .fr_load_valid(1'b0),
+      .fr_load_mm   (1'b0),
+      .fr_load_sel  ({`RPK_SEL_W{1'b0}}),
+      .fr_load_quad (4'd0),
+      .fr_load_data ({`RPK_WIDE_W{1'b0}}),
+      .fault_swap   (fault_swap),
+      .fault_cmd    (fault_cmd),
+      .zeroize      (engine_clear),
+      .zeroize_busy (arith_zeroize_busy)
   );
 
   rpk_cmd_mux u_cmd_mux (
@@ -889,6 +1021,7 @@ module rpk_top (
       .job_class  (job_class),
       .done       (val_done),
       .err        (val_err),
+      .poison     (val_poison),
       .exp_word   (exp_word),
       .fault_state(val_fault_state),
       .cmd_valid  (val_cmd_valid),
@@ -922,6 +1055,7 @@ module rpk_top (
       .gate_n       (exp_gate_n),
       .fault_state  (exp_fault_state),
       .fault_counter(exp_fault_counter),
+      .fault_bits   (exp_fault_bits),
       .cmd_valid    (exp_cmd_valid),
       .cmd_unit     (exp_cmd_unit),
       .cmd_op       (exp_cmd_op),
@@ -941,8 +1075,9 @@ module rpk_top (
       .rsp_wtop     (rsp_wtop)
   );
 
-  wire unused_top = ^{s_key_valid, s_key_slot, s_key_data, s_key_last, load_slot, load_keyptr,
-                      load_src2, wr_aw_fire, wr_aw_tag, k_rdata, scrub_busy, sec_corrected,
-                      ent_reserved, ent_words_ready, ent_pop_data, cpl_busy};
+  // the field register port serves the ecc sequencer, which is not built
+  wire unused_top = ^{load_slot[7:3], load_src2, wr_aw_fire, wr_aw_tag, k_rdata, scrub_busy,
+                      sec_corrected, cpl_busy, fr_res_valid, fr_res_mm, fr_res_ctx, fr_res_quad,
+                      fr_res_data, arith_zeroize_busy};
 
 endmodule
