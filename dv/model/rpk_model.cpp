@@ -88,12 +88,12 @@ uint64_t probe(uint64_t m) { return m + 6; }
 uint64_t cmp(uint64_t m) { return 2 * m + 6; }
 uint64_t dbl(uint64_t m) { return 3 * m + 6; }
 uint64_t const_w() { return 64; }
-uint64_t rmodn(uint64_t m) { return 8 * m + 16; }
+uint64_t rmodn(uint64_t m) { return 67 * m + 6; }
 uint64_t load(uint64_t m) { return m + 4; }
 uint64_t loadw() { return 5; }
 uint64_t mul(uint64_t m) { return m * row(m) + 2 * c4(m) + 14 - row(m); }
 uint64_t mul_out(uint64_t m) { return mul(m) + 2 * m + 2; }
-uint64_t r2(uint64_t m) { return rmodn(m) + 1 + m * (dbl(m) + 1) + load(m) + 1 + 6 * (mul(m) + 1); }
+uint64_t r2(uint64_t m) { return m * m + 4 * m + 6 + 2 * (load(m) + 1) + 7 * (mul(m) + 1); }
 
 uint64_t rsa_public_val(unsigned cls) {
   uint64_t m = 8 * cls;

@@ -266,7 +266,7 @@ class Model {
   static unsigned entropy_words(uint8_t opcode);
 
   // opcodes that pass decode, as "Implementation status" lists them
-  std::set<uint8_t> supported{kOpRsaPublic};
+  std::set<uint8_t> supported{kOpRsaPublic, kOpRsaPrivateCrt, kOpDhModexp};
   // code of a job that takes entropy words and meets a starved or repeating DRBG
   uint8_t entropy_code = kOk;
   mutable std::array<SlotKey, 8> slots;
