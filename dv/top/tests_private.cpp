@@ -487,8 +487,10 @@ void private_model(Bench& b) {
   b.check(model.decode(d, window) == kBadPointer, "DH key block over the limit");
   d.keyptr = uint64_t(1) << 48;
   b.check(model.decode(d, window) == kBadPointer, "DH KEYPTR at 2^48");
-  b.check(Model().decode(Descriptor{kOpDhModexp, 2, kFlagKeyInline, 0, 0, 0x10000, 0x10000, 0, 0, 0x10100},
-                         window) == kUnsupported,
+  Model public_only;
+  public_only.supported = {kOpRsaPublic};
+  b.check(public_only.decode(Descriptor{kOpDhModexp, 2, kFlagKeyInline, 0, 0, 0x10000, 0x10000, 0, 0, 0x10100},
+                             window) == kUnsupported,
           "DH_MODEXP unsupported by a model without it");
 
   // slot keys: an empty slot, a slot of another class, a loaded slot whose pair is refreshed
