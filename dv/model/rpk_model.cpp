@@ -88,12 +88,12 @@ uint64_t probe(uint64_t m) { return m + 6; }
 uint64_t cmp(uint64_t m) { return 2 * m + 6; }
 uint64_t dbl(uint64_t m) { return 3 * m + 6; }
 uint64_t const_w() { return 64; }
-uint64_t rmodn(uint64_t m) { return 8 * m + 16; }
+uint64_t rmodn(uint64_t m) { return 67 * m + 6; }
 uint64_t load(uint64_t m) { return m + 4; }
 uint64_t loadw() { return 5; }
 uint64_t mul(uint64_t m) { return m * row(m) + 2 * c4(m) + 14 - row(m); }
 uint64_t mul_out(uint64_t m) { return mul(m) + 2 * m + 2; }
-uint64_t r2(uint64_t m) { return rmodn(m) + 1 + m * (dbl(m) + 1) + load(m) + 1 + 6 * (mul(m) + 1); }
+uint64_t r2(uint64_t m) { return m * m + 4 * m + 6 + 2 * (load(m) + 1) + 7 * (mul(m) + 1); }
 
 uint64_t rsa_public_val(unsigned cls) {
   uint64_t m = 8 * cls;
@@ -653,19 +653,23 @@ void Model::predict_private(const Descriptor& d, const SparseMemory& memory, boo
   } else if (inline_key) {
     result = rsa_private_crt(d.cls, message, memory.read(d.keyptr, layout::crt_block(d.cls)));
   } else {
+    // an empty slot holds zeros, so the validator's BAD_MODULUS outranks KEY_SLOT
     slot = &slots[d.slot];
     slot_ok = slot->valid && slot->type == 1 && slot->cls == d.cls;
-    if (slot_ok) result = rsa_private_crt(d.cls, message, crt_block(*slot));
+    if (slot_ok)
+      result = rsa_private_crt(d.cls, message, crt_block(*slot));
+    else if (!slot->valid)
+      result = rsa_private_crt(d.cls, message, std::vector<uint8_t>(layout::crt_block(d.cls), 0));
   }
 
   // code order: READ_BUS, validator, KEY_SLOT, entropy, CHECK_FAILED, WRITE_BUS
   uint8_t code = kOk;
   if (read_error)
     code = kReadBus;
-  else if (!slot_ok)
-    code = kKeySlot;
   else if (result.code != kOk && result.code != kCheckFailed)
     code = result.code;
+  else if (!slot_ok)
+    code = kKeySlot;
   else if (entropy_code != kOk)
     code = entropy_code;
   else if (result.code == kCheckFailed)

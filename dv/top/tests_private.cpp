@@ -487,9 +487,39 @@ void private_model(Bench& b) {
   b.check(model.decode(d, window) == kBadPointer, "DH key block over the limit");
   d.keyptr = uint64_t(1) << 48;
   b.check(model.decode(d, window) == kBadPointer, "DH KEYPTR at 2^48");
-  b.check(Model().decode(Descriptor{kOpDhModexp, 2, kFlagKeyInline, 0, 0, 0x10000, 0x10000, 0, 0, 0x10100},
-                         window) == kUnsupported,
+  Model public_only;
+  public_only.supported = {kOpRsaPublic};
+  b.check(public_only.decode(Descriptor{kOpDhModexp, 2, kFlagKeyInline, 0, 0, 0x10000, 0x10000, 0, 0, 0x10100},
+                             window) == kUnsupported,
           "DH_MODEXP unsupported by a model without it");
+
+  // slot keys: an empty slot, a slot of another class, a loaded slot whose pair is refreshed
+  SparseMemory memory;
+  CrtKey key = make_crt_key(b.rng(), 1);
+  std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+  std::vector<uint8_t> message = random_below_bytes(b, key.n);
+  Descriptor slot_desc{kOpRsaPrivateCrt, 1, 0, 3, 0x1234, 0, 0x10400, 0, 0, 0x10500};
+  uint8_t raw[kDescBytes];
+  slot_desc.pack(raw);
+  memory.write(0x10000, raw, kDescBytes);
+  memory.write(0x10400, message);
+  JobPrediction empty = model.predict(0x10000, window, memory, BusFaults());
+  b.check(empty.code == kBadModulus && !empty.early && !empty.pair_present,
+          "empty slot: %s, early %d, pair area %d", code_name(empty.code), empty.early, empty.pair_present);
+  SlotKey& slot = model.slots[3];
+  slot = SlotKey{true, 1, 2, key.p, key.q, key.dp, key.dq, key.qinv, key.n, exponent_bytes(key.e),
+                 std::vector<uint8_t>(pair.begin(), pair.begin() + 64), std::vector<uint8_t>(pair.begin() + 64, pair.end())};
+  b.check(model.predict(0x10000, window, memory, BusFaults()).code == kKeySlot, "slot of class 2 for a class 1 job");
+  slot.cls = 1;
+  JobPrediction loaded = model.predict(0x10000, window, memory, BusFaults());
+  std::vector<uint8_t> next = refreshed(pair, key.n);
+  b.check(loaded.code == kOk && loaded.dst_data == crt_expected(key, message), "slot key: %s",
+          code_name(loaded.code));
+  b.check(loaded.span == empty.span, "slot-key span %llu differs from the empty slot's %llu",
+          (unsigned long long)loaded.span, (unsigned long long)empty.span);
+  b.check(slot.am == std::vector<uint8_t>(next.begin(), next.begin() + 64) &&
+              slot.bm == std::vector<uint8_t>(next.begin() + 64, next.end()),
+          "slot pair not refreshed");
 }
 
 // early errors of the private opcodes against the design, and key blocks that just fit
@@ -805,8 +835,8 @@ void private_aborts(Bench& b) {
     b.check(b.get(cut.pair.addr, cut.pair.bytes) == old, "reset in the sequencer changed the pair area");
     b.configure_ring(0, standard_ring(0));
     b.check(b.enable_ring(0) == kRespOkay, "ring 0 enable after reset");
-    PrivateJob after = place_private_at(b, 0, opcode, job_cls, b.alloc(0, 64 * job_cls), cut.keyptr,
-                                        b.alloc(0, 64 * job_cls), input, {});
+    // the ring setup starts the allocator afresh, so the job reuses the addresses of the one cut short
+    PrivateJob after = place_private_at(b, 0, opcode, job_cls, cut.src0, cut.keyptr, cut.dst, input, {});
     run(b, 0, 1, private_timeout(job_cls, 1));
     expect_outcome(b, after, kOk, rsa ? crt_expected(key, input) : dh_expected(dh, input), old,
                    rsa ? key.n : dh.prime, "job after reset");
@@ -994,13 +1024,15 @@ void cycles(Bench& b, uint8_t opcode) {
 
 const std::vector<TestCase>& private_test_cases() {
   static const std::vector<TestCase> cases = {
-      {"crt-classes", nullptr, [](Bench& b) { crt_classes(b, 1, 8); }},
+      {"crt-classes", nullptr, [](Bench& b) { crt_classes(b, 1, 6); }},
+      {"crt-classes-large", nullptr, [](Bench& b) { crt_classes(b, 7, 8); }},
       {"crt-chosen", nullptr, crt_chosen},
       {"crt-malformed", nullptr, crt_malformed},
       {"private-model", nullptr, private_model},
       {"private-decode", nullptr, private_decode},
       {"dh-classes", nullptr, [](Bench& b) { dh_classes(b, 1, 4); }},
-      {"dh-classes-large", nullptr, [](Bench& b) { dh_classes(b, 5, 8); }},
+      {"dh-classes-5", nullptr, [](Bench& b) { dh_classes(b, 5, 5); }},
+      {"dh-classes-large", nullptr, [](Bench& b) { dh_classes(b, 6, 8); }},
       {"dh-malformed", nullptr, dh_malformed},
       {"private-retry", nullptr, private_retry},
       {"private-entropy", [](BenchOptions& options) { options.entropy_stall = 1.0; }, private_entropy},
