@@ -767,6 +767,25 @@ void test_faults(Bench& tb) {
   tb.steps(2);
 }
 
+// a sweep of a neighbouring slot holds the ram, but KEY_SEC without cmd_imm
+// reads no key word, so nothing is refused and the copy passes
+void test_sweep_beside_copy(Bench& tb) {
+  std::printf("sweep beside a copy that reads no key\n");
+  tb.load_key(0, rsa(tb, 2));
+  tb.load_key(1, rsa(tb, 2));
+  ks::Job j = tb.job(1);
+  tb.zeroize_slot(0);
+  tb.command(ks::kOpSec, false, j);
+  tb.dut->eval();
+  tb.check(tb.dut->zeroize_busy, "sweep covers the whole copy");
+  tb.check_status("locked beside the sweep");
+  tb.pulse_job_end();
+  tb.wait_idle();
+  tb.check(tb.slot_clear(0), "zeroized slot is zero");
+  tb.command(ks::kOpSec, true, tb.job(1));
+  tb.pulse_job_end();
+}
+
 // a slot zeroize must not wait behind the erase that a load starts, even when
 // key commands keep that ram busy
 void test_forced_over_erase(Bench& tb) {
@@ -803,6 +822,7 @@ int main(int argc, char** argv) {
   test_commands(tb);
   test_pair(tb);
   test_lock(tb);
+  test_sweep_beside_copy(tb);
   test_forced_over_erase(tb);
   test_faults(tb);
   tb.dut->final();
