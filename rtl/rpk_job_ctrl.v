@@ -117,151 +117,144 @@ module rpk_job_ctrl (
   localparam SLOTS = 2;
   localparam AGE_W = `RPK_AGE_W;
   localparam STEP_W = `RPK_STEP_W;
-  localparam SW = 4;
 
-  localparam [SW-1:0] S_EMPTY = 4'd0;
-  localparam [SW-1:0] S_FETCH = 4'd1;
-  localparam [SW-1:0] S_FILL = 4'd2;
-  localparam [SW-1:0] S_READY = 4'd3;
-  localparam [SW-1:0] S_VAL = 4'd4;
-  localparam [SW-1:0] S_SEQ = 4'd5;
-  localparam [SW-1:0] S_DRAIN = 4'd6;
-  localparam [SW-1:0] S_ZERO = 4'd7;
-  localparam [SW-1:0] S_WAITREC = 4'd8;
-  localparam [SW-1:0] S_REC = 4'd9;
-  localparam [SW-1:0] S_DEAD = 4'd10;
-  localparam [AGE_W-1:0] DECFAIL_ISSUE = `RPK_T_DECFAIL - `RPK_WR_AW_DELAY;
-
-  // slot context
-  reg     [               SW-1:0] state_reg         [0:SLOTS-1];
-  reg     [               SW-1:0] state_n_reg       [0:SLOTS-1];
-  reg     [       `RPK_ERR_W-1:0] code_reg          [0:SLOTS-1];
-  reg                             nowait_reg        [0:SLOTS-1];
-  reg                             early_reg         [0:SLOTS-1];
-  reg                             has_bank_reg      [0:SLOTS-1];
-  reg                             bank_reg          [0:SLOTS-1];
-  reg                             aborted_reg       [0:SLOTS-1];
-  reg                             faulted_reg       [0:SLOTS-1];
-  reg                             poison_reg        [0:SLOTS-1];
-  reg                             key_err_reg       [0:SLOTS-1];
-  reg                             ent_used_reg      [0:SLOTS-1];
-  reg                             ent_err_reg       [0:SLOTS-1];
-  reg                             ent_fail_reg      [0:SLOTS-1];
-  reg     [       `RPK_ERR_W-1:0] val_err_reg       [0:SLOTS-1];
-  reg     [      `RPK_GATE_W-1:0] gate_reg          [0:SLOTS-1];
-  reg     [      `RPK_GATE_W-1:0] gate_n_reg        [0:SLOTS-1];
-  reg                             dst_live_reg      [0:SLOTS-1];
-
-  reg                             claim_ptr_reg;
-  reg                             head_reg;
-  reg                             turn_reg;
-  reg                             exec_reg;
-  reg                             active_bank_reg;
-  reg                             abort_cleared_reg;
-  reg                             ent_waiting_reg;
-  reg                             resume_reg;
+  reg                          claim_ptr_reg;
+  reg                          head_reg;
+  reg                          turn_reg;
+  reg                          exec_reg;
+  reg                          active_bank_reg;
+  reg                          abort_cleared_reg;
+  reg                          resume_reg;
 
   // per-slot decisions
-  wire    [            SLOTS-1:0] valid;
-  wire    [            SLOTS-1:0] in_order;
-  wire    [            SLOTS-1:0] fill_hazard;
-  wire    [            SLOTS-1:0] fill_order;
-  wire    [            SLOTS-1:0] fill_open;
-  wire    [            SLOTS-1:0] fill_issued;
-  wire    [            SLOTS-1:0] fill_done;
-  wire    [            SLOTS-1:0] fill_held;
-  wire    [            SLOTS-1:0] fill_quiet;
-  wire    [            SLOTS-1:0] halted;
-  wire    [            SLOTS-1:0] read_err;
-  wire    [            SLOTS-1:0] alloc_go;
-  wire    [            SLOTS-1:0] draining;
-  wire    [            SLOTS-1:0] released;
-  wire    [            SLOTS-1:0] failed;
-  wire    [            SLOTS-1:0] drain_rsp;
-  wire    [            SLOTS-1:0] drain_last;
-  wire    [            SLOTS-1:0] drain_end;
-  wire    [            SLOTS-1:0] can_start;
-  wire    [            SLOTS-1:0] rec_ready_slot;
-  wire    [            SLOTS-1:0] skip;
-  wire    [            SLOTS-1:0] mismatch;
-  wire    [            SLOTS-1:0] job_end;
-  wire    [            SLOTS-1:0] live;
-  wire    [                  1:0] release_banks;
-  wire                            arith_busy;
-  wire                            start_go;
-  wire                            start_slot;
-  wire                            exec_sel;
-  wire                            fill_slot;
-  wire                            fill_take;
-  wire    [           STEP_W-1:0] fill_step;
-  wire                            drain_slot;
-  wire                            drain_take;
-  wire                            drain_zero;
-  wire    [           STEP_W-1:0] drain_step;
-  wire                            alloc_bank;
-  wire                            bank_avail;
-  wire                            bank_alloc;
-  wire                            banks_clean;
-  wire    [       `RPK_ERR_W-1:0] release_code;
-  wire                            release_open;
-  wire    [      `RPK_GATE_W-1:0] release_gate;
-  wire    [      `RPK_GATE_W-1:0] release_gate_n;
-  wire                            abort_quiet;
-  wire                            write_hold;
-  wire                            start_private;
-  wire    [     SLOTS*STEP_W-1:0] fill_count;
-  wire    [     SLOTS*STEP_W-1:0] drain_count;
-  wire    [      SLOTS*AGE_W-1:0] fill_time;
-  wire    [      SLOTS*AGE_W-1:0] drain_time;
-  wire    [SLOTS*`RPK_OPM_AW-1:0] layout_last;
-  wire    [    2*`RPK_RING_W-1:0] ring;
-  wire    [      `RPK_RING_W-1:0] ring_of           [0:SLOTS-1];
-  wire    [      SLOTS*AGE_W-1:0] age;
-  wire    [                  5:0] start_words;
+  wire [            SLOTS-1:0] valid;
+  wire [            SLOTS-1:0] live;
+  wire [            SLOTS-1:0] fetching;
+  wire [            SLOTS-1:0] validating;
+  wire [            SLOTS-1:0] sequencing;
+  wire [            SLOTS-1:0] zero;
+  wire [            SLOTS-1:0] bank;
+  wire [            SLOTS-1:0] ent_used;
+  wire [            SLOTS-1:0] fill_hazard;
+  wire [            SLOTS-1:0] fill_open;
+  wire [            SLOTS-1:0] fill_issued;
+  wire [            SLOTS-1:0] fill_done;
+  wire [            SLOTS-1:0] fill_held;
+  wire [            SLOTS-1:0] fill_quiet;
+  wire [            SLOTS-1:0] read_err;
+  wire [            SLOTS-1:0] alloc_go;
+  wire [            SLOTS-1:0] draining;
+  wire [            SLOTS-1:0] released;
+  wire [            SLOTS-1:0] failed;
+  wire [            SLOTS-1:0] drain_rsp;
+  wire [            SLOTS-1:0] drain_last;
+  wire [            SLOTS-1:0] drain_end;
+  wire [            SLOTS-1:0] can_start;
+  wire [            SLOTS-1:0] job_end;
+  wire [            SLOTS-1:0] release_banks;
+  wire [SLOTS*`RPK_GATE_W-1:0] gate;
+  wire [SLOTS*`RPK_GATE_W-1:0] gate_n;
+  wire                         arith_busy;
+  wire                         start_go;
+  wire                         start_slot;
+  wire                         exec_sel;
+  wire                         fill_slot;
+  wire                         fill_take;
+  wire [           STEP_W-1:0] fill_step;
+  wire                         drain_slot;
+  wire                         drain_take;
+  wire                         drain_zero;
+  wire [           STEP_W-1:0] drain_step;
+  wire                         alloc_bank;
+  wire                         bank_avail;
+  wire                         bank_alloc;
+  wire                         banks_clean;
+  wire                         release_open;
+  wire                         abort_quiet;
+  wire                         write_hold;
+  wire                         start_private;
+  wire [     SLOTS*STEP_W-1:0] fill_count;
+  wire [     SLOTS*STEP_W-1:0] drain_count;
+  wire [      SLOTS*AGE_W-1:0] fill_time;
+  wire [      SLOTS*AGE_W-1:0] drain_time;
+  wire [SLOTS*`RPK_OPM_AW-1:0] layout_last;
+  wire [    2*`RPK_RING_W-1:0] ring;
+  wire [      SLOTS*AGE_W-1:0] age;
+  wire [                  5:0] start_words;
 
-  integer                         s;
-
-  genvar g;
-  generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : gen_slot
-      localparam OTHER = 1 - g;
-
-      assign valid[g] = state_reg[g] != S_EMPTY;
-      assign live[g] = dst_live_reg[g];
-      assign in_order[g] = (head_reg == g) ||
-          ((state_reg[OTHER] != S_FETCH) && (state_reg[OTHER] != S_FILL) &&
-           (state_reg[OTHER] != S_READY));
-      assign fill_order[g] = (head_reg == g) ||
-          ((state_reg[OTHER] != S_FETCH) && (state_reg[OTHER] != S_FILL));
-      assign alloc_go[g] = (state_reg[g] == S_FILL) && !has_bank_reg[g] && bank_avail &&
-          fill_order[g] && !faulted_reg[g];
-      assign fill_open[g] = (state_reg[g] == S_FILL) && has_bank_reg[g] && fill_order[g] &&
-          !fill_hazard[g] && !faulted_reg[g];
-      assign can_start[g] = (state_reg[g] == S_READY) && fill_done[g] &&
-          (age[g*AGE_W+:AGE_W] >= fill_time[g*AGE_W+:AGE_W]) && in_order[g] && !arith_busy &&
-          !engine_abort && !aborted_reg[g] && !faulted_reg[g] && !alarm;
-      assign skip[g] = (state_reg[g] == S_READY) && fill_done[g] && aborted_reg[g] && !engine_abort &&
-          !faulted_reg[g];
-      // after the alarm a job stops its fill and sends zeros over its destination from its bank
-      assign halted[g] = (state_reg[g] == S_READY) && fill_quiet[g] && faulted_reg[g];
-      assign rec_ready_slot[g] = (state_reg[g] == S_WAITREC) && (turn_reg == g) && !engine_abort &&
-          !write_hold &&
-          (nowait_reg[g] || faulted_reg[g] || (early_reg[g] ? (age[g*AGE_W+:AGE_W] >= DECFAIL_ISSUE) :
-                             (age[g*AGE_W+:AGE_W] >= drain_time[g*AGE_W+:AGE_W])));
-      assign mismatch[g] = state_reg[g] != ~state_n_reg[g];
-      assign job_end[g] = ((state_reg[g] == S_SEQ) && exp_done) ||
-          (((state_reg[g] == S_VAL) || (state_reg[g] == S_SEQ)) && alarm);
-      assign draining[g] = (state_reg[g] == S_DRAIN) || (state_reg[g] == S_ZERO);
-      assign released[g] = state_reg[g] == S_DRAIN;
-      assign failed[g] = faulted_reg[g] || alarm;
-      assign release_banks[g] = (drain_end[0] && (bank_reg[0] == g)) ||
-          (drain_end[1] && (bank_reg[1] == g)) || (skip[0] && (bank_reg[0] == g)) ||
-          (skip[1] && (bank_reg[1] == g));
-    end
-  endgenerate
-
-  assign ring_of[0] = ring[0+:`RPK_RING_W];
-  assign ring_of[1] = ring[`RPK_RING_W+:`RPK_RING_W];
+  // job table
+  rpk_job_table u_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort_clear  (abort_clear),
+      .engine_abort (engine_abort),
+      .ring_abort   (ring_abort),
+      .alarm        (alarm),
+      .claim        (claim),
+      .claim_sweep  (claim_sweep),
+      .claim_slot   (claim_ptr_reg),
+      .load         (load),
+      .load_err     (load_err),
+      .ring         (ring),
+      .age          (age),
+      .head         (head_reg),
+      .valid        (valid),
+      .live         (live),
+      .fetching     (fetching),
+      .bank_avail   (bank_avail),
+      .alloc_bank   (alloc_bank),
+      .alloc_go     (alloc_go),
+      .bank         (bank),
+      .fill_hazard  (fill_hazard),
+      .fill_open    (fill_open),
+      .fill_issued  (fill_issued),
+      .fill_done    (fill_done),
+      .fill_held    (fill_held),
+      .fill_quiet   (fill_quiet),
+      .fill_time    (fill_time),
+      .read_err     (read_err),
+      .arith_busy   (arith_busy),
+      .can_start    (can_start),
+      .start_go     (start_go),
+      .start_slot   (start_slot),
+      .start_private(start_private),
+      .exec_slot    (exec_reg),
+      .validating   (validating),
+      .sequencing   (sequencing),
+      .job_end      (job_end),
+      .val_done     (val_done),
+      .val_err      (val_err),
+      .val_poison   (val_poison),
+      .exp_done     (exp_done),
+      .exp_gate     (exp_gate),
+      .exp_gate_n   (exp_gate_n),
+      .key_err      (key_err),
+      .release_open (release_open),
+      .ent_used     (ent_used),
+      .ent_reserved (ent_reserved),
+      .ent_stall    (ent_stall),
+      .ent_fail     (ent_fail),
+      .write_hold   (write_hold),
+      .draining     (draining),
+      .zero         (zero),
+      .released     (released),
+      .failed       (failed),
+      .gate         (gate),
+      .gate_n       (gate_n),
+      .drain_rsp    (drain_rsp),
+      .drain_last   (drain_last),
+      .drain_end    (drain_end),
+      .drain_time   (drain_time),
+      .wrr_err      (wrr_err),
+      .release_banks(release_banks),
+      .turn         (turn_reg),
+      .rec_valid    (rec_valid),
+      .rec_ready    (rec_ready),
+      .rec_code     (rec_code),
+      .rec_ack      (rec_ack),
+      .rec_ack_slot (rec_ack_slot),
+      .fault_state  (fault_state)
+  );
 
   rpk_job_record u_record (
       .clk          (clk),
@@ -270,7 +263,7 @@ module rpk_job_ctrl (
       .claim_slot   (claim_ptr_reg),
       .claim_ring   (claim_ring),
       .claim_seq    (claim_seq),
-      .load         (load && (state_reg[!claim_ptr_reg] == S_FETCH)),
+      .load         (load && fetching[!claim_ptr_reg]),
       .load_slot    (!claim_ptr_reg),
       .load_opcode  (load_opcode),
       .load_class   (load_class),
@@ -313,7 +306,7 @@ module rpk_job_ctrl (
       .claim       (claim),
       .claim_slot  (claim_ptr_reg),
       .claim_addr  (claim_addr),
-      .load        (load && (state_reg[!claim_ptr_reg] == S_FETCH)),
+      .load        (load && fetching[!claim_ptr_reg]),
       .load_slot   (!claim_ptr_reg),
       .load_opcode (load_opcode),
       .load_class  (load_class[3:0]),
@@ -357,12 +350,12 @@ module rpk_job_ctrl (
       .rst_n       (rst_n),
       .engine_abort(engine_abort),
       .head        (head_reg),
-      .restart     ({state_reg[1] == S_FETCH, state_reg[0] == S_FETCH}),
+      .restart     (fetching),
       .open        (fill_open),
       .valid       (valid),
       .count       (fill_count),
       .ring        (ring),
-      .bank        ({bank_reg[1], bank_reg[0]}),
+      .bank        (bank),
       .rdc_valid   (rdc_valid),
       .rdc_ready   (rdc_ready),
       .rdc_ring    (rdc_ring),
@@ -383,36 +376,16 @@ module rpk_job_ctrl (
   );
 
   // arithmetic, one job at a time, the next validator starting with the sequencer's done
-  assign arith_busy = (((state_reg[0] == S_VAL) || (state_reg[0] == S_SEQ)) && !job_end[0]) ||
-                      (((state_reg[1] == S_VAL) || (state_reg[1] == S_SEQ)) && !job_end[1]);
   assign start_slot = can_start[head_reg] ? head_reg : !head_reg;
   assign start_go = can_start[start_slot];
   assign exec_sel = start_go ? start_slot : exec_reg;
   assign val_start = start_go;
-  assign exp_start = val_done && (state_reg[exec_reg] == S_VAL) && !alarm;
+  assign exp_start = val_done && validating[exec_reg] && !alarm;
   // after the alarm no master reaches the arithmetic
   assign grant = alarm ? `RPK_GRANT_NONE : start_go ? `RPK_GRANT_VAL :
-                 (exp_start || (state_reg[exec_reg] == S_SEQ)) ? `RPK_GRANT_EXP :
-                 (state_reg[exec_reg] == S_VAL) ? `RPK_GRANT_VAL : `RPK_GRANT_NONE;
+                 (exp_start || sequencing[exec_reg]) ? `RPK_GRANT_EXP :
+                 validating[exec_reg] ? `RPK_GRANT_VAL : `RPK_GRANT_NONE;
   assign active_bank = active_bank_reg;
-
-  // release decision
-  rpk_job_release u_release (
-      .fault     (faulted_reg[exec_reg] || alarm),
-      .aborted   (aborted_reg[exec_reg] || ring_abort[ring_of[exec_reg]]),
-      .read_err  (read_err[exec_reg]),
-      .val_err   (val_err_reg[exec_reg]),
-      .key_err   (key_err_reg[exec_reg] || key_err),
-      .ent_stall (ent_err_reg[exec_reg]),
-      .ent_fail  (ent_fail_reg[exec_reg]),
-      .poison    (poison_reg[exec_reg]),
-      .exp_gate  (exp_gate),
-      .exp_gate_n(exp_gate_n),
-      .code      (release_code),
-      .gate      (release_gate),
-      .gate_n    (release_gate_n)
-  );
-  assign release_open = release_code == `RPK_ERR_OK;
 
   // key store, the executing job until the cycle after its release
   assign key_end = job_end[exec_reg];
@@ -422,7 +395,7 @@ module rpk_job_ctrl (
   // entropy words of a private job, reserved as it starts
   assign ent_reserve = start_go && start_private;
   assign ent_reserve_words = start_words;
-  assign ent_cancel = key_end && ent_used_reg[exec_reg] && !ent_reserve;
+  assign ent_cancel = key_end && ent_used[exec_reg] && !ent_reserve;
 
   // result drain
   rpk_job_drain u_drain (
@@ -432,14 +405,14 @@ module rpk_job_ctrl (
       .pause       (write_hold),
       .head        (head_reg),
       .draining    (draining),
-      .zero        ({state_reg[1] == S_ZERO, state_reg[0] == S_ZERO}),
+      .zero        (zero),
       .released    (released),
       .failed      (failed),
       .count       (drain_count),
       .ring        (ring),
-      .bank        ({bank_reg[1], bank_reg[0]}),
-      .gate        ({gate_reg[1], gate_reg[0]}),
-      .gate_n      ({gate_n_reg[1], gate_n_reg[0]}),
+      .bank        (bank),
+      .gate        (gate),
+      .gate_n      (gate_n),
       .wrc_valid   (wrc_valid),
       .wrc_ready   (wrc_ready),
       .wrc_ring    (wrc_ring),
@@ -461,213 +434,7 @@ module rpk_job_ctrl (
   );
 
   // completion request
-  assign rec_valid = rec_ready_slot[turn_reg];
   assign rec_slot = turn_reg;
-  assign rec_code = faulted_reg[turn_reg] ? `RPK_ERR_FAULT :
-                    aborted_reg[turn_reg] ? `RPK_ERR_ABORTED : code_reg[turn_reg];
-
-  // slot state machines
-  always @(posedge clk) begin
-    if (!rst_n || abort_clear) begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        state_reg[s]   <= S_EMPTY;
-        state_n_reg[s] <= ~S_EMPTY;
-      end
-    end else begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        case (state_reg[s])
-          S_EMPTY: begin
-            if (claim && (claim_ptr_reg == s[0])) begin
-              state_reg[s]   <= S_FETCH;
-              state_n_reg[s] <= ~S_FETCH;
-            end
-          end
-          S_FETCH: begin
-            if (load && (claim_ptr_reg != s[0])) begin
-              state_reg[s]   <= (load_err == `RPK_ERR_OK) ? S_FILL : S_WAITREC;
-              state_n_reg[s] <= (load_err == `RPK_ERR_OK) ? ~S_FILL : ~S_WAITREC;
-            end
-          end
-          S_FILL: begin
-            if (fill_issued[s] || (faulted_reg[s] && !fill_held[s])) begin
-              state_reg[s]   <= S_READY;
-              state_n_reg[s] <= ~S_READY;
-            end
-          end
-          S_READY: begin
-            if (start_go && (start_slot == s[0])) begin
-              state_reg[s]   <= S_VAL;
-              state_n_reg[s] <= ~S_VAL;
-            end else if (skip[s]) begin
-              state_reg[s]   <= S_WAITREC;
-              state_n_reg[s] <= ~S_WAITREC;
-            end else if (halted[s]) begin
-              state_reg[s]   <= has_bank_reg[s] ? S_DRAIN : S_WAITREC;
-              state_n_reg[s] <= has_bank_reg[s] ? ~S_DRAIN : ~S_WAITREC;
-            end
-          end
-          S_VAL: begin
-            if (job_end[s]) begin
-              state_reg[s]   <= engine_abort ? S_DEAD : S_DRAIN;
-              state_n_reg[s] <= engine_abort ? ~S_DEAD : ~S_DRAIN;
-            end else if (val_done) begin
-              state_reg[s]   <= S_SEQ;
-              state_n_reg[s] <= ~S_SEQ;
-            end
-          end
-          S_SEQ: begin
-            if (job_end[s]) begin
-              state_reg[s]   <= engine_abort ? S_DEAD : S_DRAIN;
-              state_n_reg[s] <= engine_abort ? ~S_DEAD : ~S_DRAIN;
-            end
-          end
-          S_DRAIN, S_ZERO: begin
-            if (drain_end[s]) begin
-              state_reg[s]   <= S_WAITREC;
-              state_n_reg[s] <= ~S_WAITREC;
-            end else if (drain_last[s]) begin
-              state_reg[s]   <= S_ZERO;
-              state_n_reg[s] <= ~S_ZERO;
-            end
-          end
-          S_WAITREC: begin
-            if (rec_valid && rec_ready && (turn_reg == s[0])) begin
-              state_reg[s]   <= S_REC;
-              state_n_reg[s] <= ~S_REC;
-            end
-          end
-          S_REC: begin
-            if (rec_ack && (rec_ack_slot == s[0])) begin
-              state_reg[s]   <= S_EMPTY;
-              state_n_reg[s] <= ~S_EMPTY;
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // slot control fields
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        nowait_reg[s]   <= 1'b0;
-        dst_live_reg[s] <= 1'b0;
-        code_reg[s]     <= `RPK_ERR_OK;
-        early_reg[s]    <= 1'b0;
-        ent_used_reg[s] <= 1'b0;
-        gate_reg[s]     <= `RPK_GATE_SHUT;
-        gate_n_reg[s]   <= ~`RPK_GATE_SHUT;
-        val_err_reg[s]  <= `RPK_ERR_OK;
-      end
-    end else begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        if (claim && (claim_ptr_reg == s[0])) begin
-          nowait_reg[s]   <= claim_sweep;
-          dst_live_reg[s] <= 1'b0;
-          code_reg[s]     <= `RPK_ERR_OK;
-        end
-        if (load && (claim_ptr_reg != s[0]) && (state_reg[s] == S_FETCH)) begin
-          code_reg[s] <= load_err;
-          early_reg[s] <= load_err != `RPK_ERR_OK;
-          dst_live_reg[s] <= load_err == `RPK_ERR_OK;
-          ent_used_reg[s] <= 1'b0;
-          gate_reg[s] <= `RPK_GATE_SHUT;
-          gate_n_reg[s] <= ~`RPK_GATE_SHUT;
-        end
-        if (skip[s]) begin
-          nowait_reg[s]   <= 1'b1;
-          dst_live_reg[s] <= 1'b0;
-        end
-        if (start_go && (start_slot == s[0])) begin
-          ent_used_reg[s] <= start_private;
-        end
-
-        // release
-        if (job_end[s]) begin
-          gate_reg[s]   <= release_gate;
-          gate_n_reg[s] <= release_gate_n;
-          code_reg[s]   <= release_code;
-        end
-        if ((state_reg[s] == S_VAL) && val_done) begin
-          val_err_reg[s] <= val_err;
-        end
-
-        // write errors
-        if (drain_rsp[s] && (code_reg[s] == `RPK_ERR_OK)) begin
-          if (wrr_err == `RPK_DERR_INTEGRITY) begin
-            code_reg[s] <= `RPK_ERR_INTEGRITY;
-          end else if (wrr_err != `RPK_DERR_OK) begin
-            code_reg[s] <= `RPK_ERR_WRITE_BUS;
-          end
-        end
-        if (drain_end[s]) begin
-          dst_live_reg[s] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // errors and flags
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        has_bank_reg[s] <= 1'b0;
-        bank_reg[s]     <= 1'b0;
-        aborted_reg[s]  <= 1'b0;
-        faulted_reg[s]  <= 1'b0;
-        poison_reg[s]   <= 1'b0;
-        key_err_reg[s]  <= 1'b0;
-        ent_err_reg[s]  <= 1'b0;
-        ent_fail_reg[s] <= 1'b0;
-      end
-    end else begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        if (state_reg[s] == S_FETCH) begin
-          has_bank_reg[s] <= 1'b0;
-          aborted_reg[s]  <= 1'b0;
-          faulted_reg[s]  <= 1'b0;
-          poison_reg[s]   <= 1'b0;
-          key_err_reg[s]  <= 1'b0;
-          ent_err_reg[s]  <= 1'b0;
-          ent_fail_reg[s] <= 1'b0;
-        end
-        if (alloc_go[s]) begin
-          has_bank_reg[s] <= 1'b1;
-          bank_reg[s]     <= alloc_bank;
-        end
-        if (ring_abort[ring_of[s]] && ((state_reg[s] == S_FETCH) || (state_reg[s] == S_FILL) ||
-            (state_reg[s] == S_READY) || (state_reg[s] == S_VAL) || (state_reg[s] == S_SEQ) ||
-            ((state_reg[s] == S_WAITREC) && early_reg[s]))) begin
-          aborted_reg[s] <= 1'b1;
-        end
-        if (valid[s] && (state_reg[s] != S_REC) && alarm) begin
-          faulted_reg[s] <= 1'b1;
-        end
-        if ((state_reg[s] == S_VAL) && val_done && val_poison) begin
-          poison_reg[s] <= 1'b1;
-        end
-        if (((state_reg[s] == S_VAL) || (state_reg[s] == S_SEQ)) && (exec_reg == s[0]) &&
-            key_err) begin
-          key_err_reg[s] <= 1'b1;
-        end
-        if (((state_reg[s] == S_VAL) || (state_reg[s] == S_SEQ)) && ent_used_reg[s]) begin
-          ent_err_reg[s]  <= ent_err_reg[s] || ent_stall;
-          ent_fail_reg[s] <= ent_fail_reg[s] || (ent_fail && ent_waiting_reg);
-        end
-      end
-    end
-  end
-
-  // a repeated word fails the job only while it waits for words
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ent_waiting_reg <= 1'b0;
-    end else begin
-      ent_waiting_reg <= ent_reserved;
-    end
-  end
 
   // order pointers
   always @(posedge clk) begin
@@ -689,7 +456,7 @@ module rpk_job_ctrl (
       end
       if (start_go) begin
         exec_reg        <= start_slot;
-        active_bank_reg <= bank_reg[start_slot];
+        active_bank_reg <= bank[start_slot];
       end
     end
   end
@@ -738,9 +505,7 @@ module rpk_job_ctrl (
       abort_cleared_reg <= 1'b1;
     end
   end
-  assign dma_flush   = engine_abort;
-
-  assign fault_state = |mismatch;
+  assign dma_flush = engine_abort;
 
   wire unused_bits = ^{rd_ar_tag[0], wrr_tag[0]};
 

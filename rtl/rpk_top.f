@@ -50,6 +50,7 @@ rtl/rpk_job_fill.v
 rtl/rpk_job_drain.v
 rtl/rpk_job_banks.v
 rtl/rpk_job_record.v
+rtl/rpk_job_table.v
 rtl/rpk_job_ctrl.v
 rtl/rpk_cpl.v
 rtl/rpk_dma_cmd_mux.v

@@ -1,10 +1,6 @@
 module rpk_job_ctrl_chk (
     input logic        clk,
     input logic        rst_n,
-    input logic [ 3:0] state0,
-    input logic [ 3:0] state0_n,
-    input logic [ 3:0] state1,
-    input logic [ 3:0] state1_n,
     input logic [ 1:0] grant,
     input logic        val_start,
     input logic        exp_start,
@@ -33,27 +29,13 @@ module rpk_job_ctrl_chk (
     input logic        rec_ready,
     input logic        turn,
     input logic        engine_abort,
-    input logic        fault_state,
     input logic        alarm,
     input logic        key_end,
     input logic        pair_commit,
     input logic        pair_drop
 );
 
-  localparam logic [3:0] S_VAL = 4'd4;
-  localparam logic [3:0] S_SEQ = 4'd5;
-  localparam logic [3:0] S_WAITREC = 4'd8;
-
-  // state registers carry their complement
-  a_state_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (state0 == ~state0_n) && (state1 == ~state1_n) && !fault_state);
-
-  // one job on the arithmetic at a time, and the bus granted to its master
-  a_one_exec :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(((state0 == S_VAL) || (state0 == S_SEQ)) &&
-                     ((state1 == S_VAL) || (state1 == S_SEQ))));
+  // the bus granted to the arithmetic's master
   a_val_grant :
   assert property (@(posedge clk) disable iff (!rst_n) val_start |-> (grant == 2'd1));
   a_exp_grant :
@@ -80,9 +62,6 @@ module rpk_job_ctrl_chk (
                                  ((wrc_gate == 8'h96) || (wrc_gate == 8'h69)));
 
   // records leave in turn
-  a_rec_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rec_valid |-> ((turn ? state1 : state0) == S_WAITREC));
   a_turn_moves :
   assert property (@(posedge clk) disable iff (!rst_n) (rec_valid && rec_ready) |=> (turn != $past(
       turn
@@ -99,18 +78,11 @@ module rpk_job_ctrl_chk (
   a_alarm_no_grant :
   assert property (@(posedge clk) disable iff (!rst_n) alarm |-> (grant == 2'd0));
 
-  c_two_jobs :
-  cover property (@(posedge clk) (state0 != 4'd0) && (state1 != 4'd0));
-
 endmodule
 
 bind rpk_job_ctrl rpk_job_ctrl_chk u_job_ctrl_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .state0      (state_reg[0]),
-    .state0_n    (state_n_reg[0]),
-    .state1      (state_reg[1]),
-    .state1_n    (state_n_reg[1]),
     .grant       (grant),
     .val_start   (val_start),
     .exp_start   (exp_start),
@@ -139,11 +111,59 @@ bind rpk_job_ctrl rpk_job_ctrl_chk u_job_ctrl_chk (
     .rec_ready   (rec_ready),
     .turn        (turn_reg),
     .engine_abort(engine_abort),
-    .fault_state (fault_state),
     .alarm       (alarm),
     .key_end     (key_end),
     .pair_commit (pair_commit),
     .pair_drop   (pair_drop)
+);
+
+module rpk_job_table_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] state0,
+    input logic [3:0] state0_n,
+    input logic [3:0] state1,
+    input logic [3:0] state1_n,
+    input logic       rec_valid,
+    input logic       turn,
+    input logic       fault_state
+);
+
+  localparam logic [3:0] S_VAL = 4'd4;
+  localparam logic [3:0] S_SEQ = 4'd5;
+  localparam logic [3:0] S_WAITREC = 4'd8;
+
+  // state registers carry their complement
+  a_state_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state0 == ~state0_n) && (state1 == ~state1_n) && !fault_state);
+
+  // one job on the arithmetic at a time
+  a_one_exec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(((state0 == S_VAL) || (state0 == S_SEQ)) &&
+                     ((state1 == S_VAL) || (state1 == S_SEQ))));
+
+  // the record offered is the turn slot's
+  a_rec_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rec_valid |-> ((turn ? state1 : state0) == S_WAITREC));
+
+  c_two_jobs :
+  cover property (@(posedge clk) (state0 != 4'd0) && (state1 != 4'd0));
+
+endmodule
+
+bind rpk_job_table rpk_job_table_chk u_job_table_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .state0     (state_reg[0]),
+    .state0_n   (state_n_reg[0]),
+    .state1     (state_reg[1]),
+    .state1_n   (state_n_reg[1]),
+    .rec_valid  (rec_valid),
+    .turn       (turn),
+    .fault_state(fault_state)
 );
 
 // a held command is one the slot would still present, so the hold never hides a hazard
