@@ -339,8 +339,10 @@ a complemented copy of its state register. It is split into these units:
 =================== =========================================================
 Unit                Role
 =================== =========================================================
-``rpk_job_ctrl``    Slot state machines, order pointers, arithmetic grant,
-                    failure flags and the key store and entropy hooks
+``rpk_job_ctrl``    Order pointers, arithmetic start and grant, the key
+                    store and entropy hooks, and the engine abort
+``rpk_job_table``   Slot state machines, control fields and failure flags
+                    of each slot, and the completion code
 ``rpk_job_record``  Ring, sequence, tag, opcode, class, key source, slot and
                     recorded load generation of each slot, and the job age
 ``rpk_job_addr``    Pointers and field ends, overlap hazards, the fill and

@@ -156,5 +156,3 @@ Each line names a feature not yet built, a missed figure or a failing test
   schedule moves a result between the multipliers.
 - Coverage, formal proofs, the Welch t-test, the fault-injection campaign,
   place and route and equivalence checking have not been run.
-- `rpk_job_ctrl.v` and `rpk_dma_wr.v` are about 700 lines, above the
-  team's 600-line guide for one module.
