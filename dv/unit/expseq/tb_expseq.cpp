@@ -52,14 +52,12 @@ long tProbe(long m) { return m + 6; }
 long tCmp(long m) { return 2 * m + 6; }
 long tDbl(long m) { return 3 * m + 6; }
 long tConstW() { return 64; }
-long tRmodn(long m) { return 8 * m + 16; }
+long tRmodn(long m) { return 67 * m + 6; }
 long tLoad(long m) { return m + 4; }
 long tLoadW() { return 5; }
 long tMul(long m) { return m * rowCycles(m) + 2 * ceil4(m) + 14 - rowCycles(m); }
 long tMulOut(long m) { return tMul(m) + 2 * m + 2; }
-long tR2(long m) {
-  return tRmodn(m) + 1 + m * (tDbl(m) + 1) + tLoad(m) + 1 + 6 * (tMul(m) + 1);
-}
+long tR2(long m) { return m * m + 4 * m + 6 + 2 * (tLoad(m) + 1) + 7 * (tMul(m) + 1); }
 
 long expectedTVal(long m) {
   return (tProbe(m) + 1) + (tCmp(m) + 1) + (tProbe(2) + 1) + 1;
