@@ -660,12 +660,10 @@ multiplier 0::
 For RSA_PRIVATE_CRT of class L, with M = 8L, K = 4L and S = 64 (K + 1) + 1
 ladder steps::
 
-    T_SEQ = (PROBE(1) + 1) + 3 (CONST_W + 1) + 2 (LOAD(M) + 1) + 2 (LOADW + 1)
+    T_SEQ = 1 + (PROBE(1) + 1) + 3 (CONST_W + 1) + 2 (LOAD(M) + 1) + 2 (LOADW + 1)
           + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
           + 2 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
-          + (RMODN(M) + 1)
-          + 4 (LOAD(K) + 1) + 2 (LOADW + 1)
-          + 2 (RMODN(K) + 1) + 2 L (DBL(K) + 1) + 8 (MUL(K) + 1) + 1
+          + 5 (LOAD(K) + 1) + 2 (LOADW + 1) + 2 (R2PREP(K) + 1) + 7 (MUL(K) + 1)
           + 2 AFTER(K) + 2 (LOAD(K) + 1)
           + (ONE(2) + 1) + (ONE(K) + 1) + 2 (ADD2(K) + 1) + 2 (WMAC(K) + 1)
           + 12 (LOAD(K) + 1) + AFTER(K) + 2 (ADD3(K) + 1)
@@ -679,8 +677,7 @@ For DH_MODEXP of class L, with M = 8L and S = 64 (M + 1) + 1::
     T_SEQ = (CONST_W + 1) + 2 (LOAD(M) + 1) + 2 (LOADW + 1)
           + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
           + 2 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
-          + (RMODN(M) + 1) + 2 L (DBL(M) + 1) + 2 (LOAD(M) + 1)
-          + 8 (MUL(M) + 1) + 2 (MUL_OUT(M) + 1)
+          + (R2(M) + 1) + (LOAD(M) + 1) + 2 (MUL_OUT(M) + 1)
           + (ONE(1) + 1) + (ONE(M) + 1) + (ADD2(M) + 1) + (WMAC(M) + 1)
           + 4 (LOAD(M) + 1) + 2 (PROBE(1) + 1) + 1 + S (MUL(M) + 1) + 1
           + 2 (LOAD(M) + 1) + 1 + 2 (MUL_OUT(M) + 1) + 2 (CMP(M) + 1) + 1

@@ -436,7 +436,12 @@ opcode and the class. Unit 6 is a delay timer of 2m + 2 cycles inside the
 sequencer, used to keep two result outputs of the multipliers apart on the
 operand memory port. Every entry that touches the memory waits for every
 other unit that can be using the port, except where the table overlaps an
-output with the other multiplier's product phase.
+output, a load or a constant command with the product phase of a multiplier.
+
+An entry inside a loop can be skipped by the loop count. A skipped entry
+issues nothing and takes one cycle. The probes of the ladder loops run only
+at the word boundaries of the exponent, and one entry of the CRT ladder loop
+runs only in its second pass.
 
 One loop is active at a time. An up-counter and a down-counter run together
 and their sum must equal the loop's last count, otherwise ``fault_counter``
@@ -463,15 +468,22 @@ RSA_PRIVATE_CRT runs in this order:
    BM_NEW, and both results are compared.
 3. c' = c A' is formed as MM(c + A'_M, A'_M) - A''_M, where the second
    context of the same product gives A''_M. Both multipliers compute it and
-   the two products are compared. R mod N is computed for the checks.
-4. For p on multiplier 0 and q on multiplier 1, R mod p is doubled L times
-   and squared eight times, which gives R_p^2 in every store. One output
+   the two products are compared.
+4. ``CONST_R2PREP`` prepares p, multiplier 0 loads the result, and the
+   constant unit then prepares q while multiplier 0 squares. Each multiplier
+   finishes the steps that ``CONST_R2`` would issue (six squarings, a load
+   of 2^(64(K-1)) into YA and YB and one product), which leaves R_p^2 mod p
+   in every store of multiplier 0 and R_q^2 mod q in multiplier 1. One output
    with the Y store as one gives R_p mod p and R_p^3 mod p, and a second
    with R_p mod p loaded gives R_p^2 mod p.
 5. Two entropy words are moved to ENT, and d_p + k_p (p - 1) and
    d_q + k_q (q - 1) are formed with CONST_WMAC, d_q' directly after d_p'.
 6. c' is reduced into each half as MM(c'_hi, R^3) + MM(c'_lo, R^2), which
    is c' R_p mod p, and both ladders run 64 (K + 1) + 1 steps in parallel.
+   In the second step the constant unit starts ``CONST_RMODN`` for the R mod
+   N of the checks, which ends long before the next probe at step 64. The
+   probes of the loop wait for the constant unit, so the two never share the
+   memory port.
 7. Garner: x_q = MM_q(s_q, R_q^2) is X mod q, multiplier 0 forms
    (x_p - x_q) R_p mod p from MM_p(s_p, R_p^3) and MM_p(x_q, R_p^2), and
    h = MM_p(t, q_inv). X = x_q + q h is accumulated in place by K word
@@ -481,7 +493,7 @@ RSA_PRIVATE_CRT runs in this order:
 9. s = MM(X, B'_M) converted out, on both multipliers, and compared.
 
 DH_MODEXP refreshes and blinds in the same way with P in place of N, forms
-R^2 mod P with 2L doublings and eight squarings on multiplier 0, and blinds
+R^2 mod P with ``CONST_R2`` on multiplier 0, and blinds
 the exponent as x + k (P - 1). Multiplier 0 raises g r' to x', and
 multiplier 1 raises r' to the same x' from the same probe, multiplies by
 r^-2x and must reach 1. The result is unblinded with both contexts of

@@ -408,18 +408,19 @@
 `define RPK_XCOND_NONE      2'd0
 `define RPK_XCOND_PREF      2'd1
 `define RPK_XCOND_CMP       2'd2
+`define RPK_XCOND_ONCE      2'd3
 `define RPK_XLK_W           3
 `define RPK_XLK_MAIN        3'd0
 `define RPK_XLK_CHECK       3'd1
 `define RPK_XLK_WORDS       3'd2
-`define RPK_XLK_DBL         3'd3
-`define RPK_XLK_SQR         3'd4
+`define RPK_XLK_SQR         3'd3
 `define RPK_XENT_W          2
 `define RPK_XENT_NONE       2'd0
 `define RPK_XENT_PLAIN      2'd1
 `define RPK_XENT_NEXT       2'd2
 `define RPK_XENT_EXP        2'd3
-`define RPK_XSQUARINGS      8
+// squarings of each multiplier inside the joint loop, one more runs before it
+`define RPK_XSQUARINGS      (`RPK_R2_SQUARINGS - 1)
 `define RPK_XCNT_W          13
 
 `endif

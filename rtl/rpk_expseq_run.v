@@ -292,7 +292,8 @@ module rpk_expseq_run (
                      !((up_next[5:0] == 6'd0) &&
                        (fetch_word_index < {{(CNT_W - `RPK_M_W) {1'b0}}, fetch_k}))) ||
                     ((row_cond == `RPK_XCOND_CMP) &&
-                     !((up_next[5:0] == 6'd1) && (fetch_word_index != {CNT_W{1'b0}})));
+                     !((up_next[5:0] == 6'd1) && (fetch_word_index != {CNT_W{1'b0}}))) ||
+                    ((row_cond == `RPK_XCOND_ONCE) && (up_next != {{(CNT_W - 1) {1'b0}}, 1'b1}));
   wire fetch = ((state_reg == S_IDLE) && start) || fire;
 
   always @(posedge clk) begin
@@ -352,7 +353,6 @@ module rpk_expseq_run (
         `RPK_XLK_MAIN: loop_last = {{(CNT_W - `RPK_M_W - 6) {1'b0}}, len_k + 1'b1, 6'd0};
         `RPK_XLK_CHECK: loop_last = `RPK_XSEQ_E_BITS;
         `RPK_XLK_WORDS: loop_last = {{(CNT_W - `RPK_M_W) {1'b0}}, len_k - 1'b1};
-        `RPK_XLK_DBL: loop_last = {{(CNT_W - `RPK_M_W + 2) {1'b0}}, len_k[`RPK_M_W-1:2] - 1'b1};
         default: loop_last = `RPK_XSQUARINGS - 1;
       endcase
     end

@@ -50,14 +50,13 @@ long ceil4(long m) { return (m + 3) / 4; }
 long rowCycles(long m) { return 2 * ceil4(m) > 6 ? 2 * ceil4(m) : 6; }
 long tProbe(long m) { return m + 6; }
 long tCmp(long m) { return 2 * m + 6; }
-long tDbl(long m) { return 3 * m + 6; }
 long tConstW() { return 64; }
-long tRmodn(long m) { return 67 * m + 6; }
 long tLoad(long m) { return m + 4; }
 long tLoadW() { return 5; }
 long tMul(long m) { return m * rowCycles(m) + 2 * ceil4(m) + 14 - rowCycles(m); }
 long tMulOut(long m) { return tMul(m) + 2 * m + 2; }
 long tR2(long m) { return m * m + 4 * m + 6 + 2 * (tLoad(m) + 1) + 7 * (tMul(m) + 1); }
+long tR2prep(long m) { return m * m + 5 * m + 6; }
 
 long expectedTVal(long m) {
   return (tProbe(m) + 1) + (tCmp(m) + 1) + (tProbe(2) + 1) + 1;
@@ -560,12 +559,11 @@ long expectedPrivateTSeq(bool crt, long cls) {
   if (crt) {
     const long k = 4 * cls;
     const long steps = 64 * (k + 1) + 1;
-    long t = (tProbe(1) + 1) + 3 * (tConstW() + 1) + 2 * (tLoad(mm) + 1) + 2 * (tLoadW() + 1);
+    long t = 1 + (tProbe(1) + 1) + 3 * (tConstW() + 1) + 2 * (tLoad(mm) + 1) + 2 * (tLoadW() + 1);
     t += 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1);
-    t += (tLane3(mm) + 1) + 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1) + (tLane3(mm) + 1) +
-         (tRmodn(mm) + 1);
-    t += 2 * (tLoad(k) + 1) + 2 * (tLoadW() + 1) + 2 * ((tRmodn(k) + 1) + (k / 4) * (tDbl(k) + 1)) +
-         2 * (tLoad(k) + 1) + 8 * (tMul(k) + 1) + 1;
+    t += (tLane3(mm) + 1) + 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1) + (tLane3(mm) + 1);
+    t += 2 * (tLoad(k) + 1) + 2 * (tLoadW() + 1) + 2 * (tR2prep(k) + 1) + 3 * (tLoad(k) + 1) +
+         7 * (tMul(k) + 1);
     t += delayedOut(k) + 2 * (tLoad(k) + 1) + delayedOut(k);
     t += (tLane0(2) + 1) + (tLane0(k) + 1) + 2 * (tLane2(k) + 1) + 2 * (tWmac(k) + 1);
     t += 8 * (tLoad(k) + 1) + delayedOut(k) + 2 * (tLane3(k) + 1) + 4 * (tLoad(k) + 1) + (tProbe(k + 2) + 1) + 1;
@@ -582,8 +580,7 @@ long expectedPrivateTSeq(bool crt, long cls) {
   long t = (tConstW() + 1) + 2 * (tLoad(mm) + 1) + 2 * (tLoadW() + 1);
   t += 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1);
   t += (tLane3(mm) + 1) + 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1) + (tLane3(mm) + 1);
-  t += (tRmodn(mm) + 1) + (mm / 4) * (tDbl(mm) + 1) + (tLoad(mm) + 1) + 8 * (tMul(mm) + 1) +
-       (tMulOut(mm) + 1) + (tLoad(mm) + 1) + (tMulOut(mm) + 1);
+  t += (tR2(mm) + 1) + (tMulOut(mm) + 1) + (tLoad(mm) + 1) + (tMulOut(mm) + 1);
   t += (tLane0(1) + 1) + (tLane0(mm) + 1) + (tLane2(mm) + 1) + (tWmac(mm) + 1);
   t += 4 * (tLoad(mm) + 1) + (tProbe(1) + 1) + 1;
   t += steps * (tMul(mm) + 1) + 1 + (tProbe(1) + 1);
@@ -881,10 +878,10 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
   const int k = 4;
   const int dpb = 1792;
   // the main ladder's loop of the CRT schedule, and two fetch points of its compares
-  constexpr int kLadderFirst = 72;
-  constexpr int kLadderLast = 75;
+  constexpr int kLadderFirst = 75;
+  constexpr int kLadderLast = 79;
   constexpr int kCmpV = 24;
-  constexpr int kRecheck0 = 76;
+  constexpr int kRecheck0 = 80;
   auto pc = [](Vtb_expseq* t) { return static_cast<int>(t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__pc_reg); };
   auto up = [](Vtb_expseq* t) { return static_cast<int>(t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__up_reg); };
   auto in_ladder = [&](Vtb_expseq* t) { return pc(t) >= kLadderFirst && pc(t) <= kLadderLast; };
@@ -975,7 +972,7 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
     want.required_faults = 1u << kFaultExpBits;
     suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
       const int p = pc(t);
-      if (p < 128 + 40 || p > 128 + 43 || up(t) != 70) return false;
+      if (p < 128 + 37 || p > 128 + 40 || up(t) != 70) return false;
       return bench.pokeWhenFree(dpb + 7, xw[7] ^ (uint64_t{1} << 3));
     });
   }

@@ -4,8 +4,9 @@ EXPSEQ_DIR      := dv/unit/expseq
 EXPSEQ_BUILD    := $(BUILD)/expseq
 EXPSEQ_SEED     ?= 1
 EXPSEQ_ARGS     ?= +plast=2
-EXPSEQ_CHECKERS := dv/checkers/rpk_arith_chk.sv dv/checkers/rpk_validator_chk.sv \
-                   dv/checkers/rpk_expseq_chk.sv dv/checkers/rpk_cmd_mux_chk.sv
+EXPSEQ_CHECKERS := dv/checkers/rpk_arith_chk.sv dv/checkers/rpk_modarith_chk.sv \
+                   dv/checkers/rpk_validator_chk.sv dv/checkers/rpk_expseq_chk.sv \
+                   dv/checkers/rpk_cmd_mux_chk.sv
 
 EXPSEQ_SOURCES  := -f rtl/rpk_arith.f -f rtl/rpk_common.f -f rtl/macros.f
 EXPSEQ_OUT      := $(EXPSEQ_BUILD)/rtl
