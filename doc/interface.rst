@@ -543,8 +543,10 @@ release gate closed, writes zeros over its whole destination with the same
 beats as a result, leaves its pair area unchanged, and posts its code. When a
 job meets several causes, the code reported is the first in this order:
 FAULT, ABORTED, DESC_BUS, the decode errors in the order of the table,
-READ_BUS, the validator's code, KEY_SLOT, ENTROPY_STALL, ENTROPY_FAIL,
-CHECK_FAILED, INTEGRITY, WRITE_BUS. A CPL_BUS failure is counted in
+READ_BUS, KEY_SLOT, the validator's code, ENTROPY_STALL, ENTROPY_FAIL,
+CHECK_FAILED, INTEGRITY, WRITE_BUS. KEY_SLOT ranks before the validator's
+code because a slot that could not be copied leaves fixed values in the
+layout, which the validator then rejects as well. A CPL_BUS failure is counted in
 ERRCNT[0x16] and sets the ring's ERROR interrupt bit in place of the lost
 record, and TAIL advances past the descriptor as for any other completion.
 A DESC_BUS record carries TAG 0 and sets only the ERROR interrupt bit,

@@ -37,8 +37,8 @@ module rpk_job_release (
   assign code = (fault || protocol) ? `RPK_ERR_FAULT :
                 aborted ? `RPK_ERR_ABORTED :
                 read_err ? `RPK_ERR_READ_BUS :
-                (val_err != `RPK_ERR_OK) ? val_err :
                 key_err ? `RPK_ERR_KEY_SLOT :
+                (val_err != `RPK_ERR_OK) ? val_err :
                 ent_stall ? `RPK_ERR_ENTROPY_STALL :
                 ent_fail ? `RPK_ERR_ENTROPY_FAIL :
                 (poison || !exp_open) ? `RPK_ERR_CHECK : `RPK_ERR_OK;

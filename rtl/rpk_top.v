@@ -904,7 +904,7 @@ module rpk_top (
   rpk_entropy u_entropy (
       .clk            (clk),
       .rst_n          (rst_n),
-      .enable         (zeroized),
+      .enable         (zeroized && key_zeroized),
       .zeroize        (opmem_zeroize_busy || fm_zeroize),
       .s_entropy_valid(s_entropy_valid),
       .s_entropy_ready(s_entropy_ready),
