@@ -158,7 +158,7 @@ static void model_decode_and_layout() {
          "span is the sum of its phases");
   expect(timing::row(8) == 6 && timing::row(64) == 32 && timing::c4(9) == 3, "c(m) and P(m)");
   expect(timing::mul(8) == 60 && timing::mul(16) == 142 && timing::mul(64) == 2062, "MUL(m)");
-  expect(timing::rsa_public_span(1) == 2322 && timing::rsa_public_span(2) == 5156, "class 1 and 2 spans");
+  expect(timing::rsa_public_span(1) == 2169 && timing::rsa_public_span(2) == 4621, "class 1 and 2 spans");
 
   // a descriptor with a failed beat gives DESC_BUS, TAG 0 and no DONE
   SparseMemory memory;

@@ -213,9 +213,7 @@ long t_mul(long m) { return m * mm_row(m) + 2 * ceil4(m) + 14 - mm_row(m); }
 long t_load(long m) { return m + 4; }
 long t_probe(long m) { return m + 6; }
 long t_cmp(long m) { return 2 * m + 6; }
-long t_dbl(long m) { return 3 * m + 6; }
-long t_rmodn(long m) { return 8 * m + 16; }
-long t_r2(long m) { return t_rmodn(m) + 1 + m * (t_dbl(m) + 1) + t_load(m) + 1 + 6 * (t_mul(m) + 1); }
+long t_r2(long m) { return m * m + 4 * m + 6 + 2 * (t_load(m) + 1) + 7 * (t_mul(m) + 1); }
 
 long rsa_public_span(long l) {
   long m = 8 * l;
