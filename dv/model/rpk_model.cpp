@@ -653,13 +653,9 @@ void Model::predict_private(const Descriptor& d, const SparseMemory& memory, boo
   } else if (inline_key) {
     result = rsa_private_crt(d.cls, message, memory.read(d.keyptr, layout::crt_block(d.cls)));
   } else {
-    // an empty slot holds zeros, so the validator's BAD_MODULUS outranks KEY_SLOT
     slot = &slots[d.slot];
     slot_ok = slot->valid && slot->type == 1 && slot->cls == d.cls;
-    if (slot_ok)
-      result = rsa_private_crt(d.cls, message, crt_block(*slot));
-    else if (!slot->valid)
-      result = rsa_private_crt(d.cls, message, std::vector<uint8_t>(layout::crt_block(d.cls), 0));
+    if (slot_ok) result = rsa_private_crt(d.cls, message, crt_block(*slot));
   }
 
   // code order: READ_BUS, validator, KEY_SLOT, entropy, CHECK_FAILED, WRITE_BUS

@@ -1,6 +1,7 @@
 #include "bench.h"
 
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 
 #include "Vrpk_top.h"
@@ -42,7 +43,10 @@ Bench::Bench(int argc, char** argv, const BenchOptions& options) : options_(opti
   axi_.on_write_resp = [this](uint64_t c, uint64_t a, uint8_t r) { on_write_resp(c, a, r); };
   axil_.on_read_data = [this](uint64_t c, uint16_t a, uint32_t d, uint8_t r) { on_register_read(c, a, d, r); };
 
-  for (int i = 1; i < argc; i++) bus_log_ |= !strcmp(argv[i], "+bus-log");
+  for (int i = 1; i < argc; i++) {
+    bus_log_ |= !strcmp(argv[i], "+bus-log");
+    if (!strncmp(argv[i], "+errors=", 8)) error_limit_ = strtoull(argv[i] + 8, nullptr, 0);
+  }
   top_->clk = 0;
   top_->rst_n = 0;
   top_->eval();
@@ -54,7 +58,7 @@ bool Bench::check(bool condition, const char* format, ...) {
   checks_++;
   if (condition) return true;
   errors_++;
-  if (errors_ <= 40) {
+  if (errors_ <= error_limit_) {
     va_list args;
     va_start(args, format);
     fprintf(stdout, "ERROR [cycle %llu] ", (unsigned long long)cycle_);
@@ -372,15 +376,19 @@ bool Bench::defined_output(const Job* job, uint64_t addr, unsigned offset, const
 void Bench::scan_beat(uint64_t addr, const uint8_t* data, const Job* job) {
   refresh_secrets();
   if (secrets_.empty() && job_secrets_.empty()) return;
+  unsigned entropy_or_key = 0, job_secret = 0, first = 0;
   for (unsigned offset = 0; offset + 8 <= kBeatBytes; offset++) {
     uint64_t le = load_le(data + offset);
     uint64_t be = load_be(data + offset);
-    bool entropy_or_key = secrets_.count(le) || secrets_.count(be);
-    bool job_secret = job_secrets_.count(le) || job_secrets_.count(be);
-    if (!entropy_or_key && !job_secret) continue;
-    check(defined_output(job, addr, offset, data), "DMA write at 0x%llx carries a%s word at byte %u",
-          (unsigned long long)addr, entropy_or_key ? " secret" : " key or intermediate", offset);
+    bool global = secrets_.count(le) || secrets_.count(be);
+    bool own = job_secrets_.count(le) || job_secrets_.count(be);
+    if ((!global && !own) || defined_output(job, addr, offset, data)) continue;
+    if (!entropy_or_key && !job_secret) first = offset;
+    entropy_or_key += global;
+    job_secret += own && !global;
   }
+  check(!entropy_or_key && !job_secret, "DMA write at 0x%llx carries %u entropy or slot-key words and %u key or "
+        "intermediate words, first at byte %u", (unsigned long long)addr, entropy_or_key, job_secret, first);
 }
 
 // structured words (zero runs, all ones) are left out, they also occur in public data

@@ -272,6 +272,7 @@ class Bench {
   uint64_t entropy_ready_first_ = 0;
   bool alarm_seen_ = false;
   bool bus_log_ = false;
+  uint64_t error_limit_ = 40;
   bool w_presented_at_abort_ = false;
   std::vector<Job*> completed_;
   std::vector<unsigned> fetch_order_;

@@ -100,6 +100,10 @@ void replace(std::vector<uint8_t>& block, uint64_t offset, const std::vector<uin
   std::copy(field.begin(), field.end(), block.begin() + offset);
 }
 
+std::vector<uint8_t> slice_of(const std::vector<uint8_t>& block, uint64_t offset, size_t bytes) {
+  return std::vector<uint8_t>(block.begin() + offset, block.begin() + offset + bytes);
+}
+
 std::vector<uint8_t> pair_of(const std::vector<uint8_t>& block, uint64_t offset, unsigned cls) {
   return std::vector<uint8_t>(block.begin() + offset, block.begin() + offset + 128 * cls);
 }
@@ -289,6 +293,25 @@ std::vector<uint8_t> shorter(const std::vector<uint8_t>& modulus) {
   return out;
 }
 
+// a pair value times f, where f = 1 mod one prime and -1 mod the other, so A B^e = f and not 1
+std::vector<uint8_t> pair_defect(const CrtKey& key, const std::vector<uint8_t>& value, bool minus_mod_p) {
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* p = from_bytes(minus_mod_p ? key.p : key.q);
+  BIGNUM* q = from_bytes(minus_mod_p ? key.q : key.p);
+  BIGNUM* n = from_bytes(key.n);
+  BIGNUM* f = BN_mod_inverse(nullptr, q, p, ctx);
+  BN_lshift1(f, f);
+  BN_mod_sub(f, p, f, p, ctx);
+  BN_mul(f, f, q, ctx);
+  BN_add_word(f, 1);
+  BIGNUM* v = from_bytes(value);
+  BN_mod_mul(v, v, f, n, ctx);
+  std::vector<uint8_t> out = to_bytes(v, value.size());
+  for (BIGNUM* x : {p, q, n, f, v}) BN_free(x);
+  BN_CTX_free(ctx);
+  return out;
+}
+
 // malformed inputs of one RSA key, the first and the last valid
 std::vector<PrivateCase> crt_cases(Bench& b, const CrtKey& key, const std::vector<uint8_t>& good,
                                    const std::vector<uint8_t>& message) {
@@ -323,6 +346,15 @@ std::vector<PrivateCase> crt_cases(Bench& b, const CrtKey& key, const std::vecto
       {"A B^e != 1", message,
        with(good, layout::crt_bm(cls), std::vector<uint8_t>(other.begin() + full, other.end())), kCheckFailed},
       {"e other than the key's", message, with(good, layout::crt_e(cls), exponent_bytes(3)), kCheckFailed},
+      {"A_M times -1 mod p", message,
+       with(good, layout::crt_am(cls), pair_defect(key, slice_of(good, layout::crt_am(cls), full), true)),
+       kCheckFailed},
+      {"A_M times -1 mod q", message,
+       with(good, layout::crt_am(cls), pair_defect(key, slice_of(good, layout::crt_am(cls), full), false)),
+       kCheckFailed},
+      {"B_M times -1 mod p", message,
+       with(good, layout::crt_bm(cls), pair_defect(key, slice_of(good, layout::crt_bm(cls), full), true)),
+       kCheckFailed},
       {"valid after the failures", message, good, kOk},
   };
 }
@@ -368,6 +400,38 @@ BIGNUM* dh_blinding(Bench& b, const DhKey& key) {
   return r;
 }
 
+// a result released where CHECK_FAILED was due: which prime it is right for, and whether gcd(s^e - c, N) splits N
+void note_released(Bench& b, const CrtKey& key, const std::vector<uint8_t>& message, const std::vector<uint8_t>& seen,
+                   const char* what) {
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* s = from_bytes(seen);
+  BIGNUM* good = from_bytes(crt_expected(key, message));
+  BIGNUM* n = from_bytes(key.n);
+  bool right[2];
+  const std::vector<uint8_t>* primes[2] = {&key.p, &key.q};
+  for (int i = 0; i < 2; i++) {
+    BIGNUM* prime = from_bytes(*primes[i]);
+    BIGNUM* x = BN_new();
+    BIGNUM* y = BN_new();
+    BN_mod(x, s, prime, ctx);
+    BN_mod(y, good, prime, ctx);
+    right[i] = BN_cmp(x, y) == 0;
+    for (BIGNUM* v : {prime, x, y}) BN_free(v);
+  }
+  BIGNUM* e = BN_new();
+  BN_set_word(e, key.e);
+  BIGNUM* g = BN_new();
+  BN_mod_exp(g, s, e, n, ctx);
+  BIGNUM* c = from_bytes(message);
+  BN_mod_sub(g, g, c, n, ctx);
+  BN_gcd(g, g, n, ctx);
+  bool splits = !BN_is_one(g) && BN_cmp(g, n) != 0;
+  b.info("%s: released result %s mod p, %s mod q, gcd(s^e - c, N) %s", what, right[0] ? "right" : "wrong",
+         right[1] ? "right" : "wrong", splits ? "is a prime factor of N" : "does not split N");
+  for (BIGNUM* v : {s, good, n, e, g, c}) BN_free(v);
+  BN_CTX_free(ctx);
+}
+
 // public checks give their code, secret checks CHECK_FAILED, all with the span of a valid job
 void crt_malformed(Bench& b) {
   begin(b);
@@ -380,6 +444,7 @@ void crt_malformed(Bench& b) {
       run(b, 0, 1, private_timeout(cls, 1));
       expect_outcome(b, job, c.code, c.code == kOk ? crt_expected(key, c.input) : std::vector<uint8_t>(),
                      pair_of(c.block, layout::crt_am(cls), cls), key.n, c.what);
+      if (job.job->code == kOk && c.code != kOk) note_released(b, key, c.input, b.get(job.dst, 64 * cls), c.what);
       spans.insert(job.job->span);
     }
     b.check(spans.size() == 1, "class %u: malformed inputs give %zu different spans", cls, spans.size());
@@ -504,7 +569,7 @@ void private_model(Bench& b) {
   memory.write(0x10000, raw, kDescBytes);
   memory.write(0x10400, message);
   JobPrediction empty = model.predict(0x10000, window, memory, BusFaults());
-  b.check(empty.code == kBadModulus && !empty.early && !empty.pair_present,
+  b.check(empty.code == kKeySlot && !empty.early && !empty.pair_present,
           "empty slot: %s, early %d, pair area %d", code_name(empty.code), empty.early, empty.pair_present);
   SlotKey& slot = model.slots[3];
   slot = SlotKey{true, 1, 2, key.p, key.q, key.dp, key.dq, key.qinv, key.n, exponent_bytes(key.e),
