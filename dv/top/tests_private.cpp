@@ -359,6 +359,16 @@ std::vector<PrivateCase> crt_cases(Bench& b, const CrtKey& key, const std::vecto
   };
 }
 
+std::vector<uint8_t> negated(const std::vector<uint8_t>& value, const std::vector<uint8_t>& modulus) {
+  BIGNUM* v = from_bytes(value);
+  BIGNUM* n = from_bytes(modulus);
+  BN_sub(v, n, v);
+  std::vector<uint8_t> out = to_bytes(v, value.size());
+  BN_free(v);
+  BN_free(n);
+  return out;
+}
+
 std::vector<PrivateCase> dh_cases(Bench& b, const DhKey& key, const BIGNUM* r, const std::vector<uint8_t>& base) {
   unsigned cls = key.cls;
   size_t full = 64 * cls;
@@ -384,6 +394,9 @@ std::vector<PrivateCase> dh_cases(Bench& b, const DhKey& key, const BIGNUM* r, c
       {"s_M = P", base, with(good, layout::dh_sm(cls), key.prime), kCheckFailed},
       {"r^x s != 1", base,
        with(good, layout::dh_sm(cls), std::vector<uint8_t>(other.begin() + full, other.end())), kCheckFailed},
+      {"s_M negated", base,
+       with(good, layout::dh_sm(cls), negated(slice_of(good, layout::dh_sm(cls), full), key.prime)),
+       kCheckFailed},
       // a pair cut short after its first burst: r^2 written, r^-x old
       {"half-updated pair", base,
        with(good, layout::dh_rm(cls), std::vector<uint8_t>(next.begin(), next.begin() + full)), kCheckFailed},
@@ -465,6 +478,11 @@ void dh_malformed(Bench& b) {
       // the refused wide x runs with another P-sized key, its pair is still compared bytewise
       expect_outcome(b, job, c.code, c.code == kOk ? dh_expected(key, c.input) : std::vector<uint8_t>(),
                      pair_of(c.block, layout::dh_rm(cls), cls), key.prime, c.what);
+      if (job.job->code == kOk && c.code != kOk) {
+        std::vector<uint8_t> seen = b.get(job.dst, 64 * cls), right = dh_expected(key, c.input);
+        b.info("%s: released result %s", c.what,
+               seen == right ? "is g^x mod P" : seen == negated(right, key.prime) ? "is -g^x mod P" : "is neither g^x nor -g^x");
+      }
       spans.insert(job.job->span);
     }
     b.check(spans.size() == 1, "class %u: malformed DH inputs give %zu different spans", cls, spans.size());
