@@ -657,14 +657,14 @@ void Model::predict_private(const Descriptor& d, const SparseMemory& memory, boo
     if (slot_ok) result = rsa_private_crt(d.cls, message, crt_block(*slot));
   }
 
-  // code order: READ_BUS, validator, KEY_SLOT, entropy, CHECK_FAILED, WRITE_BUS
+  // code order: READ_BUS, KEY_SLOT, validator, entropy, CHECK_FAILED, WRITE_BUS
   uint8_t code = kOk;
   if (read_error)
     code = kReadBus;
-  else if (result.code != kOk && result.code != kCheckFailed)
-    code = result.code;
   else if (!slot_ok)
     code = kKeySlot;
+  else if (result.code != kOk && result.code != kCheckFailed)
+    code = result.code;
   else if (entropy_code != kOk)
     code = entropy_code;
   else if (result.code == kCheckFailed)
