@@ -837,5 +837,5 @@ Implementation status
 The present RTL implements RSA_PUBLIC, RSA_PRIVATE_CRT and DH_MODEXP, the key
 store and the fault monitor. ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519
 complete with UNSUPPORTED as an early error, because the ECC sequencer is not
-built. The specification gives no T_VAL for RSA_PRIVATE_CRT and DH_MODEXP
-yet.
+built. The ports of the field register file on the arithmetic complex are
+present and tied off at the top.
