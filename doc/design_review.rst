@@ -37,7 +37,8 @@ not built.
      - The blinding product runs on both multipliers and is compared,
        A B^e = 1 is checked on every job, and the slot pair write-back is
        atomic.
-     - *planned*: RSA_PRIVATE_CRT fault-injection test
+     - ``test-expseq`` (a corrupted blinding product on one multiplier, an
+       inconsistent pair), ``test-top-crt-malformed`` (inconsistent pairs)
    * - DR-3
      - High
      - A failed inline-key job zeroes its pair area with the destination. The
@@ -46,7 +47,8 @@ not built.
      - The pair area is never written with zeros. A_M and B_M outside
        [1, N-1] poison the job. On failure the pair beats go out with every
        strobe clear (see DR-12).
-     - ``test-dma`` (strobes-off beats); *planned*: inline-key retry test
+     - ``test-dma`` (strobes-off beats), ``test-top-private-retry``,
+       ``test-top-crt-malformed`` (A_M = 0 and B_M out of range)
    * - DR-4
      - High
      - Two back-to-back jobs on one inline key deadlock: the second job's key
@@ -64,8 +66,8 @@ not built.
      - The consumed bits are compared with a second read from SECDED storage,
        the swap mask reaches the multiplier's select dual-rail and is checked
        there, and the ECDSA check reads its inputs from SECDED copies.
-     - ``test-mm`` and ``test-expseq`` (swap-rail mismatch); *planned*:
-       bit-flip injection and the second exponent read
+     - ``test-mm`` and ``test-expseq`` (swap-rail mismatch, a blinded
+       exponent bit flipped after its first read, a loop-counter upset)
    * - DR-6
      - High
      - Reset with a write burst half sent and reads outstanding: after reset
@@ -82,13 +84,15 @@ not built.
        and the job copies a mix of old and new key words.
      - A slot is invalid during a load, locked while a job holds its secret
        fields, and carries a load generation that the key copy compares.
-     - *planned*: key store tests
+     - ``test-keystore`` (generation change between decode and copy),
+       ``test-top-keys-reload-queued``
    * - DR-8
      - Medium
      - A CRT job with a slot key and message N + 1 copies the secret fields
        before the validator rejects the message.
      - Only public slot fields are copied before validation.
-     - *planned*: key store tests
+     - ``test-validator`` (KEY_SEC without copy after a public failure),
+       ``test-keystore`` (fixed values in place of the secret fields)
    * - DR-9
      - Medium
      - A fault in job J+1 zeroizes the operand memory while job J's passed
@@ -96,7 +100,8 @@ not built.
        destination, or zeroization waits for the bus.
      - A fault fails every job in flight. Each destination is rewritten with
        zeros from its first beat, and zeroization never waits for the bus.
-     - *planned*: fault monitor tests
+     - ``test-topfault`` and ``test-top-keys-fault-drain`` (an upset while the
+       result drains)
    * - DR-10
      - Medium
      - A public 17-step ladder with one product per multiplier moves operands
@@ -113,7 +118,7 @@ not built.
        a wrong secret is released.
      - Every DH job checks r^x' r^-x = 1 for its blinded exponent x' on the
        idle multiplier before release, and fails with CHECK_FAILED otherwise.
-     - *planned*: DH half-updated pair test
+     - ``test-expseq``, ``test-top-dh-malformed``
    * - DR-12
      - High
      - An inline-key job fails on a read error of B_M. The rule "unchanged
@@ -121,8 +126,8 @@ not built.
        every later job with that key fails.
      - A failed job sends its pair-area beats with every strobe clear, so
        memory keeps the old pair with the same beat count.
-     - ``test-dma`` (strobes-off beats); *planned*: RSA_PRIVATE_CRT with
-       SLVERR on B_M
+     - ``test-dma`` (strobes-off beats), ``test-top-private-retry`` (SLVERR on
+       the message, the key and the pair)
    * - DR-13
      - Medium
      - Two jobs on one slot: the second copies the secret fields while the
@@ -131,7 +136,8 @@ not built.
        leaves blinding factors in a zeroized slot.
      - A slot's pair write-back finishes before the next copy of that slot,
        and is dropped when the slot's generation has changed.
-     - *planned*: key store ordering test
+     - ``test-keystore`` (pair commit and drop, the generation drop and a
+       write-back cut by a zeroize), ``test-top-keys-crt-blinding``
    * - DR-14
      - Medium
      - A tenant keeps a slot locked from decode to write-back with a stream of
@@ -139,7 +145,7 @@ not built.
        releases its lock.
      - A slot is locked only from key copy to job end, pass or fail, and a
        waiting load goes before the next key copy.
-     - *planned*: key-port latency bound test
+     - ``test-keystore`` (waiting-load rule), ``test-top-keys-load-bound``
    * - DR-15
      - Medium
      - A valid ECDSA digest at or above n is either rejected as out of range

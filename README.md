@@ -6,38 +6,57 @@ and their operands over a 128-bit AXI4 master into a two-bank operand memory
 with SECDED, runs them on two radix-2^64 Montgomery multipliers and a modular
 arithmetic unit, and writes the result and a completion record back. A job's
 cycle count depends only on its opcode and length class, and a job whose
-checks fail writes zeros over its destination. This release runs the RSA
-public operation; the private, DH and ECC operations are specified in
-doc/interface.rst but not yet built.
+checks fail writes zeros over its destination. This release runs RSA_PUBLIC,
+RSA_PRIVATE_CRT and DH_MODEXP, with the key store and the fault monitor. The
+ECC operations are specified in doc/interface.rst but not yet built.
 
 ```
    s_axil ──► rpk_regs ──► ring_sched ──► rpk_desc ──► rpk_job_ctrl ──► rpk_cpl
-                                              │             │ grant
-   m_axi  ◄──► rpk_dma (rd, wr, pack, window, release gate) │
-                   │                            validator, expseq
-                   ▼                                    │ command port
-               rpk_opmem (2 x 2048 x 72) ◄──► rpk_arith: MM0, MM1, modarith
-   s_entropy ─► rpk_entropy
+                 ▲                                         │ grant, release
+   s_key ──► rpk_keystore ◄──── key commands ──┐           │
+                                               │   validator, expseq
+   m_axi  ◄──► rpk_dma (rd, wr, pack, window, release gate)│ command port
+                   │                                       ▼
+                   ▼                      rpk_arith: MM0, MM1, modarith
+               rpk_opmem (2 x 2048 x 72) ◄──►  (lanes, constant unit)
+   s_entropy ─► rpk_entropy ──► LANE_ENT
+   every unit's fault flags ──► rpk_fault_mon ──► alarm, alarm_cause, zeroize
 ```
 
 ## Features
 
 - AXI4-Lite register slave with a control page and four ring pages, weighted
   round-robin over the rings, descriptor prefetch one job ahead, per-ring
-  windows checked before every access, per-ring interrupts and error counters
-  by cause.
+  windows checked before every access, per-ring interrupts, error counters
+  by cause, and parity on every configuration register.
 - AXI4 master with 128-bit data, 48-bit addresses, bursts of up to 16 beats
   that never cross 4 KiB, and up to eight reads and eight writes outstanding.
+  The release decision and the record kind reach the last register before
+  the write data as complementary pairs, and result words keep their SECDED
+  bits up to that register.
 - Operand memory of two banks of 2048 x 72 bits (ASAP7 fakeram7_2048x39
-  macros behind a RAM wrapper) with SECDED and a second check on the way to
-  the bus.
+  macros behind a RAM wrapper) with SECDED.
 - Two Montgomery multipliers (radix-2^64 FIOS, eight 64x64 lanes of 16x16
   tiles, dedicated quotient datapath, two interleaved contexts, branch-free
-  final subtraction and masked ladder swap with a dual-rail mask).
-- Modular arithmetic unit with two word-serial lanes and a constant unit
-  (Newton W, R mod N, R^2 mod N).
-- RSA public operation from 512 to 4,096 bits with input validation and a
-  fixed schedule.
+  final subtraction, masked ladder swap with a dual-rail mask). A product
+  overlaps the tail of the one before it under a fixed issue rule, and
+  results move between the multipliers over a crossbar.
+- Modular arithmetic unit with two word-serial lanes, entropy words into the
+  operand memory, and a constant unit (Newton W, R mod N and R^2 mod N for
+  every odd modulus with a non-zero top word, word multiply-accumulate).
+- RSA public operation from 512 to 4,096 bits.
+- RSA CRT private operation from 512 to 4,096 bits with a slot or inline
+  key: pair refresh and message blinding duplicated on both multipliers,
+  exponents blinded with 64 fresh bits, both CRT ladders in parallel, Garner
+  recombination, the checks s'^e = c' and A B^e = 1, duplicated unblinding.
+- DH modular exponentiation with an inline key and its pair check.
+- Consumed exponent bits compared with a second read from SECDED storage, up
+  and down loop counters, complemented state registers.
+- Key store of eight write-only slots in SECDED macros, with load
+  generations, a lock from key copy to job end, atomic pair write-back and
+  zeroization by command, abort, alarm and reset.
+- Fault monitor with a sticky alarm and cause, zeroization of every store
+  and FAULT completions for every job in flight.
 
 The specification is [doc/interface.rst](doc/interface.rst), the internal
 structure is in [doc/microarchitecture.rst](doc/microarchitecture.rst), and
@@ -51,31 +70,40 @@ make ci
 ```
 
 runs lint (Verilator `-Wall` and slang on each shipped build), elaboration
-through the synthesizer's lint, every unit and top-level test, and the 30
-one-line RTL mutants of `dv/mutants/mutants.tsv` (deliberate test bugs, each
-applied to a copy of the tree), and ends with a `N passed, N failed` line. `make lint`, `make test` and `make elab` run
-the parts, and `make figures` prints the measured figures. Tool-specific
-commands live in [tools/](tools/README.rst).
+through the synthesizer's lint, every unit and top-level test, several at a
+time, and the RTL mutants of `dv/mutants/mutants.tsv` (deliberate test bugs,
+each applied to a copy of the tree), and ends with a `N passed, N failed`
+line. `make lint`, `make test` and `make elab` run the parts, and `make
+figures` prints the measured figures. Tool-specific commands live in
+[tools/](tools/README.rst).
+
+Longer runs sit outside `make ci`: `make test-expseq-long` and `make
+test-expseq-dh-long` (the sequencer at classes 3 to 8), `make
+test-top-dh-classes-large` (DH at classes 6 to 8) and `make
+test-top-private-random-1` to `-4` (random private jobs in queues).
 
 ## Measured results
 
 Every figure below was measured in simulation or synthesis by the make
-target named with it.
+target named with it. Spans run from the descriptor read address to the
+completion write address with one job in flight, equal the specification's
+formula, and are the same for every input of their class, valid or rejected.
 
-RSA_PUBLIC span, descriptor read address to completion write address, one job
-in flight (`make rsa-public-cycles`). Each value equals the specification's
-formula and is the same for every input of its class, valid or rejected.
+| Class | Modulus | RSA_PUBLIC (`make rsa-public-cycles`) | RSA_PRIVATE_CRT (`make rsa-crt-cycles`) |
+|---|---|---|---|
+| 1 | 512 | 2,169 | 15,466 |
+| 2 | 1,024 | 4,621 | 43,048 |
+| 3 | 1,536 | 9,229 | 85,896 |
+| 4 | 2,048 | 15,629 | 176,748 |
+| 5 | 2,560 | 23,821 | 319,632 |
+| 6 | 3,072 | 33,805 | 526,836 |
+| 7 | 3,584 | 45,581 | 810,648 |
+| 8 | 4,096 | 59,149 | 1,183,356 |
 
-| Class | Modulus | Cycles |
-|---|---|---|
-| 1 | 512 | 2,322 |
-| 2 | 1,024 | 5,156 |
-| 3 | 1,536 | 10,324 |
-| 4 | 2,048 | 17,476 |
-| 5 | 2,560 | 26,612 |
-| 6 | 3,072 | 37,732 |
-| 7 | 3,584 | 50,836 |
-| 8 | 4,096 | 65,924 |
+The RSA-2048 CRT private operation, with blinding and checks, takes 176,748
+cycles against the requirement of at most 180,000.
+
+DH_MODEXP (`make dh-cycles`): DH_SPANS.
 
 Montgomery multiplier (`make mm-figures`), against the plan's lines:
 
@@ -83,76 +111,83 @@ Montgomery multiplier (`make mm-figures`), against the plan's lines:
 |---|---|---|
 | Quotient loop t_i to t_(i+1) | 5 | at most 6 |
 | Dependent product at m=4 | 34 | about 30 |
-| Pair period at m=4 | 35 | 24 |
+| Pair period at m=4 (back-to-back MUL_OUT) | 24 | 24 |
 | Ladder step at m=16 (two contexts and turnaround) | 143 | at most 144 |
 | Turnaround at m=16 | 15 | at most 16 |
 | Ladder step at m=32 | 527 | |
 | Single product at m=64 | 2,062 | |
 
 Constant unit with a real multiplier (`make modarith-figures`): W in 64
-cycles for any modulus, and R^2 mod N in 708, 1,904, 3,952, 6,768, 10,352,
-14,704, 19,824 and 25,712 cycles for RSA classes 1 to 8.
+cycles for any modulus, R^2 mod N in 555, 1,369, 2,857, 4,921, 7,561,
+10,777, 14,569 and 18,937 cycles for RSA classes 1 to 8, and in 301, 431,
+634 and 301 cycles for the P-256, P-384, P-521 and Curve25519 primes. R mod N
+takes 67m + 6 cycles (274 at m=4). The W and R^2 constants of p, q and N at
+class 4, overlapped by a testbench schedule, take 5,867 cycles (`make
+arith-figures`).
 
 Synthesis of the multiplier alone at 400 MHz, ASAP7 slow corner (`make
-synth-mm`): 328,462 cells, of which 58,446 are registers, 47,788 um^2, and a
-worst setup slack of -50.6 ps (from `op_n_reg` into a 16x16 tile of lane 2).
+synth-mm`): 361,395 cells, 53,407 um^2, and a worst setup slack of -76.8 ps
+(a carry into the 128-bit product add of lane 1).
 
-Synthesis of the whole instance at the same corner (`make synth`): 422,716
-cells, of which 79,822 are registers, 75,441 um^2, and a worst setup slack of
--156.2 ps (from `w_reg` of MM0 into its quotient datapath). The second
-multiplier is removed by synthesis in this build, because no present schedule
-sends it a command, so this figure holds one multiplier.
+Synthesis of the whole instance at the same corner (`make synth`): 905,029
+cells, of which 162,767 are registers, 159,824 um^2, and a worst setup slack
+of -639.3 ps, on the final subtraction of MM0 (`u_fin.sub_index_reg` into
+`d_b_reg`). The synthesizer reports the clock as out of reach for this build,
+so it does not optimize the other paths to the clock either.
 
-The requirements' targets for the RSA-2048 CRT private operation (180,000
-cycles), P-256 ECDSA signing (90,000 cycles), the Welch t-test and fault
-detection are not measured yet, because those operations are not built.
+The requirements' targets for P-256 ECDSA signing (90,000 cycles), the
+Welch t-test and fault detection are not measured yet, because the ECC
+operations and the campaigns are not built.
 
 ## Known issues
 
 Each line names a feature not yet built, a missed figure or a failing test
 (`dv/known_failures.txt` lists the failing test targets, which still run).
 
-- Only RSA_PUBLIC is implemented. RSA_PRIVATE_CRT, DH_MODEXP, ECDSA_SIGN,
-  ECDSA_VERIFY, ECDH and X25519 complete with UNSUPPORTED as early errors.
-- The key store, the ECC sequencer and the fault monitor are not built and
-  not instantiated. `s_key_ready` stays low, SLOT_STATUS reads 0, slot zeroize
-  commands have no effect, and `alarm` and `alarm_cause` stay 0.
-- Without the fault monitor, a fault flag (swap rails, SECDED double error,
-  gate code, state or counter mismatch, command to a busy unit) fails the job
-  in flight with FAULT and a zeroed destination, but raises no alarm, does not
-  zeroize the engine and does not stop dispatch.
-- The multiplier misses 400 MHz at the slow corner by 50.6 ps after two
-  attempts at the RTL (`make synth-mm`, best worst slack -50.6 ps), and the
-  whole instance by 156.2 ps on a path of the same multiplier (`make synth`,
-  run once). The synthesizer's own layout estimate reports both as met, but
-  its timing report does not.
-- The m=4 dependent product takes 34 cycles (plan about 30) and a new pair
-  starts every 35 cycles (plan 24), because commands to one multiplier do not
-  overlap. The ECC budget rests on these figures.
-- The constant unit reduces R mod N only for moduli of 64m or 64m-1 bits, so
-  R mod N and R^2 are wrong for the P-521 prime and order and the Curve25519
-  group order (`test-modarith-wide` fails). Those constants are meant to come
-  from the curve constant table, which is not built.
-- Exact spans are specified and checked for one job in flight. Queued jobs
-  follow the specification's queued-job rule, which the testbench checks
-  exactly only where the fill's start is visible at the ports.
-- The exponent bits of the ladder are a plain shift register. The second
-  read from SECDED storage that the private ladder needs is not built.
-- The release decision reaches the DMA as one wire before the gate code
-  pair is rebuilt, and a completion record passes the gate on a single-rail
-  kind bit, so one upset in either can open the gate. Both are to be made
-  dual-rail together with the fault monitor.
-- A command to a busy unit, or an illegal command, is dropped with a fault
-  flag and its master waits for a done that never comes, so the engine stops
-  until reset. The fault monitor's alarm is meant to end such a job.
-- The DMA pack and beat buffers, the entropy buffer and the SRAM read
-  registers keep their last data after a job (a flush clears pointers only).
-  No port can read them, but they are not zeroized.
-- Paths suspected long at 400 MHz, besides those the synthesis reports,
-  include the accumulator read into the 257-bit resolve add of the
-  multiplier and the window compare that enables a DMA burst.
-- The multiplier's 256-bit result and load ports are tested in its unit
-  testbench but not yet wired between MM0 and MM1, because no present
-  schedule moves a result between the multipliers.
-- Coverage, formal proofs, the Welch t-test, the fault-injection campaign,
-  place and route and equivalence checking have not been run.
+- ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519 complete with UNSUPPORTED as
+  early errors. The ECC sequencer, its microcode, the field register file
+  and the curve table are not built, and the field register ports of the
+  arithmetic complex are tied off at the top.
+- 400 MHz is missed. The multiplier alone misses by 76.8 ps (`make
+  synth-mm`, best of this round's baseline and two attempts, one in the
+  synthesis settings and one in the RTL, both worse and reverted), and the
+  whole instance by 639.3 ps (`make synth`, run once).
+- The m=4 dependent product takes 34 cycles (plan about 30). The 24-cycle
+  pair period holds for back-to-back MUL_OUT commands on stored operands;
+  a load of new operands still needs an idle multiplier, and a product after
+  a LADDER waits one cycle more than after a MUL.
+- The key store keeps four slots in each of its two RAMs. While a zeroize of
+  one slot is pending, a key copy of another slot in the same RAM fails with
+  KEY_SLOT and a pair write-back into that RAM is dropped. A load header that
+  waits holds the key port for every slot.
+- A slot's refreshed pair is committed at release, before a later WRITE_BUS
+  or INTEGRITY of the destination is known, so a slot pair can advance where
+  an inline pair would stay.
+- A release-gate protocol error of the sequencer's gate pair ends the job
+  with FAULT but is not reported to the fault monitor, so it raises no
+  alarm. The DMA's own gate and kind pair errors do.
+- The DMA's keep, flush and integrity controls are single-rail. An upset of
+  them can only close the gate, but an upset of keep can write zeros over a
+  pair area. The DMA's burst counters and the job controller's fill and
+  drain counters are not duplicated.
+- The zeroization bound of 2,100 cycles assumes that the slave accepts a
+  write beat already presented on the bus within it.
+- The synthesis script sets no keep attribute on complemented registers, so
+  a register and its complement may be merged in a netlist.
+- The sequencer's programs keep the operand-memory port to one client a
+  cycle by their wait sets. An assertion checks it in simulation; it is not
+  proved.
+- The DH ladder products on MM0 are checked only through the pair check on
+  MM1 and the exponent compare, and DH unblinding runs on the two contexts
+  of MM0, not across the multipliers.
+- The validator checks the RSA_PRIVATE_CRT public exponent on its first
+  word only.
+- The top-level scan cannot see the blinded exponents, because the ports do
+  not show which entropy words a job took. The entropy words themselves are
+  scanned.
+- Line and branch coverage, formal proofs, the Welch t-test, the
+  fault-injection campaign, place and route and equivalence checking have
+  not been run.
+- `rpk_top.v` (1,083 lines, nearly all port connections), `rpk_const.v` (635)
+  and `rpk_keystore.v` (637) are above 600 lines in total, with fewer than
+  600 lines of logic each.
