@@ -266,6 +266,7 @@ module rpk_top (
   wire [                      1:0] val_cmd_yone;
   wire                             val_cmd_imm;
   wire                             exp_cmd_valid;
+  wire                             seq_rst_n;
   wire [          `RPK_UNIT_W-1:0] exp_cmd_unit;
   wire [         `RPK_CMDOP_W-1:0] exp_cmd_op;
   wire [             `RPK_M_W-1:0] exp_cmd_m;
@@ -904,7 +905,7 @@ module rpk_top (
   rpk_entropy u_entropy (
       .clk            (clk),
       .rst_n          (rst_n),
-      .enable         (zeroized && key_zeroized),
+      .enable         (zeroized && key_zeroized && !alarm),
       .zeroize        (opmem_zeroize_busy || fm_zeroize),
       .s_entropy_valid(s_entropy_valid),
       .s_entropy_ready(s_entropy_ready),
@@ -972,7 +973,7 @@ module rpk_top (
       .clk           (clk),
       .rst_n         (rst_n),
       .grant         (grant),
-      .val_cmd_valid (val_cmd_valid),
+      .val_cmd_valid (val_cmd_valid && !alarm),
       .val_cmd_unit  (val_cmd_unit),
       .val_cmd_op    (val_cmd_op),
       .val_cmd_m     (val_cmd_m),
@@ -985,7 +986,7 @@ module rpk_top (
       .val_cmd_swap_f(val_cmd_swap_f),
       .val_cmd_yone  (val_cmd_yone),
       .val_cmd_imm   (val_cmd_imm),
-      .exp_cmd_valid (exp_cmd_valid),
+      .exp_cmd_valid (exp_cmd_valid && !alarm),
       .exp_cmd_unit  (exp_cmd_unit),
       .exp_cmd_op    (exp_cmd_op),
       .exp_cmd_m     (exp_cmd_m),
@@ -1013,9 +1014,13 @@ module rpk_top (
       .cmd_imm       (cmd_imm)
   );
 
+  // the alarm drops the grant, so the validator and the sequencer stop with it and hold no
+  // command for a unit that is being zeroized
+  assign seq_rst_n = rst_n && !alarm;
+
   rpk_validator u_validator (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (seq_rst_n),
       .start      (val_start),
       .opcode     (job_opcode),
       .job_class  (job_class),
@@ -1045,7 +1050,7 @@ module rpk_top (
 
   rpk_expseq u_expseq (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (seq_rst_n),
       .start        (exp_start),
       .opcode       (job_opcode),
       .job_class    (job_class),
