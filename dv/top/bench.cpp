@@ -205,7 +205,7 @@ void Bench::tick(unsigned cycles) {
       }
       if (alarm_ && !alarm_seen_) {
         alarm_seen_ = true;
-        check(false, "alarm raised with cause 0x%02x", alarm_cause_);
+        check(alarm_expected, "alarm raised with cause 0x%02x", alarm_cause_);
       }
     }
 
@@ -227,7 +227,7 @@ void Bench::tick(unsigned cycles) {
 
     axi_.sample(axi_req_, axi_resp_, cycle_, in_reset);
     axil_.sample(axil_req_, axil_resp_, cycle_, in_reset);
-    entropy_.sample(ent_ready_, in_reset);
+    entropy_.sample(ent_ready_, in_reset, cycle_);
     keys_.sample(key_valid_, key_ready_, in_reset);
 
     top_->clk = 1;
@@ -255,6 +255,7 @@ void Bench::reset(unsigned cycles) {
 }
 
 void Bench::lose_state() {
+  alarm_seen_ = false;
   for (Job* job : in_flight_) {
     if (job->pred.early) continue;
     for (const Field& field : job->pred.writes) sync_reference(field);

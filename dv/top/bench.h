@@ -179,6 +179,8 @@ class Bench {
   SparseMemory& reference() { return reference_; }
   AxilMaster& axil() { return axil_; }
   EntropySource& entropy() { return entropy_; }
+  // a test that injects a fault expects the alarm
+  bool alarm_expected = false;
   KeySource& keys() { return keys_; }
   RingState& ring(unsigned r) { return rings_[r]; }
   std::mt19937_64& rng() { return rng_; }

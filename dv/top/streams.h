@@ -12,6 +12,7 @@ class EntropySource {
   double stall = 0;
   double repeat = 0;
   std::vector<uint64_t> delivered;
+  std::vector<uint64_t> delivered_cycle;
 
   void seed(uint64_t value) {
     rng_.seed(value);
@@ -24,10 +25,11 @@ class EntropySource {
     data = word_;
   }
 
-  void sample(bool ready, bool in_reset) {
+  void sample(bool ready, bool in_reset, uint64_t cycle) {
     held_ = !in_reset && valid_ && !ready;
     if (in_reset || !valid_ || !ready) return;
     delivered.push_back(word_);
+    delivered_cycle.push_back(cycle);
     if (!(repeat > 0 && unit() < repeat)) word_ = next_word();
   }
 

@@ -39,6 +39,14 @@ void check_slots(Bench& b, const SlotModel& model, const char* when) {
   }
 }
 
+// entropy words taken from the first word counted up to a cycle
+size_t words_taken_by(Bench& b, size_t from, uint64_t cycle) {
+  const std::vector<uint64_t>& cycles = b.entropy().delivered_cycle;
+  size_t count = from;
+  while (count < cycles.size() && cycles[count] <= cycle) count++;
+  return count;
+}
+
 // reset and zeroization; the key port keeps ready low until STATUS shows ZEROIZED
 void restart(Bench& b, SlotModel& model, unsigned rings = 1) {
   b.reset();
@@ -49,9 +57,9 @@ void restart(Bench& b, SlotModel& model, unsigned rings = 1) {
   uint64_t start = b.cycle();
   while (!(b.read(reg::kStatus) & reg::kStatusZeroized) && b.cycle() - start < 4 * reg::kZeroizeBound) {
     clear_seen = b.axil().read_accept_cycle;
-    entropy_at_clear = b.entropy().delivered.size();
   }
   b.wait_zeroized();
+  entropy_at_clear = words_taken_by(b, entropy_at_release, clear_seen);
 
   const KeySource& keys = b.keys();
   b.check(keys.ready_in_reset == 0, "s_key_ready high in %llu reset cycles", (unsigned long long)keys.ready_in_reset);
@@ -754,9 +762,9 @@ void keys_reset(Bench& b) {
     uint64_t start = b.cycle();
     while (!(b.read(reg::kStatus) & reg::kStatusZeroized) && b.cycle() - start < 4 * reg::kZeroizeBound) {
       clear_seen = b.axil().read_accept_cycle;
-      entropy_at_clear = b.entropy().delivered.size();
     }
     b.wait_zeroized();
+    entropy_at_clear = words_taken_by(b, entropy_at_release, clear_seen);
     const KeySource& keys = b.keys();
     b.check(keys.ready_in_reset == 0, "round %u: s_key_ready high in reset", round);
     b.check(!keys.ready_seen || keys.first_ready >= clear_seen,
@@ -898,7 +906,8 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
                  probe.line, probe.name.c_str()))
       continue;
     std::string first_set;
-    b.check(store.zero(&first_set), "line %u: %s (%s) not zeroized %u cycles after the alarm: %s", point.line,
+    bool clear = store.zero(&first_set);
+    b.check(clear, "line %u: %s (%s) not zeroized %u cycles after the alarm: %s", point.line,
             probe.name.c_str(), probe.description.c_str(), reg::kZeroizeBound, first_set.c_str());
   }
   model.zeroized_all();
