@@ -396,7 +396,8 @@ receives the same beats with every strobe clear, so memory keeps the input
 pair. The pair area is never written with zeros. Because a pair written by two bursts can be left half updated
 when the second burst is cut short by an alarm, every DH job also checks its
 pair as r^x' * (r^-x) = 1 for its blinded exponent x' before release, and
-fails with CHECK_FAILED otherwise.
+fails with CHECK_FAILED otherwise. Every RSA_PRIVATE_CRT job checks its input
+pair as A B^e = 1 mod N before release and fails with CHECK_FAILED otherwise.
 
 ECDSA digests are the leftmost field-length bytes of the hash. A digest at or
 above the group order n is valid and is reduced modulo n in both sign and

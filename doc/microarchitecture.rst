@@ -491,15 +491,18 @@ RSA_PRIVATE_CRT runs in this order:
    h = MM_p(t, q_inv). X = x_q + q h is accumulated in place by K word
    multiply-accumulates, so X = s' R mod N for either order of p and q.
 8. KEY_PAIR is issued, then multiplier 0 checks s'^e = c' and multiplier 1
-   checks A' B'^e = 1, each with an 18-step ladder over bits 16 to 0 of e.
+   checks A B^e = 1 on the input pair, each with an 18-step ladder over bits
+   16 to 0 of e. The refreshed pair is not used here because an error f with
+   f^2 = 1 (f = 1 mod p and -1 mod q) cancels in the squares. The compare of
+   step 2 carries the result over to A' and B'.
 9. s = MM(X, B'_M) converted out, on both multipliers, and compared.
 
 DH_MODEXP refreshes and blinds in the same way with P in place of N, forms
 R^2 mod P with ``CONST_R2`` on multiplier 0, and blinds
 the exponent as x + k (P - 1). Multiplier 0 raises g r' to x', and
-multiplier 1 raises r' to the same x' from the same probe, multiplies by
-r^-2x and must reach 1. The result is unblinded with both contexts of
-multiplier 0 and compared.
+multiplier 1 raises the input r to the same x' from the same probe,
+multiplies by the input r^-x and must reach 1. The result is unblinded with
+both contexts of multiplier 0 and compared.
 
 The exponent bits reach the swap through ``rpk_expseq_bits``. A probe of K +
 2 words at word j of d_p' returns that word and word j of d_q' together, one
