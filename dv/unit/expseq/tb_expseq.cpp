@@ -485,6 +485,30 @@ void makePair(PrivJob& j, BN_CTX* c, bool consistent = true) {
   j.bm = modMul(b.get(), rr.get(), j.n.get(), c);
 }
 
+// f = 1 mod p and f = -1 mod q by Garner's formula, a square root of 1 other than 1
+Bn rootOfOne(const PrivJob& j, BN_CTX* c) {
+  Bn minus_one = bnDup(j.q.get());
+  BN_sub_word(minus_one.get(), 1);
+  Bn diff = bnDup(minus_one.get());
+  BN_sub_word(diff.get(), 1);
+  Bn pinv = modInv(j.p.get(), j.q.get(), c);
+  Bn t = modMul(diff.get(), pinv.get(), j.q.get(), c);
+  Bn f = bnNew();
+  BN_mul(f.get(), j.p.get(), t.get(), c);
+  BN_add_word(f.get(), 1);
+  Bn f_p = bnNew();
+  Bn f_q = bnNew();
+  BN_mod(f_p.get(), f.get(), j.p.get(), c);
+  BN_mod(f_q.get(), f.get(), j.q.get(), c);
+  Bn f2 = modMul(f.get(), f.get(), j.n.get(), c);
+  if (!BN_is_one(f_p.get()) || BN_cmp(f_q.get(), minus_one.get()) != 0 || !BN_is_one(f2.get()) ||
+      BN_is_one(f.get())) {
+    fprintf(stderr, "no square root of one for %s\n", j.name.c_str());
+    exit(2);
+  }
+  return f;
+}
+
 void expectCrt(PrivJob& j, BN_CTX* c) {
   Bn pm1 = bnDup(j.p.get());
   BN_sub_word(pm1.get(), 1);
@@ -834,6 +858,18 @@ void runPrivateSuite(Bench& bench, Rng& rng, BN_CTX* c, int first, int last, boo
     PrivCheck bad_shut;
     bad_shut.expect_pass = false;
     suite.run(bad, bad_shut);
+
+    // A f B^e = f with f^2 = 1, which only the input pair shows
+    PrivJob bad_a = crtJob("pair A_M f, f^2=1", cls, rng, c);
+    Bn f_a = rootOfOne(bad_a, c);
+    bad_a.am = modMul(bad_a.am.get(), f_a.get(), bad_a.n.get(), c);
+    expectCrt(bad_a, c);
+    suite.run(bad_a, bad_shut);
+    PrivJob bad_b = crtJob("pair B_M f, f^2=1", cls, rng, c);
+    Bn f_b = rootOfOne(bad_b, c);
+    bad_b.bm = modMul(bad_b.bm.get(), f_b.get(), bad_b.n.get(), c);
+    expectCrt(bad_b, c);
+    suite.run(bad_b, bad_shut);
     }
   dh:
     if (!with_dh) continue;
@@ -869,6 +905,12 @@ void runPrivateSuite(Bench& bench, Rng& rng, BN_CTX* c, int first, int last, boo
     }
     expectDh(half, c);
     suite.run(half, shut);
+
+    // r^x (-s) = -1, whose square is 1
+    PrivJob negated = dhJob("s_M=P-s_M", cls, rng, c, prime.get());
+    BN_sub(negated.bm.get(), prime.get(), negated.bm.get());
+    expectDh(negated, c);
+    suite.run(negated, shut);
   }
 }
 
