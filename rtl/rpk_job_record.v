@@ -52,20 +52,22 @@ module rpk_job_record (
   localparam [7:0] TYPE_RSA = 8'd1;
   localparam [7:0] TYPE_ECC = 8'd2;
 
-  reg     [ `RPK_RING_W-1:0] ring_reg    [0:SLOTS-1];
-  reg     [  `RPK_SEQ_W-1:0] seq_reg     [0:SLOTS-1];
-  reg     [  `RPK_TAG_W-1:0] tag_reg     [0:SLOTS-1];
-  reg     [   `RPK_OP_W-1:0] opcode_reg  [0:SLOTS-1];
-  reg     [`RPK_CLASS_W-1:0] class_reg   [0:SLOTS-1];
-  reg                        irq_reg     [0:SLOTS-1];
-  reg                        inline_reg  [0:SLOTS-1];
-  reg     [ `RPK_SLOT_W-1:0] key_slot_reg[0:SLOTS-1];
-  reg     [       GEN_W-1:0] gen_reg     [0:SLOTS-1];
-  reg     [       AGE_W-1:0] age_reg     [0:SLOTS-1];
+  reg     [     `RPK_RING_W-1:0] ring_reg      [0:SLOTS-1];
+  reg     [      `RPK_SEQ_W-1:0] seq_reg       [0:SLOTS-1];
+  reg     [      `RPK_TAG_W-1:0] tag_reg       [0:SLOTS-1];
+  reg     [       `RPK_OP_W-1:0] opcode_reg    [0:SLOTS-1];
+  reg     [    `RPK_CLASS_W-1:0] class_reg     [0:SLOTS-1];
+  reg                            irq_reg       [0:SLOTS-1];
+  reg                            inline_reg    [0:SLOTS-1];
+  reg     [     `RPK_SLOT_W-1:0] key_slot_reg  [0:SLOTS-1];
+  reg     [           GEN_W-1:0] gen_reg       [0:SLOTS-1];
+  reg     [           AGE_W-1:0] age_reg       [0:SLOTS-1];
+  reg     [`RPK_SLOTS*GEN_W-1:0] fetch_gen_reg;
 
-  wire                       slot_opcode;
+  wire                           slot_opcode;
 
-  integer                    s;
+  integer                        s;
+  integer                        k;
 
   // the key store judges only slot keys of the private opcodes
   assign slot_opcode = (load_opcode == `RPK_OP_RSA_CRT) || (load_opcode == `RPK_OP_ECDSA_SIGN) ||
@@ -94,8 +96,20 @@ module rpk_job_record (
           irq_reg[s]      <= load_flags[`RPK_FLAG_IRQ];
           inline_reg[s]   <= load_flags[`RPK_FLAG_KEY_INLINE] || !slot_opcode;
           key_slot_reg[s] <= load_key_slot;
-          gen_reg[s]      <= slot_status[{load_key_slot, 5'd16}+:GEN_W];
+          gen_reg[s]      <= fetch_gen_reg[load_key_slot*GEN_W+:GEN_W];
         end
+      end
+    end
+  end
+
+  // The slot is named only by the descriptor's data, and a reload can land while the read is
+  // out. Every slot's generation is kept from the claim, so such a reload fails the job.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_gen_reg <= {(`RPK_SLOTS * GEN_W) {1'b0}};
+    end else if (claim) begin
+      for (k = 0; k < `RPK_SLOTS; k = k + 1) begin
+        fetch_gen_reg[k*GEN_W+:GEN_W] <= slot_status[k*32+16+:GEN_W];
       end
     end
   end
