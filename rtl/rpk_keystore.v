@@ -608,13 +608,19 @@ module rpk_keystore (
     end
   end
 
+  // The lock holds the key port from the KEY_SEC issue, but LOCKED reads 1 only once the copy
+  // has ended. A zeroize seen before that still fails the job, so the bit must not promise more.
+  wire sec_walk;
+
+  assign sec_walk = busy_reg && (op_reg == `RPK_KEY_SEC);
+
   genvar g;
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : gen_status
       assign slot_status[g*32+`RPK_SS_VALID] = valid_reg[g];
       assign slot_status[g*32+`RPK_SS_ERROR] = error_reg[g];
       assign slot_status[g*32+`RPK_SS_LOADING] = load_reg && (load_slot_reg == g);
-      assign slot_status[g*32+`RPK_SS_LOCKED] = lock_reg && (lock_slot_reg == g);
+      assign slot_status[g*32+`RPK_SS_LOCKED] = lock_reg && (lock_slot_reg == g) && !sec_walk;
       assign slot_status[g*32+4+:4] = type_reg[g];
       assign slot_status[g*32+8+:8] = class_reg[g];
       assign slot_status[g*32+16+:16] = gen_reg[g];

@@ -2,6 +2,7 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <functional>
 #include <memory>
 #include <random>
 #include <vector>
@@ -245,8 +246,9 @@ struct Bench {
   // issue one command and check its done cycle, key_err and every operand word
   // with maybe_lost the command may also meet a zeroize sweep of its ram, and
   // either outcome of the model is accepted
+  // each, when given, runs before every clock of the wait with the cycle count and done
   void command(int op, bool imm, const ks::Job& j, int d = kScratch, int excused = -1,
-               bool maybe_lost = false) {
+               bool maybe_lost = false, const std::function<void(int, bool)>& each = nullptr) {
     bool waiting = src.active && !src.header_taken && src.slot == j.slot && !src.finished;
     std::vector<ks::Write> writes;
     ks::Model lost_model = model;
@@ -277,6 +279,7 @@ struct Bench {
       dut->eval();
       bool done = dut->done;
       err = dut->key_err;
+      if (each) each(n, done);
       step();
       if (done) {
         latency = n;
@@ -722,6 +725,50 @@ void test_lock(Bench& tb) {
   tb.pulse_job_end();
 }
 
+// LOCKED reads 1 only once the secret copy is done, and a zeroize seen before
+// that still fails the copy
+void test_lock_shown(Bench& tb) {
+  std::printf("locked shown after the secret copy\n");
+  int cls = 2;
+  tb.load_key(2, rsa(tb, cls));
+  tb.load_key(3, rsa(tb, cls));
+
+  // a copy that completes
+  int early = 0;
+  bool shown = false;
+  tb.command(ks::kOpSec, true, tb.job(2), kScratch, -1, false, [&](int, bool done) {
+    bool locked = (tb.status(2) & 8) != 0;
+    if (done) {
+      shown = locked;
+    } else if (locked) {
+      ++early;
+    }
+  });
+  tb.check(early == 0, "LOCKED clear while KEY_SEC walks", early, 0);
+  tb.check(shown, "LOCKED set with the KEY_SEC done");
+  tb.check_status("locked after the copy");
+  tb.pulse_job_end();
+  tb.check_status("unlocked at job end");
+
+  // a zeroize in the middle of the copy
+  early = 0;
+  int before = tb.lost_commands;
+  tb.command(ks::kOpSec, true, tb.job(3), kScratch, -1, true, [&](int n, bool done) {
+    if (!done && (tb.status(3) & 8)) ++early;
+    if (n == 6) {
+      tb.zeroize_next = 1u << 3;
+    }
+  });
+  tb.model.zeroize(3);
+  tb.check(tb.lost_commands == before + 1, "copy cut by the zeroize fails",
+           tb.lost_commands - before, 1);
+  tb.check(early == 0, "LOCKED clear while the cut copy walks", early, 0);
+  tb.pulse_job_end();
+  tb.wait_idle();
+  tb.check(tb.slot_clear(3), "slot zeroized during the copy is zero");
+  tb.check_status("status after the cut copy");
+}
+
 void test_faults(Bench& tb) {
   std::printf("secded and state faults\n");
   tb.check(tb.ecc_faults == 0, "no fault_ecc before injection", tb.ecc_faults, 0);
@@ -824,6 +871,7 @@ int main(int argc, char** argv) {
   test_lock(tb);
   test_sweep_beside_copy(tb);
   test_forced_over_erase(tb);
+  test_lock_shown(tb);
   test_faults(tb);
   tb.dut->final();
   std::printf("%s: %d checks, %d failures\n", tb.failures ? "FAILED" : "PASSED", tb.checks,
