@@ -537,11 +537,14 @@ KEY_PAIR     16L               AM_NEW and BM_NEW into the slot's shadow pair
 ============ ================= =============================================
 
 For an inline key the key store moves nothing and only counts. The job
-controller gives it the job's slot, key source and the slot's load generation
-recorded at decode. KEY_PUB and KEY_SEC set ``key_err`` with their done when
-the slot is not valid, holds another type or class, or has changed generation,
-and the job then fails with KEY_SLOT. KEY_SEC locks the slot until the job
-ends. The shadow pair is selected by ``pair_commit`` from the job controller
+controller gives it the job's slot, key source and the slot's load
+generation. The generations of all slots are taken when the job claims its
+descriptor fetch, before the read address goes out, and the decoder keeps the
+one of the job's slot, so a load that lands while the descriptor is read fails
+the job. KEY_PUB and KEY_SEC set ``key_err`` with their done when the slot is
+not valid, holds another type or class, or has changed generation, and the
+job then fails with KEY_SLOT. KEY_SEC locks the slot from its issue until the
+job ends, and SLOT_STATUS shows LOCKED once its copy has ended. The shadow pair is selected by ``pair_commit`` from the job controller
 when the job passed and dropped by ``pair_drop`` otherwise.
 
 The validator issues KEY_PUB first, then the public checks, then KEY_SEC with
