@@ -182,9 +182,32 @@ Each line names a feature not yet built, a missed figure or a failing test
   of MM0, not across the multipliers.
 - The validator checks the RSA_PRIVATE_CRT public exponent on its first
   word only.
+- `test-top-keys-load` fails because its ECDH and X25519 jobs on loaded
+  slots complete with UNSUPPORTED (the ECC operations are not built).
+- `test-top-keys-crt-blinding` fails. It observes the blinding-pair refresh
+  of a slot through a pair with an error f (f = -1 mod p, f = 1 mod q) that a
+  message p k hides, and expects those jobs to pass. The sequencer now checks
+  the input pair (A B^e = 1 mod N), as the specification says, so those jobs
+  end with CHECK_FAILED. The test needs another way to observe the refresh.
+- `test-top-keys-fault` and `test-top-keys-fault-drain` fail on their DMA
+  beat-buffer probes only. Every listed upset raises the alarm with its cause
+  within the bound, and the other stores read zero, but the probes read whole
+  FIFO entries: the control fields of the DMA beat FIFOs are kept on zeroize,
+  and the write FIFO carries the FAULT records after it. The upsets for the
+  ECC, gate and command causes flip the registered fault flag of the key
+  store and of the DMA's last stage, and an illegal length in the sequencer,
+  because no read, write beat or busy-unit command happens at the injection
+  point (`dv/tests/cases/fault_points.txt` says so row by row).
 - The top-level scan cannot see the blinded exponents, because the ports do
   not show which entropy words a job took. The entropy words themselves are
   scanned.
+- The sequencer testbench injects the directed upsets of the private
+  operations (blinding product, pair, swap rail, exponent bit, loop counter);
+  at the top level only the fault points above are injected, on RSA_PUBLIC.
+- DH_MODEXP at class 8 stops on the sequencer checker's fixed-span assertion
+  in `make test-top-dh-classes-large` and `make dh-cycles`, outside `make ci`.
+  Built without the checkers, the job completes with the exact span and the
+  right result. The cause is not found yet.
 - Line and branch coverage, formal proofs, the Welch t-test, the
   fault-injection campaign, place and route and equivalence checking have
   not been run.
