@@ -244,6 +244,14 @@ that makes these mutants equivalent. M17 is equivalent where its error code
 is consumed (in the cycle of the validator's done), which ``observe.v`` in its
 folder states.
 
-``make mutants`` runs all 30 rows and fails unless each is killed, proved
-equivalent or waived in ``dv/mutants/waivers.txt``. The last run killed 25
-and proved 5 equivalent, with no waiver.
+Rows leave the table only when their line is gone, and then move to
+``dv/mutants/retired.tsv`` with the reason (M03, M29 and M30, whose lines went
+when the constant unit was rebuilt and the job controller was split). Later
+draws add rows for the key store (M31 to M34), the fault monitor (M35 to
+M38), the constant unit (M39) and the job drain (M40, M41), and ids keep
+counting over the retired rows.
+
+``make mutants`` runs every row and fails unless each is killed, proved
+equivalent or waived in ``dv/mutants/waivers.txt``. The last run (in ``make
+ci``) killed 32 of the 38 rows and proved 6 equivalent (M04, M06, M09, M17,
+M18 and M33), with no waiver.
