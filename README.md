@@ -103,7 +103,9 @@ formula, and are the same for every input of their class, valid or rejected.
 The RSA-2048 CRT private operation, with blinding and checks, takes 176,748
 cycles against the requirement of at most 180,000.
 
-DH_MODEXP (`make dh-cycles`): DH_SPANS.
+DH_MODEXP (`make dh-cycles`): 37,564, 160,172, 492,768, 1,125,396,
+2,156,360, 3,683,964 and 5,806,512 cycles for classes 1 to 7. The class-8
+job stops on a checker assertion (see the known issues).
 
 Montgomery multiplier (`make mm-figures`), against the plan's lines:
 
