@@ -101,7 +101,8 @@ not built.
      - A fault fails every job in flight. Each destination is rewritten with
        zeros from its first beat, and zeroization never waits for the bus.
      - ``test-topfault`` and ``test-top-keys-fault-drain`` (an upset while the
-       result drains)
+       result drains; the latter is a listed known failure on its DMA
+       beat-buffer probes)
    * - DR-10
      - Medium
      - A public 17-step ladder with one product per multiplier moves operands
@@ -137,7 +138,7 @@ not built.
      - A slot's pair write-back finishes before the next copy of that slot,
        and is dropped when the slot's generation has changed.
      - ``test-keystore`` (pair commit and drop, the generation drop and a
-       write-back cut by a zeroize), ``test-top-keys-crt-blinding``
+       write-back cut by a zeroize)
    * - DR-14
      - Medium
      - A tenant keeps a slot locked from decode to write-back with a stream of
