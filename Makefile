@@ -29,6 +29,7 @@ TEST_PREREQS :=
 include $(wildcard dv/unit/*/test.mk)
 include $(wildcard dv/top/test.mk)
 include $(wildcard tools/*.mk)
+-include dv/formal/formal.mk
 
 .PHONY: all ci lint test elab figures clean test-prereqs $(addprefix lint-,$(BUILDS))
 
