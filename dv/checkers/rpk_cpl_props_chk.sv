@@ -14,8 +14,8 @@ module rpk_cpl_props_chk (
     input logic [`RPK_RING_W-1:0] cpl_ring
 );
 
-  logic                   out_reg      [0:1];
-  logic [`RPK_RING_W-1:0] out_ring_reg [0:1];
+  logic                   out_reg       [0:1];
+  logic [`RPK_RING_W-1:0] out_ring_reg  [0:1];
   logic                   out_first_reg;
   logic                   rec_take;
   logic                   rec_resp;
@@ -55,7 +55,9 @@ module rpk_cpl_props_chk (
 
   a_completion_per_response :
   assert property (@(posedge clk) disable iff (!rst_n || abort_clear)
-                   rec_resp |=> cpl_valid && (cpl_ring == $past(resp_ring)))
+                   rec_resp |=> cpl_valid && (cpl_ring == $past(
+      resp_ring
+  )))
   else $error("record response without its completion, or of another ring");
 
   a_completion_has_response :

@@ -11,7 +11,7 @@ module rpk_keystore_zeroize_chk (
 );
 
   logic [`RPK_SLOTS-1:0] watch_reg;
-  int                    count_reg[`RPK_SLOTS];
+  int                    count_reg [`RPK_SLOTS];
 
   // each slot is timed from reset and from every forced request until its sweep ends
   always_ff @(posedge clk) begin

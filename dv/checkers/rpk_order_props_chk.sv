@@ -16,9 +16,9 @@ module rpk_order_props_chk (
     input logic [ `RPK_SEQ_W-1:0] rec_seq
 );
 
-  logic                   live_reg [0:1];
-  logic [`RPK_RING_W-1:0] ring_reg [0:1];
-  logic [ `RPK_SEQ_W-1:0] seq_reg  [0:1];
+  logic                   live_reg  [0:1];
+  logic [`RPK_RING_W-1:0] ring_reg  [0:1];
+  logic [ `RPK_SEQ_W-1:0] seq_reg   [0:1];
   logic                   first_reg;
   logic                   rec_take;
 

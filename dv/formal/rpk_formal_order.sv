@@ -240,24 +240,24 @@ module rpk_formal_order (
       .scrub_done       (scrub_done)
   );
 
-  logic                  init_reg = 1'b1;
+  logic                   init_reg = 1'b1;
 
   // shadow of each job slot, from claim to its record
-  logic                  live_reg      [0:1];
-  logic [`RPK_RING_W-1:0] ring_reg      [0:1];
-  logic [ `RPK_SEQ_W-1:0] seq_reg       [0:1];
-  logic                  first_reg;
+  logic                   live_reg        [0:1];
+  logic [`RPK_RING_W-1:0] ring_reg        [0:1];
+  logic [ `RPK_SEQ_W-1:0] seq_reg         [0:1];
+  logic                   first_reg;
 
   // shadow of each record write, from its acceptance to its response
-  logic                  out_reg       [0:1];
-  logic [`RPK_RING_W-1:0] out_ring_reg  [0:1];
-  logic                  out_first_reg;
-  logic                  ack_reg;
+  logic                   out_reg         [0:1];
+  logic [`RPK_RING_W-1:0] out_ring_reg    [0:1];
+  logic                   out_first_reg;
+  logic                   ack_reg;
   logic [`RPK_RING_W-1:0] ack_ring_reg;
 
-  logic                  rec_take;
-  logic                  rec_resp;
-  logic                  resp_slot;
+  logic                   rec_take;
+  logic                   rec_resp;
+  logic                   resp_slot;
 
   rpk_cpl u_cpl (
       .clk          (clk),
@@ -302,7 +302,6 @@ module rpk_formal_order (
     if (init_reg) begin
       assume (!rst_n);
     end
-    assume (!engine_abort);
     if (claim) begin
       assume (slot_free);
     end
@@ -312,7 +311,7 @@ module rpk_formal_order (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || abort_clear) begin
       live_reg[0] <= 1'b0;
       live_reg[1] <= 1'b0;
       first_reg   <= 1'b0;
@@ -334,13 +333,22 @@ module rpk_formal_order (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      ack_reg <= 1'b0;
+    end else begin
+      ack_reg <= rec_resp;
+    end
+  end
+
+  always @(posedge clk) begin
+    ack_ring_reg <= out_ring_reg[resp_slot];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort_clear) begin
       out_reg[0]    <= 1'b0;
       out_reg[1]    <= 1'b0;
       out_first_reg <= 1'b0;
-      ack_reg       <= 1'b0;
     end else begin
-      ack_reg      <= rec_resp;
-      ack_ring_reg <= out_ring_reg[resp_slot];
       if (rec_resp) begin
         out_reg[resp_slot] <= 1'b0;
         out_first_reg      <= !resp_slot;
@@ -364,7 +372,7 @@ module rpk_formal_order (
 
   // records leave in claim order, once each, with the claimed ring and sequence
   always @(posedge clk) begin
-    if (rst_n && rec_take) begin
+    if (rst_n && !abort_clear && rec_take) begin
       assert (live_reg[rec_slot] && (rec_seq == seq_reg[rec_slot]) &&
               (rec_ring == ring_reg[rec_slot]) && (!live_reg[!rec_slot] || (first_reg == rec_slot)));
     end

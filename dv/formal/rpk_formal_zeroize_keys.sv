@@ -11,7 +11,7 @@ module rpk_formal_zeroize_keys (
     input logic [ `RPK_SLOTS-1:0] erase_req,
     input logic                   pick,
     input logic [`RPK_SLOT_W-1:0] watch_slot,
-    input logic [           8:0] watch_word
+    input logic [            8:0] watch_word
 );
 
   localparam int CNT_W = 12;
@@ -133,7 +133,7 @@ module rpk_formal_zeroize_keys (
   assign forced_pend = ram ? u_mem.gen_ram[1].forced_pend_reg : u_mem.gen_ram[0].forced_pend_reg;
 
   // sweeps still to start before the slot's own ends, taking every slot in between as pending
-  assign ahead = local_slot - cur;
+  assign ahead       = local_slot - cur;
   always @(*) begin
     if (active && (cur == local_slot)) begin
       sweeps = 3'd0;
@@ -148,10 +148,8 @@ module rpk_formal_zeroize_keys (
   // invariants that make the proof inductive
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (!u_mem.gen_ram[0].active_reg ||
-              !u_mem.gen_ram[0].pend[u_mem.gen_ram[0].cur_reg]);
-      assert (!u_mem.gen_ram[1].active_reg ||
-              !u_mem.gen_ram[1].pend[u_mem.gen_ram[1].cur_reg]);
+      assert (!u_mem.gen_ram[0].active_reg || !u_mem.gen_ram[0].pend[u_mem.gen_ram[0].cur_reg]);
+      assert (!u_mem.gen_ram[1].active_reg || !u_mem.gen_ram[1].pend[u_mem.gen_ram[1].cur_reg]);
     end
     if (rst_n && active && (cur == local_slot) && (word_reg < word)) begin
       assert (zero_reg);
