@@ -10,10 +10,18 @@ limit=${3:-300}
 cd "$(dirname "$0")"
 mkdir -p "$out"
 
+if ! command -v sby >/dev/null || ! command -v yosys >/dev/null; then
+  echo "formal: FAIL, sby or yosys not found"
+  exit 1
+fi
+
 # one entry a task, or a file's name where it has no tasks
 entries=()
 for file in *.sby; do
-  tasks=$(sby --dumptasks "$file")
+  if ! tasks=$(sby --dumptasks "$file"); then
+    echo "formal: FAIL, cannot read $file"
+    exit 1
+  fi
   if [ -z "$tasks" ]; then
     entries+=("$file:${file%.sby}:")
   else
@@ -73,4 +81,4 @@ for entry in "${entries[@]}"; do
 done
 
 echo "formal: ${passed} passed, ${failed} failed"
-[ "$failed" -eq 0 ]
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
