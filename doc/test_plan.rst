@@ -432,6 +432,124 @@ The tests read the specification as follows where it leaves a point open:
 * Every job in flight at the alarm writes zeros over its destination, and a
   draining job's destination is written again from its first beat.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``, two at a time,
+each under a wall-clock limit of 300 seconds, and prints one line a proof with
+its result. A proof passes only on its own PASS status. A time-out, an error or
+an induction step that does not close is a failure. Every proof is unbounded,
+by k-induction with the smtbmc engine and Yices or by property-directed
+reachability with ``abc pdr``, and the whole run takes about two CPU-minutes.
+
+Each proof reads the shipped RTL modules into a harness that drives their
+inputs freely, with reset in the first cycle and the assumptions listed
+below. The harnesses write every property as an immediate assertion, which is
+what the proof flow accepts. The same properties are written again as
+concurrent assertions in bound checkers, which the top-level builds compile
+from ``dv/checkers``, so they run in every top-level test in Verilator and in
+the team simulator. Each harness assumption that the design itself must keep
+is one of those checked assertions as well.
+
+============== ===================== =================================== ===========
+Proof          Modules               Environment                         Engine
+============== ===================== =================================== ===========
+gate_decision  ``rpk_job_release``   Every input free                    k-induction
+gate_beats     ``rpk_dma_wr_data``,  A job chosen during reset whose     PDR
+               ``rpk_release_gate``, words all carry the field kind pair
+               ``rpk_fifo``,         and a gate pair that is not OPEN,
+               ``rpk_dma_unpack``,   every other input free, the slave's
+               SECDED coders         ready included
+order          ``rpk_job_ctrl`` and  A claim only for a free slot, a     PDR
+               its submodules,       record response only for an
+               ``rpk_cpl``           outstanding record write and oldest
+                                     first
+zeroize_opmem  ``rpk_opmem``         SRAM macros cut, their outputs free k-induction
+zeroize_keys   ``rpk_keystore_mem``  SRAM macros cut, no access write    k-induction
+                                     into a slot that is being cleared
+zeroize_fault  ``rpk_fault_mon``     Fault flags and the stores' busy    PDR
+                                     flag free
+============== ===================== =================================== ===========
+
+All six pass, unbounded, in ``make formal``.
+
+The properties are these.
+
+* gate_decision: the release pair is OPEN only when the code is OK and the
+  job has no fault, abort, read error, validator error, key error, entropy
+  stall or failure, poison or sequencer error, and the sequencer's own pair
+  is OPEN. The checker is ``rpk_release_props_chk``.
+* gate_beats: a field beat presented on the write channel behind a gate pair
+  that is not OPEN carries zero data or no strobes, and so does every beat of
+  the closed job, whatever flushes, zeroizes and backpressure come between.
+  The checker is ``rpk_wr_gate_props_chk``.
+* order: a claim never lands on a job whose record is not yet written,
+  records leave in claim order, once each, with the ring and sequence number
+  of their claim, and every record response counts exactly one completion of
+  its ring in the next cycle, with no completion otherwise. An engine abort
+  drops the jobs in flight, which post no record, and the proof starts over
+  from it. The checkers are ``rpk_order_props_chk`` and
+  ``rpk_cpl_props_chk``.
+* zeroize_opmem: the pass that follows reset or a rising zeroize ends within
+  ``RPK_ZEROIZE_BOUND`` cycles, and when it ends a word of a bank, both chosen
+  freely, was last written with zero. The pass takes 2,050 cycles.
+* zeroize_keys: a slot's sweep after reset or after its forced request ends
+  within ``RPK_ZEROIZE_BOUND`` cycles, and when the slot stops clearing a
+  word of it, chosen freely, was last written with zero. The worst case is a
+  request that arrives as another sweep of its RAM starts, with the two other
+  slots of that RAM pending as well, four sweeps of 512 words and two cycles
+  in all, however many other requests arrive.
+* zeroize_fault: the first fault raises the alarm and the zeroize in the
+  next cycle, the alarm always carries a cause, and the zeroize stays high
+  while any store is busy and for at most three cycles after the last one is
+  idle. The checker is ``rpk_fault_zeroize_chk``, and those of the two stores
+  are ``rpk_opmem_zeroize_chk`` and ``rpk_keystore_zeroize_chk``.
+
+The two store proofs close by induction on invariants asserted in their
+harnesses. For the operand memory, the cycle count since the request is at
+most the sweep address plus one, and every word below the sweep address
+reads zero. For the key store, the count plus the cycles still needed, the
+rest of the current sweep and 512 for each slot between the current one and
+the watched slot, is at most 2,050, a pending slot is a forced one, and the
+current slot is never pending again.
+
+The zeroization bound of the specification follows from these proofs. The
+alarm and the zeroize rise in the same cycle. The operand memory and every
+key slot are zero 2,050 cycles later, and the fault monitor holds the zeroize
+until the stores report idle. The key store turns the rising zeroize into
+every slot's request in the same cycle, in logic outside the proof. The
+proofs do not cover the DMA beat buffers,
+whose last stage clears once a beat already presented is accepted, the
+multiplier stores, the field register file and the entropy buffer, which
+clear in the cycle of the zeroize, or the SRAM read registers. The fault
+injection tests measure those.
+
+The order proof starts at the claim. That the claims of one ring follow its
+HEAD order is left to the top-level tests. The gate_beats proof starts at the
+gate pair that the write command carries into ``rpk_dma_wr_data``. The copy
+of the job's pair into that command is checked only by the top-level tests
+and ``rpk_dma_chk``.
+
+The operand-memory port of the arithmetic unit is not proved to serve one
+client a cycle. The sequencers' programs rely on the fixed latencies of the
+multipliers for some of their overlaps, so not every program entry that uses
+the port waits for every other unit that can use it, and a proof would have
+to carry the multipliers' timing. ``a_one_memory_client`` in
+``rpk_arith_chk`` checks the rule in simulation.
+
+Each concurrent property was seen to fire in a negative run, on copies of the
+tree outside the repository with these deliberate test bugs planted in the
+RTL: a release pair tied OPEN, a write gate that passes the data and strobes
+of a closed field, a record with the other slot's sequence number, a lost and
+an extra completion, a record tag that names the other slot, a descriptor
+fetch that ignores a busy slot, both stores sweeping at half rate, an alarm
+zeroize that starts a cycle late and never ends, and a key port that takes
+words while a slot is cleared. The runs were ``rsa-malformed``, ``ordering``
+and ``keys-fault`` in Verilator, and ``rsa-malformed`` and ``ordering`` in the
+team simulator's build, where the write gate and claim checkers fired as well.
+On the same copies every proof of ``make formal`` failed on the bugs planted
+in its modules.
+
 Mutants
 -------
 

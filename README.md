@@ -100,7 +100,8 @@ through the synthesizer's lint, every unit and top-level test, several at a
 time, and the RTL mutants of `dv/mutants/mutants.tsv` (deliberate test bugs,
 each applied to a copy of the tree), and ends with a `N passed, N failed`
 line. `make lint`, `make test` and `make elab` run the parts, and `make
-figures` prints the measured figures. Tool-specific commands live in
+figures` prints the measured figures. `make formal` runs the formal proofs
+of `dv/formal`. Tool-specific commands live in
 [tools/](tools/README.rst).
 
 Longer runs sit outside `make ci`: `make test-ecc-long` (every ECC case of
@@ -192,6 +193,18 @@ ECDSA spans (`make ecdsa-cycles`, also printed by `make ecc-cycles`):
 A P-256 signature takes 146,703 cycles against the requirement of at most
 90,000, which is missed (see the known issues).
 
+Formal proofs (`make formal`, SymbiYosys, about two CPU-minutes), each
+described in [doc/test_plan.rst](doc/test_plan.rst):
+
+| Proof | Property | Result |
+|---|---|---|
+| gate_decision | The release pair opens only on a passed check with no fault | PASS, unbounded |
+| gate_beats | Field beats behind a closed gate carry zero data or no strobes | PASS, unbounded |
+| order | Records in claim order, none lost or repeated, one completion each | PASS, unbounded |
+| zeroize_opmem | Operand memory zero within 2,100 cycles of reset or zeroize (2,050) | PASS, unbounded |
+| zeroize_keys | Each key slot zero within 2,100 cycles of its request (at most 2,050) | PASS, unbounded |
+| zeroize_fault | Alarm and zeroize the cycle after a fault, zeroize held while busy | PASS, unbounded |
+
 The requirements' targets for the Welch t-test and fault detection are not
 measured yet, because the campaigns are not built.
 
@@ -277,9 +290,16 @@ Each line names a feature not yet built, a missed figure or a failing test
   write beat already presented on the bus within it.
 - The synthesis script sets no keep attribute on complemented registers, so
   a register and its complement may be merged in a netlist.
-- The sequencer's programs keep the operand-memory port to one client a
-  cycle by their wait sets. An assertion checks it in simulation; it is not
-  proved.
+- The operand-memory port of the arithmetic unit is not proved to serve one
+  client a cycle. The sequencers' programs overlap some memory commands with
+  the product phase of a multiplier by its fixed latency instead of a wait,
+  so a proof would have to carry the multipliers' timing. An assertion
+  checks the rule in simulation.
+- The zeroization proofs cover the operand memory, the key store and the
+  fault monitor, not the DMA beat buffers or the stores that clear in the
+  cycle of the zeroize. The order proof starts at the claim, so the fetch
+  order of a ring's descriptors is left to the top-level tests, and the gate
+  proof of the write data starts at the gate pair of the write command.
 - The DH ladder products on MM0 are checked only through the pair check on
   MM1 and the exponent compare, and DH unblinding runs on the two contexts
   of MM0, not across the multipliers.
@@ -309,9 +329,8 @@ Each line names a feature not yet built, a missed figure or a failing test
   in `make test-top-dh-classes-large` and `make dh-cycles`, outside `make ci`.
   Built without the checkers, the job completes with the exact span and the
   right result. The cause is not found yet.
-- Line and branch coverage, formal proofs, the Welch t-test, the
-  fault-injection campaign, place and route and equivalence checking have
-  not been run.
+- Line and branch coverage, the Welch t-test, the fault-injection
+  campaign, place and route and equivalence checking have not been run.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (669) are above 600 lines
   in total, with fewer than 600 lines of logic each. `rpk_ecc_ucode.v`
