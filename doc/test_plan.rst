@@ -345,8 +345,6 @@ port loads slot 3                           job's span
 Bit flips in datapath and sequencer         At least 99.5% of result-changing
 registers during private operations         upsets end in an error completion
                                             with a zeroed destination
-Fixed-versus-random Welch t-test over       abs(t) below 4.5 at every index
-2,000 RSA-512 private operations
 =========================================== ==================================
 
 Key store, zeroization and faults
@@ -431,6 +429,98 @@ The tests read the specification as follows where it leaves a point open:
   number, so word 0 holds bytes 0 to 7 of k.
 * Every job in flight at the alarm writes zeros over its destination, and a
   draining job's destination is written again from its first beat.
+
+Welch t-test
+------------
+
+``make welch`` runs 2,000 RSA_PRIVATE_CRT jobs of class 1 on one key in slot
+2, one job at a time on ring 0. Half of the jobs take one fixed message and
+half take a fresh random message each, in an order drawn from the seed
+(``WELCH_SEED``, 1 by default). The pair refresh, the message and exponent
+blinding and the entropy port run as in service, and the DRBG model gives
+fresh words. Every result is compared with OpenSSL and with the model, and
+every span with the model, as in the other top-level tests.
+
+The leakage probe ``dv/probes/rpk_leak_probe.sv`` is bound into both
+multipliers of a separate build, ``$(BUILD)/welch``. It reads the registers
+that the specification names for the leakage test:
+
+=================== ===========================================================
+Register            Contents
+=================== ===========================================================
+``op_x_reg``        X operand
+``op_y_reg``        Y operand
+``op_t_reg``        Operand fed to the tiles
+``acc_sum_reg``     Accumulator sum
+``acc_carry_reg``   Accumulator carry
+=================== ===========================================================
+
+Each cycle the probe adds the Hamming distance of each register to its value
+in the previous cycle. The specification's probe section names no command
+boundary, so the probe takes the issue and the end of each multiplier command
+from the ``cmd_valid`` and ``done`` ports of ``rpk_mm``, paired in issue
+order. An operation's sample is the sum over the cycles after its issue up to
+and including its done. The samples of one job are the operations of both
+multipliers in issue order, and the bench fails a job whose list of
+multiplier, command, length and issue offset differs from the first job's.
+A class 1 job has 764 operations. 53 of them, all LOAD or LOADW, change none
+of the probed registers.
+
+``dv/top/welch_t.py`` computes Welch's t between the fixed and the random
+traces at every operation index. An index where both classes are one and the
+same constant gets t = 0, and one where they are different constants gets an
+unbounded t. The script prints the largest ``|t|`` with its index and
+operation, the ten largest, and the largest over the ladder steps. Before it
+reads the traces it checks itself on generated data, where equal classes must
+stay below 4.5 and a planted difference at one index must cross it. A missing or
+repeated job, a trace of another length, a class count other than half, a
+negative sum or a trace without any register change fails the run.
+
+The campaign runs as six processes (``WELCH_SHARDS``), each taking a range
+of job indices of the same order, with the same key and fixed message. Each
+process loads the key with a blinding pair of its own, and seeds the DRBG
+model, the key loader and its placement of the fields from the seed and its
+first index. All processes start from the random register state of the
+campaign seed.
+
+``make welch-negative`` runs the same campaign on a copy of the RTL made by
+``dv/top/welch_blinding_off.sh`` from ``dv/top/welch_blinding_off.tsv``.
+These are deliberate test bugs, applied to the copy only:
+
+==== ===========================================================================
+Row  Change in the RSA_PRIVATE_CRT program of ``rpk_expseq_prog.v``
+==== ===========================================================================
+B1   The message, not m A, is the input of both CRT ladders
+B2   d_p is blinded with the constant 1 in place of the entropy word
+B3   d_q is blinded with the constant 1 in place of the entropy word
+B4   MM0 unblinds with R mod N, the Montgomery one, in place of B_M'
+B5   MM1 unblinds with R mod N in place of B_M'
+==== ===========================================================================
+
+Results, spans and checks stay right on the copy, so only the blinding
+differs. The target passes when the largest ``|t|`` reaches 4.5.
+
+``test-top-welch-short``, part of ``make test``, runs 40 jobs of the same
+campaign in one process and applies every check of the analysis, but does not
+judge ``|t|``.
+
+The figures below come from seed 1 with 2,000 jobs in six processes. The two
+campaigns took 28 and 26 minutes of wall time on the shared machine. An
+operation is given by its multiplier, command, length and issue cycle,
+counted from the job's first multiplier command.
+
+======================= =========== ===== ================================= ==============
+Target                  Max ``|t|`` Index Operation                         Target line
+======================= =========== ===== ================================= ==============
+``make welch``          3.32        12    MM0 MUL_OUT, length 8, cycle 281  below 4.5, met
+``make welch-negative`` 99.37       482   MM0 LADDER, length 4, cycle 8,747 4.5 or above
+======================= =========== ===== ================================= ==============
+
+Operation 12 is the product on MM0 that blinds the message, and its duplicate
+on MM1, operation 15, gives the same value. No operation of ``make welch``
+reaches 4.5, and the largest value over its 678 ladder steps is 3.09. Without
+blinding, 535 of the 764 operations reach 4.5, 528 of them ladder steps, and
+at each of them every fixed-message job gives the same sum.
 
 Mutants
 -------

@@ -110,8 +110,10 @@ test-top-ecdsa-random-1` and `-2` (random ECDSA jobs in queues), `make
 test-expseq-class2` (the sequencer's private cases at class 2), `make test-expseq-long` and `make
 test-expseq-dh-long` (the sequencer at classes 3 to 8), `make
 test-top-dh-classes-large` (DH at classes 6 to 8), `make
-test-top-private-random-1` to `-4` (random private jobs in queues) and the
-longer top-level run on the team simulator named in
+test-top-private-random-1` to `-4` (random private jobs in queues), `make
+welch` and `make welch-negative` (the fixed-versus-random leakage campaign on
+the design and on a copy without blinding, six processes, about half an hour
+each) and the longer top-level run on the team simulator named in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -192,8 +194,26 @@ ECDSA spans (`make ecdsa-cycles`, also printed by `make ecc-cycles`):
 A P-256 signature takes 146,703 cycles against the requirement of at most
 90,000, which is missed (see the known issues).
 
-The requirements' targets for the Welch t-test and fault detection are not
-measured yet, because the campaigns are not built.
+Fixed-versus-random Welch t-test over 2,000 RSA_PRIVATE_CRT jobs of class 1
+on one slot key, 1,000 with one fixed message and 1,000 with random ones,
+seed 1 (`make welch`, six processes, 28 minutes). The leakage proxy is the
+Hamming distance of the multipliers' operand and accumulator registers summed
+over each of a job's 764 multiplier operations. The method is in
+[doc/test_plan.rst](doc/test_plan.rst).
+
+| Run | Max \|t\| | Index | Operation | Target |
+|---|---|---|---|---|
+| `make welch` | 3.32 | 12 | MUL_OUT of length 8 on MM0, 281 cycles into the job | below 4.5, met |
+| `make welch-negative` | 99.37 | 482 | LADDER of length 4 on MM0, 8,747 cycles into the job | at or above 4.5, met |
+
+`make welch-negative` runs the same campaign (26 minutes) on a copy of the
+RTL with message and exponent blinding removed, as deliberate test bugs, and
+shows that the test detects the leak. There, 535 of the 764 operations reach
+4.5. Operation 12 is the product on MM0 that blinds the message, and cycles
+count from the job's first multiplier command.
+
+The requirement's target for fault detection is not measured yet, because
+its campaign is not built.
 
 ## Known issues
 
@@ -309,9 +329,8 @@ Each line names a feature not yet built, a missed figure or a failing test
   in `make test-top-dh-classes-large` and `make dh-cycles`, outside `make ci`.
   Built without the checkers, the job completes with the exact span and the
   right result. The cause is not found yet.
-- Line and branch coverage, formal proofs, the Welch t-test, the
-  fault-injection campaign, place and route and equivalence checking have
-  not been run.
+- Line and branch coverage, formal proofs, the fault-injection campaign,
+  place and route and equivalence checking have not been run.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (669) are above 600 lines
   in total, with fewer than 600 lines of logic each. `rpk_ecc_ucode.v`
