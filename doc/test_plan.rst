@@ -481,7 +481,8 @@ of job indices of the same order, with the same key and fixed message. Each
 process loads the key with a blinding pair of its own, and seeds the DRBG
 model, the key loader and its placement of the fields from the seed and its
 first index. All processes start from the random register state of the
-campaign seed.
+campaign seed, because under some other seeds two bound checkers fail on
+state they do not reset (see the README's known issues).
 
 ``make welch-negative`` runs the same campaign on a copy of the RTL made by
 ``dv/top/welch_blinding_off.sh`` from ``dv/top/welch_blinding_off.tsv``.

@@ -329,6 +329,12 @@ Each line names a feature not yet built, a missed figure or a failing test
   in `make test-top-dh-classes-large` and `make dh-cycles`, outside `make ci`.
   Built without the checkers, the job completes with the exact span and the
   right result. The cause is not found yet.
+- Two bound checkers read state they do not reset, so some random start
+  states fail a run. Under `+verilator+seed+4` the sequencer checker's
+  `a_fixed_span` fails on the first private job, whose span it compares with
+  an unreset table, and under `+verilator+seed+5` the field register file
+  checker's `a_zeroize_busy` fires in the first reset cycle. The top-level
+  targets and the Welch campaigns start from seed 1.
 - Line and branch coverage, formal proofs, the fault-injection campaign,
   place and route and equivalence checking have not been run.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
