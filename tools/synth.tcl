@@ -21,9 +21,28 @@ foreach word [split [read $fh]] {
   }
 }
 close $fh
-set_design_rules -same_polarity
+# registers behind a kept pair stay apart too
+set_design_rules -same_polarity -apart_behind_keeps
 read_rtl -top $top -ignore_assertions {*}$files
 read_sdc $sdc
+
+# Each copy of a duplicated or complemented register is kept on its own. A list that
+# holds every copy would let them be joined.
+set keep_list [file join [file dirname [info script]] keep_$top.txt]
+if {[file exists $keep_list]} {
+  set fh [open $keep_list]
+  foreach line [split [read $fh] "\n"] {
+    if {$line eq "" || [string match #* $line]} continue
+    foreach name $line {
+      set cells [get_cells [list "$name\[*" "$name\$*"]]
+      if {[llength $cells] == 0} {
+        error "keep list: no register $name"
+      }
+      set_dont_touch $cells
+    }
+  }
+  close $fh
+}
 set_thread_count 8
 synthesize -effort medium
 file mkdir $out_dir

@@ -21,6 +21,8 @@ synth:
 	@mkdir -p $(SYN_BUILD)
 	set -o pipefail; TMPDIR=/tmp $(GATESYN) tools/synth.tcl rpk_top $(RTL)/rpk_top.f syn/rpk_top.sdc $(SYN_BUILD) \
 	  2>&1 | tee $(SYN_BUILD)/rpk_top.log
+	set -o pipefail; bash tools/check_keep.sh tools/keep_rpk_top.txt $(SYN_BUILD)/rpk_top.v \
+	  2>&1 | tee $(SYN_BUILD)/rpk_top_keep.log
 
 # the top-level harness built by the team simulator's Verilator-compatible front end
 POPPY_BUILD := $(BUILD)/poppy
