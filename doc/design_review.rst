@@ -141,7 +141,8 @@ not built.
      - A slot's pair write-back finishes before the next copy of that slot,
        and is dropped when the slot's generation has changed.
      - ``test-keystore`` (pair commit and drop, the generation drop and a
-       write-back cut by a zeroize)
+       write-back cut by a zeroize), ``test-top-keys-crt-blinding`` (the
+       stored pair squared once by each passed job and kept by a failed one)
    * - DR-14
      - Medium
      - A tenant keeps a slot locked from decode to write-back with a stream of

@@ -384,8 +384,8 @@ keys-reload-queued  Reload of a slot while a decoded job naming it waits
 keys-load-bound     A load behind six queued jobs on its slot completes within
                     one job's span, each job runs on the old key, fails with
                     KEY_SLOT or runs on the new key, consistent with its fetch
-keys-crt-blinding   Back-to-back RSA_PRIVATE_CRT jobs on one slot use
-                    different blinding pairs (see below)
+keys-crt-blinding   Each passed RSA_PRIVATE_CRT job on a slot squares its
+                    stored pair once, a failed job leaves it (see below)
 keys-reset          Reset with a load half taken and jobs on two rings, a key
                     word and a DRBG word valid in the first cycle after reset,
                     no word taken before ZEROIZED, every slot empty after

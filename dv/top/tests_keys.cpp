@@ -10,8 +10,10 @@
 #include <memory>
 #include <set>
 
+#include "Vrpk_top__Dpi.h"
 #include "jobs.h"
 #include "keys_slots.h"
+#include "svdpi.h"
 #include "tests.h"
 
 #ifdef RPK_FAULT_BUILD
@@ -25,6 +27,11 @@ namespace {
 
 // a slot-key job is far longer than RSA_PUBLIC, so its time-out is generous
 constexpr uint64_t kSlotJobTimeout = 1'500'000;
+
+// pair words of a slot in the key store RAM, as rtl/rpk_defs.vh places them
+constexpr int kKsOffsetAm = 256;
+constexpr int kKsOffsetBm = 320;
+constexpr int kKsPairStride = 128;
 
 uint16_t slot_status_reg(unsigned s) { return uint16_t(reg::kSlotStatus + 4 * s); }
 
@@ -650,77 +657,68 @@ void keys_load_bound(Bench& b) {
   check_slots(b, model, "after the tenant");
 }
 
-// m1 = p k hides a pair defect that is -1 mod p and 1 mod q; its square has none
+// A_M and B_M of a slot as the key store holds them, from the bank its next job reads
+std::vector<uint64_t> stored_pair(Bench& b, unsigned slot, unsigned cls) {
+  std::vector<uint64_t> pair;
+  svScope scope = svGetScopeFromName("TOP.rpk_top.u_keystore.u_pair_peek");
+  if (!b.check(scope != nullptr, "no key store peek in this build")) return pair;
+  svSetScope(scope);
+  int bank = rpk_keystore_peek_bank(int(slot));
+  for (int offset : {kKsOffsetAm, kKsOffsetBm})
+    for (unsigned w = 0; w < 8 * cls; w++)
+      pair.push_back(uint64_t(rpk_keystore_peek_word(int(slot), offset + kKsPairStride * bank + int(w))));
+  return pair;
+}
+
+// the pair a slot holds after n refreshes, A_M then B_M
+std::vector<uint64_t> expected_pair(const RsaCrtKey& key, unsigned refreshes) {
+  unsigned words = 16 * key.cls();
+  if (refreshes == 0) {
+    std::vector<uint64_t> load = key.words();
+    return std::vector<uint64_t>(load.end() - words, load.end());
+  }
+  std::vector<uint64_t> chain = key.refreshed_pair_words(refreshes);
+  return std::vector<uint64_t>(chain.end() - words, chain.end());
+}
+
+// each passed job on a slot squares its stored pair once, a failed job leaves it
 void keys_crt_blinding(Bench& b) {
   SlotModel model;
   b.keys().seed(b.rng()());
   restart(b, model);
-  RsaCrtKey key(b.rng(), 1);
+  RsaCrtKey key(b.rng(), 1), other(b.rng(), 1);
+  if (load_slot(b, 1, key, "key of the refreshed slot")) model.loaded(1, key);
+  if (load_slot(b, 2, other, "key of the idle slot")) model.loaded(2, other);
+  b.check(stored_pair(b, 1, 1) == expected_pair(key, 0), "slot 1 does not hold the loaded pair");
+  b.check(stored_pair(b, 2, 1) == expected_pair(other, 0), "slot 2 does not hold the loaded pair");
 
-  BN_CTX* ctx = BN_CTX_new();
-  BIGNUM* q_inv = BN_mod_inverse(nullptr, key.q(), key.p(), ctx);
-  BIGNUM* scale = BN_new();
-  BN_set_word(scale, 2);
-  BN_mod_mul(scale, scale, q_inv, key.p(), ctx);
-  BN_sub(scale, key.p(), scale);
-  BIGNUM* defect = BN_new();
-  BN_mul(defect, key.q(), scale, ctx);
-  BN_add_word(defect, 1);
-  BIGNUM* a = BN_new();
-  BN_mod_mul(a, key.a(), defect, key.n(), ctx);
-  BIGNUM* b_value = BN_dup(key.b());
-  RsaCrtKey consistent(b.rng(), 1);
-  key.set_pair(a, b_value);
-
-  std::vector<uint8_t> hidden(64);
-  std::vector<uint8_t> seed(40);
-  for (auto& byte : seed) byte = uint8_t(b.rng()());
-  BIGNUM* k = BN_bin2bn(seed.data(), int(seed.size()), nullptr);
-  BN_mod(k, k, key.q(), ctx);
-  if (BN_is_zero(k)) BN_one(k);
-  BIGNUM* m1 = BN_new();
-  BN_mul(m1, key.p(), k, ctx);
-  BN_bn2binpad(m1, hidden.data(), 64);
-
-  // the premise, on a software CRT with the same pair
-  std::vector<uint8_t> plain = key.random_message(b.rng());
-  std::vector<uint8_t> signature;
-  b.check(!key.blinded_sign(plain, &signature), "reference: the defective pair passes an ordinary message");
-  b.check(key.blinded_sign(hidden, &signature) && signature == key.sign(hidden),
-          "reference: the defective pair does not pass the message p k");
-  key.square_pair();
-  b.check(key.blinded_sign(plain, &signature) && signature == key.sign(plain),
-          "reference: the squared pair does not pass an ordinary message");
-  key.set_pair(a, b_value);
-
-  for (unsigned s = 1; s <= 2; s++)
-    if (load_slot(b, uint8_t(s), key, "key with a defective pair"))
-      model.loaded(s, key);
-  if (load_slot(b, 0, consistent, "key with a consistent pair"))
-    model.loaded(0, consistent);
-
-  // the defect shows on an ordinary message
-  SlotJob control = place_crt(b, model, 0, 2, 1, plain);
-  run(b, 0, 1, kSlotJobTimeout);
-  expect_job(b, control, kCheckFailed, {}, "ordinary message with the defective pair");
-
-  // back to back on slot 1: the hidden message passes with the pair, the next jobs need its square
-  std::vector<std::vector<uint8_t>> messages{hidden, key.random_message(b.rng()), key.random_message(b.rng())};
-  std::vector<SlotJob> jobs;
-  for (const auto& message : messages) jobs.push_back(place_crt(b, model, 0, 1, 1, message));
-  std::vector<uint8_t> first = consistent.random_message(b.rng()), second = consistent.random_message(b.rng());
-  SlotJob base0 = place_crt(b, model, 0, 0, 1, first);
-  SlotJob base1 = place_crt(b, model, 0, 0, 1, second);
-  run(b, 0, 5, 5 * kSlotJobTimeout);
-  expect_job(b, jobs[0], kOk, key.sign(hidden), "message p k with the defective pair");
-  expect_job(b, jobs[1], kOk, key.sign(messages[1]), "next job on the slot, refreshed pair expected");
-  expect_job(b, jobs[2], kOk, key.sign(messages[2]), "third job on the slot");
-  expect_job(b, base0, kOk, consistent.sign(first), "consistent pair, first job");
-  expect_job(b, base1, kOk, consistent.sign(second), "consistent pair, second job");
+  // pass, pass, fail on an operand at N, pass
+  struct Step {
+    const char* what;
+    bool pass;
+  };
+  const Step steps[] = {{"first job", true}, {"second job", true}, {"job with c = N", false}, {"fourth job", true}};
+  unsigned refreshes = 0;
+  for (const Step& step : steps) {
+    std::vector<uint8_t> message = key.random_message(b.rng());
+    if (!step.pass) {
+      message.assign(64, 0);
+      BN_bn2binpad(key.n(), message.data(), 64);
+    }
+    SlotJob job = place_crt(b, model, 0, 1, 1, message);
+    run(b, 0, 1, kSlotJobTimeout);
+    if (step.pass) {
+      expect_job(b, job, kOk, key.sign(message), step.what);
+      refreshes++;
+    } else {
+      expect_job(b, job, kBadOperand, {}, step.what);
+    }
+    b.check(stored_pair(b, 1, 1) == expected_pair(key, refreshes),
+            "%s: slot 1 does not hold the pair squared %u times", step.what, refreshes);
+    b.check(stored_pair(b, 2, 1) == expected_pair(other, 0), "%s: the pair of slot 2 changed", step.what);
+  }
+  b.check(refreshes == 3, "three jobs passed, %u refreshes counted", refreshes);
   check_slots(b, model, "after the blinding jobs");
-
-  for (BIGNUM* value : {q_inv, scale, defect, a, b_value, k, m1}) BN_free(value);
-  BN_CTX_free(ctx);
 }
 
 // reset in mid-traffic with a load half taken, and words offered in the first cycle after reset
