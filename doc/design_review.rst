@@ -94,8 +94,9 @@ not built.
      - A CRT job with a slot key and message N + 1 copies the secret fields
        before the validator rejects the message.
      - Only public slot fields are copied before validation.
-     - ``test-validator`` (KEY_SEC without copy after a public failure),
-       ``test-keystore`` (fixed values in place of the secret fields)
+     - ``test-validator`` (KEY_SEC without copy after a public failure, and
+       the whole inline e), ``test-keystore`` (fixed values in place of the
+       secret fields)
    * - DR-9
      - Medium
      - A fault in job J+1 zeroizes the operand memory while job J's passed

@@ -382,6 +382,11 @@ The RSA_PRIVATE_CRT block is 352L + 16 bytes long and the DH_MODEXP block
 256L bytes. SRC0 holds the message c or the DH base (64L bytes) and DST
 receives c^d mod N or base^x mod P (64L bytes).
 
+The public exponent of an RSA_PRIVATE_CRT key follows the rule of RSA_PUBLIC,
+which also keeps it below N. The job fails with BAD_EXPONENT when e is even,
+below 3, or 2^17 or above, judged on all 16 bytes of an inline e and on the one
+word of a slot's e.
+
 The last two fields of an RSA or DH block are the pair area, at KEYPTR +
 224L + 16 for RSA_PRIVATE_CRT and KEYPTR + 128L for DH_MODEXP, 128L bytes
 long. A job with a slot key has no pair area in memory, and its refreshed
@@ -728,7 +733,7 @@ make target ``rsa-public-cycles`` prints the measured span per class.
 For RSA_PRIVATE_CRT and DH_MODEXP of class L, with m = 8L and h = 4L::
 
     T_VAL(CRT) = (KEY(8L + 1) + 1) + (PROBE(m) + 1) + (CMP(m) + 1)
-                 + (PROBE(1) + 1) + (KEY(36L) + 1) + (CONST(m) + 1)
+                 + (PROBE(2) + 1) + (KEY(36L) + 1) + (CONST(m) + 1)
                  + 5 (SEL(h) + 1) + 2 (SEL(m) + 1) + 2 (PROBE(h) + 1)
                  + 2 ((PROBE(h) + 1) + (SUB(h) + 1) + (PROBE(h) + 1))
                  + (PROBE(h) + 1) + (CMP(h) + 1)

@@ -430,7 +430,8 @@ Vector       Word    Contents
 ============ ======= ========================================================
 MSG          0       Message c, or the DH base
 N            64      Modulus N, or the DH prime P
-E            128     Public exponent (one word), or the DH exponent x
+E            128     Public exponent (two words inline, one from a slot), or
+                     the DH exponent x
 P            192     Prime p
 Q            256     Prime q
 DP           320     d_p
@@ -612,7 +613,7 @@ written by ``LANE_CONST`` to SCR, and differences go to SCR + 64.
 ================= ==============================================================
 Opcode            Commands in order
 ================= ==============================================================
-RSA_PRIVATE_CRT   KEY_PUB, PROBE(m) N, CMP(m) c < N, PROBE(1) e, KEY_SEC,
+RSA_PRIVATE_CRT   KEY_PUB, PROBE(m) N, CMP(m) c < N, PROBE(2) e, KEY_SEC,
                   CONST(m), SEL(h) of P, Q, DP, DQ and QINV, SEL(m) of AM and
                   BM, PROBE(h) P, PROBE(h) Q, then for d_p and d_q: PROBE(h),
                   SUB(h) p - d_p (or q - d_q), PROBE(h) of the difference, then
@@ -626,6 +627,9 @@ DH_MODEXP         KEY_PUB, PROBE(m) P, PROBE(m) base, SUB(m) P - base, PROBE(m)
 
 A bound of the form v <= t - k is checked as a subtraction without borrow
 whose difference is at least k, and v >= 1 or v >= 2 by the probed words.
+The probe of e reads two words for either key source. A slot holds e in one
+word, so for a slot key the validator ignores the second word, which an
+earlier job left.
 
 Key store
 ~~~~~~~~~

@@ -1079,6 +1079,7 @@ module rpk_top (
       .start      (val_start),
       .opcode     (job_opcode),
       .job_class  (job_class),
+      .key_inline (key_inline),
       .done       (val_done),
       .err        (val_err),
       .poison     (val_poison),

@@ -9,6 +9,7 @@ module rpk_validator (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`RPK_CLASS_W-1:0] job_class,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                    key_inline,
     output wire                    done,
     output wire [  `RPK_ERR_W-1:0] err,
     output wire                    poison,
@@ -87,6 +88,7 @@ module rpk_validator (
   reg  [      STEP_W-1:0] step_n_reg;
   reg  [      STEP_W-1:0] step_next;
   reg  [      PROG_W-1:0] prog_reg;
+  reg                     wide_e_reg;
   reg  [    `RPK_M_W-1:0] m_reg;
   reg  [    `RPK_M_W-1:0] half_reg;
   reg                     bad_modulus_reg;
@@ -199,6 +201,15 @@ module rpk_validator (
     end
   end
 
+  // the job's key source is known from its first command on
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wide_e_reg <= 1'b0;
+    end else if ((state_reg == S_ISSUE) && (step_reg == STEP_FIRST)) begin
+      wide_e_reg <= (prog_reg == PROG_PUB) || key_inline;
+    end
+  end
+
   // check results
   wire low_at_least2;
   wire nonzero;
@@ -217,8 +228,10 @@ module rpk_validator (
   assign full_length = rsp_wtop[`RPK_WORD_W-1] || rsp_wtop[`RPK_WORD_W-2];
   assign modulus_fail = !rsp_w0[0] || !full_length;
   assign below_fail = !rsp_flags[`RPK_LFLAG_LT];
+  // A slot holds e in one word, so the probe's second word is not part of it. Both key sources
+  // probe two words to keep the span.
   assign exponent_fail = !rsp_w0[0] || (|rsp_w0[`RPK_WORD_W-1:E_BITS]) ||
-                         rsp_flags[`RPK_LFLAG_REST_NZ] || !(|rsp_w0[E_BITS-1:1]);
+                         (wide_e_reg && rsp_flags[`RPK_LFLAG_REST_NZ]) || !(|rsp_w0[E_BITS-1:1]);
   assign at_least2_fail = !low_at_least2 && !rsp_flags[`RPK_LFLAG_REST_NZ];
   assign borrow_fail = rsp_flags[`RPK_LFLAG_CARRY];
 
@@ -295,7 +308,7 @@ module rpk_validator (
             step_check = CK_BELOW;
           end
           5'd3: begin
-            step_len   = LEN_ONE;
+            step_len   = LEN_TWO;
             step_a     = `RPK_LAY_PRV_E;
             step_check = CK_EXPONENT;
           end

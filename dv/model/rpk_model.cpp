@@ -144,7 +144,7 @@ uint64_t after(uint64_t m) { return 1 + (delay(m) + 1) + (mul_out(m) + 1); }
 
 uint64_t crt_val(unsigned cls) {
   uint64_t L = cls, m = 8 * L, h = 4 * L;
-  return (key(8 * L + 1) + 1) + (probe(m) + 1) + (cmp(m) + 1) + (probe(1) + 1) + (key(36 * L) + 1) +
+  return (key(8 * L + 1) + 1) + (probe(m) + 1) + (cmp(m) + 1) + (probe(2) + 1) + (key(36 * L) + 1) +
          (const_m(m) + 1) + 5 * (sel(h) + 1) + 2 * (sel(m) + 1) + 2 * (probe(h) + 1) +
          2 * ((probe(h) + 1) + (sub(h) + 1) + (probe(h) + 1)) + (probe(h) + 1) + (cmp(h) + 1) +
          2 * ((probe(m) + 1) + (cmp(m) + 1)) + 1;

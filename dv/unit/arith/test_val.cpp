@@ -45,7 +45,7 @@ static long lconst(long m) { return m + 6; }
 // the T_VAL formulas of the interface specification
 static long t_val_crt(long l) {
   long m = 8 * l, h = 4 * l;
-  return (t_key(8 * l + 1) + 1) + (probe(m) + 1) + (cmp(m) + 1) + (probe(1) + 1) +
+  return (t_key(8 * l + 1) + 1) + (probe(m) + 1) + (cmp(m) + 1) + (probe(2) + 1) +
          (t_key(36 * l) + 1) + (lconst(m) + 1) + 5 * (sel(h) + 1) + 2 * (sel(m) + 1) +
          2 * (probe(h) + 1) + 2 * ((probe(h) + 1) + (sub(h) + 1) + (probe(h) + 1)) +
          (probe(h) + 1) + (cmp(h) + 1) + 2 * ((probe(m) + 1) + (cmp(m) + 1)) + 1;
@@ -149,6 +149,8 @@ struct Job {
   int op;
   int l;
   std::map<std::string, Vec> v;
+  // a slot key holds e in one word, and the word above it is left from earlier jobs
+  bool inline_key = true;
 };
 
 static Bn rand_bits(Tb& tb, long bits, bool odd) {
@@ -199,7 +201,7 @@ static Job valid_job(Tb& tb, int op, int l) {
     BN_mul(n.p, p.p, q.p, bn_ctx());
     j.v["N"] = {LAY_N, m, false, n};
     j.v["MSG"] = {LAY_MSG, m, false, rand_range(tb, word(0), minus(n, 1))};
-    j.v["E"] = {LAY_E, 1, false, word(65537)};
+    j.v["E"] = {LAY_E, 2, false, word(65537)};
     j.v["P"] = {LAY_P, h, true, p};
     j.v["Q"] = {LAY_Q, h, true, q};
     j.v["DP"] = {LAY_DP, h, true, rand_range(tb, one, minus(p, 2))};
@@ -282,8 +284,9 @@ static void run_job(Tb& tb, const Job& j, const std::string& name) {
   for (auto& kv : j.v) {
     // every vector is stored with its zero words up to 64 words, as the fill does
     std::vector<uint64_t> w = words_bn(kv.second.value, 64);
-    for (long i = 0; i < (kv.second.words == 1 ? 1 : 64); i++) tb.mem[kv.second.at + i] = w[i];
+    for (long i = 0; i < (kv.second.words <= 2 ? kv.second.words : 64); i++) tb.mem[kv.second.at + i] = w[i];
   }
+  if (!j.inline_key) tb.mem[LAY_E + 1] = tb.rng() | 1;
   Expect e = model(j);
   tb.cls = j.l;
   tb.sec_imm = -1;
@@ -291,6 +294,7 @@ static void run_job(Tb& tb, const Job& j, const std::string& name) {
   long bad_units = tb.bad_units;
   tb.top->opcode = j.op;
   tb.top->job_class = j.l;
+  tb.top->key_inline = j.inline_key;
   tb.top->start = 1;
   long start = tb.cycle;
   tb.step();
@@ -384,6 +388,14 @@ int main(int argc, char** argv) {
         {"e = 3", [](Job& j) { j.v["E"].value = word(3); }},
         {"e = 2^17 + 1", [](Job& j) { j.v["E"].value = word((1 << 17) + 1); }},
         {"e = 2^17 - 1", [](Job& j) { j.v["E"].value = word((1 << 17) - 1); }},
+        {"e = 2^64 + 65537", [](Job& j) { BN_set_bit(j.v["E"].value.p, 64); }},
+        {"e = 2^127 + 3", [](Job& j) { j.v["E"].value = word(3); BN_set_bit(j.v["E"].value.p, 127); }},
+        {"slot key, e = 65537", [](Job& j) { j.inline_key = false; j.v["E"].words = 1; }},
+        {"slot key, e = 2^17 + 1", [](Job& j) {
+           j.inline_key = false;
+           j.v["E"].words = 1;
+           j.v["E"].value = word((1 << 17) + 1);
+         }},
         {"p even", [](Job& j) { BN_clear_bit(j.v["P"].value.p, 0); }},
         {"q short", [](Job& j) { BN_rshift(j.v["Q"].value.p, j.v["Q"].value.p, 2); }},
         {"dp = 0", [](Job& j) { j.v["DP"].value = word(0); }},

@@ -79,6 +79,7 @@ module tb_expseq (
       .start      (start),
       .opcode     (opcode),
       .job_class  (job_class),
+      .key_inline (1'b1),
       .done       (val_done),
       .err        (val_err),
       .exp_word   (val_exp_word),

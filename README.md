@@ -123,16 +123,16 @@ formula, and are the same for every input of their class, valid or rejected.
 
 | Class | Modulus | RSA_PUBLIC (`make rsa-public-cycles`) | RSA_PRIVATE_CRT (`make rsa-crt-cycles`) |
 |---|---|---|---|
-| 1 | 512 | 2,169 | 15,466 |
-| 2 | 1,024 | 4,621 | 43,048 |
-| 3 | 1,536 | 9,229 | 85,896 |
-| 4 | 2,048 | 15,629 | 176,748 |
-| 5 | 2,560 | 23,821 | 319,632 |
-| 6 | 3,072 | 33,805 | 526,836 |
-| 7 | 3,584 | 45,581 | 810,648 |
-| 8 | 4,096 | 59,149 | 1,183,356 |
+| 1 | 512 | 2,169 | 15,467 |
+| 2 | 1,024 | 4,621 | 43,049 |
+| 3 | 1,536 | 9,229 | 85,897 |
+| 4 | 2,048 | 15,629 | 176,749 |
+| 5 | 2,560 | 23,821 | 319,633 |
+| 6 | 3,072 | 33,805 | 526,837 |
+| 7 | 3,584 | 45,581 | 810,649 |
+| 8 | 4,096 | 59,149 | 1,183,357 |
 
-The RSA-2048 CRT private operation, with blinding and checks, takes 176,748
+The RSA-2048 CRT private operation, with blinding and checks, takes 176,749
 cycles against the requirement of at most 180,000.
 
 DH_MODEXP (`make dh-cycles`): 37,564, 160,172, 492,768, 1,125,396,
