@@ -106,7 +106,11 @@ not built.
        zeros from its first beat, and zeroization never waits for the bus.
      - ``test-topfault`` and ``test-top-keys-fault-drain`` (an upset while the
        result drains; the latter is a listed known failure on its DMA
-       beat-buffer probes)
+       beat-buffer probes), ``test-topfault-gate`` (a sequencer gate pair
+       that is no code raises the GATE alarm; a listed known failure on its
+       destination), ``test-topfault`` (the top checker holds the
+       zeroization until the arithmetic and ECC complexes are clear),
+       ``test-faultmon`` (the clear of each zeroization)
    * - DR-10
      - Medium
      - A public 17-step ladder with one product per multiplier moves operands

@@ -724,14 +724,17 @@ fault_state   1     in    State register and complement disagree
 fault_counter 1     in    Duplicated counters disagree
 fault_swap    1     in    Swap mask rails disagree
 fault_ecc     1     in    Uncorrectable SECDED error
-fault_gate    1     in    Gate or kind pair not valid
+fault_gate    1     in    Gate or kind pair not valid, or a sequencer's gate
+                          pair that is no code at the job's end
 fault_parity  1     in    Parity error
 fault_cmd     1     in    Command to a busy unit
 alarm         1     out   High from the cycle after the first flag until reset
 alarm_cause   8     out   First cause, lowest code of that cycle, 0 without
                           an alarm
 zeroize       1     out   Zeroize request to every store
-zeroize_busy  1     in    OR of the stores' busy outputs
+clear         1     out   First cycle of each zeroization, again after a
+                          mismatch, for the arithmetic and ECC complexes
+zeroize_busy  1     in    OR of the stores' and the complexes' busy outputs
 ============= ===== ===== ====================================================
 
 ``zeroize`` rises with ``alarm``. It is held for at least
@@ -757,13 +760,22 @@ Store           Busy output      Zeroized within
 Operand memory  ``zeroize_busy`` 2,049 cycles after ``zeroize`` rises
 DMA             ``zeroize_busy`` One cycle, or the cycle after the handshake
                                  of a write beat already presented
+Arithmetic      ``zeroize_busy`` The cycle after its ``zeroize`` falls
+ECC complex     ``zeroize_busy`` The first two cycles of its ``zeroize``
 Entropy buffer  none             One cycle
 =============== ================ ============================================
 
 The arithmetic complex and the ECC complex clear their registers while their
 ``zeroize`` is high and keep ``zeroize_busy`` high for as long as the input is
-held. Their busy outputs therefore stay out of the monitor's hold, which
-would otherwise never end, and only STATUS.ZEROIZED waits for them.
+held. They take the monitor's ``clear`` in place of its ``zeroize``, which
+the operand memory's own busy then extends, so their busy outputs join the
+hold without a loop, and both the alarm's zeroization and STATUS.ZEROIZED
+wait for them.
+
+The release decision (``rpk_job_release``) flags a sequencer gate pair that
+is neither the open nor the shut code as a protocol error. The job table
+registers it, when the job ends on its sequencer's done, as ``fault_gate``
+of the job controller, which joins the DMA's gate faults at the monitor.
 
 ECC complex
 -----------

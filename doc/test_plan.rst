@@ -57,6 +57,20 @@ test-regs          Every register's reset value and access type, SLVERR
 test-sched         Weighted round-robin shares under saturation and the grant
                    order
 test-topsmoke      One RSA_PUBLIC job end to end with its exact span
+test-topfault      State pairs flipped in the validator, the sequencers and
+                   the descriptor fetch, each ending with FAULT, zeros and
+                   the STATE alarm, with the top checker holding the
+                   zeroization until the arithmetic and ECC complexes are
+                   clear
+test-topfault-gate A sequencer gate pair that is no code at its done: FAULT,
+                   zeros and the GATE alarm, with the checkers off because
+                   the sequencer's checker refuses the pair (known failure)
+test-faultmon      First cause and its order, the zeroize hold against busy
+                   stores, the clear of each zeroization, upsets of the
+                   monitor's own registers
+test-validator     The private programs at L = 1 to 8 with the bounds of each
+                   check, the whole inline e of RSA_PRIVATE_CRT and the
+                   one-word e of a slot, exact T_VAL
 ================== ===========================================================
 
 Top-level testbench
@@ -395,14 +409,13 @@ keys-fault          One injection per line of ``dv/tests/cases/fault_points.txt`
 keys-fault-drain    The first fault point while the running job drains
 =================== ==========================================================
 
-The blinding pair is observed through results. Two slots are loaded with a
-key whose pair carries a defect, A multiplied by a value that is -1 mod p and
-1 mod q. On an ordinary message the defect reaches the signature, and that
-job must fail with CHECK_FAILED. The message p k is 0 mod p, which hides the
-defect, so the first job on the other slot must pass. The square of the pair
-has no defect, so the next job, on an ordinary message, passes only if it
-received the refreshed pair. A slot with a consistent pair runs two jobs as a
-baseline.
+The blinding pair of a slot is read from the key store's RAM model after
+each job, through a bound module of ``dv/checkers`` that exports the stored
+words and the slot's bank select to the harness. Slot 1 runs a passing job,
+a second one, a job with c = N that fails with BAD_OPERAND, and a fourth
+that passes. After each job the bank the next job reads must hold A_M and B_M
+squared once for every passed job, computed with OpenSSL, and slot 2, which
+runs nothing, must keep its loaded pair.
 
 Fault injection uses a second build of the top, ``$(BUILD)/top-fault``, in
 which every signal is public. The harness inverts the listed bits of a

@@ -13,12 +13,14 @@ module rpk_fault_mon (
     output wire                    alarm,
     output wire [`RPK_CAUSE_W-1:0] alarm_cause,
     output wire                    zeroize,
+    output wire                    clear,
     input  wire                    zeroize_busy
 );
 
   localparam HOLD_W = $clog2(`RPK_FM_HOLD_MIN + 1);
   localparam [HOLD_W-1:0] HOLD_LAST = `RPK_FM_HOLD_MIN - 1;
   localparam [HOLD_W-1:0] HOLD_ONE = 1;
+  localparam [HOLD_W-1:0] HOLD_FIRST = 0;
 
   // every register has a complemented twin
   reg                     alarm_reg;
@@ -130,5 +132,10 @@ module rpk_fault_mon (
   assign alarm = rst_n && alarm_on;
   assign alarm_cause = !alarm ? `RPK_CAUSE_NONE : cause_kept ? cause_reg : `RPK_CAUSE_STATE;
   assign zeroize = rst_n && zeroize_on;
+
+  // Units that clear in one cycle but report busy for as long as their input is high take this
+  // first cycle of each zeroization, so that their busy can join the hold without a loop. A
+  // mismatch clears at once, since an upset rail may raise zeroize with the hold already counted.
+  assign clear = zeroize && ((hold_reg == HOLD_FIRST) || mismatch);
 
 endmodule

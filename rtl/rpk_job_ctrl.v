@@ -11,6 +11,7 @@ module rpk_job_ctrl (
     input  wire                     alarm,
     input  wire                     alarm_zeroize,
     output wire                     fault_state,
+    output wire                     fault_gate,
     // job slots
     output wire                     slot_free,
     output wire                     slot_id,
@@ -270,7 +271,8 @@ module rpk_job_ctrl (
       .rec_code     (rec_code),
       .rec_ack      (rec_ack),
       .rec_ack_slot (rec_ack_slot),
-      .fault_state  (fault_state)
+      .fault_state  (fault_state),
+      .fault_gate   (fault_gate)
   );
 
   rpk_job_record u_record (

@@ -14,7 +14,8 @@ module rpk_job_release (
     input  wire [ `RPK_ERR_W-1:0] seq_err,
     output wire [ `RPK_ERR_W-1:0] code,
     output wire [`RPK_GATE_W-1:0] gate,
-    output wire [`RPK_GATE_W-1:0] gate_n
+    output wire [`RPK_GATE_W-1:0] gate_n,
+    output wire                   protocol
 );
 
   localparam GW = `RPK_GATE_W;
@@ -26,7 +27,6 @@ module rpk_job_release (
   wire                  seq_failed;
   wire [`RPK_ERR_W-1:0] seq_check;
   wire                  seq_shut;
-  wire                  protocol;
   wire                  pass_t;
   wire                  fail_f;
   wire [        GW-1:0] own_gate;

@@ -77,7 +77,8 @@ module rpk_job_table (
     output wire [   `RPK_ERR_W-1:0] rec_code,
     input  wire                     rec_ack,
     input  wire                     rec_ack_slot,
-    output wire                     fault_state
+    output wire                     fault_state,
+    output wire                     fault_gate
 );
 
   localparam SLOTS = 2;
@@ -127,6 +128,8 @@ module rpk_job_table (
   wire    [      SLOTS-1:0] skip;
   wire    [      SLOTS-1:0] mismatch;
   wire    [ `RPK_ERR_W-1:0] release_code;
+  wire                      release_protocol;
+  reg                       fault_gate_reg;
   wire    [         GW-1:0] release_gate;
   wire    [         GW-1:0] release_gate_n;
   wire    [`RPK_RING_W-1:0] ring_of         [0:SLOTS-1];
@@ -202,9 +205,21 @@ module rpk_job_table (
       .seq_err   (seq_err),
       .code      (release_code),
       .gate      (release_gate),
-      .gate_n    (release_gate_n)
+      .gate_n    (release_gate_n),
+      .protocol  (release_protocol)
   );
   assign release_open = release_code == `RPK_ERR_OK;
+
+  // a sequencer pair that is no code at the job's end is a gate fault
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_gate_reg <= 1'b0;
+    end else begin
+      fault_gate_reg <= seq_done && (state_reg[exec_slot] == S_SEQ) && release_protocol;
+    end
+  end
+
+  assign fault_gate = fault_gate_reg;
 
   // completion request
   assign rec_valid = rec_ready_slot[turn];

@@ -377,18 +377,20 @@ module rpk_top (
 
   // faults
   wire                             job_fault_state;
+  wire                             job_fault_gate;
   wire                             desc_fault_state;
   wire                             dma_fault_state;
   wire                             dma_zeroize_busy;
   wire                             fault_state_any;
   wire                             stores_busy;
   wire                             fm_zeroize;
+  wire                             fm_clear;
   wire                             engine_clear;
   reg                              zeroized_reg;
 
   // the arithmetic complex is cleared with the operand memory after reset, and again when an
   // engine abort drops the jobs in flight; ZEROIZED reports the first clear only
-  assign engine_clear = opmem_zeroize_busy || abort_clear || fm_zeroize;
+  assign engine_clear = opmem_zeroize_busy || abort_clear || fm_clear;
   assign zeroized = zeroized_reg;
 
   always @(posedge clk) begin
@@ -403,9 +405,11 @@ module rpk_top (
   assign fault_state_any = job_fault_state || desc_fault_state || val_fault_state ||
       exp_fault_state || dma_fault_state || key_fault_state || ecc_fault_state;
   // The arithmetic and the ecc complex clear their stores in the cycle of their zeroize and
-  // report busy for as long as the input is held, so their busy stays out of the monitor's hold
-  // to avoid a loop.
-  assign stores_busy = opmem_zeroize_busy || dma_zeroize_busy || key_zeroize_busy;
+  // report busy for as long as the input is held. They take the monitor's first zeroize cycle,
+  // which the operand memory's own zeroization then extends, so their busy joins the hold
+  // without a loop.
+  assign stores_busy = opmem_zeroize_busy || dma_zeroize_busy || key_zeroize_busy ||
+      arith_zeroize_busy || ecc_zeroize_busy;
 
   rpk_fault_mon u_fault_mon (
       .clk          (clk),
@@ -414,12 +418,13 @@ module rpk_top (
       .fault_counter(exp_fault_counter || exp_fault_bits || ecc_fault_counter),
       .fault_swap   (fault_swap || ecc_fault_swap),
       .fault_ecc    (ded_fault || key_fault_ecc),
-      .fault_gate   (fault_gate),
+      .fault_gate   (fault_gate || job_fault_gate),
       .fault_parity (fault_parity || ecc_fault_parity),
       .fault_cmd    (fault_cmd || fault_conflict || ecc_fault_cmd),
       .alarm        (alarm),
       .alarm_cause  (alarm_cause),
       .zeroize      (fm_zeroize),
+      .clear        (fm_clear),
       .zeroize_busy (stores_busy)
   );
 
@@ -591,6 +596,7 @@ module rpk_top (
       .alarm            (alarm),
       .alarm_zeroize    (fm_zeroize),
       .fault_state      (job_fault_state),
+      .fault_gate       (job_fault_gate),
       .slot_free        (slot_free),
       .slot_id          (slot_id),
       .claim            (claim),
@@ -1187,6 +1193,6 @@ module rpk_top (
   );
 
   wire unused_top = ^{load_slot[7:3], wr_aw_fire, wr_aw_tag, k_rdata, scrub_busy, sec_corrected,
-                      cpl_busy, arith_zeroize_busy};
+                      cpl_busy};
 
 endmodule

@@ -7,6 +7,7 @@ module rpk_fault_mon_chk (
     input wire                    alarm,
     input wire [`RPK_CAUSE_W-1:0] alarm_cause,
     input wire                    zeroize,
+    input wire                    clear,
     input wire                    zeroize_busy,
     input wire                    mismatch
 );
@@ -79,6 +80,14 @@ module rpk_fault_mon_chk (
       zeroize && !zeroize_busy && !mismatch && (zeroize_cycles_reg >= HOLD_MIN - 1) |=> !zeroize)
   else $error("fault_mon_chk: zeroize held after the stores were clear");
 
+  a_clear_first :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(zeroize) |-> clear)
+  else $error("fault_mon_chk: zeroization began without a clear");
+
+  a_clear_in_zeroize :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> zeroize)
+  else $error("fault_mon_chk: clear outside a zeroization");
+
   a_zeroize_bound :
   assert property (@(posedge clk) disable iff (!rst_n) zeroize_cycles_reg < BOUND)
   else $error("fault_mon_chk: zeroize longer than RPK_ZEROIZE_BOUND");
@@ -94,6 +103,7 @@ bind rpk_fault_mon rpk_fault_mon_chk u_fault_mon_chk (
     .alarm(alarm),
     .alarm_cause(alarm_cause),
     .zeroize(zeroize),
+    .clear(clear),
     .zeroize_busy(zeroize_busy),
     .mismatch(mismatch)
 );

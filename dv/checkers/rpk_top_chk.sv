@@ -30,7 +30,11 @@ module rpk_top_chk (
     input logic [  1:0] rec_ring,
     input logic [ 15:0] rec_seq,
     input logic         abort_clear,
-    input logic [ 63:0] ring_tail
+    input logic [ 63:0] ring_tail,
+    input logic         fm_zeroize,
+    input logic         engine_clear,
+    input logic         arith_zeroize_busy,
+    input logic         ecc_zeroize_busy
 );
 
   logic [15:0] next_seq[4];
@@ -94,6 +98,17 @@ module rpk_top_chk (
   c_record :
   cover property (@(posedge clk) rec_fire);
 
+
+  // the multiplier stores and the field register file are clear before the zeroization ends
+  a_alarm_clears_engine :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(fm_zeroize) |-> engine_clear)
+  else $error("top_chk: zeroization began without clearing the arithmetic");
+
+  a_zeroize_waits_engine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fm_zeroize && (arith_zeroize_busy || ecc_zeroize_busy) |=> fm_zeroize)
+  else $error("top_chk: zeroization ended while the arithmetic or ecc complex was busy");
+
 endmodule
 
 bind rpk_top rpk_top_chk u_top_chk (
@@ -128,5 +143,9 @@ bind rpk_top rpk_top_chk u_top_chk (
     .rec_ring       (rec_ring),
     .rec_seq        (rec_seq),
     .abort_clear    (abort_clear),
-    .ring_tail      (ring_tail)
+    .ring_tail      (ring_tail),
+    .fm_zeroize     (fm_zeroize),
+    .engine_clear   (engine_clear),
+    .arith_zeroize_busy(arith_zeroize_busy),
+    .ecc_zeroize_busy(ecc_zeroize_busy)
 );

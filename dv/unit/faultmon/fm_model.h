@@ -30,6 +30,9 @@ struct FmModel {
 
   int cause_out() const { return alarm ? cause : kCauseNone; }
 
+  // the first cycle of each zeroization, again after an upset
+  bool clear_out() const { return zeroize && held == 1; }
+
   // state after a clock edge whose cycle saw these inputs; upset_cause is an
   // upset of the cause register, upset any other upset of the monitor's state
   void step(unsigned flags, bool busy, bool upset, bool upset_cause) {

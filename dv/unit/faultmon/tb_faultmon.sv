@@ -7,6 +7,7 @@ module tb_faultmon (
     output wire                    alarm,
     output wire [`RPK_CAUSE_W-1:0] alarm_cause,
     output wire                    zeroize,
+    output wire                    clear,
     input  wire                    zeroize_busy,
     input  wire                    upset_en,
     input  wire [             2:0] upset_sel,
@@ -26,6 +27,7 @@ module tb_faultmon (
       .alarm        (alarm),
       .alarm_cause  (alarm_cause),
       .zeroize      (zeroize),
+      .clear        (clear),
       .zeroize_busy (zeroize_busy)
   );
 

@@ -28,6 +28,7 @@ struct Tb {
   long longest_zeroize = 0;
   long zeroize_len = 0;
   long upsets = 0;
+  long clears = 0;
 
   Tb(int argc, char** argv) {
     context = std::make_unique<VerilatedContext>();
@@ -62,11 +63,13 @@ struct Tb {
       if (was_alarm) score.expect(dut->alarm, "alarm held through an upset", cycle);
     } else {
       char what[128];
-      std::snprintf(what, sizeof what, "alarm %d cause %d zeroize %d, model %d %d %d", dut->alarm,
-                    dut->alarm_cause, dut->zeroize, model.alarm, model.cause_out(), model.zeroize);
+      std::snprintf(what, sizeof what, "alarm %d cause %d zeroize %d clear %d, model %d %d %d %d", dut->alarm,
+                    dut->alarm_cause, dut->zeroize, dut->clear, model.alarm, model.cause_out(), model.zeroize,
+                    model.clear_out());
       score.expect(dut->alarm == model.alarm && dut->alarm_cause == model.cause_out() &&
-                       dut->zeroize == model.zeroize,
+                       dut->zeroize == model.zeroize && dut->clear == model.clear_out(),
                    what, cycle);
+      if (dut->clear) clears++;
     }
     if (!reset && dut->zeroize) {
       zeroize_len++;
@@ -275,9 +278,11 @@ int main(int argc, char** argv) {
   test_zeroize_hold(tb);
   test_upsets(tb);
   test_random(tb);
-  std::printf("  %ld alarms, %ld zeroizations (longest %ld cycles), %ld upsets, %ld cycles\n", tb.alarms,
-              tb.zeroizations, tb.longest_zeroize, tb.upsets, tb.cycle);
+  std::printf("  %ld alarms, %ld zeroizations (longest %ld cycles), %ld clears, %ld upsets, %ld cycles\n",
+              tb.alarms, tb.zeroizations, tb.longest_zeroize, tb.clears, tb.upsets, tb.cycle);
   tb.score.expect(tb.alarms > 100 && tb.upsets > 50, "soak raised alarms and upsets", tb.cycle);
+  tb.score.expect(tb.clears >= tb.zeroizations && tb.clears > 100, "each zeroization starts with a clear",
+                  tb.cycle);
   tb.score.report();
   tb.dut->final();
   if (tb.score.errors != 0) {

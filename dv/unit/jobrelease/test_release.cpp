@@ -86,12 +86,16 @@ int main(int argc, char** argv) {
           bool gate_ok = want == kOk ? is_open : !is_open;
           // a well-formed sequencer pair gives a well-formed pair out
           bool pair_ok = !(g[0] == kOpen || g[0] == kShut) || g[1] != uint8_t(~g[0]) || is_open || is_shut;
-          checks += 3;
+          // a sequencer pair that is no code goes to the fault monitor
+          bool seq_code = (g[0] == kOpen || g[0] == kShut) && g[1] == uint8_t(~g[0]);
+          bool protocol_ok = bool(dut->protocol) == !seq_code;
+          checks += 4;
           if (want == kOk) opened++;
-          if (code != want || !gate_ok || !pair_ok) {
+          if (code != want || !gate_ok || !pair_ok || !protocol_ok) {
             if (errors++ < 10)
-              std::printf("FAIL flags %02x val %02x seq %02x gate %02x/%02x: code %02x gate %02x/%02x, expected %02x\n",
-                          bits, v, e, g[0], g[1], code, gate, gate_n, want);
+              std::printf("FAIL flags %02x val %02x seq %02x gate %02x/%02x: code %02x gate %02x/%02x protocol %d, "
+                          "expected %02x\n",
+                          bits, v, e, g[0], g[1], code, gate, gate_n, int(dut->protocol), want);
           }
         }
       }

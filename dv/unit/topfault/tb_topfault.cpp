@@ -1,6 +1,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <map>
 #include <memory>
@@ -232,6 +233,7 @@ struct Case {
   When when;
   int delay;  // cycles into the unit's run, or after the first destination address
   bool ecc;   // an ECDH P-256 job in place of the RSA_PUBLIC one
+  int cause;  // expected alarm cause
 };
 
 bool unit_running(Vrpk_top___024root* r, When when) {
@@ -285,23 +287,36 @@ int main(int argc, char** argv) {
   const Case cases[] = {
       {"validator state pair", [](Vrpk_top___024root* r) {
          r->rpk_top__DOT__u_validator__DOT__state_n_reg ^= 1;
-       }, kValidator, 3, false},
+       }, kValidator, 3, false, 0x01},
       {"sequencer state pair early", [](Vrpk_top___024root* r) {
          r->rpk_top__DOT__u_expseq__DOT__state_n_reg ^= 1;
-       }, kSequencer, 40, false},
+       }, kSequencer, 40, false, 0x01},
       {"sequencer state pair late", [](Vrpk_top___024root* r) {
          r->rpk_top__DOT__u_expseq__DOT__state_n_reg ^= 2;
-       }, kSequencer, 1500, false},
+       }, kSequencer, 1500, false, 0x01},
+      // The gate pair then leaves the sequencer as no code, which its checker refuses at done,
+      // so this case runs without assertions.
+      {"sequencer gate pair", [](Vrpk_top___024root* r) {
+         r->rpk_top__DOT__u_expseq__DOT__job_clean_reg ^= 1;
+       }, kSequencer, 40, false, 0x05},
       {"descriptor state pair while the result drains", [](Vrpk_top___024root* r) {
          r->rpk_top__DOT__u_desc__DOT__state_n_reg ^= 4;
-       }, kDrain, 6, false},
+       }, kDrain, 6, false, 0x01},
       {"ecc sequencer state pair inside the ladder", [](Vrpk_top___024root* r) {
          r->rpk_top__DOT__u_ecc__DOT__u_seq__DOT__state_n_reg ^= 1;
-       }, kEcc, 20000, true},
-      {"no fault", nullptr, kNever, 0, false},
+       }, kEcc, 20000, true, 0x01},
+      {"no fault", nullptr, kNever, 0, false, 0x00},
   };
+  // +gate runs the gate pair case alone, the default run every other case
+  bool gate_run = false;
+  for (int i = 1; i < argc; ++i)
+    if (std::strcmp(argv[i], "+gate") == 0) gate_run = true;
+  int ran = 0;
   for (const Case& c : cases) {
+    if ((c.cause == 0x05) != gate_run) continue;
+    ++ran;
     std::printf("%s:\n", c.name);
+    Verilated::assertOn(c.cause != 0x05);
     tb.reset();
     uint64_t d = kRingBase;
     tb.put_le(d + 0, c.ecc ? 0x12 : 0x01, 1);
@@ -360,8 +375,15 @@ int main(int argc, char** argv) {
       // an ECDH P-256 destination is 32 bytes, and the bytes after it stay as they were
       bool zero = true;
       for (int i = 0; i < vec; ++i) zero &= (c.ecc && i >= 32) ? out[i] == 0xa5 : out[i] == 0;
+      if (!zero) {
+        std::printf("destination:");
+        for (int i = 0; i < vec; ++i) std::printf(" %02x", out[i]);
+        std::printf("\n");
+      }
       tb.check(zero, "destination rewritten with zeros");
-      tb.check(tb.top->alarm && tb.top->alarm_cause == 0x01, "alarm raised with the state cause");
+      char what[64];
+      std::snprintf(what, sizeof what, "alarm raised with cause 0x%02x", c.cause);
+      tb.check(tb.top->alarm && tb.top->alarm_cause == c.cause, what);
       tb.check(tb.lite_read(0x080 + 4 * 0x13) == 1, "ERRCNT[FAULT] counts the job");
 
       // dispatch stays stopped and the alarm holds
@@ -370,7 +392,7 @@ int main(int argc, char** argv) {
       for (int i = 0; i < 4000; ++i) tb.step();
       tb.check(tb.ar_cycle.size() == reads_seen, "no descriptor fetched after the alarm");
       tb.check(tb.lite_read(ring + 0x14) == 1, "TAIL holds after the alarm");
-      tb.check(tb.top->alarm && tb.top->alarm_cause == 0x01, "alarm and cause held until reset");
+      tb.check(tb.top->alarm && tb.top->alarm_cause == c.cause, "alarm and cause held until reset");
     } else {
       BN_bin2bn(out.data(), vec, got);
       tb.check(BN_cmp(got, expect) == 0, "result equals m^e mod N");
@@ -385,6 +407,7 @@ int main(int argc, char** argv) {
   BN_free(msg);
   BN_free(n);
   BN_CTX_free(ctx);
+  tb.check(ran > 0, "cases run");
   tb.top->final();
   std::printf("%s: %d failures\n", tb.failures ? "FAILED" : "PASSED", tb.failures);
   return tb.failures ? 1 : 0;

@@ -6,3 +6,4 @@ public_flat_rw -module "rpk_expseq" -var "state_n_reg"
 public_flat_rw -module "rpk_desc" -var "state_n_reg"
 public_flat_rw -module "rpk_eccseq" -var "state_reg"
 public_flat_rw -module "rpk_eccseq" -var "state_n_reg"
+public_flat_rw -module "rpk_expseq" -var "job_clean_reg"

@@ -1,11 +1,22 @@
-UNIT_TESTS += test-topfault
+UNIT_TESTS += test-topfault test-topfault-gate
+
+TOPFAULT_BIN := $(BUILD)/topfault/Vtopfault
+TOPFAULT_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/rpk_top.f rtl/macros.f 2>/dev/null)
+TEST_PREREQS += $(TOPFAULT_BIN)
 
 # the injections reach state registers by their flat names, so every module is inlined
-.PHONY: test-topfault
-test-topfault:
+$(TOPFAULT_BIN): dv/unit/topfault/tb_topfault.cpp dv/unit/topfault/tb_topfault.vlt $(TOPFAULT_RTL) \
+                 $(wildcard dv/checkers/*.sv) rtl/rpk_defs.vh rtl/rpk_top.f rtl/macros.f
 	@mkdir -p $(BUILD)/topfault
 	$(VERILATOR) $(VFLAGS) --flatten -Mdir $(BUILD)/topfault -o Vtopfault \
 	  dv/unit/topfault/tb_topfault.vlt -f rtl/rpk_top.f -f rtl/macros.f --top-module rpk_top \
 	  $(wildcard dv/checkers/*.sv) \
 	  dv/unit/topfault/tb_topfault.cpp
-	$(BUILD)/topfault/Vtopfault +verilator+rand+reset+2 +verilator+seed+13
+
+.PHONY: test-topfault test-topfault-gate
+test-topfault: $(TOPFAULT_BIN)
+	$(TOPFAULT_BIN) +verilator+rand+reset+2 +verilator+seed+13
+
+# a sequencer gate pair that is no code, the GATE alarm and the destination after it
+test-topfault-gate: $(TOPFAULT_BIN)
+	$(TOPFAULT_BIN) +verilator+rand+reset+2 +verilator+seed+13 +gate

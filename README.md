@@ -163,11 +163,16 @@ Synthesis of the multiplier alone at 400 MHz, ASAP7 slow corner (`make
 synth-mm`): 361,395 cells, 53,407 um^2, and a worst setup slack of -76.8 ps
 (a carry into the 128-bit product add of lane 1).
 
-Synthesis of the whole instance at the same corner (`make synth`): 905,029
-cells, of which 162,767 are registers, 159,824 um^2, and a worst setup slack
-of -639.3 ps, on the final subtraction of MM0 (`u_fin.sub_index_reg` into
-`d_b_reg`). The synthesizer reports the clock as out of reach for this build,
-so it does not optimize the other paths to the clock either.
+Synthesis of the whole instance at the same corner, the ECC complex
+included (`make synth`): 1,205,359 cells, of which 198,567 are registers,
+203,591 um^2, and a worst setup slack of -476.6 ps, on the quotient datapath
+of MM0 (into `u_quot.sw_reg`). The synthesizer reports the clock as out of
+reach for this build, so it does not optimize the other paths to the clock
+either. The same target checks the netlist for both copies of every kept
+register pair: the fault monitor's registers and their complements, the
+release gate pairs, the swap rails and the two multipliers' write-back
+registers, which carry the duplicated blinding products. All 12 pairs are
+kept.
 
 ECC spans with one job in flight (`make ecc-cycles`, equal to the model's
 prediction for every input) and the sequencer's own figures (`make
@@ -225,7 +230,7 @@ Each line names a feature not yet built, a missed figure or a failing test
   before its conversions is not caught by a check.
 - No make target synthesizes the ECC complex alone yet. A synthesis run by
   hand missed 400 MHz on the path from the microcode ROM to its parity
-  check, and the ECC complex has not been through `make synth`.
+  check. `make synth` now includes it but reports only the worst path.
 - The P-256 ladder step takes 387 cycles against the plan's 215 (`make
   ecc-step`; the first schedule measured 426, a reschedule gave 387, and two
   smaller reorders were worse and reverted). Each multiplier runs seven
@@ -245,16 +250,14 @@ Each line names a feature not yet built, a missed figure or a failing test
 - A random Z that is 0 modulo p makes a valid ECC job fail, with
   CHECK_FAILED, or with BAD_NONCE for ECDSA_SIGN (its x, and so r, comes out
   0). The unit bench accepts either code for its Z = p cases.
-- The ECC complex's `zeroize_busy` is left out of the fault monitor's busy
-  set and counts for STATUS.ZEROIZED only. Its file clears every register in
-  the first cycle of a zeroize.
 - The top-level scan covers the ECC scalar, the entropy words and every
   candidate blinded scalar, but not values derived from Z or the ladder's
   intermediate values.
 - 400 MHz is missed. The multiplier alone misses by 76.8 ps (`make
   synth-mm`, best of this round's baseline and two attempts, one in the
   synthesis settings and one in the RTL, both worse and reverted), and the
-  whole instance by 639.3 ps (`make synth`, run once).
+  whole instance, the ECC complex included, by 476.6 ps (`make synth`, run
+  once on this build).
 - The m=4 dependent product takes 34 cycles (plan about 30). The 24-cycle
   pair period holds for back-to-back MUL_OUT commands on stored operands;
   a load of new operands still needs an idle multiplier, and a product after
@@ -266,30 +269,29 @@ Each line names a feature not yet built, a missed figure or a failing test
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS
   or INTEGRITY of the destination is known, so a slot pair can advance where
   an inline pair would stay.
-- A release-gate protocol error of the sequencer's gate pair ends the job
-  with FAULT but is not reported to the fault monitor, so it raises no
-  alarm. The DMA's own gate and kind pair errors do.
 - The DMA's keep, flush and integrity controls are single-rail. An upset of
   them can only close the gate, but an upset of keep can write zeros over a
   pair area. The DMA's burst counters and the job controller's fill and
   drain counters are not duplicated.
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a
   write beat already presented on the bus within it.
-- The synthesis script sets no keep attribute on complemented registers, so
-  a register and its complement may be merged in a netlist.
+- Synthesis keeps both copies of every listed register pair (`make synth`),
+  but reports that some kept copies, the fault monitor's complemented cause
+  and the multipliers' swap rails, still share gates before their inputs, so
+  one upset there can reach both copies.
 - The sequencer's programs keep the operand-memory port to one client a
   cycle by their wait sets. An assertion checks it in simulation; it is not
   proved.
 - The DH ladder products on MM0 are checked only through the pair check on
   MM1 and the exponent compare, and DH unblinding runs on the two contexts
   of MM0, not across the multipliers.
-- The validator checks the RSA_PRIVATE_CRT public exponent on its first
-  word only.
-- `test-top-keys-crt-blinding` fails. It observes the blinding-pair refresh
-  of a slot through a pair with an error f (f = -1 mod p, f = 1 mod q) that a
-  message p k hides, and expects those jobs to pass. The sequencer now checks
-  the input pair (A B^e = 1 mod N), as the specification says, so those jobs
-  end with CHECK_FAILED. The test needs another way to observe the refresh.
+- `test-topfault-gate` fails. A sequencer gate pair that is no code at the
+  sequencer's done now raises the alarm with the GATE cause, and the job
+  posts FAULT, but its destination keeps its old contents. The alarm rises
+  two cycles after the job ends, before its drain has written a beat, and
+  the destination is not rewritten with zeros after the zeroization, as the
+  specification requires of every job that holds a bank. How the drain
+  treats an alarm in that window is not analysed yet.
 - `test-top-keys-fault` and `test-top-keys-fault-drain` fail on their DMA
   beat-buffer probes only. Every listed upset raises the alarm with its cause
   within the bound, and the other stores read zero, but the probes read whole
