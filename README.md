@@ -136,8 +136,10 @@ The RSA-2048 CRT private operation, with blinding and checks, takes 176,749
 cycles against the requirement of at most 180,000.
 
 DH_MODEXP (`make dh-cycles`): 37,564, 160,172, 492,768, 1,125,396,
-2,156,360, 3,683,964 and 5,806,512 cycles for classes 1 to 7. The class-8
-job stops on a checker assertion (see the known issues).
+2,156,360, 3,683,964 and 5,806,512 cycles for classes 1 to 7. Class 8 takes
+8,622,308 cycles, equal to the model (`make test-top-dh-classes-large`, which
+also gives classes 6 and 7 as above); `make dh-cycles` was not run again for
+it.
 
 Montgomery multiplier (`make mm-figures`), against the plan's lines:
 
@@ -307,10 +309,6 @@ Each line names a feature not yet built, a missed figure or a failing test
 - The sequencer testbench injects the directed upsets of the private
   operations (blinding product, pair, swap rail, exponent bit, loop counter);
   at the top level only the fault points above are injected, on RSA_PUBLIC.
-- DH_MODEXP at class 8 stops on the sequencer checker's fixed-span assertion
-  in `make test-top-dh-classes-large` and `make dh-cycles`, outside `make ci`.
-  Built without the checkers, the job completes with the exact span and the
-  right result. The cause is not found yet.
 - Line and branch coverage, formal proofs, the Welch t-test, the
   fault-injection campaign, place and route and equivalence checking have
   not been run.
