@@ -290,8 +290,8 @@ Each line names a feature not yet built, a missed figure or a failing test
 - `test-topfault-gate` fails. A sequencer gate pair that is no code at the
   sequencer's done now raises the alarm with the GATE cause, and the job
   posts FAULT, but its destination keeps its old contents. The alarm rises
-  two cycles after the job ends, so the drain's first pass goes out with
-  every strobe clear, and the drain (`rpk_job_drain`) rewrites a failed
+  two cycles after the job ends, the drain's first pass leaves memory as it
+  was, and the drain (`rpk_job_drain`) rewrites a failed
   destination only when the job's own gate was open. The specification asks
   every job that holds a bank to write zeros over its destination after the
   zeroization, so the rewrite should not depend on the gate.
