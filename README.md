@@ -291,10 +291,10 @@ Each line names a feature not yet built, a missed figure or a failing test
   sequencer's done now raises the alarm with the GATE cause, and the job
   posts FAULT, but its destination keeps its old contents. The alarm rises
   two cycles after the job ends, the drain's first pass leaves memory as it
-  was, and the drain (`rpk_job_drain`) rewrites a failed
-  destination only when the job's own gate was open. The specification asks
-  every job that holds a bank to write zeros over its destination after the
-  zeroization, so the rewrite should not depend on the gate.
+  was, and the drain (`rpk_job_drain`) rewrites a failed destination only
+  when the job's own gate was open. The specification asks every job that
+  holds a bank to write zeros over its destination after the zeroization, so
+  the rewrite should not depend on the gate.
 - `test-top-keys-fault` and `test-top-keys-fault-drain` fail on their DMA
   beat-buffer probes only. Every listed upset raises the alarm with its cause
   within the bound, and the other stores read zero, but the probes read whole
