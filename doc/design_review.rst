@@ -94,8 +94,9 @@ not built.
      - A CRT job with a slot key and message N + 1 copies the secret fields
        before the validator rejects the message.
      - Only public slot fields are copied before validation.
-     - ``test-validator`` (KEY_SEC without copy after a public failure),
-       ``test-keystore`` (fixed values in place of the secret fields)
+     - ``test-validator`` (KEY_SEC without copy after a public failure, and
+       the whole inline e), ``test-keystore`` (fixed values in place of the
+       secret fields)
    * - DR-9
      - Medium
      - A fault in job J+1 zeroizes the operand memory while job J's passed
@@ -105,7 +106,11 @@ not built.
        zeros from its first beat, and zeroization never waits for the bus.
      - ``test-topfault`` and ``test-top-keys-fault-drain`` (an upset while the
        result drains; the latter is a listed known failure on its DMA
-       beat-buffer probes)
+       beat-buffer probes), ``test-topfault-gate`` (a sequencer gate pair
+       that is no code raises the GATE alarm; a listed known failure on its
+       destination), ``test-topfault`` (the top checker holds the
+       zeroization until the arithmetic and ECC complexes are clear),
+       ``test-faultmon`` (the clear of each zeroization)
    * - DR-10
      - Medium
      - A public 17-step ladder with one product per multiplier moves operands
@@ -141,7 +146,8 @@ not built.
      - A slot's pair write-back finishes before the next copy of that slot,
        and is dropped when the slot's generation has changed.
      - ``test-keystore`` (pair commit and drop, the generation drop and a
-       write-back cut by a zeroize)
+       write-back cut by a zeroize), ``test-top-keys-crt-blinding`` (the
+       stored pair squared once by each passed job and kept by a failed one)
    * - DR-14
      - Medium
      - A tenant keeps a slot locked from decode to write-back with a stream of

@@ -126,21 +126,21 @@ formula, and are the same for every input of their class, valid or rejected.
 
 | Class | Modulus | RSA_PUBLIC (`make rsa-public-cycles`) | RSA_PRIVATE_CRT (`make rsa-crt-cycles`) |
 |---|---|---|---|
-| 1 | 512 | 2,169 | 15,466 |
-| 2 | 1,024 | 4,621 | 43,048 |
-| 3 | 1,536 | 9,229 | 85,896 |
-| 4 | 2,048 | 15,629 | 176,748 |
-| 5 | 2,560 | 23,821 | 319,632 |
-| 6 | 3,072 | 33,805 | 526,836 |
-| 7 | 3,584 | 45,581 | 810,648 |
-| 8 | 4,096 | 59,149 | 1,183,356 |
+| 1 | 512 | 2,169 | 15,467 |
+| 2 | 1,024 | 4,621 | 43,049 |
+| 3 | 1,536 | 9,229 | 85,897 |
+| 4 | 2,048 | 15,629 | 176,749 |
+| 5 | 2,560 | 23,821 | 319,633 |
+| 6 | 3,072 | 33,805 | 526,837 |
+| 7 | 3,584 | 45,581 | 810,649 |
+| 8 | 4,096 | 59,149 | 1,183,357 |
 
-The RSA-2048 CRT private operation, with blinding and checks, takes 176,748
+The RSA-2048 CRT private operation, with blinding and checks, takes 176,749
 cycles against the requirement of at most 180,000.
 
 DH_MODEXP (`make dh-cycles`): 37,564, 160,172, 492,768, 1,125,396,
-2,156,360, 3,683,964 and 5,806,512 cycles for classes 1 to 7. The class-8
-job stops on a checker assertion (see the known issues).
+2,156,360, 3,683,964, 5,806,512 and 8,622,308 cycles for classes 1 to 8,
+each equal to the model.
 
 Montgomery multiplier (`make mm-figures`), against the plan's lines:
 
@@ -166,11 +166,16 @@ Synthesis of the multiplier alone at 400 MHz, ASAP7 slow corner (`make
 synth-mm`): 361,395 cells, 53,407 um^2, and a worst setup slack of -76.8 ps
 (a carry into the 128-bit product add of lane 1).
 
-Synthesis of the whole instance at the same corner (`make synth`): 905,029
-cells, of which 162,767 are registers, 159,824 um^2, and a worst setup slack
-of -639.3 ps, on the final subtraction of MM0 (`u_fin.sub_index_reg` into
-`d_b_reg`). The synthesizer reports the clock as out of reach for this build,
-so it does not optimize the other paths to the clock either.
+Synthesis of the whole instance at the same corner, the ECC complex
+included (`make synth`): 1,205,359 cells, of which 198,567 are registers,
+203,591 um^2, and a worst setup slack of -476.6 ps, on the quotient datapath
+of MM0 (into `u_quot.sw_reg`). The synthesizer reports the clock as out of
+reach for this build, so it does not optimize the other paths to the clock
+either. The same target checks the netlist for both copies of every kept
+register pair: the fault monitor's registers and their complements, the
+release gate pairs, the swap rails and the two multipliers' write-back
+registers, which carry the duplicated blinding products. All 12 pairs are
+kept.
 
 ECC spans with one job in flight (`make ecc-cycles`, equal to the model's
 prediction for every input) and the sequencer's own figures (`make
@@ -259,7 +264,7 @@ Each line names a feature not yet built, a missed figure or a failing test
   before its conversions is not caught by a check.
 - No make target synthesizes the ECC complex alone yet. A synthesis run by
   hand missed 400 MHz on the path from the microcode ROM to its parity
-  check, and the ECC complex has not been through `make synth`.
+  check. `make synth` now includes it but reports only the worst path.
 - The P-256 ladder step takes 387 cycles against the plan's 215 (`make
   ecc-step`; the first schedule measured 426, a reschedule gave 387, and two
   smaller reorders were worse and reverted). Each multiplier runs seven
@@ -279,16 +284,14 @@ Each line names a feature not yet built, a missed figure or a failing test
 - A random Z that is 0 modulo p makes a valid ECC job fail, with
   CHECK_FAILED, or with BAD_NONCE for ECDSA_SIGN (its x, and so r, comes out
   0). The unit bench accepts either code for its Z = p cases.
-- The ECC complex's `zeroize_busy` is left out of the fault monitor's busy
-  set and counts for STATUS.ZEROIZED only. Its file clears every register in
-  the first cycle of a zeroize.
 - The top-level scan covers the ECC scalar, the entropy words and every
   candidate blinded scalar, but not values derived from Z or the ladder's
   intermediate values.
 - 400 MHz is missed. The multiplier alone misses by 76.8 ps (`make
   synth-mm`, best of this round's baseline and two attempts, one in the
   synthesis settings and one in the RTL, both worse and reverted), and the
-  whole instance by 639.3 ps (`make synth`, run once).
+  whole instance, the ECC complex included, by 476.6 ps (`make synth`, run
+  once on this build).
 - The m=4 dependent product takes 34 cycles (plan about 30). The 24-cycle
   pair period holds for back-to-back MUL_OUT commands on stored operands;
   a load of new operands still needs an idle multiplier, and a product after
@@ -300,17 +303,16 @@ Each line names a feature not yet built, a missed figure or a failing test
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS
   or INTEGRITY of the destination is known, so a slot pair can advance where
   an inline pair would stay.
-- A release-gate protocol error of the sequencer's gate pair ends the job
-  with FAULT but is not reported to the fault monitor, so it raises no
-  alarm. The DMA's own gate and kind pair errors do.
 - The DMA's keep, flush and integrity controls are single-rail. An upset of
   them can only close the gate, but an upset of keep can write zeros over a
   pair area. The DMA's burst counters and the job controller's fill and
   drain counters are not duplicated.
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a
   write beat already presented on the bus within it.
-- The synthesis script sets no keep attribute on complemented registers, so
-  a register and its complement may be merged in a netlist.
+- Synthesis keeps both copies of every listed register pair (`make synth`),
+  but reports that some kept copies, the fault monitor's complemented cause
+  and the multipliers' swap rails, still share gates before their inputs, so
+  one upset there can reach both copies.
 - The operand-memory port of the arithmetic unit is not proved to serve one
   client a cycle. The sequencers' programs overlap some memory commands with
   the product phase of a multiplier by its fixed latency instead of a wait,
@@ -324,13 +326,14 @@ Each line names a feature not yet built, a missed figure or a failing test
 - The DH ladder products on MM0 are checked only through the pair check on
   MM1 and the exponent compare, and DH unblinding runs on the two contexts
   of MM0, not across the multipliers.
-- The validator checks the RSA_PRIVATE_CRT public exponent on its first
-  word only.
-- `test-top-keys-crt-blinding` fails. It observes the blinding-pair refresh
-  of a slot through a pair with an error f (f = -1 mod p, f = 1 mod q) that a
-  message p k hides, and expects those jobs to pass. The sequencer now checks
-  the input pair (A B^e = 1 mod N), as the specification says, so those jobs
-  end with CHECK_FAILED. The test needs another way to observe the refresh.
+- `test-topfault-gate` fails. A sequencer gate pair that is no code at the
+  sequencer's done now raises the alarm with the GATE cause, and the job
+  posts FAULT, but its destination keeps its old contents. The alarm rises
+  two cycles after the job ends, the drain's first pass leaves memory as it
+  was, and the drain (`rpk_job_drain`) rewrites a failed destination only
+  when the job's own gate was open. The specification asks every job that
+  holds a bank to write zeros over its destination after the zeroization, so
+  the rewrite should not depend on the gate.
 - `test-top-keys-fault` and `test-top-keys-fault-drain` fail on their DMA
   beat-buffer probes only. Every listed upset raises the alarm with its cause
   within the bound, and the other stores read zero, but the probes read whole
@@ -346,10 +349,6 @@ Each line names a feature not yet built, a missed figure or a failing test
 - The sequencer testbench injects the directed upsets of the private
   operations (blinding product, pair, swap rail, exponent bit, loop counter);
   at the top level only the fault points above are injected, on RSA_PUBLIC.
-- DH_MODEXP at class 8 stops on the sequencer checker's fixed-span assertion
-  in `make test-top-dh-classes-large` and `make dh-cycles`, outside `make ci`.
-  Built without the checkers, the job completes with the exact span and the
-  right result. The cause is not found yet.
 - Two bound checkers read state they do not reset, so some random start
   states fail a run. Under `+verilator+seed+4` the sequencer checker's
   `a_fixed_span` fails on the first private job, whose span it compares with
