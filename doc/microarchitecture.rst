@@ -161,16 +161,19 @@ cmd_n[4:1]      Store s takes context B's result when bit s is set, else A's
 An ``MM_MUL`` or ``MM_LADDER`` that moves its result reports done after the
 last quad is written, ``RPK_T_MM_MOVE(m) = MUL(m) + 2c(m) + 1`` cycles after
 the issue. ``MM_MUL_OUT`` keeps its own latency, which is longer. The other
-multiplier must be idle and receive no command in the cycles of the stream,
-and a multiplier has at most one move outstanding. Breaking either rule
-raises ``fault_cmd``.
+multiplier takes the quads under the quad rule of the issue rule below. It
+may run a product, whose successor then reads the moved values from the
+operand copies, but it receives no command in the cycles of the stream and no
+product issue in the four cycles before a quad. A multiplier has at most one
+move outstanding. Breaking either rule raises ``fault_cmd``.
 
 Each multiplier has its own field register result port, and the two are
 packed into ``fr_res_valid``, ``fr_res_ctx``, ``fr_res_quad`` (four bits
 each) and ``fr_res_data`` (256 bits each, zero outside a moved quad), with
 multiplier 0 in the low part. The load port (``fr_load_valid``, ``fr_load_mm``, ``fr_load_sel``,
 ``fr_load_quad``, ``fr_load_data``) writes one quad a cycle into the named
-stores of an idle multiplier, and the quad is usable from the next cycle. A
+stores of a multiplier under the same quad rule, and the quad is usable from
+the next cycle. A
 load and a move into the same multiplier in one cycle raise ``fault_cmd``.
 
 Client ports of rpk_arith
@@ -201,15 +204,17 @@ that no two drive it in one cycle.
 Multiplier issue rule
 ~~~~~~~~~~~~~~~~~~~~~
 
-A multiplier accepts its next command in the cycle of the previous command's
-done, a product after a LADDER one cycle later, and a product after a
-MUL_OUT also earlier. Every command keeps its latency, whatever came before it. Dones come in issue
-order and never in adjacent cycles.
+A multiplier runs products (MUL, LADDER, MUL_OUT) and loads (LOAD, LOADW and
+quads at ``xin``), and counts the two apart. A product accepts its successor
+in the cycle of its done, a product after a LADDER one cycle later, and a
+product after a MUL_OUT also earlier. A LOAD or LOADW accepts its successor
+in the cycle of its done. Every command keeps its latency, whatever came
+before it, and dones never fall in adjacent cycles.
 
 =================== ============ ===============================================
 Previous command    Next command Earliest issue
 =================== ============ ===============================================
-any, issued at I    any          I + T, the cycle of the previous done
+product(m) at I     any          I + T, the cycle of the previous done
 LADDER(m) at I      MUL, LADDER  I + T + 1
                     or MUL_OUT
 MUL_OUT(m) at I     MUL,         the later of I + m P(m) (``RPK_MM_ROWS``) and
@@ -217,9 +222,12 @@ MUL_OUT(m) at I     MUL,         the later of I + m P(m) (``RPK_MM_ROWS``) and
                     MUL_OUT(m')  last row, 5 + (m'-1) P(m') cycles after its
                                  issue (``RPK_MM_LAST_ROW``), starts after
                                  I + MUL_OUT(m)
+MUL or LADDER(m)    LOAD(m') of  I + 4, when the load's done, I' + m' + 4,
+at I                X and Y      comes at I + T - 2 or earlier
+LOAD or LOADW at I  any          I + T, the cycle of the load's done
 =================== ============ ===============================================
 
-For products of one length the second bound is implied by the first, so
+For products of one length the MUL_OUT bound is implied by the rows, so
 MUL_OUT products of length m can start every m P(m) cycles (24 at m = 4, 128
 at m = 16). A product issued in the cycle of a MUL done reads the
 written-back X and Y stores, and its first words are forwarded from a
@@ -227,13 +235,66 @@ register that takes word 0 of A in the cycle before, when A is final. After a
 LADDER the swap needs the final borrow of B, which is registered only in the
 done cycle, so the next product reads the stores a cycle later. A product
 that overlaps a MUL_OUT reads the stores as that MUL_OUT left them, because
-MUL_OUT writes nothing back. LOAD and LOADW follow the first line only. A
-crossbar load (``xin_valid``) needs an idle unit, with ``busy`` low and no
-command in the same cycle.
+MUL_OUT writes nothing back. A LOAD inside a product must not name N, and no
+MUL_OUT may be in flight, since MUL_OUT writes its words through the same
+memory port. LOADW and loads of N wait for the product's done.
+
+A quad at ``xin`` (a move from the other multiplier or a field register
+load) is taken in any cycle but these:
+
+- a cycle with a command on the port;
+- from the cycle after a LOAD or LOADW issue to its done;
+- the issue cycle of a product and the four cycles after it;
+- a quad into N from the cycle after a product's issue to its done.
 
 A command that breaks the rule, like an illegal one, is dropped, the
 commands in flight finish unchanged, and ``fault_cmd`` pulses in the next
-cycle. The dropped command never returns a done.
+cycle. The dropped command never returns a done. A quad that breaks it is
+dropped and flagged the same way.
+
+Operand copies
+~~~~~~~~~~~~~~
+
+Each context has a second copy of its X and Y stores, so that the operands
+of a context's next product are loaded while the current one runs. A LOAD or
+quad load into X or Y goes to the copy when it comes while a product runs
+(from the cycle after its issue to its done), or when the copy already holds
+a pending value, and it marks the copy pending. Loads outside both cases
+write the store itself.
+
+The next product takes its first words (the quotient start, in its issue
+cycle and the one after) from the pending copies, and the copies move into
+the stores four cycles after its issue, in the cycle before its first row.
+By then an overlapped MUL_OUT has issued its last row. The marks clear with
+the move. A pending copy wins over the write-back of the product that ran
+while it was loaded, so the stores change in issue order: a store loaded
+after a MUL takes the loaded value, and the stores that were not loaded take
+A or B.
+
+A LOAD clears the copy before its words, as it clears a store. A quad load
+writes its quad only, so the loads into a copy must cover every quad the next
+product reads.
+
+At m = 4 the rule gives these figures. A dependent product is issued at the
+previous done, every 34 cycles. An independent pair on new operands is
+issued every 24 cycles, with the quads of XA, YA, XB and YB loaded from the
+fifth cycle after each issue. A result moves into the other multiplier's
+copies as it streams, in cycles T + 1 to T + 2c(m) of its product, while that
+multiplier runs its own product.
+
+Final subtraction
+~~~~~~~~~~~~~~~~~
+
+The last row leaves the accumulator one chunk of four columns a cycle, the
+contexts alternating, so each context has two cycles a chunk. In the first
+cycle every 64-bit word adds its column carries twice, with a carry-in of 0
+and of 1, and the carry into each word is picked from the words below it and
+the registered carry of the chunk below. The quad of N that the chunk needs
+is picked in the same cycle and registered. In the second cycle the words
+subtract that quad in the same way, with the registered borrow of the chunk
+below. No carry runs further than 64 bits inside a cycle. The borrow of the
+last chunk, with the word above the top, selects z or z - N through masks,
+so both are always computed and the latency does not change.
 
 Operand memory
 --------------
@@ -794,7 +855,7 @@ cmd_*           .     out    Command port master, as for the sequencers
 unit_done,      .     in     Command port responses
 rsp_*
 fr_res_*        .     in     Result streams of both multipliers
-fr_load_*       .     out    Load port into an idle multiplier
+fr_load_*       .     out    Load port into a multiplier
 ecc_mem_*       .     out    Operand memory client port
 mem_rdata       64    in     Corrected read data of the arithmetic port
 fault_state     1     out    A state register differs from its complement

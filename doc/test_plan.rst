@@ -36,7 +36,11 @@ test-mm            Every product against OpenSSL at m in {4, 5, 6, 8, 9, 12,
                    16, 24, 32, 48, 64}, the chosen operands, both outcomes of
                    the final subtraction per m, 2,047-bit modulus, ladder
                    chains with both swap directions, swap-rail mismatch,
-                   reset in mid-product, exact latency of every command
+                   reset in mid-product, exact latency of every command;
+                   at m in {4, 6, 9, 16, 32, 64}, back-to-back commands with
+                   random stalls, and LOADs and quad loads of the next
+                   product's operands inside MUL, LADDER and MUL_OUT, with
+                   the issue rule's refusals
 test-modarith      Every lane operation at m in {4, 6, 9, 16, 32, 64}, word
                    boundary carries and borrows, W for n0 = 1 and 2^64-1,
                    R mod N at the class limits and curve constants, exact

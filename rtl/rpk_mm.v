@@ -62,6 +62,8 @@ module rpk_mm (
   wire                    clear_valid;
   wire                    load_valid;
   wire [             5:0] load_index;
+  wire                    product_live;
+  wire                    copy_valid;
   wire                    loadw_valid;
   wire                    writeback;
   wire                    writeback_next;
@@ -88,11 +90,14 @@ module rpk_mm (
       .cmd_swap_f      (cmd_swap_f),
       .cmd_yone        (cmd_yone),
       .xin_valid       (xin_valid),
+      .xin_n           (xin_sel[`RPK_SEL_N]),
       .busy            (busy),
       .done            (done),
       .fault_cmd       (fault_cmd),
       .xin_accept      (xin_accept),
       .sel_reg         (sel_reg),
+      .product_live    (product_live),
+      .copy_valid      (copy_valid),
       .start_valid     (start_valid),
       .start_ctx       (start_ctx),
       .start_one       (start_one),
@@ -152,23 +157,62 @@ module rpk_mm (
   };
 
   wire [`RPK_SEL_W*STORE_W-1:0] store_words;
+  wire [`RPK_SEL_W*STORE_W-1:0] next_words;
+  reg  [        `RPK_SEL_W-1:0] pending_reg;
+
+  // N has one copy. X and Y of each context have a second copy that takes
+  // the loads made while a product runs, or after one while its copy is
+  // pending. The pending copy moves into the store in the cycle before the
+  // next product's first row, when the last row of an overlapped MUL_OUT
+  // has read the store
+  wire [        `RPK_SEL_W-1:0] to_next = {{(`RPK_SEL_W - 1) {product_live}}, 1'b0} | pending_reg;
+  wire [        `RPK_SEL_W-1:0] load_clear = {`RPK_SEL_W{clear_valid}} & sel_reg;
+  wire [        `RPK_SEL_W-1:0] load_word = {`RPK_SEL_W{load_valid}} & sel_reg;
+  wire [        `RPK_SEL_W-1:0] load_quad = {`RPK_SEL_W{xin_accept}} & xin_sel;
+  wire [        `RPK_SEL_W-1:0] copy = {`RPK_SEL_W{copy_valid}} & pending_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || zeroize) pending_reg <= {`RPK_SEL_W{1'b0}};
+    else pending_reg <= (pending_reg & ~copy) | ((load_clear | load_word | load_quad) & to_next);
+  end
 
   genvar s;
   generate
     for (s = 0; s < `RPK_SEL_W; s = s + 1) begin : g_store
+      wire [STORE_W-1:0] all_data = copy[s] ? next_words[s*STORE_W+:STORE_W] :
+                                              writeback_data[s*STORE_W+:STORE_W];
+
       rpk_mm_store u_store (
           .clk      (clk),
-          .clear    (zeroize || (clear_valid && sel_reg[s])),
-          .word_we  (load_valid && sel_reg[s]),
+          .clear    (zeroize || (load_clear[s] && !to_next[s])),
+          .word_we  (load_word[s] && !to_next[s]),
           .word_addr(load_index),
           .word_data(mem_rdata),
-          .quad_we  (xin_accept && xin_sel[s]),
+          .quad_we  (load_quad[s] && !to_next[s]),
           .quad_addr(xin_quad),
           .quad_data(xin_data),
-          .all_we   (writeback && s != `RPK_SEL_N),
-          .all_data (writeback_data[s*STORE_W+:STORE_W]),
+          .all_we   ((writeback || copy[s]) && s != `RPK_SEL_N),
+          .all_data (all_data),
           .words    (store_words[s*STORE_W+:STORE_W])
       );
+
+      if (s == `RPK_SEL_N) begin : g_single
+        assign next_words[s*STORE_W+:STORE_W] = {STORE_W{1'b0}};
+      end else begin : g_next
+        rpk_mm_store u_next (
+            .clk      (clk),
+            .clear    (zeroize || (load_clear[s] && to_next[s])),
+            .word_we  (load_word[s] && to_next[s]),
+            .word_addr(load_index),
+            .word_data(mem_rdata),
+            .quad_we  (load_quad[s] && to_next[s]),
+            .quad_addr(xin_quad),
+            .quad_data(xin_data),
+            .all_we   (1'b0),
+            .all_data ({STORE_W{1'b0}}),
+            .words    (next_words[s*STORE_W+:STORE_W])
+        );
+      end
     end
   endgenerate
 
@@ -348,10 +392,19 @@ module rpk_mm (
     else if (writeback_next && !ladder) forward_word_reg <= result_a[63:0];
   end
 
-  wire [63:0] start_x0_a = forward_reg ? forward_word_reg : xa_words[63:0];
-  wire [63:0] start_y0_a = forward_reg ? forward_word_reg : ya_words[63:0];
-  wire [63:0] start_y0 = start_ctx ? yb_words[63:0] : start_y0_a;
-  wire [63:0] start_x0 = start_ctx ? xb_words[63:0] : start_x0_a;
+  // the start reads the pending copy, which reaches the store only later
+  wire [63:0] next_xa0 = next_words[`RPK_SEL_XA*STORE_W+:64];
+  wire [63:0] next_ya0 = next_words[`RPK_SEL_YA*STORE_W+:64];
+  wire [63:0] next_xb0 = next_words[`RPK_SEL_XB*STORE_W+:64];
+  wire [63:0] next_yb0 = next_words[`RPK_SEL_YB*STORE_W+:64];
+  wire [63:0] start_x0_a = pending_reg[`RPK_SEL_XA] ? next_xa0 :
+                           (forward_reg ? forward_word_reg : xa_words[63:0]);
+  wire [63:0] start_y0_a = pending_reg[`RPK_SEL_YA] ? next_ya0 :
+                           (forward_reg ? forward_word_reg : ya_words[63:0]);
+  wire [63:0] start_x0_b = pending_reg[`RPK_SEL_XB] ? next_xb0 : xb_words[63:0];
+  wire [63:0] start_y0_b = pending_reg[`RPK_SEL_YB] ? next_yb0 : yb_words[63:0];
+  wire [63:0] start_y0 = start_ctx ? start_y0_b : start_y0_a;
+  wire [63:0] start_x0 = start_ctx ? start_x0_b : start_x0_a;
 
   rpk_mm_quot u_quot (
       .clk         (clk),

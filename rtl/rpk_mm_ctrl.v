@@ -15,12 +15,15 @@ module rpk_mm_ctrl (
     input  wire                    cmd_swap_f,
     input  wire [             1:0] cmd_yone,
     input  wire                    xin_valid,
+    input  wire                    xin_n,
     output wire                    busy,
     output wire                    done,
     output wire                    fault_cmd,
     output wire                    xin_accept,
-    // load targets
+    // load targets, and the operand copies of the next product
     output reg  [  `RPK_SEL_W-1:0] sel_reg,
+    output wire                    product_live,
+    output wire                    copy_valid,
     // first quotient, context A in the issue cycle and B in the next
     output wire                    start_valid,
     output wire                    start_ctx,
@@ -96,41 +99,67 @@ module rpk_mm_ctrl (
   // the last cycle in which a product reads its result, counted from its issue
   wire [CYC_W-1:0] in_final = in_out ? in_t_out : in_t_mul + {5'd0, in_groups, 1'b0} - 12'd1;
 
-  // issue rule
-  reg [CYC_W-1:0] idle_count_reg;
+  // issue rule. Products and loads are counted apart, so that a LOAD can run
+  // inside a product; the counts reach 1 in the cycle of the done
+  reg [CYC_W-1:0] product_count_reg;
+  reg [CYC_W-1:0] out_count_reg;
   reg [CYC_W-1:0] row_count_reg;
   reg [CYC_W-1:0] final_count_reg;
   reg out_last_reg;
   reg ladder_last_reg;
   reg fault_cmd_reg;
+  reg [2:0] start_count_reg;
+  reg load_on_reg;
+  wire load_finish;
+
+  wire load_free = !load_on_reg || load_finish;
+  wire product_free = product_count_reg <= 12'd1;
 
   // a product after a LADDER waits a cycle past its done for the swapped stores
-  wire may_follow = (in_product && ladder_last_reg) ? idle_count_reg == {CYC_W{1'b0}} :
-                                                      idle_count_reg <= 12'd1;
+  wire may_follow = (in_product && ladder_last_reg) ? product_count_reg == {CYC_W{1'b0}} :
+                                                      product_free;
   wire            may_overlap = out_last_reg && row_count_reg <= 12'd1 &&
                                 (in_span + ROW_START + 12'd1 >= final_count_reg);
-  wire accept = cmd_valid && in_legal && (may_follow || (in_product && may_overlap));
-  wire accept_product = accept && in_product;
-  wire accept_load = accept && !in_product;
+
+  // a LOAD inside a product fills the operand copies of X and Y only, after
+  // the copies of the product's own operands, reads the memory port outside
+  // any MUL_OUT, and has its done two cycles or more ahead of the product's
+  wire copy_ahead = start_count_reg != 3'd0 && start_count_reg < ROW_START[2:0];
+  wire may_load_inside = cmd_op == `RPK_MM_LOAD && !cmd_sel[`RPK_SEL_N] && !copy_ahead &&
+                         out_count_reg == {CYC_W{1'b0}} &&
+                         in_end + 12'd3 <= product_count_reg;
+  wire accept_product = cmd_valid && in_legal && in_product && load_free &&
+                        (may_follow || may_overlap);
+  wire accept_load = cmd_valid && in_legal && !in_product && load_free &&
+                     (product_free || may_load_inside);
+  wire accept = accept_product || accept_load;
+
+  // a quad load waits for the copies of a starting product, and N takes
+  // no quad while a product runs
+  wire copy_window = accept_product || (start_count_reg != 3'd0 && start_count_reg <= ROW_START[2:0]);
+  wire xin_ok = !cmd_valid && !load_on_reg && !copy_window && !(product_live && xin_n);
 
   always @(posedge clk) begin
     if (!rst_n || zeroize) begin
-      idle_count_reg  <= {CYC_W{1'b0}};
-      row_count_reg   <= {CYC_W{1'b0}};
-      final_count_reg <= {CYC_W{1'b0}};
-      out_last_reg    <= 1'b0;
-      ladder_last_reg <= 1'b0;
-      fault_cmd_reg   <= 1'b0;
+      product_count_reg <= {CYC_W{1'b0}};
+      out_count_reg     <= {CYC_W{1'b0}};
+      row_count_reg     <= {CYC_W{1'b0}};
+      final_count_reg   <= {CYC_W{1'b0}};
+      out_last_reg      <= 1'b0;
+      ladder_last_reg   <= 1'b0;
+      fault_cmd_reg     <= 1'b0;
     end else begin
-      fault_cmd_reg <= (cmd_valid && !accept) || (xin_valid && (busy || cmd_valid));
-      if (accept) begin
-        idle_count_reg  <= in_end;
-        row_count_reg   <= in_product ? in_rows : {CYC_W{1'b0}};
-        final_count_reg <= in_product ? in_final : {CYC_W{1'b0}};
-        out_last_reg    <= in_out;
-        ladder_last_reg <= cmd_op == `RPK_MM_LADDER;
+      fault_cmd_reg <= (cmd_valid && !accept) || (xin_valid && !xin_ok);
+      if (accept_product) begin
+        product_count_reg <= in_end;
+        out_count_reg     <= in_out ? in_end : out_count_reg - {11'd0, out_count_reg != 12'd0};
+        row_count_reg     <= in_rows;
+        final_count_reg   <= in_final;
+        out_last_reg      <= in_out;
+        ladder_last_reg   <= cmd_op == `RPK_MM_LADDER;
       end else begin
-        if (idle_count_reg != {CYC_W{1'b0}}) idle_count_reg <= idle_count_reg - 12'd1;
+        if (product_count_reg != {CYC_W{1'b0}}) product_count_reg <= product_count_reg - 12'd1;
+        if (out_count_reg != {CYC_W{1'b0}}) out_count_reg <= out_count_reg - 12'd1;
         if (row_count_reg != {CYC_W{1'b0}}) row_count_reg <= row_count_reg - 12'd1;
         if (final_count_reg != {CYC_W{1'b0}}) final_count_reg <= final_count_reg - 12'd1;
       end
@@ -138,14 +167,13 @@ module rpk_mm_ctrl (
   end
 
   // loads, one at a time
-  reg                    load_on_reg;
-  reg                    load_word_reg;
-  reg  [            6:0] load_cycle_reg;
-  reg  [            6:0] load_end_reg;
-  reg  [   `RPK_M_W-1:0] load_m_reg;
-  reg  [`RPK_OPM_AW-1:0] a_reg;
+  reg                   load_word_reg;
+  reg [            6:0] load_cycle_reg;
+  reg [            6:0] load_end_reg;
+  reg [   `RPK_M_W-1:0] load_m_reg;
+  reg [`RPK_OPM_AW-1:0] a_reg;
 
-  wire                   load_finish = load_on_reg && (load_cycle_reg == load_end_reg);
+  assign load_finish = load_on_reg && (load_cycle_reg == load_end_reg);
 
   always @(posedge clk) begin
     if (!rst_n || zeroize) begin
@@ -198,7 +226,6 @@ module rpk_mm_ctrl (
   reg     [       CYC_W-1:0] next_t_mul_reg;
   reg     [       CYC_W-1:0] next_end_reg;
   reg     [            63:0] next_word_mask_reg;
-  reg     [             2:0] start_count_reg;
   reg                        start_b_reg;
 
   integer                    j;
@@ -448,9 +475,11 @@ module rpk_mm_ctrl (
   assign stream_ctx   = stream_beat_reg[0];
   assign stream_quad  = stream_beat_reg[4:1];
 
-  assign busy         = idle_count_reg != {CYC_W{1'b0}};
+  assign product_live = product_count_reg != {CYC_W{1'b0}};
+  assign copy_valid   = row_begin;
+  assign busy         = product_live || load_on_reg;
   assign done         = finish || load_finish;
   assign fault_cmd    = fault_cmd_reg;
-  assign xin_accept   = xin_valid && !busy && !cmd_valid;
+  assign xin_accept   = xin_valid && xin_ok;
 
 endmodule

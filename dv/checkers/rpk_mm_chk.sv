@@ -6,6 +6,7 @@ module rpk_mm_chk (
     input logic                    cmd_valid,
     input logic [`RPK_CMDOP_W-1:0] cmd_op,
     input logic [    `RPK_M_W-1:0] cmd_m,
+    input logic [  `RPK_SEL_W-1:0] cmd_sel,
     input logic                    cmd_swap_t,
     input logic                    cmd_swap_f,
     input logic                    done,
@@ -14,6 +15,7 @@ module rpk_mm_chk (
     input logic                    mem_we,
     input logic                    res_valid,
     input logic                    xin_valid,
+    input logic [  `RPK_SEL_W-1:0] xin_sel,
     input logic                    fault_swap,
     input logic                    fault_cmd,
     input logic                    zeroize,
@@ -44,9 +46,15 @@ module rpk_mm_chk (
     return op == `RPK_MM_MUL || op == `RPK_MM_LADDER || op == `RPK_MM_MUL_OUT;
   endfunction
 
-  // issue rule
+  // issue rule, with products and loads counted apart
   int unsigned now;
-  int unsigned last_due;
+  int unsigned product_due;
+  int unsigned product_start;
+  logic        product_seen;
+  int unsigned load_due;
+  int unsigned load_start;
+  logic        load_seen;
+  int unsigned out_due;
   int unsigned out_rows_end;
   int unsigned out_final;
   logic        out_last;
@@ -57,21 +65,37 @@ module rpk_mm_chk (
   int unsigned slot_swap_due[SLOTS];
 
   int unsigned in_rows;
+  int unsigned in_latency;
   int unsigned in_first_slot_of_last_row;
+  logic        product_live;
+  logic        load_on;
+  logic        load_free;
   logic        follow_ok;
   logic        overlap_ok;
+  logic        inside_ok;
   logic        accepted;
+  logic        copy_window;
+  logic        xin_ok;
   logic        due_now;
   logic        swap_now;
   int          free_slot;
 
   always_comb begin
     in_rows = `RPK_MM_ROWS(int'(cmd_m));
+    in_latency = latency(cmd_op, int'(cmd_m));
     in_first_slot_of_last_row = now + `RPK_MM_LAST_ROW(int'(cmd_m));
-    follow_ok = (product(cmd_op) && ladder_last) ? now > last_due : now >= last_due;
+    product_live = product_seen && now > product_start && now <= product_due;
+    load_on = load_seen && now > load_start && now <= load_due;
+    load_free = !load_on || now == load_due;
+    follow_ok = !product_seen || ((product(cmd_op) && ladder_last) ? now > product_due : now >= product_due);
     overlap_ok = out_last && now >= out_rows_end && in_first_slot_of_last_row > out_final;
-    accepted = cmd_valid && !illegal(cmd_op, cmd_m) &&
-               (follow_ok || (product(cmd_op) && overlap_ok));
+    inside_ok = cmd_op == `RPK_MM_LOAD && !cmd_sel[`RPK_SEL_N] && now >= product_start + 4 &&
+                (!product_seen || now > out_due) && now + in_latency + 2 <= product_due;
+    accepted = cmd_valid && !illegal(cmd_op, cmd_m) && load_free &&
+               (product(cmd_op) ? (follow_ok || overlap_ok) : (follow_ok || inside_ok));
+    copy_window = (accepted && product(cmd_op)) ||
+                  (product_seen && now > product_start && now <= product_start + 4);
+    xin_ok = !cmd_valid && !load_on && !copy_window && !(product_live && xin_sel[`RPK_SEL_N]);
     due_now = 1'b0;
     swap_now = 1'b0;
     free_slot = -1;
@@ -84,14 +108,20 @@ module rpk_mm_chk (
 
   always_ff @(posedge clk) begin
     if (!rst_n || zeroize) begin
-      now          <= 0;
-      last_due     <= 0;
-      out_rows_end <= 0;
-      out_final    <= 0;
-      out_last     <= 1'b0;
-      ladder_last  <= 1'b0;
-      slot_on      <= '0;
-      slot_swap    <= '0;
+      now           <= 0;
+      product_due   <= 0;
+      product_start <= 0;
+      product_seen  <= 1'b0;
+      load_due      <= 0;
+      load_start    <= 0;
+      load_seen     <= 1'b0;
+      out_due       <= 0;
+      out_rows_end  <= 0;
+      out_final     <= 0;
+      out_last      <= 1'b0;
+      ladder_last   <= 1'b0;
+      slot_on       <= '0;
+      slot_swap     <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         slot_due[s]      <= 0;
         slot_swap_due[s] <= 0;
@@ -101,16 +131,24 @@ module rpk_mm_chk (
       for (int s = 0; s < SLOTS; s++) if (slot_on[s] && slot_due[s] <= now) slot_on[s] <= 1'b0;
       if (accepted && free_slot >= 0) begin
         slot_on[free_slot]       <= 1'b1;
-        slot_due[free_slot]      <= now + latency(cmd_op, int'(cmd_m));
+        slot_due[free_slot]      <= now + in_latency;
         slot_swap[free_slot]     <= cmd_op == `RPK_MM_LADDER && cmd_swap_t == cmd_swap_f;
         slot_swap_due[free_slot] <= now + `RPK_T_MM_MUL(int'(cmd_m));
       end
-      if (accepted) begin
-        last_due     <= now + latency(cmd_op, int'(cmd_m));
-        out_last     <= cmd_op == `RPK_MM_MUL_OUT;
-        ladder_last  <= cmd_op == `RPK_MM_LADDER;
-        out_rows_end <= now + in_rows;
-        out_final    <= now + `RPK_T_MM_OUT(int'(cmd_m));
+      if (accepted && product(cmd_op)) begin
+        product_seen  <= 1'b1;
+        product_start <= now;
+        product_due   <= now + in_latency;
+        ladder_last   <= cmd_op == `RPK_MM_LADDER;
+        out_last      <= cmd_op == `RPK_MM_MUL_OUT;
+        out_rows_end  <= now + in_rows;
+        out_final     <= now + `RPK_T_MM_OUT(int'(cmd_m));
+        if (cmd_op == `RPK_MM_MUL_OUT) out_due <= now + in_latency;
+      end
+      if (accepted && !product(cmd_op)) begin
+        load_seen  <= 1'b1;
+        load_start <= now;
+        load_due   <= now + in_latency;
       end
     end
   end
@@ -125,18 +163,18 @@ module rpk_mm_chk (
   a_done_time :
   assert property (@(posedge clk) disable iff (!rst_n || zeroize) done == due_now);
   a_busy_active :
-  assert property (@(posedge clk) disable iff (!rst_n || zeroize) busy == (last_due != 0 && now <= last_due));
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) busy == (product_live || load_on));
 
-  // a command that breaks the issue rule or is illegal, or a crossbar load to
-  // a busy unit, is dropped and flagged
+  // a command that breaks the issue rule or is illegal, or a quad load that
+  // breaks it, is dropped and flagged
   a_cmd_rule :
   assert property (@(posedge clk) disable iff (!rst_n || zeroize)
                    cmd_valid && !accepted |=> fault_cmd);
   a_cmd_fault_cause :
   assert property (@(posedge clk) disable iff (!rst_n || zeroize)
-                   fault_cmd |-> $past(cmd_valid && !accepted) || $past(xin_valid && (busy || cmd_valid)));
-  a_xin_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || zeroize) xin_valid && busy |=> fault_cmd);
+                   fault_cmd |-> $past(cmd_valid && !accepted) || $past(xin_valid && !xin_ok));
+  a_xin_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) xin_valid && !xin_ok |=> fault_cmd);
 
   // operand memory only inside a command
   a_mem_idle :
@@ -164,6 +202,7 @@ bind rpk_mm rpk_mm_chk u_mm_chk (
     .cmd_valid   (cmd_valid),
     .cmd_op      (cmd_op),
     .cmd_m       (cmd_m),
+    .cmd_sel     (cmd_sel),
     .cmd_swap_t  (cmd_swap_t),
     .cmd_swap_f  (cmd_swap_f),
     .done        (done),
@@ -172,6 +211,7 @@ bind rpk_mm rpk_mm_chk u_mm_chk (
     .mem_we      (mem_we),
     .res_valid   (res_valid),
     .xin_valid   (xin_valid),
+    .xin_sel     (xin_sel),
     .fault_swap  (fault_swap),
     .fault_cmd   (fault_cmd),
     .zeroize     (zeroize),

@@ -397,6 +397,58 @@ static void field_case(Tb& tb, const Bn& n, long m, int mm) {
   tb.check(BN_cmp(tb.get(AT_OB, m).p, mont(xx, a, n, m).p) == 0, tag + ": XB times loaded YB");
 }
 
+// a result moved into the other multiplier and field loads into it while
+// that one runs a product of its own; they are the operands of its next one
+static void busy_cross_case(Tb& tb, const Bn& n, long m, int src) {
+  std::string tag = "busy cross m=" + std::to_string(m) + " MM" + std::to_string(src) + "->MM" +
+                    std::to_string(1 - src);
+  int dst = 1 - src;
+  Bn x0 = rand_below(tb, n, m), y0 = rand_below(tb, n, m), y2 = rand_below(tb, n, m);
+  tb.put(AT_X, x0, m);
+  tb.put(AT_Y, y0, m);
+  tb.run(load(src, m, AT_X, SEL_XA | SEL_YA | SEL_XB | SEL_YB));
+  tb.run(load(dst, m, AT_Y, SEL_XA | SEL_YA | SEL_XB | SEL_YB));
+  Bn a = mont(x0, x0, n, m);
+
+  Cmd p = mm_cmd(src, MM_MUL, m);
+  p.sel = SEL_XA | SEL_XB;
+  p.n = 0;
+  long src_done = tb.issue(p);
+  Cmd o = mm_cmd(dst, MM_MUL_OUT, m);
+  o.d = AT_OA;
+  o.b = AT_OB;
+  long dst_done = tb.issue(o);
+
+  // y2 into YA and YB of the busy multiplier, after its copy window
+  for (int k = 0; k < 5; k++) tb.step();
+  std::vector<uint64_t> w2 = words_bn(y2, 4 * ceil4(m));
+  for (long q = 0; q < ceil4(m); q++) {
+    tb.top->fr_load_valid = 1;
+    tb.top->fr_load_mm = dst;
+    tb.top->fr_load_sel = SEL_YA | SEL_YB;
+    tb.top->fr_load_quad = static_cast<int>(q);
+    for (int k = 0; k < 4; k++) {
+      tb.top->fr_load_data[2 * k] = static_cast<uint32_t>(w2[4 * q + k]);
+      tb.top->fr_load_data[2 * k + 1] = static_cast<uint32_t>(w2[4 * q + k] >> 32);
+    }
+    tb.step();
+    tb.idle();
+  }
+  tb.check(src_done < dst_done, tag + ": the move streams inside the product");
+  tb.until(std::max(src_done, dst_done));
+  Bn first = mont(y0, y0, n, m);
+  tb.check(BN_cmp(tb.get(AT_OA, m).p, first.p) == 0, tag + ": running product keeps its operands, A");
+  tb.check(BN_cmp(tb.get(AT_OB, m).p, first.p) == 0, tag + ": running product keeps its operands, B");
+
+  Cmd o2 = mm_cmd(dst, MM_MUL_OUT, m);
+  o2.d = AT_OA;
+  o2.b = AT_OB;
+  tb.run(o2);
+  Bn want = mont(a, y2, n, m);
+  tb.check(BN_cmp(tb.get(AT_OA, m).p, want.p) == 0, tag + ": moved XA times loaded YA");
+  tb.check(BN_cmp(tb.get(AT_OB, m).p, want.p) == 0, tag + ": moved XB times loaded YB");
+}
+
 // commands to different units in consecutive cycles, and a chain of
 // dependent products each issued in the cycle after the previous done
 static void overlap_case(Tb& tb, const Bn& n, long m) {
@@ -636,6 +688,8 @@ int main(int argc, char** argv) {
     }
     field_case(tb, n, m, 0);
     field_case(tb, n, m, 1);
+    busy_cross_case(tb, n, m, 0);
+    busy_cross_case(tb, n, m, 1);
     overlap_case(tb, n, m);
   }
   ent_key_case(tb);

@@ -169,11 +169,16 @@ struct Bench {
   };
   std::vector<Pending> inflight;
   bool pending = false;
-  // issue rule: the last accepted command
-  long last_issue = 0;
+  // issue rule: the last accepted product, the last load and the last MUL_OUT
+  long last_issue = -1000;
   long last_done = 0;
   int last_op = LOAD;
   int last_m = 1;
+  long load_issue = -1000;
+  long load_done = 0;
+  long out_done = 0;
+  long loaded_inside = 0;
+  long quads_inside = 0;
   long overlapped = 0;
   long forwarded = 0;
   std::map<int, long> seen_t_mul;
@@ -345,9 +350,10 @@ struct Bench {
 
   static bool is_product(int op) { return op == MUL || op == LADDER || op == MUL_OUT; }
 
-  // the issue rule: any command at the previous done, a product after a
-  // LADDER a cycle later; a product after a MUL_OUT when its rows follow the
-  // previous rows and its last row comes after the previous product's done
+  // the issue rule: any command at the previous product's done and the
+  // previous load's done, a product after a LADDER a cycle later; a product
+  // after a MUL_OUT when its rows follow the previous rows and its last row
+  // comes after the previous product's done
   long earliest(int op, int m) const {
     long at = (is_product(op) && last_op == LADDER) ? last_done + 1 : last_done;
     if (is_product(op) && last_op == MUL_OUT) {
@@ -356,14 +362,36 @@ struct Bench {
       long last_row = final_read + 1 - 5 - static_cast<long>(m - 1) * period(m);
       at = std::min(at, std::max(rows, last_row));
     }
-    return at;
+    return std::max(at, load_done);
+  }
+
+  // a LOAD of X or Y inside a product: after the previous load, from the
+  // fourth cycle after the product's issue, outside any MUL_OUT, with its
+  // done two cycles or more ahead of the product's; -1 when the product
+  // leaves no room
+  long earliest_inside(int m) const {
+    long at = std::max({load_done, last_issue + 4, out_done + 1, cycle});
+    return (at + latency(LOAD, m) + 2 <= last_done) ? at : -1;
+  }
+
+  // a quad load: not during a LOAD, not in a product's issue cycle or the
+  // four after it, and not into N while a product runs
+  bool quad_allowed(long at, int sel) const {
+    bool load_on = at > load_issue && at <= load_done;
+    bool copy = at >= last_issue && at <= last_issue + 4;
+    bool live = at > last_issue && at <= last_done;
+    return !load_on && !copy && !(live && (sel & SEL_N));
   }
 
   void forget_commands() {
     inflight.clear();
     pending = false;
+    last_issue = -1000;
     last_done = 0;
     last_op = LOAD;
+    load_issue = -1000;
+    load_done = 0;
+    out_done = 0;
   }
 
   // issue in the next cycle; returns the issue cycle
@@ -379,16 +407,25 @@ struct Bench {
     top->cmd_swap_f = swap_f;
     top->cmd_yone = yone;
     long at = cycle;
-    score.expect(at >= earliest(op, m), "command issued within the issue rule", at);
-    if (at < last_done) overlapped++;
+    bool inside = op == LOAD && earliest_inside(m) >= 0 && at >= earliest_inside(m);
+    score.expect(at >= earliest(op, m) || (inside && earliest_inside(m) >= 0 && at >= earliest_inside(m)),
+                 "command issued within the issue rule", at);
+    if (is_product(op) && at < last_done) overlapped++;
     if (at == last_done && last_op == MUL && is_product(op)) forwarded++;
     Pending p{at, at + latency(op, m), op, m, d, b, Vec(), Vec()};
     inflight.push_back(p);
     pending = true;
-    last_issue = at;
-    last_done = at + latency(op, m);
-    last_op = op;
-    last_m = m;
+    if (is_product(op)) {
+      last_issue = at;
+      last_done = at + latency(op, m);
+      last_op = op;
+      last_m = m;
+      if (op == MUL_OUT) out_done = last_done;
+    } else {
+      if (at < last_done) loaded_inside++;
+      load_issue = at;
+      load_done = at + latency(op, m);
+    }
     commands++;
     tick();
     top->cmd_valid = 0;
@@ -405,6 +442,8 @@ struct Bench {
 
   void load_xin(int sel, const Vec& v, int m) {
     for (int q = 0; q < groups(m); q++) {
+      score.expect(quad_allowed(cycle, sel), "quad load within the issue rule", cycle);
+      if (cycle <= last_done) quads_inside++;
       top->xin_valid = 1;
       top->xin_sel = sel;
       top->xin_quad = q;
@@ -673,15 +712,41 @@ void run_busy_command(Bench& b, int m) {
   b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
   b.product(MUL, m, 0, 0, 1, 1200, 1300, false);
   for (int k = 0; k < 10; k++) b.tick();
-  b.top->cmd_valid = 1;
-  b.top->cmd_op = LOAD;
-  b.top->cmd_m = m;
-  b.top->cmd_sel = SEL_XA;
-  b.fault_cmd_cycle = b.cycle + 1;
-  b.tick();
-  b.top->cmd_valid = 0;
-  b.wait_done();
+  // N, W and a LOAD whose done would reach the product's stay refused
+  const int ops[] = {LOAD, LOADW, LOAD};
+  const int sels[] = {SEL_N | SEL_XA, 0, SEL_XA};
+  for (int k = 0; k < 3; k++) {
+    if (k == 2) b.wait_until(b.last_done - latency(LOAD, m) - 1);
+    b.top->cmd_valid = 1;
+    b.top->cmd_op = ops[k];
+    b.top->cmd_m = m;
+    b.top->cmd_sel = sels[k];
+    b.fault_cmd_cycle = b.cycle + 1;
+    b.tick();
+    b.top->cmd_valid = 0;
+    b.tick();
+  }
   b.fault_cmd_cycle = -1;
+  b.wait_done();
+  // a quad load into N inside a product, and one in the cycles after an issue
+  b.product(MUL, m, 0, 0, 1, 1200, 1300, false);
+  for (int k = 0; k < 6; k++) b.tick();
+  for (int sel : {SEL_N, SEL_XA}) {
+    b.top->xin_valid = 1;
+    b.top->xin_sel = sel;
+    b.top->xin_quad = 0;
+    b.fault_cmd_cycle = b.cycle + 1;
+    b.tick();
+    b.top->xin_valid = 0;
+    b.tick();
+    b.fault_cmd_cycle = -1;
+    if (sel == SEL_N) {
+      b.wait_done();
+      b.product(MUL, m, 0, 0, 1, 1200, 1300, false);
+      b.top->xin_valid = 0;
+    }
+  }
+  b.wait_done();
   b.product(MUL, m);
   b.drain_stream();
 }
@@ -852,6 +917,55 @@ void run_rule_faults(Bench& b, int m) {
   b.drain_stream();
 }
 
+// loads of the next product's operands while a product runs: LOADs from the
+// operand memory and quad loads at random cycles inside MUL and LADDER,
+// quad loads inside MUL_OUT, then the next product at the earliest cycle or
+// after a random stall
+void run_inside(Bench& b, int m, int count) {
+  Vec nv = random_modulus(m, (rng() % 2 == 0) ? 0 : 1 + static_cast<int>(rng() % 5));
+  b.modulus(nv, m);
+  b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
+  long loads = b.loaded_inside;
+  long quads = b.quads_inside;
+  for (int k = 0; k < count; k++) {
+    int choice = static_cast<int>(rng() % 10);
+    int op = (choice < 4) ? MUL_OUT : (choice < 7) ? MUL : LADDER;
+    int yone = (rng() % 8 == 0) ? static_cast<int>(rng() % 4) : 0;
+    int s = static_cast<int>(rng() % 2);
+    long gap = (rng() % 3 == 0) ? static_cast<long>(rng() % 10) : 0;
+    b.wait_until(b.earliest(op, m) + gap);
+    int out = 1100 + 128 * (k % 3);
+    b.product(op, m, yone, s, !s, out, out + 64, false);
+    long issued = b.last_issue;
+
+    // fresh operands for some stores, each by LOAD or by quads
+    int stores = static_cast<int>(rng() % 16);
+    for (int bit = SEL_XA; bit <= SEL_YB; bit <<= 1) {
+      if (!(stores & (bit >> 1))) continue;
+      Vec v = below(nv, m);
+      bool by_load = op != MUL_OUT && rng() % 2 == 0;
+      if (by_load) {
+        long at = b.earliest_inside(m);
+        if (at < 0) continue;
+        b.wait_until(at + static_cast<long>(rng() % 3));
+        if (b.earliest_inside(m) < 0) continue;
+        int base = 1500 + 64 * (bit & 3);
+        for (int j = 0; j < m; j++) b.mem[base + j] = v[j];
+        b.issue(LOAD, m, base, 0, 0, bit, 0, 1, 0);
+        *b.store(bit) = truncate(v, m);
+      } else {
+        long at = std::max(b.cycle, std::max(b.load_done + 1, issued + 5));
+        b.wait_until(at + static_cast<long>(rng() % 4));
+        b.load_xin(bit, v, m);
+      }
+    }
+  }
+  b.wait_done();
+  b.drain_stream();
+  b.score.expect(b.loaded_inside > loads || m > 32, "some LOAD ran inside a product", b.cycle);
+  b.score.expect(b.quads_inside > quads, "some quad load came inside a product", b.cycle);
+}
+
 // figures, measured from the simulation
 struct Probe {
   std::vector<long> row_a;
@@ -914,6 +1028,31 @@ Chain chain(Bench& b, Probe& p, int op, int m, int count) {
   return c;
 }
 
+// independent MUL_OUT pairs, each on four operands that quad loads bring in
+// while the previous pair runs
+Chain chain_fresh(Bench& b, int m, int count) {
+  Chain c;
+  Vec nv = random_modulus(m);
+  b.modulus(nv, m);
+  b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
+  long quads = b.quads_inside;
+  for (int k = 0; k < count; k++) {
+    b.wait_until(b.earliest(MUL_OUT, m));
+    c.issued.push_back(b.cycle);
+    b.product(MUL_OUT, m, 0, 0, 1, 1200 + 64 * (k & 1), 1400 + 64 * (k & 1), false);
+    b.wait_until(c.issued.back() + 5);
+    for (int bit = SEL_XA; bit <= SEL_YB; bit <<= 1) b.load_xin(bit, below(nv, m), m);
+  }
+  while (b.pending) {
+    if (b.top->done) c.done.push_back(b.cycle);
+    b.tick();
+  }
+  b.drain_stream();
+  // every load after the first pair must have come inside a product
+  if (b.quads_inside - quads < 4 * (count - 1)) c.issued.clear();
+  return c;
+}
+
 struct Table {
   bool complete = true;
 
@@ -963,6 +1102,10 @@ int run_figures(Bench& b) {
   bool o4_seen = o4.done.size() == 4 && o4.issued.size() == 4;
   long pair4 = o4_seen ? o4.issued[1] - o4.issued[0] : 0;
 
+  Chain f4 = chain_fresh(b, 4, 4);
+  bool f4_seen = f4.issued.size() == 4;
+  long fresh4 = f4_seen ? f4.issued[3] - f4.issued[2] : 0;
+
   Chain c16 = chain(b, p, LADDER, 16, 3);
   bool c16_seen = c16.done.size() == 3 && c16.issued.size() == 3;
   long step16 = c16_seen ? c16.issued[1] - c16.issued[0] : 0;
@@ -997,6 +1140,7 @@ int run_figures(Bench& b) {
   t.figure("dependent product at m=4, issue to issue", c4_seen, dependent4, "about 30", 30);
   t.figure("product at m=4, issue to done", c4_seen, latency4, "-", -1);
   t.figure("pair period at m=4, MUL_OUT to MUL_OUT", o4_seen, pair4, "24", 24);
+  t.figure("pair period at m=4, new operands for every pair", f4_seen, fresh4, "<= 24", 24);
   t.figure("product at m=16, issue to done", c16_seen, product16, "-", -1);
   t.figure("ladder step at m=16, issue to issue", c16_seen, step16, "<= 144", 144);
   t.figure("turnaround at m=16, idle issue cycles", slots16_seen, turnaround16, "<= 16", 16);
@@ -1100,6 +1244,7 @@ int main(int argc, char** argv) {
     int count = m <= 16 ? 60 : m <= 32 ? 12 : 6;
     run_overlap(b, m, quick ? 6 : count);
     run_rule_faults(b, m);
+    run_inside(b, m, quick ? 6 : count / 2);
   }
   run_overlap_lengths(b, quick ? 6 : 40);
   run_sequence(b, quick ? 40 : 400);

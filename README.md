@@ -43,8 +43,9 @@ and P-521, and X25519, with the key store and the fault monitor.
 - Two Montgomery multipliers (radix-2^64 FIOS, eight 64x64 lanes of 16x16
   tiles, dedicated quotient datapath, two interleaved contexts, branch-free
   final subtraction, masked ladder swap with a dual-rail mask). A product
-  overlaps the tail of the one before it under a fixed issue rule, and
-  results move between the multipliers over a crossbar.
+  overlaps the tail of the one before it under a fixed issue rule, a second
+  copy of X and Y per context takes the next product's operands while one
+  runs, and results move between the multipliers over a crossbar.
 - Modular arithmetic unit with two word-serial lanes, entropy words into the
   operand memory, and a constant unit (Newton W, R mod N and R^2 mod N for
   every odd modulus with a non-zero top word, word multiply-accumulate).
@@ -146,10 +147,12 @@ Montgomery multiplier (`make mm-figures`), against the plan's lines:
 | Quotient loop t_i to t_(i+1) | 5 | at most 6 |
 | Dependent product at m=4 | 34 | about 30 |
 | Pair period at m=4 (back-to-back MUL_OUT) | 24 | 24 |
+| Pair period at m=4, new operands for every pair | 24 | at most 24 |
 | Ladder step at m=16 (two contexts and turnaround) | 143 | at most 144 |
 | Turnaround at m=16 | 15 | at most 16 |
 | Ladder step at m=32 | 527 | |
 | Single product at m=64 | 2,062 | |
+| Dependent product at m=64 | 2,062 | |
 
 Constant unit with a real multiplier (`make modarith-figures`): W in 64
 cycles for any modulus, R^2 mod N in 555, 1,369, 2,857, 4,921, 7,561,
@@ -160,14 +163,22 @@ class 4, overlapped by a testbench schedule, take 5,867 cycles (`make
 arith-figures`).
 
 Synthesis of the multiplier alone at 400 MHz, ASAP7 slow corner (`make
-synth-mm`): 361,395 cells, 53,407 um^2, and a worst setup slack of -76.8 ps
-(a carry into the 128-bit product add of lane 1).
+synth-mm`): 422,162 cells, of which 76,477 are registers, and 62,944 um^2.
+The synthesizer's estimate of the layout meets the clock with 28 ps to
+spare. Its path report, with an ideal clock and wires by fan-out alone, gives
+a worst setup slack of -193.0 ps, on the quotient datapath
+(`u_quot.w_carry_reg` into `u_quot.cw_reg`). The synthesizer spends spare
+time on area, so the report's worst path moves from run to run.
 
-Synthesis of the whole instance at the same corner (`make synth`): 905,029
-cells, of which 162,767 are registers, 159,824 um^2, and a worst setup slack
-of -639.3 ps, on the final subtraction of MM0 (`u_fin.sub_index_reg` into
-`d_b_reg`). The synthesizer reports the clock as out of reach for this build,
-so it does not optimize the other paths to the clock either.
+Synthesis of the whole instance, ECC complex included, at the same corner
+(`make synth`): 1,378,248 cells, of which 231,516 are registers, and
+227,872 um^2. The estimate misses the clock by 384 ps, and the path report
+gives a worst setup slack of -659.0 ps, on a lane of MM0 (`op_t_reg` into
+`g_lane[3].u_tn.tile_reg`). The synthesizer reports the clock as out of reach,
+so it lets every path slip as far as the worst one. The latest path of the
+whole runs from the job controller's completion address
+(`u_job.u_addr.cpl_reg`) through the abort clear into the zeroize of the
+multipliers' stores.
 
 ECC spans with one job in flight (`make ecc-cycles`, equal to the model's
 prediction for every input) and the sequencer's own figures (`make
@@ -225,13 +236,15 @@ Each line names a feature not yet built, a missed figure or a failing test
   before its conversions is not caught by a check.
 - No make target synthesizes the ECC complex alone yet. A synthesis run by
   hand missed 400 MHz on the path from the microcode ROM to its parity
-  check, and the ECC complex has not been through `make synth`.
+  check. In `make synth` of the whole instance no ECC path is among the 400
+  latest endpoints of the path report, all of which lie in the multipliers.
 - The P-256 ladder step takes 387 cycles against the plan's 215 (`make
   ecc-step`; the first schedule measured 426, a reschedule gave 387, and two
   smaller reorders were worse and reverted). Each multiplier runs seven
-  products of at least 37 cycles, a load of new operands needs an idle
-  multiplier, and in-order issue lets a wait on a file lane hold up the
-  loads behind it. ECDH on P-256 therefore takes 137,927 cycles.
+  products of at least 37 cycles, the microcode does not yet load the next
+  product's operands while a product runs, and in-order issue lets a wait
+  on a file lane hold up the loads behind it. ECDH on P-256 therefore takes
+  137,927 cycles.
 - The field register file is flops with a write port per writer and a read
   port per reader, so no access waits on another. It is not banked as the
   plan has it.
@@ -251,14 +264,25 @@ Each line names a feature not yet built, a missed figure or a failing test
 - The top-level scan covers the ECC scalar, the entropy words and every
   candidate blinded scalar, but not values derived from Z or the ladder's
   intermediate values.
-- 400 MHz is missed. The multiplier alone misses by 76.8 ps (`make
-  synth-mm`, best of this round's baseline and two attempts, one in the
-  synthesis settings and one in the RTL, both worse and reverted), and the
-  whole instance by 639.3 ps (`make synth`, run once).
-- The m=4 dependent product takes 34 cycles (plan about 30). The 24-cycle
-  pair period holds for back-to-back MUL_OUT commands on stored operands;
-  a load of new operands still needs an idle multiplier, and a product after
-  a LADDER waits one cycle more than after a MUL.
+- 400 MHz is missed. For the multiplier alone the estimate meets the clock
+  by 28 ps, but the path report gives -193.0 ps (`make synth-mm`). The
+  report's best figure remains -76.8 ps, on the lane's 128-bit product add,
+  from the design before the operand copies. Two attempts at that add were
+  worse and reverted: two 64-bit halves with the carry passed to the
+  accumulator (-114.6 ps), and 100 ps of setup uncertainty in the
+  constraints (-234.2 ps with it). The whole instance misses by 384 ps by the
+  estimate and 659.0 ps by the report (`make synth`; 702 and 737.7 ps with
+  the one-cycle final subtraction). Of the report's 400 latest endpoints,
+  381 start at the job controller's completion address: `abort_clear` is
+  decoded in the cycle it is used and drives the zeroize of every cleared
+  register of the arithmetic complex. A register on the engine clear is not
+  built.
+- The m=4 dependent product takes 34 cycles against the plan's 30 or less
+  (`make mm-figures`). The product latency, which fixes it, is unchanged: its
+  first quotient needs word 0 of the previous result, which is final only a
+  cycle before the done. A product after a LADDER waits one cycle more than after a
+  MUL. Loads of new operands now run inside a product, and independent pairs
+  on new operands keep the 24-cycle period.
 - The key store keeps four slots in each of its two RAMs. While a zeroize of
   one slot is pending, a key copy of another slot in the same RAM fails with
   KEY_SLOT and a pair write-back into that RAM is dropped. A load header that
