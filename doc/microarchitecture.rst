@@ -38,8 +38,8 @@ The validator and the sequencers drive one command bus into ``rpk_arith``. The
 job controller grants the bus to exactly one master at a time, and the other
 masters hold their command valid low. A command is accepted in the cycle in
 which ``cmd_valid`` is high. There is no ready signal. A master issues a
-command only to an idle unit, and a command to a busy unit raises the
-``fault_cmd`` flag.
+command only to an idle unit, or to a multiplier as its issue rule allows,
+and any other command raises the ``fault_cmd`` flag.
 
 =============== ====== ========================================================
 Signal          Width  Meaning
