@@ -275,8 +275,8 @@ A LOAD clears the copy before its words, as it clears a store. A quad load
 writes its quad only, so the loads into a copy must cover every quad the next
 product reads.
 
-At m = 4 the rule gives these figures. A dependent product is issued at the
-previous done, every 34 cycles. An independent pair on new operands is
+At m = 4 the rule gives these figures (``make mm-figures``). A dependent
+product is issued at the previous done, every 34 cycles. An independent pair on new operands is
 issued every 24 cycles, with the quads of XA, YA, XB and YB loaded from the
 fifth cycle after each issue. A result moves into the other multiplier's
 copies as it streams, in cycles T + 1 to T + 2c(m) of its product, while that
