@@ -84,11 +84,11 @@ module rpk_ecc_frf_chk (
   else $error("frf_chk: command taken during zeroize");
 
   a_zeroize_busy :
-  assert property (@(posedge clk) $rose(zeroize) |-> zeroize_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(zeroize) |-> zeroize_busy)
   else $error("frf_chk: zeroize without busy in its first cycle");
 
   a_zeroize_busy_second :
-  assert property (@(posedge clk) $rose(zeroize) ##1 zeroize |-> zeroize_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(zeroize) ##1 zeroize |-> zeroize_busy)
   else $error("frf_chk: zeroize without busy in its second cycle");
 
   a_zeroize_busy_falls :

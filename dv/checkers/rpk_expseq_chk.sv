@@ -93,15 +93,18 @@ module rpk_expseq_run_chk (
     for (int o = 0; o < 2; o++) for (int l = 0; l < 16; l++) first_span[o][l] = 0;
   end
 
+  // nothing is recorded in reset, where done and the job fields are still random
   always_ff @(posedge clk) begin
-    if (start && (state_reg == 2'd0)) begin
+    if (!rst_n) begin
+      span <= 0;
+    end else if (start && (state_reg == 2'd0)) begin
       span  <= 0;
       job_crt <= crt;
       job_l <= job_class[3:0];
     end else begin
       span <= span + 1;
     end
-    if (done && first_span[job_crt][job_l] == 0) first_span[job_crt][job_l] <= span + 1;
+    if (rst_n && done && first_span[job_crt][job_l] == 0) first_span[job_crt][job_l] <= span + 1;
   end
 
   // a unit gets a command only when the program saw its last done
