@@ -25,6 +25,7 @@ TOP_MIX_SEEDS := 1 2 3 4
 -include dv/top/ecc.mk
 -include dv/top/ecdsa.mk
 -include dv/top/keys.mk
+-include dv/top/faults.mk
 
 TEST_PREREQS += $(TOP_BIN) $(TOP_DIR)/selftest
 TOP_TESTS    += test-top-selftest $(addprefix test-top-,$(TOP_CASES)) \
