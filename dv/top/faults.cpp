@@ -8,6 +8,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <functional>
 #include <map>
 #include <memory>
 #include <sstream>
@@ -386,20 +387,26 @@ Bytes fields_of(const Inputs& in, const Bytes& region) {
   return out;
 }
 
-Verdict classify(const Inputs& in, const Outcome& reference, const Outcome& seen, std::string* reason) {
+// the fault-free outputs: the model's prediction, checked against OpenSSL before any upset runs
+struct Expected {
+  Bytes fields;
+  Bytes pair;
+};
+
+Verdict classify(const Inputs& in, const Expected& expected, const Outcome& seen, std::string* reason) {
   if (!seen.finished || !seen.done) {
     *reason = seen.alarm ? "hang after the alarm" : "hang";
     return Verdict::kMissed;
   }
+  Bytes fields = fields_of(in, seen.dst);
   if (seen.code == kOk) {
-    if (seen.dst == reference.dst && seen.pair == reference.pair) {
+    if (fields == expected.fields && seen.pair == expected.pair) {
       *reason = seen.alarm ? "alarm after an unchanged result" : "";
       return Verdict::kUnchanged;
     }
-    *reason = seen.dst != reference.dst ? "wrong result with OK" : "wrong pair with OK";
+    *reason = fields != expected.fields ? "wrong result with OK" : "wrong pair with OK";
     return Verdict::kMissed;
   }
-  Bytes fields = fields_of(in, seen.dst);
   if (!all_zero(fields, fields.size())) {
     *reason = "destination not zeroed after " + std::string(code_name(seen.code));
     return Verdict::kMissed;
@@ -546,10 +553,29 @@ bool decode(const std::string& text, Outcome* o) {
   return true;
 }
 
+bool prediction_valid(const Inputs& in, const JobPrediction& pred, Expected* expected, std::string* why) {
+  unsigned need = in.kind.opcode == kOpEcdsaSign ? unsigned(padded(in.dst_bytes) + in.dst_bytes) : in.dst_bytes;
+  if (pred.code != kOk || pred.dst_data.size() < need) {
+    *why = "the model predicts " + std::string(code_name(pred.code)) + " for the fault-free job";
+    return false;
+  }
+  expected->fields = fields_of(in, pred.dst_data);
+  expected->pair = pred.pair_data;
+  bool result = in.kind.opcode == kOpEcdsaSign ? signature_valid(in, pred.dst_data)
+                                               : expected->fields == in.expected;
+  if (!result) {
+    *why = "the model's result differs from OpenSSL";
+    return false;
+  }
+  return true;
+}
+
+using Report = std::function<void(const Upset&, const Outcome&, const Expected&)>;
+
 // the fault-free job of one kind, forked at the cycle of each upset; the child flips its bit and runs the job to
-// its end, and the trunk runs on unchanged as the reference of them all
-bool run_kind(const Options& options, const Inputs& in, std::vector<Upset>* upsets, Outcome* reference,
-              std::vector<Outcome>* seen, std::string* failure) {
+// its end, and the trunk runs on unchanged and must end with the expected outputs
+bool run_kind(const Options& options, const Inputs& in, std::vector<Upset>* upsets, const Report& report,
+              Outcome* reference, std::string* failure) {
   Run run;
   place(options, in, &run);
   Bench& b = *run.bench;
@@ -558,6 +584,8 @@ bool run_kind(const Options& options, const Inputs& in, std::vector<Upset>* upse
     *failure = "the job was not fetched";
     return false;
   }
+  Expected expected;
+  if (!prediction_valid(in, job->pred, &expected, failure)) return false;
   uint64_t span = job->pred.span;
   if (!span || !job->pred.span_known) {
     *failure = "the model gives no span for the job";
@@ -614,13 +642,14 @@ bool run_kind(const Options& options, const Inputs& in, std::vector<Upset>* upse
       out = Outcome();
       out.failure = "the run of the upset stopped with status " + std::to_string(status);
     }
-    seen->push_back(out);
-    if (seen->size() % 50 == 0) {
-      printf("%s: %zu of %zu upsets run\n", in.kind.name, seen->size(), upsets->size());
-      fflush(stdout);
-    }
+    report(u, out, expected);
   }
   *reference = finish(in, &run, span + 200000);
+  if (reference->finished && reference->done && reference->code == kOk &&
+      (fields_of(in, reference->dst) != expected.fields || reference->pair != expected.pair)) {
+    *failure = "the fault-free job's outputs differ from the model's prediction";
+    return false;
+  }
   return true;
 }
 
@@ -707,29 +736,39 @@ void print_totals(const char* title, const std::map<std::string, Totals>& totals
 
 // the classifier on made-up outcomes, so that a wrong verdict fails the short run
 unsigned classifier_errors(const Inputs& in, const Outcome& ref) {
+  Expected expected{fields_of(in, ref.dst), ref.pair};
   unsigned errors = 0;
   std::string reason;
   Outcome wrong = ref;
   wrong.dst[0] ^= 1;
-  errors += classify(in, ref, wrong, &reason) != Verdict::kMissed;
+  errors += classify(in, expected, wrong, &reason) != Verdict::kMissed;
   Outcome zeroed = ref;
   zeroed.code = kCheckFailed;
   zeroed.pair = ref.pair_before;
   std::fill(zeroed.dst.begin(), zeroed.dst.end(), 0);
-  errors += classify(in, ref, zeroed, &reason) != Verdict::kDetected;
+  errors += classify(in, expected, zeroed, &reason) != Verdict::kDetected;
   Outcome leaked = ref;
   leaked.code = kFault;
-  errors += classify(in, ref, leaked, &reason) != Verdict::kMissed;
+  errors += classify(in, expected, leaked, &reason) != Verdict::kMissed;
   Outcome hung = ref;
   hung.finished = false;
-  errors += classify(in, ref, hung, &reason) != Verdict::kMissed;
-  errors += classify(in, ref, ref, &reason) != Verdict::kUnchanged;
+  errors += classify(in, expected, hung, &reason) != Verdict::kMissed;
+  errors += classify(in, expected, ref, &reason) != Verdict::kUnchanged;
   if (!ref.pair.empty()) {
     Outcome pair = zeroed;
     pair.pair[0] ^= 1;
-    errors += classify(in, ref, pair, &reason) != Verdict::kMissed;
+    errors += classify(in, expected, pair, &reason) != Verdict::kMissed;
   }
   return errors;
+}
+
+std::vector<std::string> split(const std::string& text) {
+  std::vector<std::string> out;
+  std::string item;
+  std::istringstream in(text);
+  while (std::getline(in, item, ','))
+    if (!item.empty()) out.push_back(item);
+  return out;
 }
 
 int campaign(int argc, char** argv, bool short_run) {
@@ -741,10 +780,12 @@ int campaign(int argc, char** argv, bool short_run) {
   unsigned count = unsigned(strtoul(plus_arg(argc, argv, "+faults-count", short_run ? "20" : "5000").c_str(), nullptr, 0));
   unsigned shard = unsigned(strtoul(plus_arg(argc, argv, "+faults-shard", "0").c_str(), nullptr, 0));
   unsigned shards = unsigned(strtoul(plus_arg(argc, argv, "+faults-shards", "1").c_str(), nullptr, 0));
+  unsigned round = unsigned(strtoul(plus_arg(argc, argv, "+faults-round", "10").c_str(), nullptr, 0));
   std::string only = plus_arg(argc, argv, "+faults-kind", short_run ? "RSA_PRIVATE_CRT-1" : "");
+  std::vector<std::string> mine = split(plus_arg(argc, argv, "+faults-kinds", ""));
   std::string list = plus_arg(argc, argv, "+faults-list", "");
-  if (shards == 0 || shard >= shards) {
-    printf("FAIL: shard %u of %u\n", shard, shards);
+  if (shards == 0 || shard >= shards || round == 0) {
+    printf("FAIL: shard %u of %u, rounds of %u\n", shard, shards, round);
     return 1;
   }
 
@@ -755,6 +796,11 @@ int campaign(int argc, char** argv, bool short_run) {
     printf("FAIL: no job kind named '%s'\n", only.c_str());
     return 1;
   }
+  for (const std::string& name : mine)
+    if (std::none_of(kinds().begin(), kinds().end(), [&](const Kind& k) { return name == k.name; })) {
+      printf("FAIL: no job kind named '%s'\n", name.c_str());
+      return 1;
+    }
 
   std::vector<Target> targets;
   {
@@ -779,10 +825,13 @@ int campaign(int argc, char** argv, bool short_run) {
     return 1;
   }
 
-  std::map<size_t, std::vector<Upset>> by_kind_draw;
-  for (unsigned index = shard; index < count; index += shards) {
+  // a shard takes the upsets of its kinds, or every shards-th upset when it names none
+  std::map<size_t, std::vector<Upset>> queue;
+  for (unsigned index = 0; index < count; index++) {
     Upset u = draw(draw_seed, index, targets, allowed);
-    by_kind_draw[u.kind].push_back(u);
+    bool taken = mine.empty() ? index % shards == shard
+                              : std::find(mine.begin(), mine.end(), kinds()[u.kind].name) != mine.end();
+    if (taken) queue[u.kind].push_back(u);
   }
   // a state register whose complement the fault monitor compares every cycle, in the middle of the ladder
   Upset directed;
@@ -797,67 +846,93 @@ int campaign(int argc, char** argv, bool short_run) {
       printf("FAIL: the exponentiation sequencer's state register is not in the draw\n");
       return 1;
     }
-    by_kind_draw[directed.kind].push_back(directed);
+    queue[directed.kind].insert(queue[directed.kind].begin(), directed);
   }
 
   std::map<std::string, Totals> by_unit, by_kind;
   Totals all;
   unsigned failures = 0;
-  for (auto& group : by_kind_draw) {
-    const Kind& kind = kinds()[group.first];
-    Inputs in = make_inputs(kind, draw_seed);
-    std::vector<Upset>& upsets = group.second;
-    Outcome ref;
-    std::vector<Outcome> seen;
-    std::string why;
-    if (!run_kind(options, in, &upsets, &ref, &seen, &why) || !check_reference(in, ref, &why)) {
-      printf("FAIL: %s: %s\n", kind.name, why.c_str());
+  bool directed_seen = false;
+  std::map<size_t, Inputs> inputs;
+  std::map<size_t, size_t> next;
+  bool classifier_checked = false;
+
+  Report report = [&](const Upset& u, const Outcome& o, const Expected& expected) {
+    const char* name = kinds()[u.kind].name;
+    if (!o.failure.empty()) {
+      printf("FAIL: upset %u (%s bit %u at t0 + %llu): %s\n", u.index, u.path.c_str(), u.bit,
+             (unsigned long long)u.offset, o.failure.c_str());
       failures++;
-      continue;
+      return;
     }
-    printf("reference %s: span %llu cycles, result equals the model and OpenSSL, %zu upsets\n", kind.name,
-           (unsigned long long)(ref.end - ref.t0), upsets.size());
-    if (short_run) {
-      unsigned wrong = classifier_errors(in, ref);
-      if (wrong) {
-        printf("FAIL: the classifier gave %u wrong verdicts on made-up outcomes\n", wrong);
+    std::string reason;
+    Verdict v = classify(inputs[u.kind], expected, o, &reason);
+    char line[512];
+    snprintf(line, sizeof line, "%u\t%s\t%s\t%s\t%u\t%llu\t%s\t%s\t0x%02llx\t%s", u.index, name, u.unit.c_str(),
+             u.path.c_str(), u.bit, (unsigned long long)u.offset, verdict_name(v), o.done ? code_name(o.code) : "none",
+             (unsigned long long)(o.alarm ? o.cause : 0), reason.c_str());
+    if (short_run && u.index == directed.index) {
+      directed_seen = true;
+      printf("directed flip of %s bit %u at t0 + %llu: %s %s\n", u.path.c_str(), u.bit, (unsigned long long)u.offset,
+             verdict_name(v), reason.c_str());
+      if (v == Verdict::kUnchanged) {
+        printf("FAIL: the directed flip left the job unchanged\n");
         failures++;
       }
+      return;
     }
-    for (size_t i = 0; i < upsets.size(); i++) {
-      const Upset& u = upsets[i];
-      const Outcome& o = seen[i];
-      if (!o.failure.empty()) {
-        printf("FAIL: upset %u (%s bit %u at t0 + %llu): %s\n", u.index, u.path.c_str(), u.bit,
-               (unsigned long long)u.offset, o.failure.c_str());
+    if (results) {
+      fprintf(results, "%s\n", line);
+      fflush(results);
+    }
+    if (v == Verdict::kMissed) printf("MISS %s\n", line);
+    by_unit[u.unit].add(v);
+    by_kind[name].add(v);
+    all.add(v);
+    fflush(stdout);
+  };
+
+  // rounds of a few upsets per kind in turn, each on a fault-free job of its own, so that a run cut short is
+  // still spread over kinds and cycles
+  for (bool more = true; more;) {
+    more = false;
+    for (auto& entry : queue) {
+      size_t k = entry.first;
+      std::vector<Upset>& all_of_kind = entry.second;
+      size_t from = next[k];
+      if (from >= all_of_kind.size()) continue;
+      more = true;
+      size_t to = std::min(all_of_kind.size(), from + round);
+      next[k] = to;
+      if (!inputs.count(k)) inputs[k] = make_inputs(kinds()[k], draw_seed);
+      std::vector<Upset> batch(all_of_kind.begin() + long(from), all_of_kind.begin() + long(to));
+      Outcome ref;
+      std::string why;
+      if (!run_kind(options, inputs[k], &batch, report, &ref, &why) || !check_reference(inputs[k], ref, &why)) {
+        printf("FAIL: %s: %s\n", kinds()[k].name, why.c_str());
         failures++;
         continue;
       }
-      std::string reason;
-      Verdict v = classify(in, ref, o, &reason);
-      char line[512];
-      snprintf(line, sizeof line, "%u\t%s\t%s\t%s\t%u\t%llu\t%s\t%s\t0x%02llx\t%s", u.index, kind.name,
-               u.unit.c_str(), u.path.c_str(), u.bit, (unsigned long long)u.offset, verdict_name(v),
-               o.done ? code_name(o.code) : "none", (unsigned long long)(o.alarm ? o.cause : 0), reason.c_str());
-      if (short_run && u.index == directed.index) {
-        printf("directed flip of %s bit %u at t0 + %llu: %s %s\n", u.path.c_str(), u.bit, (unsigned long long)u.offset,
-               verdict_name(v), reason.c_str());
-        if (v == Verdict::kUnchanged) {
-          printf("FAIL: the directed flip left the job unchanged\n");
+      if (from == 0)
+        printf("reference %s: span %llu cycles, result equals the model and OpenSSL\n", kinds()[k].name,
+               (unsigned long long)(ref.end - ref.t0));
+      if (short_run && !classifier_checked) {
+        classifier_checked = true;
+        unsigned wrong = classifier_errors(inputs[k], ref);
+        if (wrong) {
+          printf("FAIL: the classifier gave %u wrong verdicts on made-up outcomes\n", wrong);
           failures++;
         }
-        continue;
       }
-      if (results) fprintf(results, "%s\n", line);
-      if (v == Verdict::kMissed) printf("MISS %s\n", line);
-      by_unit[u.unit].add(v);
-      by_kind[kind.name].add(v);
-      all.add(v);
+      printf("%s: %zu of %zu upsets run\n", kinds()[k].name, to, all_of_kind.size());
+      fflush(stdout);
     }
-    if (results) fflush(results);
-    fflush(stdout);
   }
   if (results) fclose(results);
+  if (short_run && !directed_seen) {
+    printf("FAIL: the directed flip did not run\n");
+    failures++;
+  }
 
   print_totals("unit", by_unit);
   print_totals("job", by_kind);

@@ -3,7 +3,8 @@ FAULTS_DIR      := $(BUILD)/faults
 FAULTS_BIN      := $(FAULTS_DIR)/Vrpk_top
 FAULTS_SEED     ?= 1
 FAULTS_COUNT    ?= 5000
-FAULTS_SHARDS   ?= 6
+# one process for each group of job kinds, about equal in simulated cycles
+FAULTS_GROUPS   ?= RSA_PRIVATE_CRT-1,DH_MODEXP-1 X25519 ECDH-P256 ECDSA_SIGN-P256 ECDH-P384 ECDH-P521
 FAULTS_HARNESS  := dv/top/faults.cpp dv/top/bench.cpp dv/top/jobs.cpp dv/top/axi_memory.cpp dv/top/axil_master.cpp \
                    $(TOP_MODEL)
 # the bound checkers stop the process on a failed assertion, so this build leaves them and --assert out
@@ -26,4 +27,4 @@ test-top-faults-short: $(FAULTS_BIN)
 
 faults: $(FAULTS_BIN)
 	bash dv/top/faults.sh $(FAULTS_BIN) $(FAULTS_DIR)/seed-$(FAULTS_SEED) $(FAULTS_SEED) $(FAULTS_COUNT) \
-	  $(FAULTS_SHARDS) $(TOP_RUNFLAGS)
+	  "$(FAULTS_GROUPS)" $(TOP_RUNFLAGS)

@@ -1,12 +1,13 @@
 #!/bin/bash
-# runs the upsets of one seed in shards, one process a shard, then merges their lists
+# runs the upsets of one seed in shards, one process for each group of job kinds, then merges their lists
 set -u
 binary=$1
 out=$2
 seed=$3
 count=$4
-shards=$5
+read -r -a groups <<<"$5"
 shift 5
+shards=${#groups[@]}
 
 mkdir -p "$out"
 rm -f "$out"/shard-*.tsv "$out"/shard-*.log
@@ -14,7 +15,7 @@ start=$(date +%s)
 pids=()
 for ((shard = 0; shard < shards; shard++)); do
   "$binary" +test=faults "$@" +faults-seed="$seed" +faults-count="$count" +faults-shard="$shard" \
-    +faults-shards="$shards" +faults-list="$out/shard-$shard.tsv" >"$out/shard-$shard.log" 2>&1 &
+    +faults-shards="$shards" +faults-kinds="${groups[$shard]}" +faults-list="$out/shard-$shard.tsv" >"$out/shard-$shard.log" 2>&1 &
   pids+=($!)
 done
 
