@@ -432,6 +432,118 @@ The tests read the specification as follows where it leaves a point open:
 * Every job in flight at the alarm writes zeros over its destination, and a
   draining job's destination is written again from its first beat.
 
+Fault-injection campaign
+------------------------
+
+``make faults`` injects 5,000 single-bit upsets into the datapath and
+sequencer registers during private operations and classifies each by what
+the job wrote and posted. The harness is ``dv/top/faults.cpp`` on the
+top-level bench, built into ``$(BUILD)/faults`` with the simulator's VPI.
+The configuration file ``dv/top/faults.vlt`` makes the ``*_reg`` registers
+of the modules in scope public, so the ordinary build keeps its speed. This
+build leaves out the bound checkers and ``--assert``, because a failed
+assertion would stop the process that holds the other upsets. The upset is
+the testbench's own: it reads the register with ``vpi_get_value``, inverts
+one bit and writes it back with ``vpi_put_value``. The RTL has no switch for
+it.
+
+Registers and draw
+~~~~~~~~~~~~~~~~~~
+
+At start the harness walks the built model's scope table and takes every
+public register whose name ends in ``_reg`` under the scopes below. Each
+word of an unpacked array and each generated copy of a register counts as
+one register. The unit of a register is the first row its path matches.
+
+======================== ================================================ =========
+Unit                     Scope                                            Registers
+======================== ================================================ =========
+MM0, MM1                 ``u_arith.u_mm0``, ``u_arith.u_mm1``             829 each
+Arithmetic               the rest of ``u_arith``: operand routes, lanes   203
+                         and constant unit of the modular arithmetic unit
+Field register file      ``u_ecc.u_frf``                                  260
+ECC sequencer            the rest of ``u_ecc``                            66
+Exponentiation sequencer ``u_expseq``                                     76
+Validator                ``u_validator``                                  14
+Release gate             ``gate_reg`` and ``gate_n_reg`` of               11
+                         ``u_job.u_table``, and the ``w_gate``,
+                         ``w_kind``, ``w_keep``, ``fault_gate`` and
+                         ``gate_fault`` registers of ``u_dma.u_wr.u_data``
+DMA data path            the rest of ``u_dma.u_wr.u_data``, the beat FIFO 54
+                         of ``u_dma.u_rd`` and its ``pk_`` and ``rdd_``
+                         registers
+======================== ================================================ =========
+
+The run prints how many public registers fall outside these scopes (57: the
+command, address and field registers of the DMA's read side and the FIFOs
+of the entropy buffer and the DMA's command queues), and none of them is
+drawn. The operand memory and the key store are SRAM macros with SECDED,
+not registers, and the job controller, descriptor unit, register file, key
+store and fault monitor are outside the requirement's list.
+
+Upset i takes a generator seeded from the run's seed and i. It draws the job
+kind by weight, then one register with equal weight for every register,
+one bit of it with equal weight, and a point of the job's span from t0 (the
+descriptor read) to the completion.
+
+============================== ====== =========
+Job kind                       Weight Span
+============================== ====== =========
+RSA_PRIVATE_CRT, class 1       48.0%  15,466
+DH_MODEXP, class 1             30.0%  37,564
+X25519                         6.0%   108,534
+ECDH P-256                     6.0%   137,927
+ECDSA_SIGN P-256               6.0%   146,703
+ECDH P-384                     2.4%   274,844
+ECDH P-521                     1.6%   529,759
+============================== ====== =========
+
+The weights favour the short jobs so that the run fits a session. Every job
+has an inline key, and its inputs and key are made once per kind from the
+seed.
+
+Runs and verdicts
+~~~~~~~~~~~~~~~~~
+
+Each job kind runs in rounds of ten upsets. A round builds a fresh bench
+with the bench seed, so the engine's random initial state, the memory
+latencies and the DRBG words are the same in every round of the kind. It
+places the job, and when the descriptor is fetched it takes the model's
+prediction of the destination and pair area, and checks it against OpenSSL
+(c^d mod N, g^x mod P, x(d Q), X25519, or ``ECDSA_do_verify`` of r and s).
+It then runs the fault-free job and forks the process at the cycle of each
+upset. The child flips the bit and runs the job to its completion, or to the
+rest of the span plus 60,000 cycles. The parent runs on and must end with the
+predicted outputs and no check of the bench failing, so every round also
+checks the fault-free run against the model and OpenSSL.
+
+========== ================================================================
+Verdict    Outcome of the upset
+========== ================================================================
+Unchanged  OK, with the destination fields and the pair area equal to the
+           fault-free run
+Detected   An error code (FAULT after the alarm, or a check's code), zeros
+           in every destination byte, and the pair area as before the job
+Missed     OK with another destination or pair, an error with a non-zero
+           destination byte or a changed pair area, or no completion within
+           the bound (a hang, which is never a detection)
+========== ================================================================
+
+The figure is the detected upsets over those that changed the outcome
+(detected and missed), against the requirement's 99.5%. Each process writes
+one line per upset to ``$(BUILD)/faults/seed-N/shard-M.tsv`` and prints each
+miss with its register, bit, cycle from t0 and job. ``dv/top/faults_report.py``
+merges the lists, prints every miss and the totals by unit and by job, and
+fails when an upset is missing from the lists or the figure is below the
+target. ``make faults FAULTS_SEED=N`` runs another seed.
+
+``test-top-faults-short`` in ``make test`` checks the machinery in about ten
+seconds: 20 upsets on RSA_PRIVATE_CRT class 1, a flip of bit 0 of the
+exponentiation sequencer's state register in the middle of the job, which
+must not come out unchanged, and the verdicts of made-up outcomes (a changed
+result byte with OK, zeros with CHECK_FAILED, FAULT with the result left, a
+hang, and a changed pair after an error).
+
 Mutants
 -------
 

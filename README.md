@@ -110,8 +110,9 @@ test-top-ecdsa-random-1` and `-2` (random ECDSA jobs in queues), `make
 test-expseq-class2` (the sequencer's private cases at class 2), `make test-expseq-long` and `make
 test-expseq-dh-long` (the sequencer at classes 3 to 8), `make
 test-top-dh-classes-large` (DH at classes 6 to 8), `make
-test-top-private-random-1` to `-4` (random private jobs in queues) and the
-longer top-level run on the team simulator named in
+test-top-private-random-1` to `-4` (random private jobs in queues), `make
+faults` (5,000 single-bit upsets during private operations, see
+[doc/test_plan.rst](doc/test_plan.rst)) and the longer top-level run on the team simulator named in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -303,15 +304,15 @@ Each line names a feature not yet built, a missed figure or a failing test
   not show which entropy words a job took. The entropy words themselves are
   scanned.
 - The sequencer testbench injects the directed upsets of the private
-  operations (blinding product, pair, swap rail, exponent bit, loop counter);
-  at the top level only the fault points above are injected, on RSA_PUBLIC.
+  operations (blinding product, pair, swap rail, exponent bit, loop counter).
+  At the top level the fault points above are injected on RSA_PUBLIC, and
+  `make faults` injects random single-bit upsets into private operations.
 - DH_MODEXP at class 8 stops on the sequencer checker's fixed-span assertion
   in `make test-top-dh-classes-large` and `make dh-cycles`, outside `make ci`.
   Built without the checkers, the job completes with the exact span and the
   right result. The cause is not found yet.
-- Line and branch coverage, formal proofs, the Welch t-test, the
-  fault-injection campaign, place and route and equivalence checking have
-  not been run.
+- Line and branch coverage, formal proofs, the Welch t-test, place and
+  route and equivalence checking have not been run.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (669) are above 600 lines
   in total, with fewer than 600 lines of logic each. `rpk_ecc_ucode.v`
