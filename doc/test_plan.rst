@@ -475,8 +475,8 @@ DMA data path            the rest of ``u_dma.u_wr.u_data``, the beat FIFO 54
 ======================== ================================================ =========
 
 The run prints how many public registers fall outside these scopes (57: the
-command, address and field registers of the DMA's read side and the FIFOs
-of the entropy buffer and the DMA's command queues), and none of them is
+command, address, field and response registers of the DMA's read side, and
+the FIFOs of the entropy buffer and of the DMA's other queues), and none of them is
 drawn. The operand memory and the key store are SRAM macros with SECDED,
 not registers, and the job controller, descriptor unit, register file, key
 store and fault monitor are outside the requirement's list.
@@ -498,7 +498,7 @@ ECDH P-384                     2.4%   274,844
 ECDH P-521                     1.6%   529,759
 ============================== ====== =========
 
-The weights favour the short jobs so that the run fits a session. Every job
+The weights favour the short jobs to keep the cost of the run down. Every job
 has an inline key, and its inputs and key are made once per kind from the
 seed.
 
@@ -543,6 +543,36 @@ exponentiation sequencer's state register in the middle of the job, which
 must not come out unchanged, and the verdicts of made-up outcomes (a changed
 result byte with OK, zeros with CHECK_FAILED, FAULT with the result left, a
 hang, and a changed pair after an error).
+
+Results
+~~~~~~~
+
+The run of seed 1 was stopped after 1,693 of the 5,000 upsets when the
+session ended. On the shared machine each process got about a sixth of a
+core, and by the measured speed of the model (7,000 to 15,000 cycles a
+second on a free core) the full run needs about five CPU-hours. Each job kind
+ran in whole rounds except its last, which covers the start of its span
+only. No second seed has been run.
+
+======================== ====== ========= ======== ======
+Unit                     Upsets Unchanged Detected Missed
+======================== ====== ========= ======== ======
+MM0                      588    555       21       12
+MM1                      617    589       28       0
+Arithmetic               123    116       7        0
+Field register file      198    191       7        0
+ECC sequencer            37     22        15       0
+Exponentiation sequencer 63     33        29       1
+Validator                10     7         3        0
+Release gate             8      8         0        0
+DMA data path            49     45        1        3
+Total                    1,693  1,566     111      16
+======================== ====== ========= ======== ======
+
+111 of the 127 upsets that changed the outcome were detected (87.4%), below
+the requirement's 99.5%. All 16 misses are DH_MODEXP jobs, and the README's
+known issues give their causes. The RSA_PRIVATE_CRT, ECDH, X25519 and
+ECDSA_SIGN jobs had no miss.
 
 Mutants
 -------

@@ -193,8 +193,24 @@ ECDSA spans (`make ecdsa-cycles`, also printed by `make ecc-cycles`):
 A P-256 signature takes 146,703 cycles against the requirement of at most
 90,000, which is missed (see the known issues).
 
-The requirements' targets for the Welch t-test and fault detection are not
-measured yet, because the campaigns are not built.
+The Welch t-test target is not measured yet, because its campaign is not
+built.
+
+Fault injection (`make faults`, seed 1, stopped after 1,693 of the 5,000
+upsets when the session ended): 1,566 upsets left the result unchanged, 111
+were detected and 16 were missed, so 111 of the 127 upsets that changed the
+result (87.4%) ended detected, against the requirement of at least 99.5%.
+Every miss is in a DH_MODEXP job (see the known issues).
+
+| Job | Upsets | Unchanged | Detected | Missed |
+|---|---|---|---|---|
+| RSA_PRIVATE_CRT class 1 | 470 | 431 | 39 | 0 |
+| DH_MODEXP class 1 | 467 | 419 | 32 | 16 |
+| X25519 | 250 | 238 | 12 | 0 |
+| ECDH P-256 | 186 | 174 | 12 | 0 |
+| ECDSA_SIGN P-256 | 177 | 168 | 9 | 0 |
+| ECDH P-384 | 93 | 89 | 4 | 0 |
+| ECDH P-521 | 50 | 47 | 3 | 0 |
 
 ## Known issues
 
@@ -209,6 +225,21 @@ Each line names a feature not yet built, a missed figure or a failing test
   step at the plan's 215 cycles would still leave about 91,500; an addition
   chain for the inversions and a word-folding nonce reduction would also be
   needed. No check or blinding was weakened to save cycles.
+- Fault detection reaches 87.4% of the upsets that change the result against
+  the requirement's 99.5% (`make faults`, seed 1, 1,693 of the 5,000 upsets;
+  the run was stopped when the session ended, and no second seed has been
+  run). All 16 misses are DH_MODEXP jobs:
+  - 12 upsets of MM0 during the ladder (lane tiles, carries, sums and
+    products, the accumulator, the quotient carry and operand store words)
+    end with OK and a wrong result. The DH ladder products on MM0 are
+    checked only through the pair check on MM1 and the exponent compare, so
+    a wrong product reaches the result.
+  - Bits 0 and 1 of the count and bit 0 of the read pointer of the DMA's
+    write beat FIFO (`u_dma.u_wr.u_data.u_beat_fifo`) end with OK and a wrong
+    result. Neither register is checked, and the stale beats the FIFO then
+    gives carry valid SECDED bits.
+  - Bit 2 of `u_expseq.u_run.busy_reg` at t0 + 9,273 leaves the job without
+    a completion, a hang that nothing detects.
 - `test-top-ecdsa-upsets-verify` fails: its row `ecdsa_verify_ladder_z1`
   (a bit of file register 9 in the u1 G ladder of a P-256 verify) ends with
   OK where the list expects BAD_SIGNATURE. The register is probably not live
