@@ -467,7 +467,6 @@ the team simulator. Each harness assumption that the design itself must keep
 is one of those checked assertions as well.
 
 Proof          Modules               Environment                         Engine
-============== ===================== =================================== ===========
 gate_decision  ``rpk_job_release``   Every input free                    k-induction
 gate_beats     ``rpk_dma_wr_data``,  A job chosen during reset whose     PDR
                ``rpk_release_gate``, words all carry the field kind pair
@@ -656,6 +655,148 @@ on MM1, operation 15, gives the same value. No operation of ``make welch``
 reaches 4.5, and the largest value over its 678 ladder steps is 3.09. Without
 blinding, 535 of the 764 operations reach 4.5, 528 of them ladder steps, and
 at each of them every fixed-message job gives the same sum.
+=======
+Fault-injection campaign
+------------------------
+
+``make faults`` injects 5,000 single-bit upsets into the datapath and
+sequencer registers during private operations and classifies each by what
+the job wrote and posted. The harness is ``dv/top/faults.cpp`` on the
+top-level bench, built into ``$(BUILD)/faults`` with the simulator's VPI.
+The configuration file ``dv/top/faults.vlt`` makes the ``*_reg`` registers
+of the modules in scope public, so the ordinary build keeps its speed. This
+build leaves out the bound checkers and ``--assert``, because a failed
+assertion would stop the process that holds the other upsets. The upset is
+the testbench's own: it reads the register with ``vpi_get_value``, inverts
+one bit and writes it back with ``vpi_put_value``. The RTL has no switch for
+it.
+
+Registers and draw
+~~~~~~~~~~~~~~~~~~
+
+At start the harness walks the built model's scope table and takes every
+public register whose name ends in ``_reg`` under the scopes below. Each
+word of an unpacked array and each generated copy of a register counts as
+one register. The unit of a register is the first row its path matches.
+
+======================== ================================================ =========
+Unit                     Scope                                            Registers
+======================== ================================================ =========
+MM0, MM1                 ``u_arith.u_mm0``, ``u_arith.u_mm1``             829 each
+Arithmetic               the rest of ``u_arith``: operand routes, lanes   203
+                         and constant unit of the modular arithmetic unit
+Field register file      ``u_ecc.u_frf``                                  260
+ECC sequencer            the rest of ``u_ecc``                            66
+Exponentiation sequencer ``u_expseq``                                     76
+Validator                ``u_validator``                                  14
+Release gate             ``gate_reg`` and ``gate_n_reg`` of               11
+                         ``u_job.u_table``, and the ``w_gate``,
+                         ``w_kind``, ``w_keep``, ``fault_gate`` and
+                         ``gate_fault`` registers of ``u_dma.u_wr.u_data``
+DMA data path            the rest of ``u_dma.u_wr.u_data``, the beat FIFO 54
+                         of ``u_dma.u_rd`` and its ``pk_`` and ``rdd_``
+                         registers
+======================== ================================================ =========
+
+The run prints how many public registers fall outside these scopes (57: the
+command, address, field and response registers of the DMA's read side, and
+the FIFOs of the entropy buffer and of the DMA's other queues), and none of them is
+drawn. The operand memory and the key store are SRAM macros with SECDED,
+not registers, and the job controller, descriptor unit, register file, key
+store and fault monitor are outside the requirement's list.
+
+Upset i takes a generator seeded from the run's seed and i. It draws the job
+kind by weight, then one register with equal weight for every register,
+one bit of it with equal weight, and a point of the job's span from t0 (the
+descriptor read) to the completion.
+
+============================== ====== =========
+Job kind                       Weight Span
+============================== ====== =========
+RSA_PRIVATE_CRT, class 1       48.0%  15,466
+DH_MODEXP, class 1             30.0%  37,564
+X25519                         6.0%   108,534
+ECDH P-256                     6.0%   137,927
+ECDSA_SIGN P-256               6.0%   146,703
+ECDH P-384                     2.4%   274,844
+ECDH P-521                     1.6%   529,759
+============================== ====== =========
+
+The weights favour the short jobs to keep the cost of the run down. Every job
+has an inline key, and its inputs and key are made once per kind from the
+seed.
+
+Runs and verdicts
+~~~~~~~~~~~~~~~~~
+
+Each job kind runs in rounds of ten upsets. A round builds a fresh bench
+with the bench seed, so the engine's random initial state, the memory
+latencies and the DRBG words are the same in every round of the kind. It
+places the job, and when the descriptor is fetched it takes the model's
+prediction of the destination and pair area, and checks it against OpenSSL
+(c^d mod N, g^x mod P, x(d Q), X25519, or ``ECDSA_do_verify`` of r and s).
+It then runs the fault-free job and forks the process at the cycle of each
+upset. The child flips the bit and runs the job to its completion, or to the
+rest of the span plus 60,000 cycles. The parent runs on and must end with the
+predicted outputs and no check of the bench failing, so every round also
+checks the fault-free run against the model and OpenSSL.
+
+========== ================================================================
+Verdict    Outcome of the upset
+========== ================================================================
+Unchanged  OK, with the destination fields and the pair area equal to the
+           fault-free run
+Detected   An error code (FAULT after the alarm, or a check's code), zeros
+           in every destination byte, and the pair area as before the job
+Missed     OK with another destination or pair, an error with a non-zero
+           destination byte or a changed pair area, or no completion within
+           the bound (a hang, which is never a detection)
+========== ================================================================
+
+The figure is the detected upsets over those that changed the outcome
+(detected and missed), against the requirement's 99.5%. Each process writes
+one line per upset to ``$(BUILD)/faults/seed-N/shard-M.tsv`` and prints each
+miss with its register, bit, cycle from t0 and job. ``dv/top/faults_report.py``
+merges the lists, prints every miss and the totals by unit and by job, and
+fails when an upset is missing from the lists or the figure is below the
+target. ``make faults FAULTS_SEED=N`` runs another seed.
+
+``test-top-faults-short`` in ``make test`` checks the machinery in about ten
+seconds: 20 upsets on RSA_PRIVATE_CRT class 1, a flip of bit 0 of the
+exponentiation sequencer's state register in the middle of the job, which
+must not come out unchanged, and the verdicts of made-up outcomes (a changed
+result byte with OK, zeros with CHECK_FAILED, FAULT with the result left, a
+hang, and a changed pair after an error).
+
+Results
+~~~~~~~
+
+The run of seed 1 was stopped after 1,693 of the 5,000 upsets when the
+session ended. On the shared machine each process got about a sixth of a
+core, and by the measured speed of the model (7,000 to 15,000 cycles a
+second on a free core) the full run needs about five CPU-hours. Each job kind
+ran in whole rounds except its last, which covers the start of its span
+only. No second seed has been run.
+
+======================== ====== ========= ======== ======
+Unit                     Upsets Unchanged Detected Missed
+======================== ====== ========= ======== ======
+MM0                      588    555       21       12
+MM1                      617    589       28       0
+Arithmetic               123    116       7        0
+Field register file      198    191       7        0
+ECC sequencer            37     22        15       0
+Exponentiation sequencer 63     33        29       1
+Validator                10     7         3        0
+Release gate             8      8         0        0
+DMA data path            49     45        1        3
+Total                    1,693  1,566     111      16
+======================== ====== ========= ======== ======
+
+111 of the 127 upsets that changed the outcome were detected (87.4%), below
+the requirement's 99.5%. All 16 misses are DH_MODEXP jobs, and the README's
+known issues give their causes. The RSA_PRIVATE_CRT, ECDH, X25519 and
+ECDSA_SIGN jobs had no miss.
 
 Mutants
 -------

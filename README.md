@@ -115,7 +115,9 @@ test-top-dh-classes-large` (DH at classes 6 to 8), `make
 test-top-private-random-1` to `-4` (random private jobs in queues), `make
 welch` and `make welch-negative` (the fixed-versus-random leakage campaign on
 the design and on a copy without blinding, six processes, about half an hour
-each) and the longer top-level run on the team simulator named in
+each), `make faults` (5,000 single-bit upsets during private operations, see
+[doc/test_plan.rst](doc/test_plan.rst)) and the longer top-level run on the
+team simulator named in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -241,8 +243,21 @@ shows that the test detects the leak. There, 535 of the 764 operations reach
 4.5. Operation 12 is the product on MM0 that blinds the message, and cycles
 count from the job's first multiplier command.
 
-The requirement's target for fault detection is not measured yet, because
-its campaign is not built.
+Fault injection (`make faults`, seed 1, stopped after 1,693 of the 5,000
+upsets when the session ended): 1,566 upsets left the result unchanged, 111
+were detected and 16 were missed, so 111 of the 127 upsets that changed the
+result (87.4%) ended detected, against the requirement of at least 99.5%.
+Every miss is in a DH_MODEXP job (see the known issues).
+
+| Job | Upsets | Unchanged | Detected | Missed |
+|---|---|---|---|---|
+| RSA_PRIVATE_CRT class 1 | 470 | 431 | 39 | 0 |
+| DH_MODEXP class 1 | 467 | 419 | 32 | 16 |
+| X25519 | 250 | 238 | 12 | 0 |
+| ECDH P-256 | 186 | 174 | 12 | 0 |
+| ECDSA_SIGN P-256 | 177 | 168 | 9 | 0 |
+| ECDH P-384 | 93 | 89 | 4 | 0 |
+| ECDH P-521 | 50 | 47 | 3 | 0 |
 
 ## Known issues
 
@@ -257,6 +272,21 @@ Each line names a feature not yet built, a missed figure or a failing test
   step at the plan's 215 cycles would still leave about 91,500; an addition
   chain for the inversions and a word-folding nonce reduction would also be
   needed. No check or blinding was weakened to save cycles.
+- Fault detection reaches 87.4% of the upsets that change the result against
+  the requirement's 99.5% (`make faults`, seed 1, 1,693 of the 5,000 upsets;
+  the run was stopped when the session ended, and no second seed has been
+  run). All 16 misses are DH_MODEXP jobs:
+  - 12 upsets of MM0 during the ladder (lane tiles, carries, sums and
+    products, the accumulator, the quotient carry and operand store words)
+    end with OK and a wrong result. The DH ladder products on MM0 are
+    checked only through the pair check on MM1 and the exponent compare, so
+    a wrong product reaches the result.
+  - Bits 0 and 1 of the count and bit 0 of the read pointer of the DMA's
+    write beat FIFO (`u_dma.u_wr.u_data.u_beat_fifo`) end with OK and a wrong
+    result. Neither register is checked, and the stale beats the FIFO then
+    gives carry valid SECDED bits.
+  - Bit 2 of `u_expseq.u_run.busy_reg` at t0 + 9,273 leaves the job without
+    a completion, a hang that nothing detects.
 - `test-top-ecdsa-upsets-verify` fails: its row `ecdsa_verify_ladder_z1`
   (a bit of file register 9 in the u1 G ladder of a P-256 verify) ends with
   OK where the list expects BAD_SIGNATURE. The register is probably not live
@@ -369,16 +399,11 @@ Each line names a feature not yet built, a missed figure or a failing test
   not show which entropy words a job took. The entropy words themselves are
   scanned.
 - The sequencer testbench injects the directed upsets of the private
-  operations (blinding product, pair, swap rail, exponent bit, loop counter);
-  at the top level only the fault points above are injected, on RSA_PUBLIC.
-- Two bound checkers read state they do not reset, so some random start
-  states fail a run. Under `+verilator+seed+4` the sequencer checker's
-  `a_fixed_span` fails on the first private job, whose span it compares with
-  an unreset table, and under `+verilator+seed+5` the field register file
-  checker's `a_zeroize_busy` fires in the first reset cycle. The top-level
-  targets and the Welch campaigns start from seed 1.
-- Line and branch coverage, the fault-injection campaign, place and route
-  and equivalence checking have not been run.
+  operations (blinding product, pair, swap rail, exponent bit, loop counter).
+  At the top level the fault points above are injected on RSA_PUBLIC, and
+  `make faults` injects random single-bit upsets into private operations.
+- Line and branch coverage, place and route and equivalence checking have
+  not been run.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (669) are above 600 lines
   in total, with fewer than 600 lines of logic each. `rpk_ecc_ucode.v`
