@@ -427,9 +427,19 @@ not ends with CHECK_FAILED.
 
 The scalar is blinded with the job's first entropy word r as d + r n for
 ECDH and k + 8 r l l' for X25519, where l and 4 l' are the orders of the
-base point and of the twist. The ladder runs over a fixed number of bits of
-the blinded scalar per curve, and its start point gets a random projective
-coordinate Z from the next m entropy words.
+base point and of the twist. The curve table's constant PAD, the least
+multiple of n (or of 8 l l') at or above 2^L less 2^L, is added, so that the
+ladder's scalar has its top set bit at bit L for every d and r, with L = 320,
+512, 640 and 576 bits on P-256, P-384, P-521 and Curve25519. The ladder starts
+from the pair (P, 2P) that this bit gives and runs over the L bits below it.
+The start point gets a random projective coordinate Z from the next m entropy
+words, so every step works on randomized values.
+
+Z is taken as drawn and is not forced to be nonzero. When the m words are 0
+modulo p, which happens with probability 2^-255 on P-256, 2^-383 on P-384,
+about 2^-521 on P-521 and 3 2^-256 on Curve25519, a valid ECDH or X25519 job
+ends with CHECK_FAILED and a valid ECDSA_SIGN job with BAD_NONCE, since its x
+and so r come out 0. A retry draws a new Z.
 
 ECDSA
 ~~~~~
@@ -783,10 +793,10 @@ which is fixed per opcode and curve:
 =============== ======== ======== ========= ==========
 Opcode          P-256    P-384    P-521     Curve25519
 =============== ======== ======== ========= ==========
-ECDH            137,646  274,555  529,454   .
-X25519          .        .        .         108,257
-ECDSA_SIGN      146,422  286,976  550,697   .
-ECDSA_VERIFY    277,445  548,450  1,050,903 .
+ECDH            138,027  309,257  530,156   .
+X25519          .        .        .         108,428
+ECDSA_SIGN      146,945  321,879  551,677   .
+ECDSA_VERIFY    278,219  617,868  1,052,324 .
 =============== ======== ======== ========= ==========
 
 The figures were measured by ``make ecc-step``. ECDH and X25519 jobs reserve

@@ -833,7 +833,7 @@ frf_valid       1      Command present this cycle
 frf_unit        2      ``RPK_FU_LANE0``, ``LANE1``, ``XFER`` or ``LOAD``
 frf_op          4      Operation (``RPK_FOP_*``)
 frf_q           2      Quads of the curve, 1 to 3
-frf_m           4      Words for LDM and STM, 1 to 9
+frf_m           4      Words for LDM and STM, 1 to 12
 frf_modn        1      Lane operations work modulo n instead of p
 frf_d           5      Destination register
 frf_a, frf_b    5, 5   Source registers
@@ -897,7 +897,10 @@ Index     NIST curves                      Curve25519
 P         p                                p = 2^255 - 19
 N         n                                l, the order of the base point
 B_M       b R mod p                        a24 R mod p, a24 = 121665
-GX, GY    G                                9, 0
+GX        x of G                           9
+PAD       c n - 2^L, c n the least         c 8 l l' - 2^L, likewise, with
+          multiple of n at or above 2^L,   L = 576
+          L = 320, 512 or 640
 GX_M,     G in the Montgomery domain       9 R mod p, 0
 GY_M
 R2P, R2N  R^2 mod p, R^2 mod n             R^2 mod p, R^2 mod l
@@ -1004,7 +1007,7 @@ is refused.
 
 ``fault_cmd`` is registered and pulses once for every cycle that had an
 illegal command (an operation of another unit or an unknown one, q of zero
-outside LDM and STM, m outside 1 to 9 for LDM and STM), a command to a busy
+outside LDM and STM, m outside 1 to 12 for LDM and STM), a command to a busy
 unit, a quad without an armed capture or with an index above 2, a second arm
 while one is pending, or two writers on one register. A refused command is
 dropped and the running one is not disturbed. Zeroize clears every data flop
@@ -1031,7 +1034,11 @@ each in the first cycle in which its own unit and every unit of its wait mask
 are idle. A unit is busy from its issue to its done, and every done comes a
 fixed number of cycles after the issue, so the schedule depends only on the
 opcode and the curve. ECDH starts at word 0, X25519 at word 256, ECDSA_SIGN
-at word 512 and ECDSA_VERIFY at word 768.
+at word 512 and ECDSA_VERIFY at word 768. Each program has a ROM module of its
+own (``rpk_ecc_ucode_ecdh``, ``_x25519``, ``_sign`` and ``_verify``), and
+``rpk_ecc_ucode`` picks one by the top two bits of the address and adds the
+parity bit. The instruction builders and the register names are shared through
+``rpk_ecc_ucode.vh``.
 
 The multipliers and the four file units may take their next command in the
 cycle of their done. The lanes, the constant unit and the key store are
@@ -1082,8 +1089,8 @@ P            105     Parity
 ============ ======= ==========================================================
 
 A skipped instruction issues nothing and takes one cycle. A loop runs a fixed
-number of passes per curve: 64 times the scalar words for the ladder (5, 7, 10
-and 9 words, so 320, 448, 640 and 576 steps) and the bit length of p - 2 less
+number of passes per curve: 64 times the scalar words for the ladder (5, 8, 10
+and 9 words, so 320, 512, 640 and 576 steps) and the bit length of p - 2 less
 one for the inversion (255, 383, 520 and 254). The loop count is held as an
 up-counter and a down-counter whose sum must equal the last count, otherwise
 ``fault_counter`` pulses, the down-counter is rebuilt and the gate stays
@@ -1113,19 +1120,33 @@ ECDH runs in this order:
    group), and LANE_SEL of the integer 1 in place of d when the point or the
    scalar was rejected.
 4. LANE_ENT of m + 1 words, LDM of Z, k' = d + r n with CONST_WMAC into
-   scratch, R1 = (x Z, y Z, Z) and R0 = (0, 1, 0), all in the Montgomery
-   domain.
-5. The ladder, a last CSWAP and the second read of word 0 of k'.
-6. Z0^(p-2) on both contexts of MM0, x and y by one product, the on-curve
+   scratch, then k' + PAD by ADDI over the ladder's words, which puts the top
+   set bit of the scalar at bit L (5, 8, 10 and 9 words of 64 bits) for every
+   d and r. P = (x Z, y Z, Z) goes into R0 and (0 : Z : 0) into R1, all in
+   the Montgomery domain.
+5. One pass of the step body, called without its swaps and probes, leaves
+   2P in R0 and P in R1. This is the pair after the implied bit L, so the
+   scalar bit register enters the ladder with a previous bit of 1, and every
+   step works on points randomized by Z. The pass is the same for every
+   scalar.
+6. The ladder over the L bits below the implied one, a last CSWAP and the
+   second read of word 0 of the scalar.
+7. Z0^(p-2) on both contexts of MM0, x and y by one product, the on-curve
    check of the result (result group), the product with ``cmd_yone`` and STM
    of x into RES.
+
+Every product runs on two contexts that the program has loaded. Where a
+product needs one context, the other gets the same operands, so no
+multiplier ever reads a store that the previous job left.
 
 X25519 probes k and u for the clamp bits and bit 255 of u, forms the small
 integers 1, 2, 4 and 19 and 2^255 from p, p - 2 and 9, and 2^254 as the
 product of 19 by itself (2^255 is 19 modulo p). The clamped k is
 k - k[2:0] - k[255] 2^255 - k[254] 2^254 + 2^254, each term picked by a SEL
 whose swap rails carry the key bit, and is stored as eight words for WMAC
-with the eight words of 8 l l'. u is taken into the Montgomery domain by one
+with the eight words of 8 l l'. The scalar is lengthened with PAD and the
+ladder starts from (2P, P) after one pass of the step body on P and (Z : 0),
+as for ECDH. u is taken into the Montgomery domain by one
 product, which also reduces it modulo p, and 19 R mod p is subtracted when
 bit 255 was set. After the ladder the relation between the final pair and u
 is checked, x = X0 / Z0 is formed and converted, and a zero x fails. Both
@@ -1146,22 +1167,26 @@ ECDSA_SIGN runs in this order:
    top word of c, then for every lower word 64 LANE_DBL and a LANE_MODADD of
    that word (WEND skips), and k = the result + 1 by ADDI, stored into
    scratch. The modulus is even, so neither multiplier can reduce by it.
-5. k' = k + r n with CONST_WMAC, and a call of ECDH from step 4 of its list
-   through the second read, with G as the start point.
+5. k' = k + r n with CONST_WMAC, and three calls of ECDH, for the start code
+   of its step 4, the pass of step 5 and the ladder of step 6, with G as the
+   start point. A call cannot nest, so the ECDSA programs make the three
+   calls themselves.
 6. n and W_n into multiplier 1, k R mod n, and one inversion loop that runs
    Z0^(p-2) on multiplier 0 beside k^(n-2) on multiplier 1 (EBIT and NBIT
    skips).
 7. A call of ECDH for the affine x, the on-curve check of k G (result group)
-   and x out of the Montgomery domain.
+   and x out of the Montgomery domain, then a second conversion of the same
+   affine x for the second r, and the on-curve check again on that affine x
+   (result group). An upset of x between the first check and the
+   conversions is caught by the second check.
 8. r = x mod n by one SUB (x < p < 2n), CMP r != 0 (point group), STM of r
    into RES, then k^-1 R and r R in one product, r d, w = e + r d, and
    s = k^-1 w, CMP s != 0 (point group) and STM of s into RES + 16.
 9. LDM of k, d, e, r and s from memory, s k and r d in one product, e / R by
    ``cmd_yone``, and CMP s k / R = (r d + e) / R (result group), so the check
-   covers the words that the drain sends. Multiplier 0 meanwhile converts the
-   affine x of k G again, and CMP of its value modulo n with the r read back
-   (result group) catches an r that changed after the on-curve check, for
-   which s would be consistent.
+   covers the words that the drain sends. CMP of the second conversion of
+   step 7, taken modulo n, with the r read back (result group) catches an r
+   that changed after its conversion, for which s would be consistent.
 
 ECDSA_VERIFY runs in this order:
 
@@ -1173,8 +1198,9 @@ ECDSA_VERIFY runs in this order:
    s when Q, r or s was rejected.
 3. e as for a signature, w = s^(n-2) on multiplier 1 (NBIT skips), and
    u1 = e w and u2 = r w in one product.
-4. Two calls of the ECDH ladder with Z = 1: u1 G, stored into scratch, then
-   u2 Q. The scalar is m words with a zero top word.
+4. Two runs of the ECDH ladder with Z = 1: u1 G, stored into scratch, then
+   u2 Q. Each scalar is written as m + 1 words with a zero top word and is
+   lengthened with PAD like a secret one.
 5. A counted loop of empty passes clears the ladder's loop state, and a
    call of one ECDH ladder step adds the two points. The step's addition
    lands in R1 whatever its swap bit is, and its doubling is not used.
@@ -1247,10 +1273,10 @@ Measured with ``make ecc-step``:
 ============ ========= ============ ==========
 Curve        T_SEQ     Ladder steps Step
 ============ ========= ============ ==========
-P-256        137,646   320          387
-P-384        274,555   448          534
-P-521        529,454   640          712
-Curve25519   108,257   576          156
+P-256        138,027   320          387
+P-384        309,257   512          534
+P-521        530,156   640          712
+Curve25519   108,428   576          156
 ============ ========= ============ ==========
 
 The plan's figure of 215 cycles for the P-256 step is not met. Each
@@ -1263,20 +1289,21 @@ The ECDSA spans, measured with ``make ecc-step``:
 ============ ========== ============ ============
 Curve        Sign T_SEQ Verify T_SEQ Ladder steps
 ============ ========== ============ ============
-P-256        146,422    277,445      320, 640
-P-384        286,976    548,450      448, 896
-P-521        550,697    1,050,903    640, 1,280
+P-256        146,945    278,219      320, 640
+P-384        321,879    617,868      512, 1,024
+P-521        551,677    1,052,324    640, 1,280
 ============ ========== ============ ============
 
 The requirement of at most 90,000 cycles for a P-256 signature at the top
-level is not met. With the interface's T_FILL of 176, T_VAL of 1 and T_DRAIN
-of 104 the span would be 146,703 cycles. This figure was computed from the
-formula, and no top-level run measured it. A cycle trace of one P-256
-signature in the unit bench, taken with a temporary print of the sequencer's
-loop and call instructions, gives the split: 123,922 cycles for the start
-point and the ladder, 16,279 for the shared inversion loop, 5,041 for the
-reduction of c modulo n - 1, 448 for the digest shift and about 700 for the
-rest. The ladder step at the plan's 215 cycles alone would still leave a span
-of about 91,500 cycles. Closing the gap also needs a shorter inversion (an addition chain for p - 2
-and n - 2 instead of one multiply per set bit) and a reduction of c that
-folds whole words with CONST_WMAC instead of doubling bit by bit.
+level is not met. ``make ecdsa-cycles`` measures 147,226 cycles. Of the
+sequencer's 146,945 cycles, the start point, the pass that forms 2P and the
+ladder take about 124,300, the shared inversion loop 16,279, the reduction of
+c modulo n - 1 5,041, the digest shift 448, the second on-curve check of k G
+about 140 and the rest about 700. These parts come from a cycle trace of the
+previous schedule, taken in the unit bench with a temporary print of the
+sequencer's loop and call instructions, with the measured changes added. A
+ladder step at the plan's 215 cycles alone would still leave a span of about
+92,000 cycles. Closing the gap also needs a shorter inversion (an addition
+chain for p - 2 and n - 2 instead of one multiply per set bit) and a
+reduction of c that folds whole words with CONST_WMAC instead of doubling bit
+by bit. Neither was attempted in this schedule.

@@ -186,6 +186,12 @@ test-top-ecc-scan                   Six jobs on two rings with slot and
 test-top-ecc-upsets                 One flip per line of
                                     ``dv/tests/cases/ecc_upsets.txt`` in a
                                     P-256 ladder
+test-top-ecc-trace                  P-256 ECDH with d = 1, n - 1 and a
+                                    random d, X25519 with k = 0 and all ones
+                                    before clamping and a random k: the same
+                                    span and the same sequencer commands to
+                                    the arithmetic complex and to the file,
+                                    field by field and cycle by cycle
 test-top-ecc-random-N               Twelve queued ECC jobs and four RSA_PUBLIC
                                     jobs on two rings at random latencies,
                                     then with stalls, with rejections,
@@ -199,6 +205,17 @@ added for every word that can be it: each word that can still be buffered
 when the job is fetched and each word delivered while it is in flight. The Z
 words are entropy words and are scanned as such, and the slot words are
 scanned as offered key words.
+
+The signature with x(R) in [n, p) is built backwards. A point R with x in
+[n, p) is found by decompressing random x, s and e are random, and
+Q = u2^-1 (R - u1 G) with u1 = e s^-1 and u2 = r s^-1 mod n, so that
+u1 G + u2 Q = R. OpenSSL and the model must agree with the expected codes.
+The case exists on P-521 as well, since n is below p there, but is not run
+for time.
+
+``test-top-ecc-trace`` runs on the fault-injection build, which reads the
+sequencer's command ports through the simulator's access interface. The swap
+rails carry the scalar bits by design and are left out of the comparison.
 
 ``test-top-ecc-upsets`` runs on the fault-injection build. Each line of the
 list gives a name, a register path below ``rpk_top``, a bit, a cycle offset
@@ -255,12 +272,15 @@ test-top-ecdsa-sign-p521            The same on P-521, one each
 test-top-ecdsa-verify               P-256: two OpenSSL signatures (OK), a
                                     flipped bit in r, s, the digest and its
                                     low 7 bits (BAD_SIGNATURE), in y of Q
-                                    (BAD_POINT), another key's Q
+                                    (BAD_POINT), another key's Q, x(R) in
+                                    [n, p) with r = x(R) - n (OK) and with
+                                    r = x(R) (BAD_SIGNATURE)
 test-top-ecdsa-verify-reject        P-256: r or s of 0 and n
                                     (BAD_SIGNATURE), x or y of Q at p, Q off
                                     the curve with r = 0 (BAD_POINT first)
 test-top-ecdsa-verify-p384          P-384: OK, flipped bits in the digest
-                                    and Q, s = n
+                                    and Q, s = n, and both x(R) in [n, p)
+                                    cases
 test-top-ecdsa-verify-p521          P-521: OK, a flipped bit in the digest
                                     and one among its low 7 bits (OK, below
                                     e)

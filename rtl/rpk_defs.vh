@@ -487,7 +487,7 @@
 `define RPK_EK_N            4'd1
 `define RPK_EK_B_M          4'd2
 `define RPK_EK_GX           4'd3
-`define RPK_EK_GY           4'd4
+`define RPK_EK_PAD          4'd4
 `define RPK_EK_R2P          4'd5
 `define RPK_EK_R2N          4'd6
 `define RPK_EK_ONEP         4'd7
@@ -544,13 +544,15 @@
 `define RPK_EI_WAIT         102:93
 `define RPK_EI_XSKIP        104:103
 `define RPK_EI_W            105
-// lengths: field words m, scalar words, entropy words m + 1, one word, blinding words
+// lengths: field words m, ladder scalar words, entropy words m + 1, one word, blinding
+// words, and the blinding words and one, the width of d + r BLIND
 `define RPK_ELEN_W          3
 `define RPK_ELEN_M          3'd0
 `define RPK_ELEN_K          3'd1
 `define RPK_ELEN_ENT        3'd2
 `define RPK_ELEN_ONE        3'd3
 `define RPK_ELEN_BLIND      3'd4
+`define RPK_ELEN_BLINDED    3'd5
 // immediate of LANE_CONST and KEY_SEC
 `define RPK_EIMM_W          2
 `define RPK_EIMM_ZERO       2'd0

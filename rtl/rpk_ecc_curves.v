@@ -27,8 +27,8 @@ module rpk_ecc_curves (
       576'hdc30061d04874834_e5a220abf7212ed6_acf005cd78843090_d89cdf6229c4bddf;
   localparam [CONST_W-1:0] P256_GX =
       576'h6b17d1f2e12c4247_f8bce6e563a440f2_77037d812deb33a0_f4a13945d898c296;
-  localparam [CONST_W-1:0] P256_GY =
-      576'h4fe342e2fe1a7f9b_8ee7eb4a7c0f9e16_2bce33576b315ece_cbb6406837bf51f5;
+  localparam [CONST_W-1:0] P256_PAD =
+      576'hffffffff_bce6faad63fe9932_9ad16947f01cf013_fc63255100000000;
   localparam [CONST_W-1:0] P256_R2P =
       576'h4fffffffd_fffffffffffffffe_fffffffbffffffff_0000000000000003;
   localparam [CONST_W-1:0] P256_R2N =
@@ -59,8 +59,8 @@ module rpk_ecc_curves (
       576'hcd08114b604fbff9_b62b21f41f022094_e3374bee94938ae2_77f2209b1920022e_f729add87a4c32ec_081188719d412dcc;
   localparam [CONST_W-1:0] P384_GX =
       576'haa87ca22be8b0537_8eb1c71ef320ad74_6e1d3b628ba79b98_59f741e082542a38_5502f25dbf55296c_3a545e3872760ab7;
-  localparam [CONST_W-1:0] P384_GY =
-      576'h3617de4a96262c6f_5d9e98bf9292dc29_f8f41dbd289a147c_e9da3113b5f0b8c0_0a60b1ce1d7e819d_7a431d7c90ea0e5f;
+  localparam [CONST_W-1:0] P384_PAD =
+      576'hffffffffffffffff_c7634d81f4372ddf_581a0db248b0a77a_b44f66ecc0fc5752_581a0db248b0a77a_ecec196accc52973;
   localparam [CONST_W-1:0] P384_R2P =
       576'h1_0000000200000000_fffffffe00000000_0000000200000000_fffffffe00000001;
   localparam [CONST_W-1:0] P384_R2N =
@@ -89,8 +89,8 @@ module rpk_ecc_curves (
       576'h4d_0fc94d10d05b42a0_77516d392dccd98a_f9dc5a44c8c77884_f0ab0c9ca8f63f49_bd8b29605e9dd8df_839ab9efc41e961a_78f7a28fea35a81f_8014654fae586387;
   localparam [CONST_W-1:0] P521_GX =
       576'hc6_858e06b70404e9cd_9e3ecb662395b442_9c648139053fb521_f828af606b4d3dba_a14b5e77efe75928_fe1dc127a2ffa8de_3348b3c1856a429b_f97e7e31c2e5bd66;
-  localparam [CONST_W-1:0] P521_GY =
-      576'h118_39296a789a3bc004_5c8a5fb42c7d1bd9_98f54449579b4468_17afbd17273e662c_97ee72995ef42640_c550b9013fad0761_353c7086a272c240_88be94769fd16650;
+  localparam [CONST_W-1:0] P521_PAD =
+      576'h1ff_ffffffffffffffff_ffffffffffffffff_fd28c343c1df97cb_35bfe600a47b84cd_39a462689b74648f_5729b92486524202_4035c9b8899c47ae_bb6fb71e91386409;
   localparam [CONST_W-1:0] P521_R2P = 576'h400000000000_0000000000000000;
   localparam [CONST_W-1:0] P521_R2N =
       576'h3d_2d8e03d1492d0d45_5bcc6d61a8e567bc_cff3d142b7756e3e_dd6e23d82e49c7db_d3721ef557f75e06_12a78d38794573ff_f707badce5547ea3_137cd04dcf15dd04;
@@ -117,7 +117,8 @@ module rpk_ecc_curves (
       576'h1000000000000000_0000000000000000_14def9dea2f79cd6_5812631a5cf5d3ed;
   localparam [CONST_W-1:0] X25519_B_M = 576'h468ba6;
   localparam [CONST_W-1:0] X25519_GX = 576'h9;
-  localparam [CONST_W-1:0] X25519_GY = 576'h0;
+  localparam [CONST_W-1:0] X25519_PAD =
+      576'hfffffffffffffff_ffffffffffffffff_ffffffffffffffb6_4c66bee483cf65bd_95d9f81c30473796_341a58c2eb9bc1a4_605c15b29c0e9e59_0bf4b83b29b3cec8;
   localparam [CONST_W-1:0] X25519_R2P = 576'h5a4;
   localparam [CONST_W-1:0] X25519_R2N =
       576'h399411b7c309a3d_ceec73d217f5be65_d00e1ba768859347_a40611e3449c0f01;
@@ -146,7 +147,7 @@ module rpk_ecc_curves (
             `RPK_EK_N: constant_of = P256_N;
             `RPK_EK_B_M: constant_of = P256_B_M;
             `RPK_EK_GX: constant_of = P256_GX;
-            `RPK_EK_GY: constant_of = P256_GY;
+            `RPK_EK_PAD: constant_of = P256_PAD;
             `RPK_EK_R2P: constant_of = P256_R2P;
             `RPK_EK_R2N: constant_of = P256_R2N;
             `RPK_EK_ONEP: constant_of = P256_ONEP;
@@ -167,7 +168,7 @@ module rpk_ecc_curves (
             `RPK_EK_N: constant_of = P384_N;
             `RPK_EK_B_M: constant_of = P384_B_M;
             `RPK_EK_GX: constant_of = P384_GX;
-            `RPK_EK_GY: constant_of = P384_GY;
+            `RPK_EK_PAD: constant_of = P384_PAD;
             `RPK_EK_R2P: constant_of = P384_R2P;
             `RPK_EK_R2N: constant_of = P384_R2N;
             `RPK_EK_ONEP: constant_of = P384_ONEP;
@@ -188,7 +189,7 @@ module rpk_ecc_curves (
             `RPK_EK_N: constant_of = P521_N;
             `RPK_EK_B_M: constant_of = P521_B_M;
             `RPK_EK_GX: constant_of = P521_GX;
-            `RPK_EK_GY: constant_of = P521_GY;
+            `RPK_EK_PAD: constant_of = P521_PAD;
             `RPK_EK_R2P: constant_of = P521_R2P;
             `RPK_EK_R2N: constant_of = P521_R2N;
             `RPK_EK_ONEP: constant_of = P521_ONEP;
@@ -209,7 +210,7 @@ module rpk_ecc_curves (
             `RPK_EK_N: constant_of = X25519_N;
             `RPK_EK_B_M: constant_of = X25519_B_M;
             `RPK_EK_GX: constant_of = X25519_GX;
-            `RPK_EK_GY: constant_of = X25519_GY;
+            `RPK_EK_PAD: constant_of = X25519_PAD;
             `RPK_EK_R2P: constant_of = X25519_R2P;
             `RPK_EK_R2N: constant_of = X25519_R2N;
             `RPK_EK_ONEP: constant_of = X25519_ONEP;

@@ -55,6 +55,7 @@ module rpk_ecc_frf (
   localparam RW = QUADS * QW;
   localparam RAW = `RPK_FRF_RW;
   localparam FILE_W = `RPK_FRF_REGS * RW;
+  localparam [3:0] REG_WORDS = RW / `RPK_WORD_W;
 
   // command decode
   wire [`RPK_FUNITS-1:0] unit_hit;
@@ -75,7 +76,7 @@ module rpk_ecc_frf (
   assign op_load = (frf_op == `RPK_FOP_LOAD);
   assign uses_m = (frf_op == `RPK_FOP_LDM) || (frf_op == `RPK_FOP_STM);
   assign q_legal = (frf_q != 2'd0);
-  assign m_legal = (frf_m != 4'd0) && (frf_m <= 4'd9);
+  assign m_legal = (frf_m != 4'd0) && (frf_m <= REG_WORDS);
 
   assign op_ok = ((frf_unit == `RPK_FU_LANE0) || (frf_unit == `RPK_FU_LANE1)) ? op_lane :
                  (frf_unit == `RPK_FU_XFER) ? op_xfer : op_load;

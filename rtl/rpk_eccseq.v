@@ -82,12 +82,13 @@ module rpk_eccseq (
   // units whose next command may issue in the cycle of their done
   localparam [U_W-1:0] FORWARD = 10'b11_1100_0011;
 
-  // per curve: scalar words of the ladder, blinding words, last exponent bit
+  // per curve: scalar words of the ladder, blinding words, last exponent bit. The
+  // ladder's bit above its top word is always set, and P-384 needs an eighth word for it.
   function [3:0] scalar_words;
     input [`RPK_CLASS_W-1:0] c;
     begin
       case (c)
-        `RPK_CURVE_P384: scalar_words = 4'd7;
+        `RPK_CURVE_P384: scalar_words = 4'd8;
         `RPK_CURVE_P521: scalar_words = 4'd10;
         `RPK_CURVE_X25519: scalar_words = 4'd9;
         default: scalar_words = 4'd5;
@@ -145,6 +146,7 @@ module rpk_eccseq (
   reg  [             3:0] len_k_reg;
   reg  [             3:0] len_blind_reg;
   reg  [             1:0] blind_q_reg;
+  reg  [             1:0] k_q_reg;
   reg  [       CNT_W-1:0] ladder_last_reg;
   reg  [       CNT_W-1:0] fermat_last_reg;
   reg  [       CNT_W-1:0] shift_last_reg;
@@ -370,6 +372,7 @@ module rpk_eccseq (
       len_k_reg       <= 4'd5;
       len_blind_reg   <= 4'd4;
       blind_q_reg     <= 2'd1;
+      k_q_reg         <= 2'd2;
       ladder_last_reg <= {CNT_W{1'b0}};
       fermat_last_reg <= {CNT_W{1'b0}};
       shift_last_reg  <= {CNT_W{1'b0}};
@@ -380,6 +383,7 @@ module rpk_eccseq (
       len_k_reg <= scalar_words(curve);
       len_blind_reg <= blind_words(curve);
       blind_q_reg <= (curve == `RPK_CURVE_P256) ? 2'd1 : (curve == `RPK_CURVE_P521) ? 2'd3 : 2'd2;
+      k_q_reg <= ((curve == `RPK_CURVE_P521) || (curve == `RPK_CURVE_X25519)) ? 2'd3 : 2'd2;
       ladder_last_reg <= {scalar_words(curve) - 4'd1, 6'd63};
       fermat_last_reg <= fermat_last(curve);
       shift_last_reg <= (curve == `RPK_CURVE_P521) ? 10'd56 : 10'd63;
@@ -583,17 +587,22 @@ module rpk_eccseq (
       `RPK_ELEN_ENT: len_words = len_m_reg + 7'd1;
       `RPK_ELEN_ONE: len_words = 7'd1;
       `RPK_ELEN_BLIND: len_words = {3'd0, len_blind_reg};
+      `RPK_ELEN_BLINDED: len_words = {3'd0, len_blind_reg} + 7'd1;
       default: len_words = len_m_reg;
     endcase
   end
 
-  // probe addresses follow the scalar word in use
+  // probe addresses follow the scalar word in use. The ladder's probes run on lane 1
+  // over its scalar words, the nonce reduction's copies on lane 0 over m + 1 words.
+  wire [3:0] offset_words = (i_unit == `RPK_EU_AL1) ? len_k_reg : len_m_reg[3:0] + 4'd1;
+  wire [3:0] offset_word = offset_words - 4'd1 - up_reg[9:6];
+
   reg [AW-1:0] addr_a;
   always @(*) begin
     case (i_off)
-      `RPK_EOFF_NEXT: addr_a = i_a + {7'd0, cur_word} - 11'd1;
-      `RPK_EOFF_PREV: addr_a = i_a + {7'd0, cur_word} + 11'd1;
-      `RPK_EOFF_TOP: addr_a = i_a + {7'd0, len_k_reg} - 11'd1;
+      `RPK_EOFF_NEXT: addr_a = i_a + {7'd0, offset_word} - 11'd1;
+      `RPK_EOFF_PREV: addr_a = i_a + {7'd0, offset_word} + 11'd1;
+      `RPK_EOFF_TOP: addr_a = i_a + {7'd0, offset_words} - 11'd1;
       default: addr_a = i_a;
     endcase
   end
@@ -636,7 +645,8 @@ module rpk_eccseq (
   assign frf_valid = to_file;
   assign frf_unit = i_unit[`RPK_FU_W-1:0] - 2'd2;
   assign frf_op = i_op;
-  assign frf_q = (i_len == `RPK_ELEN_BLIND) ? blind_q_reg : len_q_reg;
+  assign frf_q = (i_len == `RPK_ELEN_BLIND) ? blind_q_reg :
+                 ((i_len == `RPK_ELEN_K) || (i_len == `RPK_ELEN_BLINDED)) ? k_q_reg : len_q_reg;
   assign frf_m = len_words[3:0];
   assign frf_modn = i_modn;
   assign frf_d = i_d[`RPK_FRF_RW-1:0];

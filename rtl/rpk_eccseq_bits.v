@@ -69,10 +69,11 @@ module rpk_eccseq_bits (
       prev_f_reg <= 1'b1;
       used_reg   <= {WORD_W{1'b0}};
     end else if (load_next) begin
+      // the ladder enters with R1, R0 = 2P, P in the file, as after a set bit above the scalar
       word_t_reg <= next_word;
       word_f_reg <= ~next_word;
-      prev_t_reg <= 1'b0;
-      prev_f_reg <= 1'b1;
+      prev_t_reg <= 1'b1;
+      prev_f_reg <= 1'b0;
       used_reg   <= {WORD_W{1'b0}};
     end else if (boundary) begin
       word_t_reg <= boundary_word;

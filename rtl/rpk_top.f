@@ -38,6 +38,10 @@ rtl/rpk_ecc_frf_xfer.v
 rtl/rpk_ecc_frf_load.v
 rtl/rpk_ecc_frf_cap.v
 rtl/rpk_ecc_frf.v
+rtl/rpk_ecc_ucode_ecdh.v
+rtl/rpk_ecc_ucode_x25519.v
+rtl/rpk_ecc_ucode_sign.v
+rtl/rpk_ecc_ucode_verify.v
 rtl/rpk_ecc_ucode.v
 rtl/rpk_eccseq_bits.v
 rtl/rpk_eccseq_codes.v

@@ -83,7 +83,7 @@ module rpk_eccseq_chk (
   // ecdsa_verify runs two ladders
   function automatic int ladder_steps(input logic [2:0] c);
     case (c)
-      3'd2: ladder_steps = 448;
+      3'd2: ladder_steps = 512;
       3'd3: ladder_steps = 640;
       3'd4: ladder_steps = 576;
       default: ladder_steps = 320;

@@ -11,9 +11,10 @@ FIGURES          += $(ECC_FIGURES)
 # included ahead of keys.mk so that build lists tests_ecc.cpp among its sources
 ECC_UPSETS    := dv/tests/cases/ecc_upsets.txt
 ECC_FAULT_BIN := $(BUILD)/top-fault/Vrpk_top
-TOP_TESTS  += test-top-ecc-upsets
+TOP_TESTS  += test-top-ecc-upsets test-top-ecc-trace
 
-.PHONY: $(addprefix test-top-ecc-random-,$(ECC_RANDOM_SEEDS)) $(ECC_FIGURES) test-top-ecc-upsets
+.PHONY: $(addprefix test-top-ecc-random-,$(ECC_RANDOM_SEEDS)) $(ECC_FIGURES) test-top-ecc-upsets \
+        test-top-ecc-trace
 
 $(addprefix test-top-ecc-random-,$(ECC_RANDOM_SEEDS)): test-top-ecc-random-%: $(TOP_BIN)
 	$(TOP_BIN) +test=ecc-random +verilator+rand+reset+2 +verilator+seed+$* +seed=$*
@@ -27,3 +28,7 @@ ecc-cycles: ecdsa-cycles
 # a missing list fails in the test itself, which says so
 test-top-ecc-upsets: $(ECC_FAULT_BIN)
 	$(ECC_FAULT_BIN) +test=ecc-upsets $(TOP_RUNFLAGS) +ecc-upsets=$(ROOT)/$(ECC_UPSETS)
+
+# scalars 1, n - 1 and random on P-256, and three X25519 scalars: the same span and the same commands
+test-top-ecc-trace: $(ECC_FAULT_BIN)
+	$(ECC_FAULT_BIN) +test=ecc-trace $(TOP_RUNFLAGS)

@@ -1413,6 +1413,108 @@ void ecc_upsets(Bench& b) {
   b.check(rounds > 0, "no ECDH or X25519 row in the upset list");
 }
 
+// the ECC sequencer's commands to the arithmetic complex and to its file, by cycle from the descriptor read;
+// the swap rails are data by design and are left out
+struct Command {
+  uint64_t at = 0;
+  std::vector<uint64_t> fields;
+  bool operator==(const Command& other) const { return at == other.at && fields == other.fields; }
+};
+
+const char* const kPortFields[] = {"cmd_unit", "cmd_op", "cmd_m",   "cmd_a",  "cmd_b",  "cmd_n",
+                                   "cmd_d",    "cmd_sel", "cmd_yone", "cmd_imm"};
+const char* const kFileFields[] = {"frf_unit", "frf_op", "frf_q", "frf_m", "frf_d", "frf_a", "frf_b", "frf_k",
+                                   "frf_addr", "frf_mm", "frf_sel"};
+
+// runs one job alone and returns its commands; an empty list means the job or a signal failed
+std::vector<Command> traced_run(Bench& b, EccJob& job) {
+  std::vector<Command> trace;
+  Signal port_valid, file_valid;
+  std::vector<Signal> port(std::size(kPortFields)), file(std::size(kFileFields));
+  bool ok = port_valid.resolve("u_ecc.u_seq.cmd_valid") && file_valid.resolve("u_ecc.u_seq.frf_valid");
+  for (size_t i = 0; i < port.size(); i++) ok &= port[i].resolve(std::string("u_ecc.u_seq.") + kPortFields[i]);
+  for (size_t i = 0; i < file.size(); i++) ok &= file[i].resolve(std::string("u_ecc.u_seq.") + kFileFields[i]);
+  if (!b.check(ok, "%s: a command signal of the ECC sequencer does not resolve", job.what.c_str())) return trace;
+  b.doorbell(job.job->ring, 1);
+  bool done = b.wait_until(
+      [&] {
+        // the command signals are settled in the cycle that the bench is about to clock
+        if (port_valid.low_bits()) {
+          Command c{b.cycle(), {0}};
+          for (Signal& s : port) c.fields.push_back(s.low_bits());
+          trace.push_back(c);
+        }
+        if (file_valid.low_bits()) {
+          Command c{b.cycle(), {1}};
+          for (Signal& s : file) c.fields.push_back(s.low_bits());
+          trace.push_back(c);
+        }
+        return job.job->done;
+      },
+      ecc_timeout(job.opcode, job.curve));
+  if (!b.check(done, "%s: no completion", job.what.c_str())) return {};
+  b.wait_jobs(ecc_timeout(job.opcode, job.curve));
+  expect(b, job);
+  for (Command& c : trace) c.at -= job.job->t0;
+  return trace;
+}
+
+// scalars 1, n - 1 and a random one (X25519: clamped 0, all ones and a random one) give the same span and
+// the same commands in the same cycles
+void ecc_trace(Bench& b) {
+  begin(b);
+  for (uint8_t c : {uint8_t(1), uint8_t(4)}) {
+    bool x = c == 4;
+    std::vector<std::pair<Bytes, std::string>> scalars;
+    if (x) {
+      scalars = {{Bytes(32, 0), "k = 0 before clamping"}, {Bytes(32, 0xff), "k all ones"},
+                 {random_bytes(b, 32), "random k"}};
+    } else {
+      Bytes one(32, 0);
+      one[31] = 1;
+      scalars = {{one, "d = 1"}, {add_small(order_of(c), -1), "d = n - 1"}, {random_scalar(b, c), "random d"}};
+    }
+    std::vector<Command> first;
+    uint64_t first_span = 0;
+    std::string first_name;
+    for (auto& [k, what] : scalars) {
+      std::string name = std::string(curve_name(c)) + " " + what;
+      EccJob job;
+      if (x) {
+        Bytes u = random_u(b);
+        job = place_x25519(b, 0, u, k, 0, kOk, name);
+        job.result = openssl_x25519(k, u);
+      } else {
+        Point q = random_point(b, c);
+        job = place_ecdh(b, 0, c, q, k, 0, kOk, name);
+        job.result = openssl_ecdh(c, q, k);
+      }
+      std::vector<Command> trace = traced_run(b, job);
+      if (!b.check(!trace.empty(), "%s: no commands recorded", name.c_str())) return;
+      if (first.empty()) {
+        first = trace;
+        first_span = job.job->span;
+        first_name = name;
+        b.info("%s: %zu commands, span %llu", name.c_str(), trace.size(), (unsigned long long)first_span);
+        continue;
+      }
+      b.check(job.job->span == first_span, "%s: span %llu, %s took %llu", name.c_str(),
+              (unsigned long long)job.job->span, first_name.c_str(), (unsigned long long)first_span);
+      size_t i = 0;
+      while (i < trace.size() && i < first.size() && trace[i] == first[i]) ++i;
+      bool same = i == trace.size() && i == first.size();
+      if (same) {
+        b.info("%s: the same %zu commands in the same cycles as %s", name.c_str(), trace.size(), first_name.c_str());
+      } else {
+        b.check(false, "%s: command %zu differs from %s (cycle %llu against %llu)", name.c_str(), i,
+                first_name.c_str(), (unsigned long long)(i < trace.size() ? trace[i].at : 0),
+                (unsigned long long)(i < first.size() ? first[i].at : 0));
+      }
+    }
+  }
+  final_checks(b);
+}
+
 #endif
 
 }  // namespace
@@ -1434,6 +1536,7 @@ const std::vector<TestCase>& ecc_test_cases() {
       {"ecc-cycles", nullptr, ecc_cycles},
 #ifdef RPK_FAULT_BUILD
       {"ecc-upsets", nullptr, ecc_upsets},
+      {"ecc-trace", nullptr, ecc_trace},
 #endif
   };
   return cases;

@@ -487,6 +487,59 @@ Signed openssl_signed(Bench& b, uint8_t c) {
   return out;
 }
 
+// a valid signature whose R = u1 G + u2 Q has x in [n, p), so r = x - n: R is found on the curve first, s and e
+// are random, and Q = u2^-1 (R - u1 G) with u1 = e s^-1 and u2 = r s^-1; *x_of_r returns x(R)
+Signed high_x_signed(Bench& b, uint8_t c, Bytes* x_of_r) {
+  Signed out;
+  unsigned bytes = field(c);
+  EC_GROUP* group = nist_group(c);
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM *p = BN_bin2bn(curve::prime(c).data(), int(bytes), nullptr), *n = BN_new(), *gap = BN_new(),
+         *x = BN_new(), *r = BN_new(), *s = BN_new(), *e = BN_new(), *w = BN_new(), *u1 = BN_new(),
+         *u2 = BN_new(), *qx = BN_new(), *qy = BN_new(), *seed = BN_new();
+  BN_copy(n, EC_GROUP_get0_order(group));
+  BN_sub(gap, p, n);
+  EC_POINT *point_r = EC_POINT_new(group), *t = EC_POINT_new(group), *q = EC_POINT_new(group);
+  bool found = false;
+  for (int tries = 0; tries < 200 && !found; tries++) {
+    Bytes pick = random_bytes(b, bytes);
+    BN_bin2bn(pick.data(), int(bytes), seed);
+    BN_mod(x, seed, gap, ctx);
+    BN_add(x, x, n);
+    found = !BN_is_zero(x) && BN_cmp(x, n) > 0 &&
+            EC_POINT_set_compressed_coordinates(group, point_r, x, int(b.rng()() & 1), ctx) == 1;
+  }
+  b.check(found, "no point with x in [n, p) on %s", curve_name(c));
+  Bytes pick_s = random_bytes(b, bytes), pick_e = random_bytes(b, bytes);
+  BN_bin2bn(pick_s.data(), int(bytes), seed);
+  BN_mod(s, seed, n, ctx);
+  if (BN_is_zero(s)) BN_one(s);
+  BN_bin2bn(pick_e.data(), int(bytes), e);
+  BN_mod(e, e, n, ctx);
+  BN_sub(r, x, n);
+  BN_mod_inverse(w, s, n, ctx);
+  BN_mod_mul(u1, e, w, n, ctx);
+  BN_mod_mul(u2, r, w, n, ctx);
+  BIGNUM* u2_inverse = BN_mod_inverse(nullptr, u2, n, ctx);
+  EC_POINT_mul(group, t, u1, nullptr, nullptr, ctx);
+  EC_POINT_invert(group, t, ctx);
+  EC_POINT_add(group, t, point_r, t, ctx);
+  EC_POINT_mul(group, q, nullptr, t, u2_inverse, ctx);
+  b.check(!EC_POINT_is_at_infinity(group, q) && EC_POINT_get_affine_coordinates(group, q, qx, qy, ctx) == 1,
+          "Q of the x(R) >= n signature on %s is the point at infinity", curve_name(c));
+  out.digest = bn_be(e, bytes);
+  out.q = ecdsa::signature_field(bn_be(qx, bytes), bn_be(qy, bytes));
+  out.signature = ecdsa::signature_field(bn_be(r, bytes), bn_be(s, bytes));
+  *x_of_r = bn_be(x, bytes);
+  for (BIGNUM* v : {p, n, gap, x, r, s, e, w, u1, u2, qx, qy, seed, u2_inverse}) BN_free(v);
+  EC_POINT_free(point_r);
+  EC_POINT_free(t);
+  EC_POINT_free(q);
+  BN_CTX_free(ctx);
+  EC_GROUP_free(group);
+  return out;
+}
+
 // the model alone against OpenSSL
 void ecdsa_model(Bench& b) {
   for (uint8_t c = 1; c <= 3; c++) {
@@ -662,6 +715,9 @@ void ecdsa_verify(Bench& b, const std::map<uint8_t, std::set<std::string>>& plan
     Bytes r = field_at(good.signature, c, 0), s = field_at(good.signature, c, 1);
     Bytes qx = field_at(good.q, c, 0), qy = field_at(good.q, c, 1);
     Bytes n = order_of(c), p = curve::prime(c), zero(bytes, 0);
+    // x(R) at or above n exists wherever n < p, which holds on all three curves; P-521 is not run for time
+    Bytes high_x;
+    Signed high = high_x_signed(b, c, &high_x);
     unsigned top = c == 3 ? 520 : 8 * bytes - 1;
     auto any_bit = [&](unsigned below) { return unsigned(b.rng()() % below); };
     struct Case {
@@ -693,13 +749,16 @@ void ecdsa_verify(Bench& b, const std::map<uint8_t, std::set<std::string>>& plan
         {"yp", good.digest, ecdsa::signature_field(qx, p), good.signature, kBadPoint, "y of Q = p"},
         {"off-r0", good.digest, ecdsa::signature_field(qx, add_small(qy, 1)), ecdsa::signature_field(zero, s),
          kBadPoint, "Q off the curve and r = 0"},
+        {"xr-high", high.digest, high.q, high.signature, kOk, "x(R) in [n, p), r = x(R) - n"},
+        {"xr-high-r", high.digest, high.q, ecdsa::signature_field(high_x, field_at(high.signature, c, 1)),
+         kBadSignature, "x(R) in [n, p), r = x(R)"},
     };
     for (const Case& test : cases) {
       if (!wanted.count(test.key)) continue;
       std::string what = std::string("verify ") + curve_name(c) + " " + test.what;
       b.check(ecdsa::verify(c, test.digest, test.q, test.signature) == test.code, "%s: the model disagrees",
               what.c_str());
-      if (test.code == kOk || test.key == "e" || test.key == "r" || test.key == "s")
+      if (test.code == kOk || test.key == "e" || test.key == "r" || test.key == "s" || test.key == "xr-high-r")
         b.check(openssl_verify(c, test.digest, test.q, field_at(test.signature, c, 0),
                                field_at(test.signature, c, 1)) == (test.code == kOk ? 1 : 0),
                 "%s: OpenSSL disagrees", what.c_str());
@@ -1293,10 +1352,13 @@ const std::vector<TestCase>& ecdsa_test_cases() {
       {"ecdsa-sign", nullptr, [](Bench& b) { ecdsa_sign(b, {1, 2}); }},
       {"ecdsa-sign-p521", nullptr, [](Bench& b) { ecdsa_sign(b, {3}); }},
       {"ecdsa-verify", nullptr,
-       [](Bench& b) { ecdsa_verify(b, {{1, {"ok", "ok2", "r", "s", "e", "e-low", "q", "other-q"}}}); }},
+       [](Bench& b) {
+         ecdsa_verify(b, {{1, {"ok", "ok2", "r", "s", "e", "e-low", "q", "other-q", "xr-high", "xr-high-r"}}});
+       }},
       {"ecdsa-verify-reject", nullptr,
        [](Bench& b) { ecdsa_verify(b, {{1, {"r0", "s0", "rn", "sn", "xp", "yp", "off-r0"}}}); }},
-      {"ecdsa-verify-p384", nullptr, [](Bench& b) { ecdsa_verify(b, {{2, {"ok", "e", "q", "sn"}}}); }},
+      {"ecdsa-verify-p384", nullptr,
+       [](Bench& b) { ecdsa_verify(b, {{2, {"ok", "e", "q", "sn", "xr-high", "xr-high-r"}}}); }},
       {"ecdsa-verify-p521", nullptr, [](Bench& b) { ecdsa_verify(b, {{3, {"ok", "e", "e-low"}}}); }},
       {"ecdsa-edges", nullptr, [](Bench& b) { ecdsa_edges(b, 1); }},
       {"ecdsa-edges-p521", nullptr, [](Bench& b) { ecdsa_edges(b, 3); }},

@@ -16,6 +16,9 @@ COLUMNS = 100
 
 # field words per curve, and the curve codes of RPK_CURVE_*
 CURVE_WORDS = {1: 4, 2: 6, 3: 9, 4: 4}
+
+# words of the ladder's scalar, whose bit above the top word is always set
+LADDER_WORDS = {1: 5, 2: 8, 3: 10, 4: 9}
 CURVE_NAMES = {1: "P256", 2: "P384", 3: "P521", 4: "X25519"}
 CURVE_MACROS = {
     1: "`RPK_CURVE_P256",
@@ -30,7 +33,7 @@ INDEX_NAMES = [
     "N",
     "B_M",
     "GX",
-    "GY",
+    "PAD",
     "R2P",
     "R2N",
     "ONEP",
@@ -137,6 +140,13 @@ def curve_constants(curve):
         blind = 8 * n * twist_prime
         b_m = X25519_A24 * r % p
 
+    # pad + 2^L is the least multiple of blind at or above 2^L, so that d + r blind + pad
+    # lies in [0, 2^L) for every d below blind and every 64-bit r
+    ladder_bits = WORD_W * LADDER_WORDS[curve]
+    pad = -(1 << ladder_bits) % blind
+    if (blind << WORD_W) + pad >= 1 << ladder_bits:
+        fail("the blinded scalar of curve %d does not fit the ladder" % curve)
+
     for name, value in (("p", p), ("n", n)):
         if not is_probable_prime(value):
             fail("%s of curve %d failed the Miller-Rabin test" % (name, curve))
@@ -148,7 +158,7 @@ def curve_constants(curve):
         "N": n,
         "B_M": b_m,
         "GX": gx,
-        "GY": gy,
+        "PAD": pad,
         "R2P": r * r % p,
         "R2N": r * r % n,
         "ONEP": r % p,

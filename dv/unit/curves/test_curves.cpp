@@ -25,7 +25,7 @@ enum Index {
   kN,
   kBM,
   kGX,
-  kGY,
+  kPad,
   kR2P,
   kR2N,
   kOneP,
@@ -39,7 +39,7 @@ enum Index {
   kGYM
 };
 
-const char* const kIndexNames[kConstants] = {"P",    "N",    "B_M", "GX", "GY",  "R2P",
+const char* const kIndexNames[kConstants] = {"P",    "N",    "B_M", "GX", "PAD", "R2P",
                                              "R2N",  "ONEP", "ONEN", "WP", "WN", "PM2",
                                              "NM2",  "BLIND", "GX_M", "GY_M"};
 
@@ -122,7 +122,18 @@ Words montgomery(const BIGNUM* value, const BIGNUM* p, int m, BN_CTX* ctx) {
   return words_of(product.v);
 }
 
-void fill_nist(std::array<Words, kConstants>& out, int nid, int m, BN_CTX* ctx) {
+// the least multiple of blind at or above 2^(64 words), less 2^(64 words)
+Words ladder_pad(const BIGNUM* blind, int words, BN_CTX* ctx) {
+  Bn top, rem, pad;
+  BN_zero(top.v);
+  must(BN_set_bit(top.v, 64 * words), "set 2^L");
+  must(BN_mod(rem.v, top.v, blind, ctx), "2^L mod blind");
+  if (BN_is_zero(rem.v)) return words_of(rem.v);
+  must(BN_sub(pad.v, blind, rem.v), "blind - 2^L mod blind");
+  return words_of(pad.v);
+}
+
+void fill_nist(std::array<Words, kConstants>& out, int nid, int m, int ladder_words, BN_CTX* ctx) {
   EC_GROUP* group = EC_GROUP_new_by_curve_name(nid);
   must(group != nullptr, "EC_GROUP_new_by_curve_name");
   Bn p, a, b, gx, gy;
@@ -134,7 +145,7 @@ void fill_nist(std::array<Words, kConstants>& out, int nid, int m, BN_CTX* ctx) 
   fill_common(out, p.v, n, m, ctx);
   out[kBM] = montgomery(b.v, p.v, m, ctx);
   out[kGX] = words_of(gx.v);
-  out[kGY] = words_of(gy.v);
+  out[kPad] = ladder_pad(n, ladder_words, ctx);
   out[kGXM] = montgomery(gx.v, p.v, m, ctx);
   out[kGYM] = montgomery(gy.v, p.v, m, ctx);
   out[kBlind] = words_of(n);
@@ -180,11 +191,11 @@ int fill_x25519(std::array<Words, kConstants>& out, BN_CTX* ctx) {
   must(BN_set_word(u.v, 9), "u");
   BN_zero(zero.v);
   out[kGX] = words_of(u.v);
-  out[kGY] = words_of(zero.v);
   out[kGXM] = montgomery(u.v, p.v, m, ctx);
   out[kGYM] = words_of(zero.v);
   must(BN_mul(blind.v, eight_l.v, twist_prime.v, ctx), "8 l l'");
   out[kBlind] = words_of(blind.v);
+  out[kPad] = ladder_pad(blind.v, 9, ctx);
   return bad;
 }
 
@@ -263,13 +274,13 @@ void test_timing(Bench& tb, const Expected& e) {
   drive(tb, 1, kP, 0, 3, kN, 8);
   tb.tick();
   compare(tb, e, 1, kP, 0, 3, kN, 8);
-  drive(tb, 3, kGY, 2, 2, kGX, 5);
+  drive(tb, 3, kPad, 2, 2, kGX, 5);
   tb.dut->clk = 0;
   tb.dut->eval();
   compare(tb, e, 1, kP, 0, 3, kN, 8);
   tb.dut->clk = 1;
   tb.dut->eval();
-  compare(tb, e, 3, kGY, 2, 2, kGX, 5);
+  compare(tb, e, 3, kPad, 2, 2, kGX, 5);
 }
 
 // random addresses on both ports every cycle
@@ -292,9 +303,9 @@ int main(int argc, char** argv) {
   must(ctx != nullptr, "BN_CTX_new");
 
   Expected e;
-  fill_nist(e.table[1], NID_X9_62_prime256v1, 4, ctx);
-  fill_nist(e.table[2], NID_secp384r1, 6, ctx);
-  fill_nist(e.table[3], NID_secp521r1, 9, ctx);
+  fill_nist(e.table[1], NID_X9_62_prime256v1, 4, 5, ctx);
+  fill_nist(e.table[2], NID_secp384r1, 6, 8, ctx);
+  fill_nist(e.table[3], NID_secp521r1, 9, 10, ctx);
   int model_failures = fill_x25519(e.table[4], ctx);
   BN_CTX_free(ctx);
 

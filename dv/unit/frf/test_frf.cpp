@@ -974,8 +974,8 @@ void directed_faults(Bench& tb, Random& rnd_traffic) {
     c.q = 1;
     c.m = 0;
     bad_command(tb, c, "ldm m of zero");
-    c.m = 10;
-    bad_command(tb, c, "ldm m of ten");
+    c.m = 13;
+    bad_command(tb, c, "ldm m of thirteen, above a register's twelve words");
     c.op = kStm;
     c.m = 15;
     bad_command(tb, c, "stm m of fifteen");

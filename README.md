@@ -54,24 +54,26 @@ and P-521, and X25519, with the key store and the fault monitor.
   exponents blinded with 64 fresh bits, both CRT ladders in parallel, Garner
   recombination, the checks s'^e = c' and A B^e = 1, duplicated unblinding.
 - DH modular exponentiation with an inline key and its pair check.
-- ECC complex: a sequencer running hand-written microcode (a ROM of 104-bit
-  words with parity), a field register file of 32 registers of three 256-bit
+- ECC complex: a sequencer running hand-written microcode (one ROM of 104-bit
+  words with parity per program), a field register file of 32 registers of three 256-bit
   quads with two modular add/subtract lanes, a transfer unit and the loads
   and captures of both multipliers, and a generated table of curve
   constants.
 - ECDH on P-256, P-384 and P-521 with range and on-curve checks of the peer
   point, the scalar range check, the scalar blinded as d + r n with 64 fresh
   bits, a random projective Z, a regular Montgomery ladder on projective
-  points with the complete formulas for a = -3, Fermat inversion and the
+  points with the complete formulas for a = -3 over a scalar whose top set
+  bit is at a fixed position, started from (P, 2P), Fermat inversion and the
   on-curve check of the result.
 - X25519 with RFC 7748 clamping and little-endian fields, the scalar blinded
   by 8 r l l' so that twist and low-order inputs keep the RFC 7748 result, a
-  random Z, the x-only ladder, the differential-addition relation check of
-  the final pair and the all-zero check.
+  random Z, the x-only ladder over a scalar of fixed length from (P, 2P), the
+  differential-addition relation check of the final pair and the all-zero
+  check.
 - ECDSA signing with a slot or inline key: the nonce from 64 extra DRBG bits
   reduced modulo n - 1, k G on the hardened ECDH ladder, k^-1 by Fermat
-  beside the inversion of Z, the checks that k G lies on the curve and that
-  s k = e + r d mod n with k, d and e read again from the operand memory, and
+  beside the inversion of Z, the checks that k G lies on the curve, before
+  and after the conversions that form r, and that s k = e + r d mod n with k, d and e read again from the operand memory, and
   BAD_NONCE for r or s of zero in the same cycles.
 - ECDSA verification with range and on-curve checks of r, s and Q, u1 G +
   u2 Q on a fixed schedule with the complete formulas, and the completion
@@ -175,10 +177,10 @@ ecc-step`):
 
 | Job | Span | T_SEQ | Ladder steps | Cycles a step |
 |---|---|---|---|---|
-| ECDH P-256 | 137,927 | 137,646 | 320 | 387 |
-| ECDH P-384 | 274,844 | 274,555 | 448 | 534 |
-| ECDH P-521 | 529,759 | 529,454 | 640 | 712 |
-| X25519 | 108,534 | 108,257 | 576 | 156 |
+| ECDH P-256 | 138,308 | 138,027 | 320 | 387 |
+| ECDH P-384 | 309,546 | 309,257 | 512 | 534 |
+| ECDH P-521 | 530,461 | 530,156 | 640 | 712 |
+| X25519 | 108,705 | 108,428 | 576 | 156 |
 
 The plan's P-256 ladder step is 215 cycles; the measured step is 387.
 
@@ -186,10 +188,10 @@ ECDSA spans (`make ecdsa-cycles`, also printed by `make ecc-cycles`):
 
 | Opcode | P-256 | P-384 | P-521 |
 |---|---|---|---|
-| ECDSA_SIGN | 146,703 | 287,265 | 551,002 |
-| ECDSA_VERIFY | 277,730 | 548,745 | 1,051,218 |
+| ECDSA_SIGN | 147,226 | 322,168 | 551,982 |
+| ECDSA_VERIFY | 278,504 | 618,163 | 1,052,639 |
 
-A P-256 signature takes 146,703 cycles against the requirement of at most
+A P-256 signature takes 147,226 cycles against the requirement of at most
 90,000, which is missed (see the known issues).
 
 The requirements' targets for the Welch t-test and fault detection are not
@@ -200,14 +202,18 @@ measured yet, because the campaigns are not built.
 Each line names a feature not yet built, a missed figure or a failing test
 (`dv/known_failures.txt` lists the failing test targets, which still run).
 
-- A P-256 ECDSA signature takes 146,703 cycles against the requirement of
+- A P-256 ECDSA signature takes 147,226 cycles against the requirement of
   90,000 (`make ecdsa-cycles`, which fails on this line). Of the sequencer's
-  146,422 cycles the start point and the ladder take about 123,900, the
-  inversions about 16,300, the reduction of the nonce modulo n - 1 on the
-  operand-memory lanes about 5,000 and the digest shift about 450. A ladder
-  step at the plan's 215 cycles would still leave about 91,500; an addition
-  chain for the inversions and a word-folding nonce reduction would also be
-  needed. No check or blinding was weakened to save cycles.
+  146,945 cycles the start point, the pass that forms 2P and the ladder take
+  about 124,300, the inversions about 16,300, the reduction of the nonce
+  modulo n - 1 on the operand-memory lanes about 5,000, the digest shift
+  about 450 and the second on-curve check of k G about 140. A ladder step at
+  the plan's 215 cycles would still leave about 92,000; an addition chain for
+  the inversions and a word-folding nonce reduction would also be needed.
+  None of the three was attempted in this round, so the best figure is this
+  one. The fixed-length scalar and the (P, 2P) start added 381 cycles and
+  the second check of k G 142. No check or blinding was weakened to save
+  cycles.
 - `test-top-ecdsa-upsets-verify` fails: its row `ecdsa_verify_ladder_z1`
   (a bit of file register 9 in the u1 G ladder of a P-256 verify) ends with
   OK where the list expects BAD_SIGNATURE. The register is probably not live
@@ -220,9 +226,8 @@ Each line names a feature not yet built, a missed figure or a failing test
   untaken words to the next job, so a retry may use words that the stalled
   job already took in part; the specification does not say which.
 - BAD_NONCE is tested only with s = 0; an r of 0 cannot be constructed.
-  The verify path with x(R) at or above n is not exercised.
-- An upset of the affine x of an ECDSA k G after its on-curve check and
-  before its conversions is not caught by a check.
+- The verify case with x(R) at or above n runs on P-256 and P-384 only. It
+  exists on P-521 too, where n is below p, but is not run there for time.
 - No make target synthesizes the ECC complex alone yet. A synthesis run by
   hand missed 400 MHz on the path from the microcode ROM to its parity
   check, and the ECC complex has not been through `make synth`.
@@ -231,20 +236,17 @@ Each line names a feature not yet built, a missed figure or a failing test
   smaller reorders were worse and reverted). Each multiplier runs seven
   products of at least 37 cycles, a load of new operands needs an idle
   multiplier, and in-order issue lets a wait on a file lane hold up the
-  loads behind it. ECDH on P-256 therefore takes 137,927 cycles.
+  loads behind it. ECDH on P-256 therefore takes 138,308 cycles.
 - The field register file is flops with a write port per writer and a read
   port per reader, so no access waits on another. It is not banked as the
   plan has it.
-- The ECC ladder starts with R0 at the point at infinity (0 : 1 : 0), which
-  the random Z does not reach, so the steps before the top set bit of the
-  blinded scalar run on fixed values. Their number shows the bit length of
-  d + r n (about 56 of 640 steps on P-521 in the unit bench).
-- A product on a multiplier context that a program does not load runs on
-  the stores left by the previous job. The result is not used, but the
-  previous job's values enter the multiplier again.
-- A random Z that is 0 modulo p makes a valid ECC job fail, with
-  CHECK_FAILED, or with BAD_NONCE for ECDSA_SIGN (its x, and so r, comes out
-  0). The unit bench accepts either code for its Z = p cases.
+- The P-384 ladder runs eight scalar words (512 steps) instead of seven.
+  With 64 blinding bits, d + r n does not leave room below 2^448 for the
+  fixed top bit, so ECDH and ECDSA on P-384 take about 64 steps more than
+  before.
+- Z is not drawn nonzero. A Z of 0 modulo p fails a valid job, with the
+  codes and the probabilities (at most 3 2^-256) that the specification
+  gives.
 - The ECC complex's `zeroize_busy` is left out of the fault monitor's busy
   set and counts for STATUS.ZEROIZED only. Its file clears every register in
   the first cycle of a zeroize.
@@ -313,7 +315,5 @@ Each line names a feature not yet built, a missed figure or a failing test
   fault-injection campaign, place and route and equivalence checking have
   not been run.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
-  (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (669) are above 600 lines
-  in total, with fewer than 600 lines of logic each. `rpk_ecc_ucode.v`
-  (1,308 lines) holds one instruction per line for four programs and is not
-  split.
+  (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (679) are above 600 lines
+  in total, with fewer than 600 lines of logic each.
