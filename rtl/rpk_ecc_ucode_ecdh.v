@@ -91,6 +91,8 @@ module rpk_ecc_ucode_ecdh (
 
       // R1 = (0 : z : 0). One pass of the step body without its swaps and probes leaves
       // 2P in R0 and P in R1, and the ladder enters as after a set bit above the scalar.
+      // The pass keeps the swap of Z, whose bits are still clear from the job start or
+      // from the last shift of the previous ladder, so it swaps nothing.
       PC_ECDH + 9'd56: body = fl(FL1, COPY, Y1, Z0, 5'd0);
       PC_ECDH + 9'd57: body = fl(FL0, COPY, X1, ZERO, 5'd0);
       PC_ECDH + 9'd58: body = fl(FL0, COPY, Z1, ZERO, 5'd0);

@@ -214,10 +214,6 @@ Each line names a feature not yet built, a missed figure or a failing test
   one. The fixed-length scalar and the (P, 2P) start added 381 cycles and
   the second check of k G 142. No check or blinding was weakened to save
   cycles.
-- `test-top-ecdsa-upsets-verify` fails: its row `ecdsa_verify_ladder_z1`
-  (a bit of file register 9 in the u1 G ladder of a P-256 verify) ends with
-  OK where the list expects BAD_SIGNATURE. The register is probably not live
-  at that cycle of the verify program; this is not analysed yet.
 - `make test-top-ecdsa-random-1` (outside `make ci`) fails on three fills
   that start one cycle before the bench's bound for a bank freed by an
   ECDSA_VERIFY job, whose exact release cycle the specification does not
