@@ -1306,4 +1306,4 @@ ladder step at the plan's 215 cycles alone would still leave a span of about
 92,000 cycles. Closing the gap also needs a shorter inversion (an addition
 chain for p - 2 and n - 2 instead of one multiply per set bit) and a
 reduction of c that folds whole words with CONST_WMAC instead of doubling bit
-by bit. Neither was attempted in this schedule.
+by bit. Neither is built yet.

@@ -55,10 +55,10 @@ and P-521, and X25519, with the key store and the fault monitor.
   recombination, the checks s'^e = c' and A B^e = 1, duplicated unblinding.
 - DH modular exponentiation with an inline key and its pair check.
 - ECC complex: a sequencer running hand-written microcode (one ROM of 104-bit
-  words with parity per program), a field register file of 32 registers of three 256-bit
-  quads with two modular add/subtract lanes, a transfer unit and the loads
-  and captures of both multipliers, and a generated table of curve
-  constants.
+  words with parity per program), a field register file of 32 registers of
+  three 256-bit quads with two modular add/subtract lanes, a transfer unit
+  and the loads and captures of both multipliers, and a generated table of
+  curve constants.
 - ECDH on P-256, P-384 and P-521 with range and on-curve checks of the peer
   point, the scalar range check, the scalar blinded as d + r n with 64 fresh
   bits, a random projective Z, a regular Montgomery ladder on projective
@@ -73,7 +73,8 @@ and P-521, and X25519, with the key store and the fault monitor.
 - ECDSA signing with a slot or inline key: the nonce from 64 extra DRBG bits
   reduced modulo n - 1, k G on the hardened ECDH ladder, k^-1 by Fermat
   beside the inversion of Z, the checks that k G lies on the curve, before
-  and after the conversions that form r, and that s k = e + r d mod n with k, d and e read again from the operand memory, and
+  and after the conversions that form r, and that s k = e + r d mod n with
+  k, d and e read again from the operand memory, and
   BAD_NONCE for r or s of zero in the same cycles.
 - ECDSA verification with range and on-curve checks of r, s and Q, u1 G +
   u2 Q on a fixed schedule with the complete formulas, and the completion
@@ -210,10 +211,9 @@ Each line names a feature not yet built, a missed figure or a failing test
   about 450 and the second on-curve check of k G about 140. A ladder step at
   the plan's 215 cycles would still leave about 92,000; an addition chain for
   the inversions and a word-folding nonce reduction would also be needed.
-  None of the three was attempted in this round, so the best figure is this
-  one. The fixed-length scalar and the (P, 2P) start added 381 cycles and
-  the second check of k G 142. No check or blinding was weakened to save
-  cycles.
+  None of the three is built yet, so this is the best figure. The
+  fixed-length scalar with the (P, 2P) start costs 381 cycles and the second
+  check of k G 142. No check or blinding was weakened to save cycles.
 - `make test-top-ecdsa-random-1` (outside `make ci`) fails on three fills
   that start one cycle before the bench's bound for a bank freed by an
   ECDSA_VERIFY job, whose exact release cycle the specification does not
@@ -238,8 +238,8 @@ Each line names a feature not yet built, a missed figure or a failing test
   plan has it.
 - The P-384 ladder runs eight scalar words (512 steps) instead of seven.
   With 64 blinding bits, d + r n does not leave room below 2^448 for the
-  fixed top bit, so ECDH and ECDSA on P-384 take about 64 steps more than
-  before.
+  fixed top bit, so ECDH and ECDSA on P-384 run 64 steps more than seven
+  words would need.
 - Z is not drawn nonzero. A Z of 0 modulo p fails a valid job, with the
   codes and the probabilities (at most 3 2^-256) that the specification
   gives.
