@@ -25,13 +25,15 @@ synth:
 # the top-level harness built by the team simulator's Verilator-compatible front end
 POPPY_BUILD := $(BUILD)/poppy
 TOP_TESTS   += test-top-poppy
+# the team simulator counts no coverage, so its build has none
+COVERAGE_NONE += test-top-poppy
 
 .PHONY: test-top-poppy test-top-poppy-long
 test-top-poppy:
-	$(MAKE) --no-print-directory TOP_SIM="$(POPPY) verilate" BUILD=$(POPPY_BUILD) \
+	$(MAKE) --no-print-directory TOP_SIM="$(POPPY) verilate" BUILD=$(POPPY_BUILD) COVERAGE= \
 	  test-top-rsa-malformed
 
 # both RSA_PUBLIC tests of chosen and rejected operands, outside make ci
 test-top-poppy-long:
-	$(MAKE) --no-print-directory TOP_SIM="$(POPPY) verilate" BUILD=$(POPPY_BUILD) \
+	$(MAKE) --no-print-directory TOP_SIM="$(POPPY) verilate" BUILD=$(POPPY_BUILD) COVERAGE= \
 	  test-top-rsa-chosen test-top-rsa-malformed
