@@ -19,6 +19,22 @@ VFLAGS     := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-s
               -x-assign unique -x-initial unique -I$(RTL) -O2 \
               -CFLAGS "-O2 -std=c++17" -LDFLAGS "-lcrypto"
 
+# every test model counts line, branch and cover-point coverage, and each run
+# writes its own data under build/coverage; COVERAGE= builds the models without
+COVERAGE    ?= 1
+COVERAGE_DIR := $(BUILD)/coverage
+COVER_FILES := $(ROOT)/dv/coverage/rpk_coverage_dump.sv $(ROOT)/dv/coverage/rpk_coverage_dump.cpp \
+               $(sort $(wildcard $(ROOT)/dv/coverage/rpk_*_cov.sv))
+COVER_DEPS  := $(if $(COVERAGE),$(COVER_FILES))
+# the Verilator options of a test model whose top module is $(1)
+cover_flags = $(if $(COVERAGE),--coverage-line --coverage-user +define+RPK_COVERAGE_TOP=$(1) $(COVER_FILES))
+
+# objects that two builds share are compiled once; a mutant run sets its own cache
+OBJCACHE      ?= $(ROOT)/dv/mutants/objcache.sh
+OBJCACHE_DIR  ?= $(BUILD)/objcache
+OBJCACHE_ROOT ?= $(ROOT)
+export OBJCACHE OBJCACHE_DIR OBJCACHE_ROOT
+
 UNIT_TESTS :=
 TOP_TESTS  :=
 FIGURES    :=
@@ -29,16 +45,22 @@ TEST_PREREQS :=
 include $(wildcard dv/unit/*/test.mk)
 include $(wildcard dv/top/test.mk)
 include $(wildcard tools/*.mk)
+-include dv/formal/formal.mk
 
-.PHONY: all ci lint test elab figures clean test-prereqs $(addprefix lint-,$(BUILDS))
+# targets whose runs use no coverage build and so leave no coverage data
+COVERAGE_NONE  += test-top-selftest check-curves
+COVERAGE_TESTS  = $(filter-out $(COVERAGE_NONE),$(UNIT_TESTS) $(TOP_TESTS))
+
+.PHONY: all ci lint test elab coverage formal figures clean test-prereqs $(addprefix lint-,$(BUILDS))
 
 all: lint test elab
 
-# lint, elaboration and every test, counted as one run; the mutants, lint and
-# elaboration share no test binary and start beside their build
+# lint, elaboration, the proofs, the mutants and every test, counted as one
+# run; all but the tests share no test binary and start beside their build,
+# and the coverage report merges the tests' data once they have ended
 ci:
-	@bash dv/run_tests.sh $(addprefix --early ,$(MUTANT_TESTS) $(addprefix lint-,$(BUILDS)) \
-	  $(addprefix elab-,$(BUILDS))) $(UNIT_TESTS) $(TOP_TESTS)
+	@bash dv/run_tests.sh $(addprefix --early ,formal $(MUTANT_TESTS) $(addprefix lint-,$(BUILDS)) \
+	  $(addprefix elab-,$(BUILDS))) --late coverage $(UNIT_TESTS) $(TOP_TESTS)
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -49,6 +71,18 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 test:
 	@bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+
+# merges and reports the data of the last test run, and runs nothing itself
+coverage:
+	@mkdir -p $(COVERAGE_DIR)
+	@set -o pipefail; python3 dv/coverage/report.py --root $(ROOT) --data $(COVERAGE_DIR)/data \
+	  --out $(COVERAGE_DIR) $(COVERAGE_TESTS) | tee $(COVERAGE_DIR)/summary.txt
+
+# the proofs come with dv/formal/formal.mk, and without it the check fails
+ifeq ($(wildcard dv/formal/formal.mk),)
+formal:
+	@echo "dv/formal/formal.mk is missing, so no proof ran"; exit 1
+endif
 
 figures: $(FIGURES)
 

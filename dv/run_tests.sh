@@ -2,9 +2,11 @@
 # Runs each named make target as one test, several at a time. Binaries that
 # more than one target shares are built first, so no two targets build the
 # same file. A target named after --early needs none of them and starts at
-# once, beside that build. A target listed in dv/known_failures.txt may fail
+# once, beside that build, and a target named after --late starts when all
+# others have ended. Each target's runs write their coverage data into a
+# folder of its own. A target listed in dv/known_failures.txt may fail
 # without failing the run; it is still run and reported.
-# usage: run_tests.sh [--early TARGET]... TARGET...
+# usage: run_tests.sh [--early TARGET]... [--late TARGET]... TARGET...
 set -u
 cd "$(dirname "$0")/.."
 known_file=dv/known_failures.txt
@@ -13,12 +15,14 @@ logs=build/logs
 mkdir -p "$logs"
 
 early=()
-while [ "${1:-}" = --early ] && [ $# -ge 2 ]; do
-  early+=("$2")
+late=()
+while [ "${1:-}" = --early ] || [ "${1:-}" = --late ]; do
+  [ $# -ge 2 ] || break
+  if [ "$1" = --early ]; then early+=("$2"); else late+=("$2"); fi
   shift 2
 done
 targets=("$@")
-if [ $((${#early[@]} + ${#targets[@]})) -eq 0 ]; then
+if [ $((${#early[@]} + ${#late[@]} + ${#targets[@]})) -eq 0 ]; then
   echo "no tests were named"
   echo "0 passed, 1 failed"
   exit 1
@@ -27,6 +31,10 @@ fi
 run_one() {
   local target=$1 start rc
   start=$(date +%s)
+  RPK_COVERAGE_DIR=$PWD/build/coverage/data/$target
+  export RPK_COVERAGE_DIR
+  rm -rf "$RPK_COVERAGE_DIR"
+  mkdir -p "$RPK_COVERAGE_DIR"
   make --no-print-directory "$target" >"build/logs/$target.log" 2>&1
   rc=$?
   echo "$rc $(( $(date +%s) - start ))" >"build/logs/$target.rc"
@@ -45,7 +53,7 @@ order() {
 }
 early_queue=$(order "${early[@]}")
 queue=$(order "${targets[@]}")
-for target in "${early[@]}" "${targets[@]}"; do rm -f "$logs/$target.rc"; done
+for target in "${early[@]}" "${late[@]}" "${targets[@]}"; do rm -f "$logs/$target.rc"; done
 
 early_pid=""
 if [ -n "$early_queue" ]; then
@@ -59,11 +67,12 @@ if [ -n "$queue" ]; then
   xargs -P "$jobs" -I{} bash -c 'run_one {}' <<<"$queue"
 fi
 [ -n "$early_pid" ] && wait "$early_pid"
+for target in "${late[@]}"; do run_one "$target"; done
 
 passed=0
 failed=0
 known=0
-for target in "${early[@]}" "${targets[@]}"; do
+for target in "${early[@]}" "${targets[@]}" "${late[@]}"; do
   log=$logs/$target.log
   read -r rc seconds <"$logs/$target.rc" 2>/dev/null || { rc=1; seconds=0; }
   if [ "$rc" -eq 0 ]; then

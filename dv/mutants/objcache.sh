@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
-# Object cache of the mutant builds, called by the simulator's generated
+# Object cache of the test models, called by the simulator's generated
 # makefiles as OBJCACHE, in front of the compiler. An object is keyed on the
-# compile command, with the mutant copy's own path taken out of it, and on the
-# preprocessed source, so the runtime, the harness and every model file that a
-# mutant leaves unchanged are compiled once per run.
-# usage: objcache.sh COMPILER ARG...   (MUTANT_OBJCACHE and MUTANT_COPY set)
+# compile command, with the tree's own path, include folders and defines
+# taken out of it, and on the preprocessed source, so the runtime and every
+# harness or model file that two builds share, or that a mutant leaves
+# unchanged, is compiled once.
+# usage: objcache.sh COMPILER ARG...   (OBJCACHE_DIR and OBJCACHE_ROOT set)
 set -uo pipefail
-cache=${MUTANT_OBJCACHE:-}
-copy=${MUTANT_COPY:-}
+cache=${OBJCACHE_DIR:-}
+copy=${OBJCACHE_ROOT:-}
 [ -n "$cache" ] && [ -n "$copy" ] || exec "$@"
 
 args=("$@")
@@ -48,9 +49,9 @@ done
 [ "$compile" = 1 ] && [ -n "$src" ] || exec "$@"
 [ -n "$out" ] || out=$(basename "${src%.*}").o
 
+# include folders and defines act through the preprocessed source alone
 key=$({
-  printf '%s\n' "${args[@]}" | sed "s|$copy/|@/|g; s|$copy\$|@|; /^-o$/,+1d; /^-M[FTQ]$/,+1d"
-  pwd | sed "s|$copy/|@/|g; s|$copy\$|@|"
+  printf '%s\n' "${args[@]}" | sed "s|$copy/|@/|g; s|$copy\$|@|; /^-o$/,+1d; /^-M[FTQ]$/,+1d; /^-[ID]./d"
   "${pre[@]}" -E -P || echo "preprocessing failed $$"
 } 2>/dev/null | sha256sum | cut -c1-40)
 

@@ -19,6 +19,8 @@ cores=$(nproc)
 jobs=${MUTANT_JOBS:-$cores}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 mkdir -p "$work"
+# the copies are built without coverage and leave no coverage data
+unset RPK_COVERAGE_DIR
 
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
@@ -29,7 +31,7 @@ fi
 rm -rf "$work/objcache"
 mkdir -p "$work/objcache"
 export OBJCACHE=$root/dv/mutants/objcache.sh
-export MUTANT_OBJCACHE=$work/objcache
+export OBJCACHE_DIR=$work/objcache
 
 # the group targets and their members, read from the make database once
 groups=$work/groups.txt
@@ -103,8 +105,8 @@ run_one() {
       break
     fi
     echo "== $step" >>"$copy/log"
-    MUTANT_COPY=$copy timeout "$left" make --no-print-directory -C "$copy" "$step" BUILD="$copy/build" \
-      JOBS="$build_jobs" >"$copy/step.log" 2>&1
+    OBJCACHE_ROOT=$copy timeout "$left" make --no-print-directory -C "$copy" "$step" BUILD="$copy/build" \
+      JOBS="$build_jobs" COVERAGE= >"$copy/step.log" 2>&1
     rc=$?
     cat "$copy/step.log" >>"$copy/log"
     if [ $rc -eq 124 ]; then

@@ -14,7 +14,7 @@ TOP_TESTS    += $(addprefix test-top-,$(TOP_FAULT_CASES))
 
 .PHONY: $(addprefix test-top-,$(TOP_FAULT_CASES))
 
-$(TOP_FAULT_BIN): $(TOP_HARNESS) dv/top/keys_fault.cpp $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKERS) rtl/rpk_defs.vh \
+$(TOP_FAULT_BIN): $(COVER_DEPS) $(TOP_HARNESS) dv/top/keys_fault.cpp $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKERS) rtl/rpk_defs.vh \
                   rtl/rpk_top.f rtl/macros.f
 	@mkdir -p $(TOP_FAULT_DIR)
 	$(TOP_SIM) $(TOP_SIMFLAGS) --vpi --public-flat-rw -CFLAGS -DRPK_FAULT_BUILD --Mdir $(TOP_FAULT_DIR)/obj \

@@ -3,7 +3,7 @@ TOP_BIN      := $(TOP_DIR)/Vrpk_top
 TOP_SEED     ?= 1
 TOP_CXX      ?= g++
 TOP_SIM      ?= $(VERILATOR)
-TOP_SIMFLAGS ?= $(VFLAGS) --top-module rpk_top -CFLAGS -I$(ROOT)/dv/top -CFLAGS -I$(ROOT)/dv/model
+TOP_SIMFLAGS ?= $(VFLAGS) --top-module rpk_top $(call cover_flags,rpk_top) -CFLAGS -I$(ROOT)/dv/top -CFLAGS -I$(ROOT)/dv/model
 TOP_RUNFLAGS ?= +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +seed=$(TOP_SEED)
 TOP_CHECKERS ?= $(wildcard dv/checkers/*.sv)
 
@@ -34,7 +34,7 @@ FIGURES      += rsa-public-cycles
 .PHONY: test-top-selftest $(addprefix test-top-,$(TOP_CASES)) $(addprefix test-top-random-mix-,$(TOP_MIX_SEEDS)) \
         rsa-public-cycles
 
-$(TOP_BIN): $(TOP_HARNESS) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKERS) rtl/rpk_defs.vh rtl/rpk_top.f rtl/macros.f
+$(TOP_BIN): $(COVER_DEPS) $(TOP_HARNESS) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKERS) rtl/rpk_defs.vh rtl/rpk_top.f rtl/macros.f
 	@mkdir -p $(TOP_DIR)
 	$(TOP_SIM) $(TOP_SIMFLAGS) --Mdir $(TOP_DIR)/obj -o $(TOP_BIN) \
 	  -f rtl/rpk_top.f -f rtl/macros.f $(TOP_CHECKERS) $(addprefix $(ROOT)/,$(TOP_HARNESS)) \

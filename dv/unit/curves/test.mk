@@ -3,9 +3,9 @@ UNIT_TESTS += test-curves check-curves
 CURVES_DIR := dv/unit/curves
 CURVES_BIN := $(BUILD)/curves/Vcurves
 
-$(CURVES_BIN): rtl/rpk_ecc_curves.v rtl/rpk_defs.vh $(wildcard $(CURVES_DIR)/*.cpp)
+$(CURVES_BIN): $(COVER_DEPS) rtl/rpk_ecc_curves.v rtl/rpk_defs.vh $(wildcard $(CURVES_DIR)/*.cpp)
 	@mkdir -p $(BUILD)/curves
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/curves -o Vcurves --top-module rpk_ecc_curves \
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/curves -o Vcurves --top-module rpk_ecc_curves $(call cover_flags,rpk_ecc_curves) \
 	  rtl/rpk_ecc_curves.v $(CURVES_DIR)/test_curves.cpp \
 	  >$(BUILD)/curves/build.log 2>&1 || { tail -n 40 $(BUILD)/curves/build.log; exit 1; }
 

@@ -21,10 +21,10 @@ ECC_OUT      := $(ECC_BUILD)/rtl
 ECC_BIN      := $(ECC_OUT)/Vtb_ecc
 ECC_RUN      := $(ECC_BIN) +verilator+rand+reset+2 +verilator+seed+$(ECC_SEED) +seed=$(ECC_SEED)
 
-$(ECC_BIN): $(wildcard rtl/*.f) $(wildcard rtl/rpk_*.v) rtl/rpk_defs.vh $(ECC_CHECKERS) \
+$(ECC_BIN): $(COVER_DEPS) $(wildcard rtl/*.f) $(wildcard rtl/rpk_*.v) rtl/rpk_defs.vh $(ECC_CHECKERS) \
     $(wildcard $(ECC_DIR)/*)
 	@mkdir -p $(ECC_OUT)
-	$(VERILATOR) $(VFLAGS) --top-module tb_ecc --Mdir $(ECC_OUT) -o Vtb_ecc $(ECC_DEFINES) \
+	$(VERILATOR) $(VFLAGS) --top-module tb_ecc --Mdir $(ECC_OUT) -o Vtb_ecc $(ECC_DEFINES) $(call cover_flags,tb_ecc) \
 	  -CFLAGS -I$(ROOT)/$(ECC_DIR) $(ECC_SOURCES) $(ECC_CHECKERS) \
 	  $(ECC_DIR)/tb_ecc.sv $(ECC_DIR)/tb_ecc.cpp >$(ECC_BUILD)/build.log 2>&1 \
 	  || { tail -n 40 $(ECC_BUILD)/build.log; exit 1; }

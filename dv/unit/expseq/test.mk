@@ -14,7 +14,7 @@ EXPSEQ_OUT      := $(EXPSEQ_BUILD)/rtl
 .PHONY: test-expseq test-expseq-class2 test-expseq-long test-expseq-dh-long expseq-bin
 expseq-bin:
 	@mkdir -p $(EXPSEQ_OUT)
-	$(VERILATOR) $(VFLAGS) --top-module tb_expseq --Mdir $(EXPSEQ_OUT) -o Vtb_expseq \
+	$(VERILATOR) $(VFLAGS) --top-module tb_expseq --Mdir $(EXPSEQ_OUT) -o Vtb_expseq $(call cover_flags,tb_expseq) \
 	  $(EXPSEQ_DIR)/tb_expseq.vlt $(EXPSEQ_SOURCES) $(EXPSEQ_CHECKERS) $(EXPSEQ_DIR)/tb_expseq.sv $(EXPSEQ_DIR)/tb_expseq.cpp
 
 # public jobs of every class, private jobs of class 1, and the injected faults

@@ -4,7 +4,7 @@ FAULTMON_FILES := rtl/rpk_fault_mon.v dv/unit/faultmon/tb_faultmon.sv dv/checker
 
 test-faultmon:
 	@mkdir -p $(BUILD)/faultmon
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/faultmon -o Vtb_faultmon --top-module tb_faultmon \
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/faultmon -o Vtb_faultmon --top-module tb_faultmon $(call cover_flags,tb_faultmon) \
 	  $(FAULTMON_FILES) dv/unit/faultmon/test_faultmon.cpp \
 	  -CFLAGS -I$(ROOT)/dv/unit/common -CFLAGS -I$(ROOT)/dv/unit/faultmon >$(BUILD)/faultmon/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/faultmon/build.log; exit 1; }

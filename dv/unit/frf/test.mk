@@ -6,10 +6,10 @@ FRF_BIN   := $(FRF_BUILD)/Vrpk_ecc_frf
 FRF_SEED  ?= 41
 FRF_ARGS  ?=
 
-$(FRF_BIN): rtl/rpk_ecc_frf.f $(wildcard rtl/rpk_ecc_frf*.v) rtl/rpk_defs.vh \
+$(FRF_BIN): $(COVER_DEPS) rtl/rpk_ecc_frf.f $(wildcard rtl/rpk_ecc_frf*.v) rtl/rpk_defs.vh \
     dv/checkers/rpk_ecc_frf_chk.sv $(wildcard $(FRF_DIR)/*.cpp) dv/unit/common/tb_util.h
 	@mkdir -p $(FRF_BUILD)
-	$(VERILATOR) $(VFLAGS) --public-flat-rw --Mdir $(FRF_BUILD) -o Vrpk_ecc_frf --top-module rpk_ecc_frf \
+	$(VERILATOR) $(VFLAGS) --public-flat-rw --Mdir $(FRF_BUILD) -o Vrpk_ecc_frf --top-module rpk_ecc_frf $(call cover_flags,rpk_ecc_frf) \
 	  -f rtl/rpk_ecc_frf.f dv/checkers/rpk_ecc_frf_chk.sv $(FRF_DIR)/test_frf.cpp \
 	  -CFLAGS -I$(ROOT)/dv/unit/common >$(FRF_BUILD)/build.log 2>&1 || \
 	  { tail -n 40 $(FRF_BUILD)/build.log; exit 1; }

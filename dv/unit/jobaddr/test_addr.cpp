@@ -126,6 +126,8 @@ struct Tb {
   std::unique_ptr<Vrpk_job_addr> dut{new Vrpk_job_addr};
   long checks = 0, errors = 0;
 
+  ~Tb() { dut->final(); }
+
   void tick() {
     dut->clk = 0;
     dut->eval();

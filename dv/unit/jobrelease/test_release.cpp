@@ -100,5 +100,6 @@ int main(int argc, char** argv) {
   std::printf("job release: %ld checks, %ld open cases, %ld errors\n", checks, opened, errors);
   bool ok = errors == 0 && opened > 0;
   std::printf("%s test-job-release\n", ok ? "PASS" : "FAIL");
+  dut->final();
   return ok ? 0 : 1;
 }

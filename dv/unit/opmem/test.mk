@@ -5,7 +5,7 @@ OPMEM_FILES := dv/unit/opmem/tb_opmem.sv dv/checkers/rpk_opmem_chk.sv \
 
 test-opmem:
 	@mkdir -p $(BUILD)/opmem
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/opmem -o Vtb_opmem --top-module tb_opmem \
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/opmem -o Vtb_opmem --top-module tb_opmem $(call cover_flags,tb_opmem) \
 	  -f rtl/rpk_common.f -f rtl/macros.f $(OPMEM_FILES) dv/unit/opmem/test_opmem.cpp \
 	  -CFLAGS -I$(ROOT)/dv/unit/common >$(BUILD)/opmem/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/opmem/build.log; exit 1; }
