@@ -9,9 +9,10 @@ Every expected arithmetic value comes from OpenSSL's libcrypto or from the
 transaction-level model, and every run starts from random register state on a
 fixed seed with the bound SystemVerilog checkers compiled in.
 
-``make test`` runs every target below, ``make ci`` adds lint and elaboration,
-and ``dv/known_failures.txt`` lists the targets that are known to fail. Each
-of them is explained in the README's known issues.
+``make test`` runs every target below, ``make ci`` adds lint, elaboration,
+the proofs, the mutants and the coverage report, and
+``dv/known_failures.txt`` lists the targets that are known to fail. Each of
+them is explained in the README's known issues.
 
 Unit testbenches
 ----------------
@@ -432,6 +433,80 @@ The tests read the specification as follows where it leaves a point open:
 * Every job in flight at the alarm writes zeros over its destination, and a
   draining job's destination is written again from its first beat.
 
+Coverage
+--------
+
+Every Verilator test model is built once, with line coverage and the cover
+points compiled in, and ``make test`` runs on those builds. Each run writes
+its counts into a folder of its own under ``build/coverage/data``, and
+``make coverage`` merges them with ``verilator_coverage`` and reports line
+and branch coverage of the shipped RTL (``rtl/*.v``) per unit and in total.
+It runs no test itself, so it follows ``make test`` inside ``make ci``. The
+target is 90% of lines and 90% of branches. Branches are the branch points
+of Verilator's lcov output, the two arms of every ``if`` and ``?:``, and the
+arms of every ``case``. ``dv/coverage/units.tsv`` assigns each RTL file to
+its unit. ``make coverage`` fails when a test target left no data, when the
+total misses the target, and when a cover point is missed.
+
+Exclusions sit in ``dv/coverage/exclusions.tsv`` alone, one source line
+each with its reason, and an exclusion that matches no coverage point fails
+the report. The macro models in ``rtl/macros`` are simulation stand-ins for
+the PDK's RAMs and are not counted. The uncovered points of the last run are
+listed in ``build/coverage/holes.txt``.
+
+The cover points are named cover properties in the bound modules of
+``dv/coverage/rpk_*_cov.sv``, and the report gives each as hit or missed,
+counted over every test model that contains its unit.
+
+============================= ===============================================
+Cover point                   Condition
+============================= ===============================================
+c_done_rsa_public,            The exponent sequencer ends a job of each of
+c_done_rsa_crt,               its opcodes
+c_done_dh_modexp
+c_done_ecdsa_sign,            The ECC sequencer ends a job of each of its
+c_done_ecdsa_verify,          opcodes
+c_done_ecdh, c_done_x25519
+c_code_*                      A completion record posts each code it can
+                              carry, all but UNSUPPORTED, which no defined
+                              opcode ends with, and CPL_BUS, which is counted
+                              in a register
+c_ring_abort, c_engine_abort  A ring abort clears its ring, an engine abort
+c_read_slverr,                SLVERR and DECERR on a read beat and on a write
+c_read_decerr,                response of the master
+c_write_slverr,
+c_write_decerr
+c_read_address_stall,         Backpressure on the read address, the write
+c_write_data_stall,           data, the register read data and the entropy
+c_register_read_stall,        input
+c_entropy_backpressure
+c_irq, c_alarm                An interrupt line and the alarm are raised
+c_final_keep,                 Both outcomes of the multiplier's final
+c_final_subtract              subtraction: z kept on a final borrow, z - N
+                              taken otherwise
+c_ladder_swap, c_ladder_keep  A LADDER command with and without the swap
+c_entropy_reserve,            The entropy buffer takes a reservation, a
+c_entropy_cancel,             cancel, a stall at the bound and a zeroize
+c_entropy_stall,
+c_entropy_zeroize
+c_key_load_done,              A key load completes, the key port waits, a
+c_key_load_stall,             slot and every slot are zeroized, a load
+c_key_zeroize_slot,           fails, and a blinding pair is committed and
+c_key_zeroize_all,            dropped
+c_key_error, c_pair_commit,
+c_pair_drop
+c_opmem_scrub,                The operand memory scrubs a bank, is zeroized,
+c_opmem_zeroize,              corrects a single-bit error and reports an
+c_opmem_corrected,            uncorrectable one
+c_opmem_uncorrectable
+c_fault_alarm,                The fault monitor raises the alarm, zeroizes,
+c_fault_zeroize,              and sees a state, SECDED and swap-rail fault
+c_fault_state, c_fault_ecc,
+c_fault_swap
+c_grant_ring0 to              The scheduler grants each ring
+c_grant_ring3
+============================= ===============================================
+
 Mutants
 -------
 
@@ -443,17 +518,42 @@ other tests (``test-top-core``) is run one member at a time, the member named
 for the mutant in ``dv/mutants/first.tsv`` first, and it stops at the first
 member that fails. The copies of one run share compiled objects whose compile
 command and preprocessed source are unchanged. A build error or a time-out is
-reported as such and never counts as a kill. A mutant with a folder under
-``dv/mutants/proofs/`` is first proved equivalent to the committed design by
-``prove.sh``: both copies leave one common reset cycle with equal state, take
-the same inputs, and must give equal outputs in every later cycle, an
-unbounded proof with Yosys and ABC. The equivalence checkers named in the
-requirements, eqy and mcy, were not used, because eqy starts its sequential
-checks from arbitrary register values and cannot use the reload after reset
-that makes these mutants equivalent. M17 was equivalent until the validator
-gained its one-cycle ECC program, which reports the modulus flag without
-running the modulus check. Its proof was then removed, and its row names
-``test-validator``, which runs ECC jobs through the validator.
+reported as such and never counts as a kill. The copies are built without
+coverage.
+
+A mutant that no test can kill because it does not change what the unit's
+users see has a folder under ``dv/mutants/proofs/``, and is reported
+EQUIVALENT only when ``prove.sh`` proves it with eqy. eqy starts its
+sequential checks from arbitrary register values, which the reset value
+mutants below do not survive, so both copies are first put in the state that
+one reset cycle leaves, with storage that is not reset at zero in both, and
+the mutated register and the registers that decide when it is read keep
+hidden names. eqy then matches every other register by name and cuts the
+unit there, and each partition that holds hidden registers runs forward from
+the reset state under sby's unbounded pdr engine. A RAM wrapper can be cut,
+so that both copies share its read data and its inputs are compared. The
+proof covers runs that start with a reset and no later reset, which is how
+the design starts.
+
+=== ============== ==========================================================
+Row Unit           Why the mutant is equivalent
+=== ============== ==========================================================
+M04 modarith       The constant unit's A address is loaded at every accepted
+                   command and read only while a command runs
+M06 opmem          The scrub address is loaded with zero whenever a scrub
+                   starts and used only while one runs
+M09 entropy        The stall timer is cleared with the reservation, read only
+                   while one is held, and loaded with one by every reservation
+M18 sequencer      The true-rail exponent bits are loaded at every start, and
+                   the ladder is reached only through a start
+M33 keystore       The wider zero padding of ``job_l`` is truncated to its
+                   width on assignment
+=== ============== ==========================================================
+
+M17 was equivalent until the validator gained its one-cycle ECC program,
+which reports the modulus flag without running the modulus check. Its proof
+was then removed, and its row names ``test-validator``, which runs ECC jobs
+through the validator.
 
 Rows leave the table only when their line is gone, and then move to
 ``dv/mutants/retired.tsv`` with the reason (M03, M29 and M30, whose lines went

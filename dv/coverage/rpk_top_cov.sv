@@ -83,6 +83,10 @@ module rpk_top_cov (
   cover property (@(posedge clk) disable iff (!rst_n) posted && rec_code == `RPK_ERR_CHECK);
   c_code_entropy_stall :
   cover property (@(posedge clk) disable iff (!rst_n) posted && rec_code == `RPK_ERR_ENTROPY_STALL);
+  c_code_entropy_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) posted && rec_code == `RPK_ERR_ENTROPY_FAIL);
+  c_code_integrity :
+  cover property (@(posedge clk) disable iff (!rst_n) posted && rec_code == `RPK_ERR_INTEGRITY);
   c_code_aborted :
   cover property (@(posedge clk) disable iff (!rst_n) posted && rec_code == `RPK_ERR_ABORTED);
   c_code_fault :

@@ -51,6 +51,11 @@ design() {
   echo "[gate]"
   design "$gate"
   echo
+  # one partition for the whole unit, because a thousand small ones cost
+  # more in process starts than in proofs
+  echo "[collect *]"
+  echo "group *"
+  echo
   # a partition that induction from any state proves needs no more
   echo "[strategy sat]"
   echo "use sat"

@@ -96,12 +96,21 @@ make ci
 ```
 
 runs lint (Verilator `-Wall` and slang on each shipped build), elaboration
-through the synthesizer's lint, every unit and top-level test, several at a
-time, and the RTL mutants of `dv/mutants/mutants.tsv` (deliberate test bugs,
-each applied to a copy of the tree), and ends with a `N passed, N failed`
-line. `make lint`, `make test` and `make elab` run the parts, and `make
-figures` prints the measured figures. Tool-specific commands live in
-[tools/](tools/README.rst).
+through the synthesizer's lint, the formal proofs of `dv/formal`, every unit
+and top-level test, several at a time, the RTL mutants of
+`dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the
+tree) and the coverage report, and ends with a `N passed, N failed` line.
+`make lint`, `make test`, `make elab`, `make formal`, `make mutants` and
+`make coverage` run the parts, and `make figures` prints the measured
+figures. Tool-specific commands live in [tools/](tools/README.rst).
+
+Every Verilator test model is built once with coverage, and each test run
+writes its own coverage data under `build/coverage/data`. `make coverage`
+runs no test: it merges the data of the last `make test` or `make ci`,
+prints line and branch coverage of the shipped RTL per unit and in total and
+each cover point of `dv/coverage` as hit or missed, and fails when a test
+left no data, a cover point is missed or the total is below 90% of lines or
+branches. `COVERAGE=` builds the models without coverage.
 
 Longer runs sit outside `make ci`: `make test-ecc-long` (every ECC case of
 the unit bench on every curve, about 15 minutes), `make test-frf-long`,
