@@ -454,6 +454,13 @@ the report. The macro models in ``rtl/macros`` are simulation stand-ins for
 the PDK's RAMs and are not counted. The uncovered points of the last run are
 listed in ``build/coverage/holes.txt``.
 
+A make rule that builds a Verilator test model adds ``$(call
+cover_flags,TOP)``, with TOP the model's top module, to the Verilator command
+and ``$(COVER_DEPS)`` to the model's prerequisites. A top-level case joins
+``TOP_CASES`` and runs on ``$(TOP_BIN)``, which already has both. A test
+target that runs no such model is added to ``COVERAGE_NONE``, so that the
+report does not wait for its data.
+
 The cover points are named cover properties in the bound modules of
 ``dv/coverage/rpk_*_cov.sv``, and the report gives each as hit or missed,
 counted over every test model that contains its unit.

@@ -1,17 +1,12 @@
 #!/usr/bin/env bash
-# Proves a mutant equivalent to the design it was made from with eqy.
+# Proves a mutant equivalent to the design it was made from: both copies leave
+# a common reset with the same state, take the same inputs, and must give the
+# same outputs in every cycle after it (an unbounded proof).
 # usage: prove.sh ID GOLD_TREE GATE_TREE WORK
-# The proof folder's config gives TOP (the unit), FILES (its sources), and
-# optionally CUT and HIDE. CUT names RAM modules whose ports become ports of
-# the unit, so that both copies share read data and their RAM inputs are
-# compared. HIDE names the mutated register and the registers that decide
-# when it is read. Their names are hidden, so eqy does not match them and
-# keeps them inside the partitions they feed, where they start in the state
-# that one reset cycle leaves and run forward under the unbounded proof of
-# sby's pdr engine. Every other register is matched by name between the two
-# copies and cuts the design into partitions, as eqy does. Storage that is
-# not reset starts at zero in both copies. The proof passes only when eqy
-# proves every partition.
+# The proof folder holds a config with TOP (the unit), FILES (its sources),
+# optionally CUT (RAM modules whose ports become miter ports, so the copies
+# share read data and their RAM inputs are compared), and optionally an
+# observe.v wrapper of the unit naming what the unit's users can see.
 set -euo pipefail
 id=$1
 gold=$(cd "$2" && pwd)
@@ -20,60 +15,68 @@ mkdir -p "$4"
 work=$(cd "$4" && pwd)
 here=$(cd "$(dirname "$0")/$id" && pwd)
 CUT=""
-HIDE=""
 # shellcheck source=/dev/null
 . "$here/config"
+top=$TOP
+[ -f "$here/observe.v" ] && top=observe
 
-design() {
-  local tree=$1 files="" file name
+load() {
+  local tree=$1 name=$2 files="" file
   for file in $FILES; do files="$files $tree/$file"; done
-  echo "read_slang --keep-hierarchy +incdir+$tree/rtl$files --top $TOP"
-  echo "hierarchy -top $TOP"
+  [ -f "$here/observe.v" ] && files="$files $here/observe.v"
+  echo "read_slang --keep-hierarchy +incdir+$tree/rtl $files --top $top"
+  echo "hierarchy -top $top"
   echo "proc"
-  echo "chformal -remove"
-  for name in $CUT; do echo "blackbox $name*"; done
+  for file in $CUT; do echo "blackbox $file*"; done
   echo "flatten"
-  for name in $CUT; do echo "expose -evert t:$name*"; done
-  echo "memory"
+  [ -n "$CUT" ] && echo "expose -evert $(for file in $CUT; do printf 't:%s* ' "$file"; done)"
   echo "opt_clean"
-  echo "sim -clock clk -resetn rst_n -rstlen 1 -n 1 -zinit -w $TOP"
-  echo "setundef -init -zero"
-  for name in $HIDE; do echo "rename -hide w:$name"; done
-  echo "opt_clean"
+  echo "rename $top $name"
+  echo "design -stash $name"
 }
 
 {
-  echo "[options]"
-  echo
-  echo "[gold]"
-  design "$gold"
-  echo
-  echo "[gate]"
-  design "$gate"
-  echo
-  # one partition for the whole unit, because a thousand small ones cost
-  # more in process starts than in proofs
-  echo "[collect *]"
-  echo "group *"
-  echo
-  # a partition that induction from any state proves needs no more
-  echo "[strategy sat]"
-  echo "use sat"
-  echo "depth 2"
-  echo
-  echo "[strategy pdr]"
-  echo "use sby"
-  echo "engine abc pdr"
-  echo "xprop off"
-  echo "timeout ${PROOF_TIMEOUT:-1200}"
-} >"$work/$id.eqy"
+  load "$gold" gold
+  load "$gate" gate
+  echo "design -copy-from gold -as gold gold"
+  echo "design -copy-from gate -as gate gate"
+  echo "miter -equiv -flatten -make_assert gold gate miter"
+  echo "hierarchy -top miter"
+  echo "memory"
+  # both copies leave one reset cycle together, storage that is not reset starts at zero
+  echo "sim -clock in_clk -resetn in_rst_n -rstlen 1 -n 1 -zinit -w miter"
+  echo "setundef -init -zero"
+  echo "write_rtlil $work/miter.il"
+} >"$work/miter.ys"
+yosys -q -l "$work/miter.log" "$work/miter.ys" >/dev/null 2>&1
 
-cd "$work"
-rm -rf "$id"
-eqy -j "${PROOF_JOBS:-1}" "$id.eqy" >"$work/eqy.log" 2>&1 || true
-if grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
+{
+  echo "read_rtlil $work/miter.il"
+  echo "hierarchy -top miter"
+  echo "memory_nordff"
+  echo "async2sync"
+  echo "chformal -assume -early"
+  echo "formalff -setundef -clk2ff -ff2anyinit -hierarchy"
+  echo "setundef -undriven -anyseq"
+  echo "opt -full"
+  echo "techmap"
+  echo "opt -fast"
+  echo "memory_map -formal"
+  echo "formalff -clk2ff -ff2anyinit"
+  echo "simplemap"
+  echo "dffunmap"
+  echo "aigmap"
+  echo "opt_clean"
+  echo "write_aiger -I -B -zinit -no-startoffset $work/miter.aig"
+} >"$work/aiger.ys"
+yosys -q -l "$work/aiger.log" "$work/aiger.ys" >/dev/null 2>&1
+
+# signal correspondence, then induction and interpolation on what is left
+timeout "${PROOF_TIMEOUT:-1200}" yosys-abc -c "read_aiger $work/miter.aig; fold; strash; dprove -v" \
+  >"$work/abc.log" 2>&1 || true
+if grep -q 'Networks are equivalent' "$work/abc.log"; then
   echo PASS
 else
-  grep -m3 "Could not prove\|ERROR" "$work/eqy.log" || echo "no verdict"
+  grep -m1 'Networks are' "$work/abc.log" || echo "no verdict"
   exit 1
 fi
