@@ -526,21 +526,10 @@ for the mutant in ``dv/mutants/first.tsv`` first, and it stops at the first
 member that fails. The copies of one run share compiled objects whose compile
 command and preprocessed source are unchanged. A build error or a time-out is
 reported as such and never counts as a kill. The copies are built without
-coverage.
-
-A mutant that no test can kill because it does not change what the unit's
-users see has a folder under ``dv/mutants/proofs/``, and is reported
-EQUIVALENT only when ``prove.sh`` proves it with eqy. eqy starts its
-sequential checks from arbitrary register values, which the reset value
-mutants below do not survive, so both copies are first put in the state that
-one reset cycle leaves, with storage that is not reset at zero in both, and
-the mutated register and the registers that decide when it is read keep
-hidden names. eqy then matches every other register by name and cuts the
-unit there, and each partition that holds hidden registers runs forward from
-the reset state under sby's unbounded pdr engine. A RAM wrapper can be cut,
-so that both copies share its read data and its inputs are compared. The
-proof covers runs that start with a reset and no later reset, which is how
-the design starts.
+coverage. A mutant with a folder under ``dv/mutants/proofs/`` is first proved
+equivalent to the committed design there by ``prove.sh``: both copies leave
+one common reset cycle with equal state, take the same inputs, and must give
+equal outputs in every later cycle, an unbounded proof with Yosys and ABC.
 
 === ============== ==========================================================
 Row Unit           Why the mutant is equivalent
@@ -556,6 +545,16 @@ M18 sequencer      The true-rail exponent bits are loaded at every start, and
 M33 keystore       The wider zero padding of ``job_l`` is truncated to its
                    width on assignment
 === ============== ==========================================================
+
+The equivalence checkers that the requirements name, eqy and mcy, do not
+prove these rows yet. eqy starts its sequential checks from arbitrary
+register values, which the four reset-value mutants do not survive. A run
+that gave both copies the state after one reset cycle as initial values and
+hid the mutated register, so that eqy kept it inside its partitions under
+sby's pdr engine, proved most partitions of M09 but had not finished M06, M09
+or M18 after 15 minutes each, and eqy stops with a segmentation fault while
+it partitions the key store of M33, in four formulations. The README lists
+this under its known issues.
 
 M17 was equivalent until the validator gained its one-cycle ECC program,
 which reports the modulus flag without running the modulus check. Its proof
