@@ -318,9 +318,14 @@ Each line names a feature not yet built, a missed figure or a failing test
   in `make test-top-dh-classes-large` and `make dh-cycles`, outside `make ci`.
   Built without the checkers, the job completes with the exact span and the
   right result. The cause is not found yet.
-- Line and branch coverage, formal proofs, the Welch t-test, the
-  fault-injection campaign, place and route and equivalence checking have
-  not been run.
+- Formal proofs, the Welch t-test, the fault-injection campaign, place and
+  route and equivalence checking have not been run.
+- The five equivalent mutants (M04, M06, M09, M18 and M33) are proved by
+  Yosys and ABC from a common reset, not by eqy or mcy as the requirements
+  name. eqy starts from arbitrary register values; with the reset state given
+  as initial values and the mutated register hidden it had not finished M06,
+  M09 or M18 after 5 to 15 minutes each, and it stops with a segmentation
+  fault while it partitions the key store of M33.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (669) are above 600 lines
   in total, with fewer than 600 lines of logic each. `rpk_ecc_ucode.v`
