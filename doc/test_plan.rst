@@ -552,7 +552,7 @@ register values, which the four reset-value mutants do not survive. A run
 that gave both copies the state after one reset cycle as initial values and
 hid the mutated register, so that eqy kept it inside its partitions under
 sby's pdr engine, proved most partitions of M09 but had not finished M06, M09
-or M18 after 15 minutes each, and eqy stops with a segmentation fault while
+or M18 after 5 to 15 minutes each, and eqy stops with a segmentation fault while
 it partitions the key store of M33, in four formulations. The README lists
 this under its known issues.
 
