@@ -5,7 +5,8 @@
 # once, beside that build, and a target named after --late starts when all
 # others have ended. Each target's runs write their coverage data into a
 # folder of its own. A target listed in dv/known_failures.txt may fail
-# without failing the run; it is still run and reported.
+# without failing the run; it is still run and reported. Each target's wall
+# and CPU seconds go into build/logs/TARGET.rc.
 # usage: run_tests.sh [--early TARGET]... [--late TARGET]... TARGET...
 set -u
 cd "$(dirname "$0")/.."
@@ -35,9 +36,12 @@ run_one() {
   export RPK_COVERAGE_DIR
   rm -rf "$RPK_COVERAGE_DIR"
   mkdir -p "$RPK_COVERAGE_DIR"
-  make --no-print-directory "$target" >"build/logs/$target.log" 2>&1
+  /usr/bin/time -f "%U %S" -o "build/logs/$target.cpu" \
+    make --no-print-directory "$target" >"build/logs/$target.log" 2>&1
   rc=$?
-  echo "$rc $(( $(date +%s) - start ))" >"build/logs/$target.rc"
+  read -r user system _ < <(tail -n 1 "build/logs/$target.cpu")
+  echo "$rc $(( $(date +%s) - start )) $(awk -v u="${user:-0}" -v s="${system:-0}" 'BEGIN {printf "%d", u + s}')" \
+    >"build/logs/$target.rc"
 }
 export -f run_one
 
@@ -47,7 +51,7 @@ order() {
   local target seconds
   for target in "$@"; do
     seconds=-1
-    [ -f "$logs/$target.rc" ] && read -r _ seconds <"$logs/$target.rc"
+    [ -f "$logs/$target.rc" ] && read -r _ seconds _ <"$logs/$target.rc"
     echo "${seconds:--1} $target"
   done | sort -s -k1,1nr | cut -d' ' -f2
 }
@@ -74,9 +78,9 @@ failed=0
 known=0
 for target in "${early[@]}" "${targets[@]}" "${late[@]}"; do
   log=$logs/$target.log
-  read -r rc seconds <"$logs/$target.rc" 2>/dev/null || { rc=1; seconds=0; }
+  read -r rc seconds cpu <"$logs/$target.rc" 2>/dev/null || { rc=1; seconds=0; cpu=0; }
   if [ "$rc" -eq 0 ]; then
-    echo "PASS $target (${seconds} s)"
+    echo "PASS $target (${seconds} s, ${cpu:-0} s of CPU)"
     passed=$((passed + 1))
   elif grep -qx "$target" "$known_file" 2>/dev/null; then
     echo "KNOWN-FAIL $target (listed in README known issues)"
