@@ -72,7 +72,8 @@ yosys -q -l "$work/miter.log" "$work/miter.ys" >/dev/null 2>&1
 yosys -q -l "$work/aiger.log" "$work/aiger.ys" >/dev/null 2>&1
 
 # signal correspondence, then induction and interpolation on what is left
-timeout "${PROOF_TIMEOUT:-1200}" yosys-abc -c "read_aiger $work/miter.aig; fold; strash; dprove -v" \
+# an undecided run leaves its reduced miter in the folder it runs in
+(cd "$work" && timeout "${PROOF_TIMEOUT:-1200}" yosys-abc -c "read_aiger $work/miter.aig; fold; strash; dprove -v") \
   >"$work/abc.log" 2>&1 || true
 if grep -q 'Networks are equivalent' "$work/abc.log"; then
   echo PASS
