@@ -1,14 +1,5 @@
 #!/usr/bin/env python3
-"""Merges the coverage data of the test runs and reports it.
-
-Every named test target must have left data under DATA/<target>, unless it is
-listed in dv/known_failures.txt, in which case its absence is reported. The
-data are merged with verilator_coverage, written as lcov, and summed per unit
-over the shipped RTL. Exclusions come from dv/coverage/exclusions.tsv alone.
-The cover points of dv/coverage/*_cov.sv are reported as hit or missed.
-The run fails on missing data, a stale exclusion, a missed cover point that
-dv/coverage/known_misses.tsv does not list, or a figure below the target.
-"""
+"""Merges the coverage data of the test runs and reports it against the target."""
 
 import argparse
 import collections
@@ -170,6 +161,15 @@ def main():
             tally[3] += count > 0
             if count == 0:
                 holes[unit].append(f"{relative}:{line} branch {branch}")
+
+    # a shipped file that no test model holds would drop out of the figures
+    seen_files = set()
+    for path in parse_info(info):
+        seen_files.add(os.path.relpath(os.path.join(root, path), root))
+    for path in sorted(glob.glob(os.path.join(root, "rtl", "*.v"))):
+        relative = os.path.relpath(path, root)
+        if relative not in seen_files:
+            failures.append(f"{relative} has no coverage points in any test model")
 
     for index, (file, pattern, _, _) in enumerate(exclusions):
         if used[index] == 0:
