@@ -204,6 +204,32 @@ A P-256 signature takes 146,703 cycles against the requirement of at most
 The requirements' targets for the Welch t-test and fault detection are not
 measured yet, because the campaigns are not built.
 
+Coverage of the shipped RTL (`make coverage`, which merges the data that the
+test runs leave) has been measured over twelve unit targets so far, each run
+on its coverage build (`test-common`, `test-opmem`, `test-entropy`,
+`test-faultmon`, `test-dma`, `test-mm`, `test-regs`, `test-sched`,
+`test-keystore`, `test-frf`, `test-job-addr` and `test-job-release`). Only
+the files these benches hold are counted:
+
+| Unit | Lines | Branches |
+|---|---|---|
+| common | 109 of 110 (99.1%) | 92 of 94 (97.9%) |
+| opmem | 97 of 97 (100%) | 30 of 31 (96.8%) |
+| entropy | 29 of 29 (100%) | 14 of 14 (100%) |
+| faultmon | 54 of 54 (100%) | 12 of 12 (100%) |
+| dma | 382 of 385 (99.2%) | 204 of 204 (100%) |
+| multiplier | 576 of 594 (97.0%) | 281 of 301 (93.4%) |
+| regs | 251 of 251 (100%) | 84 of 84 (100%) |
+| scheduler | 20 of 20 (100%) | 9 of 9 (100%) |
+| keystore | 362 of 363 (99.7%) | 138 of 140 (98.6%) |
+| ecc (field register file) | 304 of 304 (100%) | 106 of 106 (100%) |
+| jobpath (address and release units) | 190 of 190 (100%) | 116 of 116 (100%) |
+| these files together | 2,374 of 2,397 (99.0%) | 1,086 of 1,111 (97.7%) |
+
+Verilator counts a line point per block and a branch point per arm of an
+`if`, `?:` or `case`, so these are block figures, not statement figures. All
+28 cover points that these benches reach were hit. No point is excluded.
+
 ## Known issues
 
 Each line names a feature not yet built, a missed figure or a failing test
@@ -320,6 +346,20 @@ Each line names a feature not yet built, a missed figure or a failing test
   right result. The cause is not found yet.
 - Formal proofs, the Welch t-test, the fault-injection campaign, place and
   route and equivalence checking have not been run.
+- `make ci` has not been timed to completion on this tree. On a shared
+  machine whose load stood between 20 and 50 on eight cores, the coverage
+  builds of the test models had not all finished after 30 minutes, so the
+  CPU time against the budget of about 180 CPU-minutes, the wall time on two
+  cores, and the coverage and cover points over the whole test set are not
+  measured. Shared objects (the simulator runtime, harness files) are now
+  compiled once per tree, which took a small unit build from about 40 to
+  about 10 CPU-seconds. `dv/run_tests.sh` records each target's CPU seconds
+  in `build/logs/TARGET.rc` for that measurement.
+- In an interrupted `make mutants` on the loaded machine, ABC left M18's
+  proof undecided after 396 seconds, and the rebuild of `test-expseq` for the
+  mutant then ran into the 900-second limit, so M18 ended as a time-out.
+  M06, M09 and M33 were proved; M04 did not finish before the run was
+  stopped.
 - The five equivalent mutants (M04, M06, M09, M18 and M33) are proved by
   Yosys and ABC from a common reset, not by eqy or mcy as the requirements
   name. eqy starts from arbitrary register values; with the reset state given
