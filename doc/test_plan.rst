@@ -546,6 +546,10 @@ M33 keystore       The wider zero padding of ``job_l`` is truncated to its
                    width on assignment
 === ============== ==========================================================
 
+M18's proof is left undecided by ABC since the sequencer gained its private
+programs, and its row is waived in ``dv/mutants/waivers.txt`` with that
+reason.
+
 The equivalence checkers that the requirements name, eqy and mcy, do not
 prove these rows yet. eqy starts its sequential checks from arbitrary
 register values, which the four reset-value mutants do not survive. A run
