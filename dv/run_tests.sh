@@ -2,9 +2,12 @@
 # Runs each named make target as one test, several at a time. Binaries that
 # more than one target shares are built first, so no two targets build the
 # same file. A target named after --early needs none of them and starts at
-# once, beside that build. A target listed in dv/known_failures.txt may fail
-# without failing the run; it is still run and reported.
-# usage: run_tests.sh [--early TARGET]... TARGET...
+# once, beside that build, and a target named after --late starts when all
+# others have ended. Each target's runs write their coverage data into a
+# folder of its own. A target listed in dv/known_failures.txt may fail
+# without failing the run; it is still run and reported. Each target's wall
+# and CPU seconds go into build/logs/TARGET.rc.
+# usage: run_tests.sh [--early TARGET]... [--late TARGET]... TARGET...
 set -u
 cd "$(dirname "$0")/.."
 known_file=dv/known_failures.txt
@@ -13,12 +16,14 @@ logs=build/logs
 mkdir -p "$logs"
 
 early=()
-while [ "${1:-}" = --early ] && [ $# -ge 2 ]; do
-  early+=("$2")
+late=()
+while [ "${1:-}" = --early ] || [ "${1:-}" = --late ]; do
+  [ $# -ge 2 ] || break
+  if [ "$1" = --early ]; then early+=("$2"); else late+=("$2"); fi
   shift 2
 done
 targets=("$@")
-if [ $((${#early[@]} + ${#targets[@]})) -eq 0 ]; then
+if [ $((${#early[@]} + ${#late[@]} + ${#targets[@]})) -eq 0 ]; then
   echo "no tests were named"
   echo "0 passed, 1 failed"
   exit 1
@@ -27,9 +32,16 @@ fi
 run_one() {
   local target=$1 start rc
   start=$(date +%s)
-  make --no-print-directory "$target" >"build/logs/$target.log" 2>&1
+  RPK_COVERAGE_DIR=$PWD/build/coverage/data/$target
+  export RPK_COVERAGE_DIR
+  rm -rf "$RPK_COVERAGE_DIR"
+  mkdir -p "$RPK_COVERAGE_DIR"
+  /usr/bin/time -f "%U %S" -o "build/logs/$target.cpu" \
+    make --no-print-directory "$target" >"build/logs/$target.log" 2>&1
   rc=$?
-  echo "$rc $(( $(date +%s) - start ))" >"build/logs/$target.rc"
+  read -r user system _ < <(tail -n 1 "build/logs/$target.cpu")
+  echo "$rc $(( $(date +%s) - start )) $(awk -v u="${user:-0}" -v s="${system:-0}" 'BEGIN {printf "%d", u + s}')" \
+    >"build/logs/$target.rc"
 }
 export -f run_one
 
@@ -39,13 +51,13 @@ order() {
   local target seconds
   for target in "$@"; do
     seconds=-1
-    [ -f "$logs/$target.rc" ] && read -r _ seconds <"$logs/$target.rc"
+    [ -f "$logs/$target.rc" ] && read -r _ seconds _ <"$logs/$target.rc"
     echo "${seconds:--1} $target"
   done | sort -s -k1,1nr | cut -d' ' -f2
 }
 early_queue=$(order "${early[@]}")
 queue=$(order "${targets[@]}")
-for target in "${early[@]}" "${targets[@]}"; do rm -f "$logs/$target.rc"; done
+for target in "${early[@]}" "${late[@]}" "${targets[@]}"; do rm -f "$logs/$target.rc"; done
 
 early_pid=""
 if [ -n "$early_queue" ]; then
@@ -59,15 +71,16 @@ if [ -n "$queue" ]; then
   xargs -P "$jobs" -I{} bash -c 'run_one {}' <<<"$queue"
 fi
 [ -n "$early_pid" ] && wait "$early_pid"
+for target in "${late[@]}"; do run_one "$target"; done
 
 passed=0
 failed=0
 known=0
-for target in "${early[@]}" "${targets[@]}"; do
+for target in "${early[@]}" "${targets[@]}" "${late[@]}"; do
   log=$logs/$target.log
-  read -r rc seconds <"$logs/$target.rc" 2>/dev/null || { rc=1; seconds=0; }
+  read -r rc seconds cpu <"$logs/$target.rc" 2>/dev/null || { rc=1; seconds=0; cpu=0; }
   if [ "$rc" -eq 0 ]; then
-    echo "PASS $target (${seconds} s)"
+    echo "PASS $target (${seconds} s, ${cpu:-0} s of CPU)"
     passed=$((passed + 1))
   elif grep -qx "$target" "$known_file" 2>/dev/null; then
     echo "KNOWN-FAIL $target (listed in README known issues)"

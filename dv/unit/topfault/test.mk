@@ -9,7 +9,7 @@ $(TOPFAULT_BIN): dv/unit/topfault/tb_topfault.cpp dv/unit/topfault/tb_topfault.v
                  $(wildcard dv/checkers/*.sv) rtl/rpk_defs.vh rtl/rpk_top.f rtl/macros.f
 	@mkdir -p $(BUILD)/topfault
 	$(VERILATOR) $(VFLAGS) --flatten -Mdir $(BUILD)/topfault -o Vtopfault \
-	  dv/unit/topfault/tb_topfault.vlt -f rtl/rpk_top.f -f rtl/macros.f --top-module rpk_top \
+	  dv/unit/topfault/tb_topfault.vlt -f rtl/rpk_top.f -f rtl/macros.f --top-module rpk_top $(call cover_flags,rpk_top) \
 	  $(wildcard dv/checkers/*.sv) \
 	  dv/unit/topfault/tb_topfault.cpp
 
