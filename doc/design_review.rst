@@ -47,8 +47,10 @@ not built.
      - The pair area is never written with zeros. A_M and B_M outside
        [1, N-1] poison the job. On failure the pair beats go out with every
        strobe clear (see DR-12).
-     - ``test-dma`` (strobes-off beats), ``test-top-private-retry``,
-       ``test-top-crt-malformed`` (A_M = 0 and B_M out of range)
+     - ``test-dma`` (strobes-off beats, keep pairs that are not
+       complementary), ``test-top-private-retry``,
+       ``test-top-crt-malformed`` (A_M = 0 and B_M out of range),
+       ``test-top-keys-fault`` (an upset of the keep rail)
    * - DR-4
      - High
      - Two back-to-back jobs on one inline key deadlock: the second job's key
@@ -104,8 +106,9 @@ not built.
      - A fault fails every job in flight. Each destination is rewritten with
        zeros from its first beat, and zeroization never waits for the bus.
      - ``test-topfault`` and ``test-top-keys-fault-drain`` (an upset while the
-       result drains; the latter is a listed known failure on its DMA
-       beat-buffer probes)
+       result drains), ``test-top-keys-fault`` (upsets of the gate, keep,
+       integrity and flush rails, the burst counter and the drain counter
+       while a result drains)
    * - DR-10
      - Medium
      - A public 17-step ladder with one product per multiplier moves operands
@@ -140,8 +143,10 @@ not built.
        leaves blinding factors in a zeroized slot.
      - A slot's pair write-back finishes before the next copy of that slot,
        and is dropped when the slot's generation has changed.
-     - ``test-keystore`` (pair commit and drop, the generation drop and a
-       write-back cut by a zeroize)
+     - ``test-keystore`` (pair commit and drop, the generation drop, and
+       copies and write-backs beside a zeroize of another slot),
+       ``test-top-keys-zeroize-shared`` (jobs on slots 0, 2 and 3 beside
+       repeated zeroizes of slot 1)
    * - DR-14
      - Medium
      - A tenant keeps a slot locked from decode to write-back with a stream of

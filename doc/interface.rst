@@ -393,7 +393,12 @@ refreshed pair (A^2, B^2), or (r^2, r^-2x) for DH, in the Montgomery domain.
 The engine writes the pair after the write response of the destination. When
 the job fails for any reason, a failed write of the destination included, it
 receives the same beats with every strobe clear, so memory keeps the input
-pair. The pair area is never written with zeros. Because a pair written by two bursts can be left half updated
+pair. The pair area is never written with zeros. The controls that decide
+this on each write beat (the keep bit of the pair, the flush of an abort or
+alarm and the integrity mark of the result) travel as complementary pairs,
+and a pair that is not complementary raises the alarm and keeps memory, so no
+single upset of them writes zeros or an unchecked result over a pair area or
+a destination. Because a pair written by two bursts can be left half updated
 when the second burst is cut short by an alarm, every DH job also checks its
 pair as r^x' * (r^-x) = 1 for its blinded exponent x' before release, and
 fails with CHECK_FAILED otherwise. Every RSA_PRIVATE_CRT job checks its input
@@ -559,14 +564,24 @@ Zeroization
 A slot is zeroized by SLOT_ZEROIZE, by an engine abort, by the alarm and
 after reset. From the cycle after the request the slot is invalid, ERROR,
 TYPE and CLASS read 0 and the generation has advanced. Its storage, including
-the shadow pair, is overwritten with zeros within 2,100 cycles of the request
-(``RPK_ZEROIZE_BOUND``), however many other requests arrive. A load of the slot
-that is in progress is discarded and ends with ERROR set. The key port holds
-``s_key_ready`` low until every zeroization is complete.
+the shadow pair, is overwritten with zeros however many other requests
+arrive, within 2,100 cycles of the request (``RPK_ZEROIZE_BOUND``) when it
+comes from an engine abort, the alarm or reset, and within 2,612 cycles
+(``RPK_SLOT_ZEROIZE_BOUND``) when it comes from SLOT_ZEROIZE. A load of the
+slot that is in progress is discarded and ends with ERROR set. The key port
+holds ``s_key_ready`` low until every zeroization is complete.
 
-The slots are stored in two groups (0 to 3 and 4 to 7). While a zeroization
-of a slot is pending or in progress, a key copy of any slot of the same group
-fails with KEY_SLOT, and a pair write-back into that group is dropped.
+The slots are stored in two groups (0 to 3 and 4 to 7), each swept one word
+a cycle. The sweep of a group gives way to the key copies and pair
+write-backs of the group's slots that are not being zeroized, for up to 512
+cycles (``RPK_KS_YIELD``) from the first request until no zeroization of the
+group is pending. Within that allowance such a copy or write-back is
+unaffected by the zeroization. Beyond it, until the group's zeroizations end,
+a key copy of any slot of the group fails with KEY_SLOT and a pair write-back
+into the group is dropped. One RSA_PRIVATE_CRT job of class 8 copies and
+writes back 481 words, and a job's key copy follows the end of the job
+before it, so the allowance is reached only when SLOT_ZEROIZE requests of the
+group follow each other without a pause over several jobs.
 
 Error codes
 -----------
@@ -901,23 +916,31 @@ faults of several causes arrive in one cycle, the lowest code is reported.
 ====== ======== ==========================================================
 Code   Cause    Fault
 ====== ======== ==========================================================
-0x01   STATE    A state register differs from its complement, also in the
-                fault monitor itself
-0x02   COUNTER  Duplicated counters disagree, or the exponent bits consumed
-                by a ladder differ from a second read of the exponent
+0x01   STATE    A state register or a write mark differs from its
+                complement, also in the fault monitor itself
+0x02   COUNTER  Duplicated counters disagree, including the burst and beat
+                counters of the AXI4 master and the command counters of the
+                fill and the drain, or the exponent bits consumed by a ladder
+                differ from a second read of the exponent
 0x03   SWAP     The two rails of a swap mask disagree
 0x04   ECC      Uncorrectable SECDED error
-0x05   GATE     Release gate code pair or record kind pair not valid
+0x05   GATE     Release gate code pair, record kind pair, keep pair or
+                flush pair of a write beat not valid
 0x06   PARITY   Parity error
 0x07   CMD      Command to a busy unit, or an illegal command
 ====== ======== ==========================================================
 
 On the alarm the engine closes the release gate of every job in flight and
 zeroizes these stores: the key store, the operand memory, the multiplier
-stores, the field register file, the entropy buffer, the DMA pack and beat
-buffers and the SRAM read registers. Zeroization starts in the cycle the
-alarm rises and ends within 2,100 cycles (``RPK_ZEROIZE_BOUND``). A fault of
-the fault monitor's own state after the alarm zeroizes the stores again.
+stores, the field register file, the entropy buffer, the data words of the
+DMA pack and beat buffers and the SRAM read registers. Zeroization starts in
+the cycle the alarm rises and ends within 2,100 cycles
+(``RPK_ZEROIZE_BOUND``). A fault of the fault monitor's own state after the
+alarm zeroizes the stores again. Only data words hold secrets. The control
+fields of the DMA beat buffers (strobes, burst marks, gate, kind and keep
+pairs, word addresses, lengths and tags) keep their values, and the
+completion records and zero beats that the engine writes after the
+zeroization pass through the write beat buffer and may remain there.
 
 The AXI4 master issues no operand burst after the alarm rises. Bursts
 already issued complete, reads with their data discarded and writes with zero

@@ -289,10 +289,12 @@ word), ``le`` (little-endian field) and ``tag`` (3). The response
 Write commands (``wrc_*``): ``valid``, ``ready``, ``ring``, ``addr``,
 ``bytes``, ``le``, ``kind`` (0 field from the operand memory, 1 completion
 record in ``record`` (128)) with ``kind_n`` (its complement), ``bank``,
-``word``, ``gate`` (8) with ``gate_n`` (8), ``keep`` and ``tag``. The gate is
+``word``, ``gate`` (8) with ``gate_n`` (8), ``keep`` with ``keep_n`` and
+``tag``. The gate is
 open only for ``gate`` equal to ``RPK_GATE_OPEN`` with ``gate_n`` its
 complement. A closed gate sends zero data with the same beats and strobes, or
-with ``keep`` set, the same beats with every strobe off. Any gate pair other
+with ``keep`` set, the same beats with every strobe off. A keep pair that is
+not complementary counts as keep and is a gate protocol fault. Any gate pair other
 than the open and shut codes is a gate protocol fault and is treated as
 closed. A kind pair that is not complementary is a gate protocol fault too,
 and the command is written as a field behind a closed gate. Each such command
@@ -301,16 +303,31 @@ pulses ``fault_gate`` once. The response ``wrr_valid`` carries
 response of the command. ``wr_aw_fire`` pulses with ``wr_aw_tag`` on the first
 address handshake of a command.
 
-Both pairs travel with every beat to the last register before
-``m_axi_wdata``, and ``rpk_release_gate`` decides there, so no single upset on
-the way opens the gate. The three codewords of a beat also reach that register
+The gate, kind and keep pairs travel with every beat to the last register
+before ``m_axi_wdata``, and ``rpk_release_gate`` decides there, so no single
+upset on the way opens the gate or lets a closed gate write zeros over a pair
+area. The flush that stops a beat is registered there as a pair too, and a
+flush pair that is not complementary stops the beat and is a gate protocol
+fault. The three codewords of a beat also reach that register
 with their check bits. Record words are encoded on their way in, so every word
 is checked. A non-zero syndrome zeroes the beat and the rest of the command,
-which answers ``wrr_err`` 3 (integrity).
+which answers ``wrr_err`` 3 (integrity). The integrity and flush marks that
+carry this to the rest of the command and to its response are kept as pairs,
+the true rail as the OR over the beats and bursts and the complement as the
+AND, and either rail that asks for integrity or a bus error is obeyed. A
+mark pair that is not complementary pulses ``fault_state``.
 
 The control state of both directions (command, address and reader valid bits,
 the reader's slot, the packer phase) is held with its complement, and a
-mismatch pulses ``fault_state``.
+mismatch pulses ``fault_state``. The counters of both directions (beats and
+bursts left of the command being split, bursts outstanding, write address
+credits, read bursts received, write responses of the command and beats left
+in the burst being read for the write channel) are each held three times,
+true, complemented and true again. The logic reads the majority of the three
+and writes its next value into all of them, so a single upset neither
+changes a burst's length nor keeps the master from going idle. Any
+disagreement pulses ``fault_counter``. The counters of a command or burst are
+compared while it is held.
 
 ``zeroize`` acts as a flush and clears the data registers of both directions
 in the same cycle: the packer and descriptor registers, the read and write
@@ -359,6 +376,12 @@ Unit                Role
 ``rpk_job_release`` Error code and release gate pair at the release
 ``rpk_job_banks``   Operand bank ownership and the clear after each job
 =================== =========================================================
+
+The fill and the drain count the commands they issued and the responses they
+took for each job slot. Each count is held three times in the same way as
+the DMA's counters and read through a vote, and a disagreement pulses the
+controller's ``fault_counter``. The drain
+forms ``keep`` and ``keep_n`` each from the drain step.
 
 The fill list reads SRC0 into MSG and then the inline key block or SRC1 field
 by field, each from the running address after the previous field. The drain
@@ -656,10 +679,17 @@ and one sweep engine per RAM that writes zeros over whole slots, one word a
 cycle. A zeroize request makes its slot pending at once. The engine takes the
 pending slots in turn, starting after the slot it swept last, so a slot waits
 for at most three others and the sweep of a slot takes 512 cycles. While a
-zeroize request of its RAM is pending or in progress the engine has the RAM to
-itself, and key command accesses to that RAM are refused. The erase that a
-load header or a failed load requests runs in the same way but gives way to
-key commands, unless a zeroize request of the same RAM is waiting. A request
+zeroize request of its RAM is pending or in progress the engine gives way to
+key command accesses to that RAM, which can only reach slots that were not
+swept since the RAM was last idle, because a swept slot is invalid and the
+key port stays closed until every sweep has ended. A counter of
+``RPK_KS_YIELD`` cycles, reloaded while the RAM is idle, limits this. Once it
+is spent the engine has the RAM to itself and key command accesses to it are
+refused (``ram_held``). An alarm, an engine abort or reset makes every slot
+pending, so nothing is accessed and the sweeps keep ``RPK_ZEROIZE_BOUND``.
+The erase that a load header or a failed load requests runs in the same way
+but gives way to key commands without limit while no zeroize request of the
+same RAM is waiting. A request
 for the slot being swept is already covered and is not queued again, because
 nothing writes a slot while it is swept. After reset every slot is pending,
 and ``zeroized`` rises 2,050 cycles after reset.

@@ -391,8 +391,14 @@ keys-reset          Reset with a load half taken and jobs on two rings, a key
                     no word taken before ZEROIZED, every slot empty after
                     reset, twice
 keys-fault          One injection per line of ``dv/tests/cases/fault_points.txt``
-                    while a job is in its sequencer and another is prefetched
+                    at the moment the line names, in an RSA_PUBLIC,
+                    RSA_PRIVATE_CRT or ECDH job, with another job prefetched
 keys-fault-drain    The first fault point while the running job drains
+keys-zeroize-shared SLOT_ZEROIZE of slot 1, written again every 300 cycles,
+                    while two rounds of RSA_PRIVATE_CRT jobs on slots 0, 2 and
+                    3 copy their keys and write back their pairs: every job
+                    passes with the OpenSSL signature, each slot's pair select
+                    moves once per job, and the sweeps gave way at least once
 =================== ==========================================================
 
 The blinding pair is observed through results. Two slots are loaded with a
@@ -406,13 +412,20 @@ baseline.
 
 Fault injection uses a second build of the top, ``$(BUILD)/top-fault``, in
 which every signal is public. The harness inverts the listed bits of a
-register through the simulator's VPI, which changes the model's state and
-leaves the RTL as it is. A round then checks:
+register, or of one word of a memory, through the simulator's VPI, which
+changes the model's state and leaves the RTL as it is. Each point is flipped
+where its register is in use (a key store word before the key copy reads it,
+a write burst's gate or keep rail while its beats are written, a busy bit
+while the multiplier runs a ladder), so that each cause is raised by the
+check that guards it. ``keys-zeroize-shared`` runs on the same build, because
+it reads the key store's pair select bits. A round then checks:
 
 * the alarm rises within 2,100 cycles of the flip, with the listed cause on
   ``alarm_cause``, in ALARM and in STATUS, and holds until reset,
 * every store in ``dv/tests/cases/zeroize_probes.txt`` reads zero 2,100
-  cycles after the alarm, and every slot reads empty,
+  cycles after the alarm, and every slot reads empty; the DMA beat buffers
+  are read on their data words, and the write beat buffer without the
+  entries of completion records,
 * both jobs in flight post FAULT with zeros over their destinations, and a
   job that was draining rewrites its whole destination with zeros,
 * the master then goes idle with DMA_IDLE set, no descriptor is fetched

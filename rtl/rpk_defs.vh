@@ -285,8 +285,11 @@
 `define RPK_ENT_DEPTH       32
 `define RPK_ENT_STALL_BOUND 2048
 
-// zeroization after reset or alarm
+// zeroization after reset or alarm, and of a slot by SLOT_ZEROIZE, whose
+// sweep gives way to the key commands of its group for RPK_KS_YIELD cycles
 `define RPK_ZEROIZE_BOUND   2100
+`define RPK_KS_YIELD        512
+`define RPK_SLOT_ZEROIZE_BOUND (`RPK_ZEROIZE_BOUND + `RPK_KS_YIELD)
 
 // fault causes
 `define RPK_CAUSE_W         8

@@ -69,6 +69,7 @@ module rpk_dma (
     input  wire [           `RPK_GATE_W-1:0] wrc_gate,
     input  wire [           `RPK_GATE_W-1:0] wrc_gate_n,
     input  wire                              wrc_keep,
+    input  wire                              wrc_keep_n,
     input  wire [           `RPK_SLOT_W-1:0] wrc_tag,
     output wire                              wrr_valid,
     output wire [                       1:0] wrr_err,
@@ -86,7 +87,8 @@ module rpk_dma (
     output wire                              zeroize_busy,
     output wire                              idle,
     output wire                              fault_gate,
-    output wire                              fault_state
+    output wire                              fault_state,
+    output wire                              fault_counter
 );
 
   localparam [2:0] AXI_SIZE_16 = 3'd4;
@@ -97,6 +99,8 @@ module rpk_dma (
   wire                    drop;
   wire                    rd_fault_state;
   wire                    wr_fault_state;
+  wire                    rd_fault_counter;
+  wire                    wr_fault_counter;
   wire                    rd_idle;
   wire                    wr_idle;
   wire                    fill_req;
@@ -114,6 +118,7 @@ module rpk_dma (
   // a flush or zeroize holds until everything issued before it has completed
   assign drop = flush || zeroize || hold_reg;
   assign fault_state = rd_fault_state || wr_fault_state;
+  assign fault_counter = rd_fault_counter || wr_fault_counter;
   assign idle = rd_idle && wr_idle;
 
   always @(posedge clk) begin
@@ -177,7 +182,8 @@ module rpk_dma (
       .fill_addr    (fill_addr),
       .fill_data    (fill_data),
       .idle         (rd_idle),
-      .fault_state  (rd_fault_state)
+      .fault_state  (rd_fault_state),
+      .fault_counter(rd_fault_counter)
   );
 
   rpk_dma_wr u_wr (
@@ -201,6 +207,7 @@ module rpk_dma (
       .wrc_gate     (wrc_gate),
       .wrc_gate_n   (wrc_gate_n),
       .wrc_keep     (wrc_keep),
+      .wrc_keep_n   (wrc_keep_n),
       .wrc_tag      (wrc_tag),
       .wrr_valid    (wrr_valid),
       .wrr_err      (wrr_err),
@@ -226,6 +233,7 @@ module rpk_dma (
       .d_rcode      (d_rcode),
       .fault_gate   (fault_gate),
       .fault_state  (wr_fault_state),
+      .fault_counter(wr_fault_counter),
       .zeroize_busy (zeroize_busy),
       .idle         (wr_idle)
   );

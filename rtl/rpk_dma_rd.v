@@ -39,7 +39,8 @@ module rpk_dma_rd (
     output wire [           `RPK_OPM_AW-1:0] fill_addr,
     output wire [           `RPK_WORD_W-1:0] fill_data,
     output wire                              idle,
-    output wire                              fault_state
+    output wire                              fault_state,
+    output wire                              fault_counter
 );
 
   localparam BEATS_W = 10;
@@ -105,6 +106,21 @@ module rpk_dma_rd (
   // control state and its complement
   reg  [               CTL_W-1:0] ctl_n_reg;
   reg                             fault_state_reg;
+
+  // each counter is held three times, true, complemented and true again, and read through a vote
+  reg  [             BEATS_W-1:0] cmd_beats_n_reg;
+  reg  [             BEATS_W-1:0] cmd_beats_t_reg;
+  reg  [            BURSTS_W-1:0] cmd_bursts_n_reg;
+  reg  [            BURSTS_W-1:0] cmd_bursts_t_reg;
+  reg  [               OUT_W-1:0] out_count_n_reg;
+  reg  [               OUT_W-1:0] out_count_t_reg;
+  reg  [            BURSTS_W-1:0] done_bursts_n_reg;
+  reg  [            BURSTS_W-1:0] done_bursts_t_reg;
+  reg                             fault_counter_reg;
+  wire [             BEATS_W-1:0] cmd_beats_vote;
+  wire [            BURSTS_W-1:0] cmd_bursts_vote;
+  wire [               OUT_W-1:0] out_count_vote;
+  wire [            BURSTS_W-1:0] done_bursts_vote;
 
   // responses
   reg                             rdr_valid_reg;
@@ -197,6 +213,16 @@ module rpk_dma_rd (
   wire                            pk_step;
   wire                            pk_done;
 
+  // majority of the three copies
+  assign cmd_beats_vote = (cmd_beats_reg & ~cmd_beats_n_reg) | (cmd_beats_reg & cmd_beats_t_reg) |
+      (~cmd_beats_n_reg & cmd_beats_t_reg);
+  assign cmd_bursts_vote = (cmd_bursts_reg & ~cmd_bursts_n_reg) | (cmd_bursts_reg & cmd_bursts_t_reg) |
+      (~cmd_bursts_n_reg & cmd_bursts_t_reg);
+  assign out_count_vote = (out_count_reg & ~out_count_n_reg) | (out_count_reg & out_count_t_reg) |
+      (~out_count_n_reg & out_count_t_reg);
+  assign done_bursts_vote = (done_bursts_reg & ~done_bursts_n_reg) | (done_bursts_reg & done_bursts_t_reg) |
+      (~done_bursts_n_reg & done_bursts_t_reg);
+
   // command intake
   assign rdc_ready = rst_n && !cmd_valid_reg;
   assign accept = rdc_valid && rdc_ready;
@@ -205,7 +231,7 @@ module rpk_dma_rd (
   // window of the command's ring, checked once over all of its beats
   assign ring_base = win_base[cmd_ring_reg*`RPK_AXI_AW+:`RPK_AXI_AW];
   assign ring_limit = win_limit[cmd_ring_reg*`RPK_AXI_AW+:`RPK_AXI_AW];
-  assign last_beat_addr = cmd_addr_reg + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_reg - 1'b1, 4'h0};
+  assign last_beat_addr = cmd_addr_reg + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_vote - 1'b1, 4'h0};
 
   rpk_dma_window u_window_field (
       .addr     (cmd_addr_reg),
@@ -225,12 +251,12 @@ module rpk_dma_rd (
 
   // burst split at 16 beats and at 4 KiB
   assign to_edge = 9'd256 - {1'b0, cmd_addr_reg[11:4]};
-  assign cap_beats = (cmd_beats_reg > {{(BEATS_W - 5) {1'b0}}, BURST_MAX}) ? BURST_MAX : cmd_beats_reg[4:0];
+  assign cap_beats = (cmd_beats_vote > {{(BEATS_W - 5) {1'b0}}, BURST_MAX}) ? BURST_MAX : cmd_beats_vote[4:0];
   assign len_beats = ({4'h0, cap_beats} > to_edge) ? to_edge[4:0] : cap_beats;
-  assign last_burst = cmd_beats_reg == {{(BEATS_W - 5) {1'b0}}, len_beats};
+  assign last_burst = cmd_beats_vote == {{(BEATS_W - 5) {1'b0}}, len_beats};
 
   assign ar_free = !ar_valid_reg || m_axi_arready;
-  assign out_room = out_count_reg < OUT_MAX;
+  assign out_room = out_count_vote < OUT_MAX;
   assign refuse = cmd_first_reg && !(inside_field && inside_last);
 
   assign issue = cmd_valid_reg && !drop && !refuse && ar_free && out_room && end_s_ready &&
@@ -244,28 +270,36 @@ module rpk_dma_rd (
     cmd_desc_reg, cmd_le_reg, cmd_bank_reg, cmd_word_reg, cmd_bytes_reg, cmd_tag_reg
   };
   assign end_push = (issue && last_burst) || retire;
-  assign end_s_data = retire ? {cmd_bursts_reg, retire_code} : {cmd_bursts_reg + 1'b1, `RPK_DERR_OK};
+  assign end_s_data = retire ? {cmd_bursts_vote, retire_code} : {cmd_bursts_vote + 1'b1, `RPK_DERR_OK};
 
   assign cmd_valid_next = accept || (cmd_valid_reg && !((issue && last_burst) || retire));
 
   always @(posedge clk) begin
     if (accept) begin
-      cmd_ring_reg   <= rdc_ring;
-      cmd_addr_reg   <= rdc_addr;
-      cmd_beats_reg  <= beats_in;
-      cmd_bytes_reg  <= rdc_bytes;
-      cmd_desc_reg   <= rdc_desc;
-      cmd_bank_reg   <= rdc_bank;
-      cmd_word_reg   <= rdc_word;
-      cmd_le_reg     <= rdc_le;
-      cmd_tag_reg    <= rdc_tag;
-      cmd_first_reg  <= 1'b1;
-      cmd_bursts_reg <= {BURSTS_W{1'b0}};
+      cmd_ring_reg     <= rdc_ring;
+      cmd_addr_reg     <= rdc_addr;
+      cmd_beats_reg    <= beats_in;
+      cmd_beats_n_reg  <= ~(beats_in);
+      cmd_beats_t_reg  <= beats_in;
+      cmd_bytes_reg    <= rdc_bytes;
+      cmd_desc_reg     <= rdc_desc;
+      cmd_bank_reg     <= rdc_bank;
+      cmd_word_reg     <= rdc_word;
+      cmd_le_reg       <= rdc_le;
+      cmd_tag_reg      <= rdc_tag;
+      cmd_first_reg    <= 1'b1;
+      cmd_bursts_reg   <= {BURSTS_W{1'b0}};
+      cmd_bursts_n_reg <= ~({BURSTS_W{1'b0}});
+      cmd_bursts_t_reg <= {BURSTS_W{1'b0}};
     end else if (issue) begin
-      cmd_addr_reg   <= cmd_addr_reg + {{(`RPK_AXI_AW - 9) {1'b0}}, len_beats, 4'h0};
-      cmd_beats_reg  <= cmd_beats_reg - {{(BEATS_W - 5) {1'b0}}, len_beats};
-      cmd_first_reg  <= 1'b0;
-      cmd_bursts_reg <= cmd_bursts_reg + 1'b1;
+      cmd_addr_reg <= cmd_addr_reg + {{(`RPK_AXI_AW - 9) {1'b0}}, len_beats, 4'h0};
+      cmd_beats_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
+      cmd_beats_n_reg <= ~(cmd_beats_vote -{{(BEATS_W - 5) {1'b0}}, len_beats});
+      cmd_beats_t_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
+      cmd_first_reg <= 1'b0;
+      cmd_bursts_reg <= cmd_bursts_vote + 1'b1;
+      cmd_bursts_n_reg <= ~(cmd_bursts_vote + 1'b1);
+      cmd_bursts_t_reg <= cmd_bursts_vote + 1'b1;
     end
   end
 
@@ -283,11 +317,17 @@ module rpk_dma_rd (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_count_reg <= {OUT_W{1'b0}};
+      out_count_reg   <= {OUT_W{1'b0}};
+      out_count_n_reg <= ~({OUT_W{1'b0}});
+      out_count_t_reg <= {OUT_W{1'b0}};
     end else if (issue && !(r_fire && m_axi_rlast)) begin
-      out_count_reg <= out_count_reg + 1'b1;
+      out_count_reg   <= out_count_vote + 1'b1;
+      out_count_n_reg <= ~(out_count_vote + 1'b1);
+      out_count_t_reg <= out_count_vote + 1'b1;
     end else if (!issue && r_fire && m_axi_rlast) begin
-      out_count_reg <= out_count_reg - 1'b1;
+      out_count_reg   <= out_count_vote - 1'b1;
+      out_count_n_reg <= ~(out_count_vote - 1'b1);
+      out_count_t_reg <= out_count_vote - 1'b1;
     end
   end
 
@@ -338,7 +378,7 @@ module rpk_dma_rd (
   assign end_code = end_m_data[1:0];
 
   // read data; a command closes with a token once its issued bursts are in
-  assign token_due = end_m_valid && (done_bursts_reg == end_bursts);
+  assign token_due = end_m_valid && (done_bursts_vote == end_bursts);
   assign token_push = token_due && beat_s_ready;
   assign r_ready = ctx_m_valid && !token_due && beat_s_ready;
   assign m_axi_rready = rst_n && r_ready;
@@ -356,11 +396,17 @@ module rpk_dma_rd (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      done_bursts_reg <= {BURSTS_W{1'b0}};
+      done_bursts_reg   <= {BURSTS_W{1'b0}};
+      done_bursts_n_reg <= ~({BURSTS_W{1'b0}});
+      done_bursts_t_reg <= {BURSTS_W{1'b0}};
     end else if (token_push) begin
-      done_bursts_reg <= {BURSTS_W{1'b0}};
+      done_bursts_reg   <= {BURSTS_W{1'b0}};
+      done_bursts_n_reg <= ~({BURSTS_W{1'b0}});
+      done_bursts_t_reg <= {BURSTS_W{1'b0}};
     end else if (r_fire && m_axi_rlast) begin
-      done_bursts_reg <= done_bursts_reg + 1'b1;
+      done_bursts_reg   <= done_bursts_vote + 1'b1;
+      done_bursts_n_reg <= ~(done_bursts_vote + 1'b1);
+      done_bursts_t_reg <= done_bursts_vote + 1'b1;
     end
   end
 
@@ -470,6 +516,19 @@ module rpk_dma_rd (
 
   assign fault_state = fault_state_reg;
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_counter_reg <= 1'b0;
+    end else begin
+      fault_counter_reg <= (out_count_reg != ~out_count_n_reg) || (out_count_reg != out_count_t_reg) ||
+          (done_bursts_reg != ~done_bursts_n_reg) || (done_bursts_reg != done_bursts_t_reg) ||
+          (cmd_valid_reg && ((cmd_beats_reg != ~cmd_beats_n_reg) || (cmd_beats_reg != cmd_beats_t_reg) ||
+                             (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg)));
+    end
+  end
+
+  assign fault_counter = fault_counter_reg;
+
   // per-command packer state
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -538,7 +597,7 @@ module rpk_dma_rd (
   assign rdd_valid = rdd_valid_reg;
   assign rdd_data = rdd_data_reg;
 
-  assign idle = !cmd_valid_reg && !ar_valid_reg && (out_count_reg == {OUT_W{1'b0}}) &&
+  assign idle = !cmd_valid_reg && !ar_valid_reg && (out_count_vote == {OUT_W{1'b0}}) &&
                 !ctx_m_valid && !end_m_valid && !beat_m_valid && !pk_valid_reg;
 
 endmodule

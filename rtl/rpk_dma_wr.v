@@ -21,6 +21,7 @@ module rpk_dma_wr (
     input  wire [           `RPK_GATE_W-1:0] wrc_gate,
     input  wire [           `RPK_GATE_W-1:0] wrc_gate_n,
     input  wire                              wrc_keep,
+    input  wire                              wrc_keep_n,
     input  wire [           `RPK_SLOT_W-1:0] wrc_tag,
     output wire                              wrr_valid,
     output wire [                       1:0] wrr_err,
@@ -46,6 +47,7 @@ module rpk_dma_wr (
     input  wire [           `RPK_CODE_W-1:0] d_rcode,
     output wire                              fault_gate,
     output wire                              fault_state,
+    output wire                              fault_counter,
     output wire                              zeroize_busy,
     output wire                              idle
 );
@@ -62,7 +64,7 @@ module rpk_dma_wr (
   localparam [BYTES_W-1:0] BEAT_BYTES = `RPK_AXI_SW;
   localparam [LEN_W:0] ONE_BEAT = 1;
   localparam FIELD_W = 1 + 1 + `RPK_OPM_AW + BYTES_W;
-  localparam BURST_W = 1 + LEN_W + 1 + 2 + 1 + 2 * `RPK_GATE_W + `RPK_AXI_DW;
+  localparam BURST_W = 1 + LEN_W + 1 + 2 + 2 + 2 * `RPK_GATE_W + `RPK_AXI_DW;
   localparam END_W = BURSTS_W + DERR_W + `RPK_SLOT_W;
   localparam BURST_DEPTH = 4;
   localparam END_DEPTH = 8;
@@ -87,6 +89,7 @@ module rpk_dma_wr (
   reg  [          `RPK_GATE_W-1:0] cmd_gate_reg;
   reg  [          `RPK_GATE_W-1:0] cmd_gate_n_reg;
   reg                              cmd_keep_reg;
+  reg                              cmd_keep_n_reg;
   reg  [          `RPK_SLOT_W-1:0] cmd_tag_reg;
   reg                              cmd_first_reg;
   reg  [             BURSTS_W-1:0] cmd_bursts_reg;
@@ -109,6 +112,7 @@ module rpk_dma_wr (
   reg                              rb_kind_reg;
   reg  [                      1:0] rb_kind_pair_reg;
   reg                              rb_keep_reg;
+  reg                              rb_keep_n_reg;
   reg  [          `RPK_GATE_W-1:0] rb_gate_reg;
   reg  [          `RPK_GATE_W-1:0] rb_gate_n_reg;
   reg  [          `RPK_AXI_DW-1:0] rb_record_reg;
@@ -125,11 +129,34 @@ module rpk_dma_wr (
   reg  [                CTL_W-1:0] ctl_n_reg;
   reg                              fault_state_reg;
 
+  // each counter is held three times, true, complemented and true again, and read through a vote
+  reg  [              BEATS_W-1:0] cmd_beats_n_reg;
+  reg  [              BEATS_W-1:0] cmd_beats_t_reg;
+  reg  [             BURSTS_W-1:0] cmd_bursts_n_reg;
+  reg  [             BURSTS_W-1:0] cmd_bursts_t_reg;
+  reg  [                  LEN_W:0] rb_beats_n_reg;
+  reg  [                  LEN_W:0] rb_beats_t_reg;
+  reg  [                OUT_W-1:0] out_count_n_reg;
+  reg  [                OUT_W-1:0] out_count_t_reg;
+  reg  [                OUT_W-1:0] aw_credit_n_reg;
+  reg  [                OUT_W-1:0] aw_credit_t_reg;
+  reg  [             BURSTS_W-1:0] b_count_n_reg;
+  reg  [             BURSTS_W-1:0] b_count_t_reg;
+  reg                              fault_counter_reg;
+  wire [              BEATS_W-1:0] cmd_beats_vote;
+  wire [             BURSTS_W-1:0] cmd_bursts_vote;
+  wire [                  LEN_W:0] rb_beats_vote;
+  wire [                OUT_W-1:0] out_count_vote;
+  wire [                OUT_W-1:0] aw_credit_vote;
+  wire [             BURSTS_W-1:0] b_count_vote;
+
   // write responses
   reg  [             BURSTS_W-1:0] b_count_reg;
   reg                              b_bus_reg;
   reg                              b_int_reg;
+  reg                              b_int_n_reg;
   reg                              b_kill_reg;
+  reg                              b_kill_n_reg;
   reg                              wrr_valid_reg;
   reg  [               DERR_W-1:0] wrr_err_reg;
   reg  [          `RPK_SLOT_W-1:0] wrr_tag_reg;
@@ -176,6 +203,7 @@ module rpk_dma_wr (
   wire [                      1:0] bq_kind_pair;
   wire                             record_in;
   wire                             bq_keep;
+  wire                             bq_keep_n;
   wire [          `RPK_GATE_W-1:0] bq_gate;
   wire [          `RPK_GATE_W-1:0] bq_gate_n;
   wire [          `RPK_AXI_DW-1:0] bq_payload;
@@ -201,7 +229,9 @@ module rpk_dma_wr (
   wire                             burst_start;
   wire                             mark_valid;
   wire                             mark_int;
+  wire                             mark_int_n;
   wire                             mark_kill;
+  wire                             mark_kill_n;
   wire                             data_busy;
   wire                             slot_fire;
   wire                             slot_burst_end;
@@ -210,11 +240,27 @@ module rpk_dma_wr (
 
   wire                             unused_int_s_ready;
   wire                             unused_int_m_valid;
-  wire [                      1:0] int_m_data;
+  wire [                      3:0] int_m_data;
+  wire                             marks_bad;
+  wire                             counts_bad;
   wire [  $clog2(END_DEPTH+1)-1:0] unused_int_count;
   wire                             b_fire;
   wire                             unused_bresp_low;
   wire                             resp_due;
+
+  // majority of the three copies
+  assign cmd_beats_vote = (cmd_beats_reg & ~cmd_beats_n_reg) | (cmd_beats_reg & cmd_beats_t_reg) |
+      (~cmd_beats_n_reg & cmd_beats_t_reg);
+  assign cmd_bursts_vote = (cmd_bursts_reg & ~cmd_bursts_n_reg) | (cmd_bursts_reg & cmd_bursts_t_reg) |
+      (~cmd_bursts_n_reg & cmd_bursts_t_reg);
+  assign rb_beats_vote = (rb_beats_reg & ~rb_beats_n_reg) | (rb_beats_reg & rb_beats_t_reg) |
+      (~rb_beats_n_reg & rb_beats_t_reg);
+  assign out_count_vote = (out_count_reg & ~out_count_n_reg) | (out_count_reg & out_count_t_reg) |
+      (~out_count_n_reg & out_count_t_reg);
+  assign aw_credit_vote = (aw_credit_reg & ~aw_credit_n_reg) | (aw_credit_reg & aw_credit_t_reg) |
+      (~aw_credit_n_reg & aw_credit_t_reg);
+  assign b_count_vote = (b_count_reg & ~b_count_n_reg) | (b_count_reg & b_count_t_reg) |
+      (~b_count_n_reg & b_count_t_reg);
 
   // command intake; a record is always one 16-byte beat
   assign wrc_ready = rst_n && !cmd_valid_reg;
@@ -226,7 +272,7 @@ module rpk_dma_wr (
   // window of the command's ring, checked once over all of its beats
   assign ring_base = win_base[cmd_ring_reg*`RPK_AXI_AW+:`RPK_AXI_AW];
   assign ring_limit = win_limit[cmd_ring_reg*`RPK_AXI_AW+:`RPK_AXI_AW];
-  assign last_beat_addr = cmd_addr_reg + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_reg - 1'b1, 4'h0};
+  assign last_beat_addr = cmd_addr_reg + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_vote - 1'b1, 4'h0};
 
   rpk_dma_window u_window_field (
       .addr     (cmd_addr_reg),
@@ -246,13 +292,13 @@ module rpk_dma_wr (
 
   // burst split at 16 beats and at 4 KiB
   assign to_edge = 9'd256 - {1'b0, cmd_addr_reg[11:4]};
-  assign cap_beats = (cmd_beats_reg > {{(BEATS_W - 5) {1'b0}}, BURST_MAX}) ? BURST_MAX : cmd_beats_reg[LEN_W:0];
+  assign cap_beats = (cmd_beats_vote > {{(BEATS_W - 5) {1'b0}}, BURST_MAX}) ? BURST_MAX : cmd_beats_vote[LEN_W:0];
   assign len_beats = ({4'h0, cap_beats} > to_edge) ? to_edge[LEN_W:0] : cap_beats;
-  assign last_burst = cmd_beats_reg == {{(BEATS_W - 5) {1'b0}}, len_beats};
+  assign last_burst = cmd_beats_vote == {{(BEATS_W - 5) {1'b0}}, len_beats};
 
   // the first burst is issued in the cycle after the command is taken
   assign aw_free = !aw_valid_reg || m_axi_awready;
-  assign out_room = out_count_reg < OUT_MAX;
+  assign out_room = out_count_vote < OUT_MAX;
   assign refuse = cmd_first_reg && !(inside_field && inside_last);
 
   assign issue = cmd_valid_reg && !drop && !refuse && aw_free && out_room && burst_s_ready && end_s_ready;
@@ -265,14 +311,15 @@ module rpk_dma_wr (
     cmd_kind_reg,
     cmd_kind_pair_reg,
     cmd_keep_reg,
+    cmd_keep_n_reg,
     cmd_gate_reg,
     cmd_gate_n_reg,
     cmd_kind_reg ? cmd_record_reg :
                          {{(`RPK_AXI_DW - FIELD_W) {1'b0}}, cmd_le_reg, cmd_bank_reg, cmd_word_reg, cmd_bytes_reg}
   };
   assign end_push = (issue && last_burst) || retire;
-  assign end_s_data = retire ? {cmd_bursts_reg, retire_code, cmd_tag_reg} :
-                      {cmd_bursts_reg + 1'b1, `RPK_DERR_OK, cmd_tag_reg};
+  assign end_s_data = retire ? {cmd_bursts_vote, retire_code, cmd_tag_reg} :
+                      {cmd_bursts_vote + 1'b1, `RPK_DERR_OK, cmd_tag_reg};
 
   assign cmd_valid_next = accept || (cmd_valid_reg && !((issue && last_burst) || retire));
 
@@ -281,6 +328,8 @@ module rpk_dma_wr (
       cmd_ring_reg      <= wrc_ring;
       cmd_addr_reg      <= wrc_addr;
       cmd_beats_reg     <= beats_in;
+      cmd_beats_n_reg   <= ~(beats_in);
+      cmd_beats_t_reg   <= beats_in;
       cmd_bytes_reg     <= bytes_in;
       cmd_le_reg        <= wrc_le;
       cmd_kind_reg      <= record_in;
@@ -290,14 +339,21 @@ module rpk_dma_wr (
       cmd_gate_reg      <= wrc_gate;
       cmd_gate_n_reg    <= wrc_gate_n;
       cmd_keep_reg      <= wrc_keep;
+      cmd_keep_n_reg    <= wrc_keep_n;
       cmd_tag_reg       <= wrc_tag;
       cmd_first_reg     <= 1'b1;
       cmd_bursts_reg    <= {BURSTS_W{1'b0}};
+      cmd_bursts_n_reg  <= ~({BURSTS_W{1'b0}});
+      cmd_bursts_t_reg  <= {BURSTS_W{1'b0}};
     end else if (issue) begin
-      cmd_addr_reg   <= cmd_addr_reg + {{(`RPK_AXI_AW - 9) {1'b0}}, len_beats, 4'h0};
-      cmd_beats_reg  <= cmd_beats_reg - {{(BEATS_W - 5) {1'b0}}, len_beats};
-      cmd_first_reg  <= 1'b0;
-      cmd_bursts_reg <= cmd_bursts_reg + 1'b1;
+      cmd_addr_reg <= cmd_addr_reg + {{(`RPK_AXI_AW - 9) {1'b0}}, len_beats, 4'h0};
+      cmd_beats_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
+      cmd_beats_n_reg <= ~(cmd_beats_vote -{{(BEATS_W - 5) {1'b0}}, len_beats});
+      cmd_beats_t_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
+      cmd_first_reg <= 1'b0;
+      cmd_bursts_reg <= cmd_bursts_vote + 1'b1;
+      cmd_bursts_n_reg <= ~(cmd_bursts_vote + 1'b1);
+      cmd_bursts_t_reg <= cmd_bursts_vote + 1'b1;
     end
   end
 
@@ -327,18 +383,30 @@ module rpk_dma_wr (
   // bursts issued and not answered, and addresses accepted ahead of data
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_count_reg <= {OUT_W{1'b0}};
-      aw_credit_reg <= {OUT_W{1'b0}};
+      out_count_reg   <= {OUT_W{1'b0}};
+      out_count_n_reg <= ~({OUT_W{1'b0}});
+      out_count_t_reg <= {OUT_W{1'b0}};
+      aw_credit_reg   <= {OUT_W{1'b0}};
+      aw_credit_n_reg <= ~({OUT_W{1'b0}});
+      aw_credit_t_reg <= {OUT_W{1'b0}};
     end else begin
       if (issue && !b_fire) begin
-        out_count_reg <= out_count_reg + 1'b1;
+        out_count_reg   <= out_count_vote + 1'b1;
+        out_count_n_reg <= ~(out_count_vote + 1'b1);
+        out_count_t_reg <= out_count_vote + 1'b1;
       end else if (!issue && b_fire) begin
-        out_count_reg <= out_count_reg - 1'b1;
+        out_count_reg   <= out_count_vote - 1'b1;
+        out_count_n_reg <= ~(out_count_vote - 1'b1);
+        out_count_t_reg <= out_count_vote - 1'b1;
       end
       if (aw_fire && !burst_start) begin
-        aw_credit_reg <= aw_credit_reg + 1'b1;
+        aw_credit_reg   <= aw_credit_vote + 1'b1;
+        aw_credit_n_reg <= ~(aw_credit_vote + 1'b1);
+        aw_credit_t_reg <= aw_credit_vote + 1'b1;
       end else if (!aw_fire && burst_start) begin
-        aw_credit_reg <= aw_credit_reg - 1'b1;
+        aw_credit_reg   <= aw_credit_vote - 1'b1;
+        aw_credit_n_reg <= ~(aw_credit_vote - 1'b1);
+        aw_credit_t_reg <= aw_credit_vote - 1'b1;
       end
     end
   end
@@ -386,7 +454,8 @@ module rpk_dma_wr (
       .count       (unused_end_count)
   );
 
-  assign {bq_first, bq_len, bq_kind, bq_kind_pair, bq_keep, bq_gate, bq_gate_n, bq_payload} = burst_m_data;
+  assign {bq_first, bq_len, bq_kind, bq_kind_pair, bq_keep, bq_keep_n, bq_gate, bq_gate_n, bq_payload} =
+      burst_m_data;
   assign {bq_le, bq_bank, bq_word, bq_bytes} = bq_payload[FIELD_W-1:0];
   assign bq_words = bq_bytes[12:3] + {{(WORDS_W - 1) {1'b0}}, |bq_bytes[2:0]};
   assign {end_bursts, end_code, end_tag} = end_m_data;
@@ -399,7 +468,7 @@ module rpk_dma_wr (
   assign drain_bank = rc_bank_reg;
   assign drain_addr = rc_addr_reg;
   assign slot_fire = rb_valid_reg && (!slot_needs_room || beat_room) && (!slot_read || drain_gnt);
-  assign slot_burst_end = slot_fire && slot_needs_room && (rb_beats_reg == ONE_BEAT);
+  assign slot_burst_end = slot_fire && slot_needs_room && (rb_beats_vote == ONE_BEAT);
   assign burst_pop = burst_m_valid && (!rb_valid_reg || slot_burst_end);
 
   assign slot_literal = !rb_kind_reg ? {`RPK_WORD_W{1'b0}} :
@@ -432,7 +501,7 @@ module rpk_dma_wr (
     end else begin
       {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg} <= ctl_next;
       ctl_n_reg <= ~ctl_next;
-      fault_state_reg <= (ctl != ~ctl_n_reg) || data_fault_state;
+      fault_state_reg <= (ctl != ~ctl_n_reg) || data_fault_state || marks_bad;
     end
   end
 
@@ -449,21 +518,27 @@ module rpk_dma_wr (
   always @(posedge clk) begin
     if (burst_pop) begin
       rb_beats_reg       <= {1'b0, bq_len} + ONE_BEAT;
+      rb_beats_n_reg     <= ~({1'b0, bq_len} + ONE_BEAT);
+      rb_beats_t_reg     <= {1'b0, bq_len} + ONE_BEAT;
       rb_burst_first_reg <= 1'b1;
       rb_cmd_first_reg   <= bq_first;
       rb_kind_reg        <= bq_kind;
       rb_kind_pair_reg   <= bq_kind_pair;
       rb_keep_reg        <= bq_keep;
+      rb_keep_n_reg      <= bq_keep_n;
       rb_gate_reg        <= bq_gate;
       rb_gate_n_reg      <= bq_gate_n;
     end else if (slot_fire) begin
       if (rb_slot_reg == SLOT_SECOND) begin
-        rb_beats_reg       <= rb_beats_reg - ONE_BEAT;
+        rb_beats_reg       <= rb_beats_vote - ONE_BEAT;
+        rb_beats_n_reg     <= ~(rb_beats_vote - ONE_BEAT);
+        rb_beats_t_reg     <= rb_beats_vote - ONE_BEAT;
         rb_burst_first_reg <= 1'b0;
         rb_cmd_first_reg   <= 1'b0;
       end
     end
   end
+
 
   always @(posedge clk) begin
     if (burst_pop && bq_first) begin
@@ -495,19 +570,20 @@ module rpk_dma_wr (
       .slot_read       (slot_read),
       .slot_literal    (slot_literal),
       .slot_strb       (slot_strb),
-      .slot_last       (rb_beats_reg == ONE_BEAT),
+      .slot_last       (rb_beats_vote == ONE_BEAT),
       .slot_burst_first(rb_burst_first_reg),
       .slot_cmd_first  (rb_cmd_first_reg),
       .slot_kind       (rb_kind_pair_reg[1]),
       .slot_kind_n     (rb_kind_pair_reg[0]),
       .slot_keep       (rb_keep_reg),
+      .slot_keep_n     (rb_keep_n_reg),
       .slot_gate       (rb_gate_reg),
       .slot_gate_n     (rb_gate_n_reg),
       .slot_pad        (rb_kind_reg ? 3'd0 : rc_pad_reg),
       .slot_le         (rb_kind_reg || rc_le_reg),
       .d_rcode         (d_rcode),
       .beat_room       (beat_room),
-      .aw_credit       (aw_credit_reg != {OUT_W{1'b0}}),
+      .aw_credit       (aw_credit_vote != {OUT_W{1'b0}}),
       .burst_start     (burst_start),
       .m_axi_wdata     (m_axi_wdata),
       .m_axi_wstrb     (m_axi_wstrb),
@@ -516,7 +592,9 @@ module rpk_dma_wr (
       .m_axi_wready    (m_axi_wready),
       .mark_valid      (mark_valid),
       .mark_int        (mark_int),
+      .mark_int_n      (mark_int_n),
       .mark_kill       (mark_kill),
+      .mark_kill_n     (mark_kill_n),
       .fault_gate      (fault_gate),
       .fault_state     (data_fault_state),
       .zeroize_busy    (zeroize_busy),
@@ -525,7 +603,7 @@ module rpk_dma_wr (
 
   // per-burst integrity and flush marks, read back with the burst's response
   rpk_fifo #(
-      .WIDTH(2),
+      .WIDTH(4),
       .DEPTH(END_DEPTH)
   ) u_int_fifo (
       .clk         (clk),
@@ -535,7 +613,7 @@ module rpk_dma_wr (
       .zeroize_busy(unused_int_zeroize_busy),
       .s_valid     (mark_valid),
       .s_ready     (unused_int_s_ready),
-      .s_data      ({mark_int, mark_kill}),
+      .s_data      ({mark_int, mark_int_n, mark_kill, mark_kill_n}),
       .m_valid     (unused_int_m_valid),
       .m_ready     (b_fire),
       .m_data      (int_m_data),
@@ -546,26 +624,59 @@ module rpk_dma_wr (
   assign m_axi_bready     = rst_n;
   assign unused_bresp_low = m_axi_bresp[0];
   assign b_fire           = m_axi_bvalid && m_axi_bready;
-  assign resp_due         = end_m_valid && (b_count_reg == end_bursts);
+  assign resp_due         = end_m_valid && (b_count_vote == end_bursts);
+
+  // a mark is the OR over the command's bursts, and its complement the AND
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_count_reg   <= {BURSTS_W{1'b0}};
+      b_count_n_reg <= ~({BURSTS_W{1'b0}});
+      b_count_t_reg <= {BURSTS_W{1'b0}};
+      b_bus_reg     <= 1'b0;
+      b_int_reg     <= 1'b0;
+      b_int_n_reg   <= 1'b1;
+      b_kill_reg    <= 1'b0;
+      b_kill_n_reg  <= 1'b1;
+    end else if (resp_due) begin
+      b_count_reg   <= {{(BURSTS_W - 1) {1'b0}}, b_fire};
+      b_count_n_reg <= ~({{(BURSTS_W - 1) {1'b0}}, b_fire});
+      b_count_t_reg <= {{(BURSTS_W - 1) {1'b0}}, b_fire};
+      b_bus_reg     <= b_fire && m_axi_bresp[1];
+      b_int_reg     <= b_fire && int_m_data[3];
+      b_int_n_reg   <= !b_fire || int_m_data[2];
+      b_kill_reg    <= b_fire && int_m_data[1];
+      b_kill_n_reg  <= !b_fire || int_m_data[0];
+    end else if (b_fire) begin
+      b_count_reg   <= b_count_vote + 1'b1;
+      b_count_n_reg <= ~(b_count_vote + 1'b1);
+      b_count_t_reg <= b_count_vote + 1'b1;
+      b_bus_reg     <= b_bus_reg || m_axi_bresp[1];
+      b_int_reg     <= b_int_reg || int_m_data[3];
+      b_int_n_reg   <= b_int_n_reg && int_m_data[2];
+      b_kill_reg    <= b_kill_reg || int_m_data[1];
+      b_kill_n_reg  <= b_kill_n_reg && int_m_data[0];
+    end
+  end
+
+  // rails of the marks and complements of the counters
+  assign marks_bad = (b_int_reg == b_int_n_reg) || (b_kill_reg == b_kill_n_reg) ||
+      (b_fire && ((int_m_data[3] == int_m_data[2]) || (int_m_data[1] == int_m_data[0])));
+  assign counts_bad = (out_count_reg != ~out_count_n_reg) || (out_count_reg != out_count_t_reg) ||
+      (aw_credit_reg != ~aw_credit_n_reg) || (aw_credit_reg != aw_credit_t_reg) ||
+      (b_count_reg != ~b_count_n_reg) || (b_count_reg != b_count_t_reg) ||
+      (cmd_valid_reg && ((cmd_beats_reg != ~cmd_beats_n_reg) || (cmd_beats_reg != cmd_beats_t_reg) ||
+                         (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg))) ||
+      (rb_valid_reg && ((rb_beats_reg != ~rb_beats_n_reg) || (rb_beats_reg != rb_beats_t_reg)));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      b_count_reg <= {BURSTS_W{1'b0}};
-      b_bus_reg   <= 1'b0;
-      b_int_reg   <= 1'b0;
-      b_kill_reg  <= 1'b0;
-    end else if (resp_due) begin
-      b_count_reg <= {{(BURSTS_W - 1) {1'b0}}, b_fire};
-      b_bus_reg   <= b_fire && m_axi_bresp[1];
-      b_int_reg   <= b_fire && int_m_data[1];
-      b_kill_reg  <= b_fire && int_m_data[0];
-    end else if (b_fire) begin
-      b_count_reg <= b_count_reg + 1'b1;
-      b_bus_reg   <= b_bus_reg || m_axi_bresp[1];
-      b_int_reg   <= b_int_reg || int_m_data[1];
-      b_kill_reg  <= b_kill_reg || int_m_data[0];
+      fault_counter_reg <= 1'b0;
+    end else begin
+      fault_counter_reg <= counts_bad;
     end
   end
+
+  assign fault_counter = fault_counter_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -579,8 +690,8 @@ module rpk_dma_wr (
     if (resp_due) begin
       wrr_tag_reg <= end_tag;
       wrr_err_reg <= (end_code != `RPK_DERR_OK) ? end_code :
-                     b_int_reg ? `RPK_DERR_INTEGRITY :
-                     (b_bus_reg || b_kill_reg) ? `RPK_DERR_BUS : `RPK_DERR_OK;
+                     (b_int_reg || !b_int_n_reg) ? `RPK_DERR_INTEGRITY :
+                     (b_bus_reg || b_kill_reg || !b_kill_n_reg) ? `RPK_DERR_BUS : `RPK_DERR_OK;
     end
   end
 
@@ -588,7 +699,7 @@ module rpk_dma_wr (
   assign wrr_err = wrr_err_reg;
   assign wrr_tag = wrr_tag_reg;
 
-  assign idle = !cmd_valid_reg && !aw_valid_reg && (out_count_reg == {OUT_W{1'b0}}) && !burst_m_valid &&
+  assign idle = !cmd_valid_reg && !aw_valid_reg && (out_count_vote == {OUT_W{1'b0}}) && !burst_m_valid &&
                 !rb_valid_reg && !data_busy && !end_m_valid;
 
 endmodule

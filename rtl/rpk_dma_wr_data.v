@@ -17,6 +17,7 @@ module rpk_dma_wr_data (
     input  wire                   slot_kind,
     input  wire                   slot_kind_n,
     input  wire                   slot_keep,
+    input  wire                   slot_keep_n,
     input  wire [`RPK_GATE_W-1:0] slot_gate,
     input  wire [`RPK_GATE_W-1:0] slot_gate_n,
     input  wire [            2:0] slot_pad,
@@ -32,7 +33,9 @@ module rpk_dma_wr_data (
     input  wire                   m_axi_wready,
     output wire                   mark_valid,
     output wire                   mark_int,
+    output wire                   mark_int_n,
     output wire                   mark_kill,
+    output wire                   mark_kill_n,
     output wire                   fault_gate,
     output wire                   fault_state,
     output wire                   zeroize_busy,
@@ -41,7 +44,7 @@ module rpk_dma_wr_data (
 
   localparam LAT = `RPK_RD_LAT + 1;
   localparam PAD_W = 3;
-  localparam INFO_W = `RPK_AXI_SW + 6 + 2 * `RPK_GATE_W + PAD_W + 1;
+  localparam INFO_W = `RPK_AXI_SW + 7 + 2 * `RPK_GATE_W + PAD_W + 1;
   localparam CODES_W = 3 * `RPK_CODE_W;
   localparam BEAT_W = CODES_W + INFO_W;
   localparam BEAT_DEPTH = 4;
@@ -77,13 +80,17 @@ module rpk_dma_wr_data (
   reg                       w_kind_n_reg;
   reg                       gate_fault_seen_reg;
   reg                       w_keep_reg;
+  reg                       w_keep_n_reg;
   reg     [`RPK_GATE_W-1:0] w_gate_reg;
   reg     [`RPK_GATE_W-1:0] w_gate_n_reg;
   reg     [      PAD_W-1:0] w_pad_reg;
   reg                       w_le_reg;
   reg                       w_kill_reg;
+  reg                       w_kill_n_reg;
   reg                       int_sticky_reg;
+  reg                       int_sticky_n_reg;
   reg                       kill_sticky_reg;
+  reg                       kill_sticky_n_reg;
   reg                       fault_gate_reg;
 
   reg     [      COUNT_W:0] pending_second;
@@ -117,7 +124,10 @@ module rpk_dma_wr_data (
   wire    [            2:0] single_err;
   wire    [            2:0] double_err;
   wire                      int_now;
+  wire                      int_now_n;
   wire                      kill_now;
+  wire                      kill_now_n;
+  wire                      rails_bad;
   wire    [`RPK_AXI_DW-1:0] beat_data;
   wire                      gate_illegal;
 
@@ -129,6 +139,7 @@ module rpk_dma_wr_data (
     slot_kind,
     slot_kind_n,
     slot_keep,
+    slot_keep_n,
     slot_gate,
     slot_gate_n,
     slot_pad,
@@ -239,7 +250,7 @@ module rpk_dma_wr_data (
     end else begin
       w_valid_reg     <= w_valid_next;
       w_valid_n_reg   <= !w_valid_next;
-      fault_state_reg <= w_valid_reg == w_valid_n_reg;
+      fault_state_reg <= (w_valid_reg == w_valid_n_reg) || rails_bad;
     end
   end
 
@@ -250,8 +261,9 @@ module rpk_dma_wr_data (
   always @(posedge clk) begin
     if (w_load) begin
       {w_strb_reg, w_last_reg, w_burst_first_reg, w_cmd_first_reg, w_kind_reg, w_kind_n_reg, w_keep_reg,
-       w_gate_reg, w_gate_n_reg, w_pad_reg, w_le_reg} <= beat_m_data[BEAT_W-1:CODES_W];
+       w_keep_n_reg, w_gate_reg, w_gate_n_reg, w_pad_reg, w_le_reg} <= beat_m_data[BEAT_W-1:CODES_W];
       w_kill_reg <= drop;
+      w_kill_n_reg <= !drop;
     end
   end
 
@@ -304,8 +316,13 @@ module rpk_dma_wr_data (
 
   // any non-zero syndrome here means the word changed after correction
   assign code_bad = single_err | double_err;
-  assign int_now  = (|code_bad) || (!w_cmd_first_reg && int_sticky_reg);
+
+  // integrity and flush marks, each with a complement rail formed on its own
+  assign int_now = (|code_bad) || (!w_cmd_first_reg && int_sticky_reg);
+  assign int_now_n = !(|code_bad) && (w_cmd_first_reg || int_sticky_n_reg);
   assign kill_now = w_kill_reg || (!w_burst_first_reg && kill_sticky_reg);
+  assign kill_now_n = w_kill_n_reg && (w_burst_first_reg || kill_sticky_n_reg);
+  assign rails_bad = (int_sticky_reg == int_sticky_n_reg) || (kill_sticky_reg == kill_sticky_n_reg);
 
   rpk_dma_unpack u_unpack (
       .word_0(w_code_0_reg[`RPK_WORD_W-1:0]),
@@ -323,8 +340,10 @@ module rpk_dma_wr_data (
       .kind    (w_kind_reg),
       .kind_n  (w_kind_n_reg),
       .keep    (w_keep_reg),
+      .keep_n  (w_keep_n_reg),
       .kill    (w_kill_reg),
-      .zero    (int_now),
+      .kill_n  (w_kill_n_reg),
+      .zero    (int_now || !int_now_n),
       .data_in (beat_data),
       .strb_in (w_strb_reg),
       .data_out(m_axi_wdata),
@@ -338,13 +357,17 @@ module rpk_dma_wr_data (
   always @(posedge clk) begin
     if (!rst_n) begin
       int_sticky_reg      <= 1'b0;
+      int_sticky_n_reg    <= 1'b1;
       kill_sticky_reg     <= 1'b0;
+      kill_sticky_n_reg   <= 1'b1;
       gate_fault_seen_reg <= 1'b0;
       fault_gate_reg      <= 1'b0;
     end else begin
       if (w_fire) begin
         int_sticky_reg      <= int_now;
+        int_sticky_n_reg    <= int_now_n;
         kill_sticky_reg     <= kill_now;
+        kill_sticky_n_reg   <= kill_now_n;
         gate_fault_seen_reg <= gate_illegal && (w_cmd_first_reg || gate_fault_seen_reg);
       end
       // one flag per command, and again for a pair that goes bad within one
@@ -357,7 +380,9 @@ module rpk_dma_wr_data (
   // integrity and flush marks of a burst's last beat
   assign mark_valid = w_fire && m_axi_wlast;
   assign mark_int = int_now;
+  assign mark_int_n = int_now_n;
   assign mark_kill = kill_now;
+  assign mark_kill_n = kill_now_n;
 
   assign busy = (dl_valid_reg != {LAT{1'b0}}) || beat_m_valid || w_valid_reg;
 

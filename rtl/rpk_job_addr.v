@@ -42,6 +42,7 @@ module rpk_job_addr (
     output wire [  `RPK_OPM_AW-1:0] drain_word,
     output wire                     drain_le,
     output wire                     drain_keep,
+    output wire                     drain_keep_n,
     output wire [2*`RPK_STEP_W-1:0] drain_count,
     output wire [2*`RPK_STEP_W-1:0] drain_dst_count,
     output wire [ 2*`RPK_AGE_W-1:0] drain_time,
@@ -452,6 +453,7 @@ module rpk_job_addr (
                       (drain_step == 4'd2) ? `RPK_LAY_PRV_BM_NEW : `RPK_LAY_PRV_RES;
   assign drain_le = drain_kind == KIND_X25519;
   assign drain_keep = (drain_step >= drain_dst) && !drain_zero;
+  assign drain_keep_n = (drain_step < drain_dst) || drain_zero;
 
   // descriptor fetch waits on the older job's outputs
   // the slot being fetched is the last claimed, the other one is older

@@ -11,6 +11,7 @@ module rpk_job_ctrl (
     input  wire                     alarm,
     input  wire                     alarm_zeroize,
     output wire                     fault_state,
+    output wire                     fault_counter,
     // job slots
     output wire                     slot_free,
     output wire                     slot_id,
@@ -60,6 +61,7 @@ module rpk_job_ctrl (
     output wire [  `RPK_GATE_W-1:0] wrc_gate,
     output wire [  `RPK_GATE_W-1:0] wrc_gate_n,
     output wire                     wrc_keep,
+    output wire                     wrc_keep_n,
     output wire [  `RPK_SLOT_W-1:0] wrc_tag,
     input  wire                     wrr_valid,
     input  wire [              1:0] wrr_err,
@@ -155,6 +157,8 @@ module rpk_job_ctrl (
   wire [            SLOTS-1:0] drain_rsp;
   wire [            SLOTS-1:0] drain_last;
   wire [            SLOTS-1:0] drain_end;
+  wire                         fill_fault_counter;
+  wire                         drain_fault_counter;
   wire [            SLOTS-1:0] can_start;
   wire [            SLOTS-1:0] job_end;
   wire [            SLOTS-1:0] release_banks;
@@ -359,6 +363,7 @@ module rpk_job_ctrl (
       .drain_word     (wrc_word),
       .drain_le       (wrc_le),
       .drain_keep     (wrc_keep),
+      .drain_keep_n   (wrc_keep_n),
       .drain_count    (drain_count),
       .drain_dst_count(drain_dst_count),
       .drain_time     (drain_time),
@@ -369,32 +374,33 @@ module rpk_job_ctrl (
 
   // operand fill
   rpk_job_fill u_fill (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .engine_abort(engine_abort),
-      .head        (head_reg),
-      .restart     (fetching),
-      .open        (fill_open),
-      .valid       (valid),
-      .count       (fill_count),
-      .ring        (ring),
-      .bank        (bank),
-      .rdc_valid   (rdc_valid),
-      .rdc_ready   (rdc_ready),
-      .rdc_ring    (rdc_ring),
-      .rdc_bank    (rdc_bank),
-      .rdc_tag     (rdc_tag),
-      .rdr_valid   (rdr_valid),
-      .rdr_err     (rdr_err),
-      .rdr_tag     (rdr_tag),
-      .slot        (fill_slot),
-      .step        (fill_step),
-      .take        (fill_take),
-      .issued      (fill_issued),
-      .done        (fill_done),
-      .held        (fill_held),
-      .quiet       (fill_quiet),
-      .read_err    (read_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .engine_abort (engine_abort),
+      .head         (head_reg),
+      .restart      (fetching),
+      .open         (fill_open),
+      .valid        (valid),
+      .count        (fill_count),
+      .ring         (ring),
+      .bank         (bank),
+      .rdc_valid    (rdc_valid),
+      .rdc_ready    (rdc_ready),
+      .rdc_ring     (rdc_ring),
+      .rdc_bank     (rdc_bank),
+      .rdc_tag      (rdc_tag),
+      .rdr_valid    (rdr_valid),
+      .rdr_err      (rdr_err),
+      .rdr_tag      (rdr_tag),
+      .slot         (fill_slot),
+      .step         (fill_step),
+      .take         (fill_take),
+      .issued       (fill_issued),
+      .done         (fill_done),
+      .held         (fill_held),
+      .quiet        (fill_quiet),
+      .read_err     (read_err),
+      .fault_counter(fill_fault_counter)
   );
 
   // arithmetic, one job at a time, the next validator starting with the sequencer's done
@@ -435,39 +441,42 @@ module rpk_job_ctrl (
 
   // result drain
   rpk_job_drain u_drain (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .engine_abort(engine_abort),
-      .pause       (write_hold),
-      .head        (head_reg),
-      .draining    (draining),
-      .zero        (zero),
-      .released    (released),
-      .failed      (failed),
-      .count       (drain_count),
-      .dst_count   (drain_dst_count),
-      .ring        (ring),
-      .bank        (bank),
-      .gate        (gate),
-      .gate_n      (gate_n),
-      .wrc_valid   (wrc_valid),
-      .wrc_ready   (wrc_ready),
-      .wrc_ring    (wrc_ring),
-      .wrc_bank    (wrc_bank),
-      .wrc_gate    (wrc_gate),
-      .wrc_gate_n  (wrc_gate_n),
-      .wrc_tag     (wrc_tag),
-      .wrr_valid   (wrr_valid),
-      .wrr_err     (wrr_err),
-      .wrr_tag     (wrr_tag),
-      .slot        (drain_slot),
-      .step        (drain_step),
-      .slot_zero   (drain_zero),
-      .take        (drain_take),
-      .response    (drain_rsp),
-      .last        (drain_last),
-      .finished    (drain_end)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .engine_abort (engine_abort),
+      .pause        (write_hold),
+      .head         (head_reg),
+      .draining     (draining),
+      .zero         (zero),
+      .released     (released),
+      .failed       (failed),
+      .count        (drain_count),
+      .dst_count    (drain_dst_count),
+      .ring         (ring),
+      .bank         (bank),
+      .gate         (gate),
+      .gate_n       (gate_n),
+      .wrc_valid    (wrc_valid),
+      .wrc_ready    (wrc_ready),
+      .wrc_ring     (wrc_ring),
+      .wrc_bank     (wrc_bank),
+      .wrc_gate     (wrc_gate),
+      .wrc_gate_n   (wrc_gate_n),
+      .wrc_tag      (wrc_tag),
+      .wrr_valid    (wrr_valid),
+      .wrr_err      (wrr_err),
+      .wrr_tag      (wrr_tag),
+      .slot         (drain_slot),
+      .step         (drain_step),
+      .slot_zero    (drain_zero),
+      .take         (drain_take),
+      .response     (drain_rsp),
+      .last         (drain_last),
+      .finished     (drain_end),
+      .fault_counter(drain_fault_counter)
   );
+
+  assign fault_counter = fill_fault_counter || drain_fault_counter;
 
   // completion request
   assign rec_slot = turn_reg;

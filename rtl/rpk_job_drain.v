@@ -32,7 +32,8 @@ module rpk_job_drain (
     output wire                     take,
     output wire [              1:0] response,
     output wire [              1:0] last,
-    output wire [              1:0] finished
+    output wire [              1:0] finished,
+    output wire                     fault_counter
 );
 
   localparam SLOTS = 2;
@@ -40,11 +41,18 @@ module rpk_job_drain (
   localparam STEP_W = `RPK_STEP_W;
   localparam [STEP_W-1:0] STEP_ONE = 1;
 
-  reg     [STEP_W-1:0] cmd_reg       [0:SLOTS-1];
-  reg     [STEP_W-1:0] rsp_reg       [0:SLOTS-1];
-  reg                  issued_reg    [0:SLOTS-1];
-  reg                  redo_reg      [0:SLOTS-1];
-  reg                  bad_reg       [0:SLOTS-1];
+  reg     [STEP_W-1:0] cmd_reg           [0:SLOTS-1];
+  reg     [STEP_W-1:0] rsp_reg           [0:SLOTS-1];
+  reg     [STEP_W-1:0] cmd_n_reg         [0:SLOTS-1];
+  reg     [STEP_W-1:0] rsp_n_reg         [0:SLOTS-1];
+  reg     [STEP_W-1:0] cmd_t_reg         [0:SLOTS-1];
+  reg     [STEP_W-1:0] rsp_t_reg         [0:SLOTS-1];
+  wire    [STEP_W-1:0] cmd_count         [0:SLOTS-1];
+  wire    [STEP_W-1:0] rsp_count         [0:SLOTS-1];
+  reg                  fault_counter_reg;
+  reg                  issued_reg        [0:SLOTS-1];
+  reg                  redo_reg          [0:SLOTS-1];
+  reg                  bad_reg           [0:SLOTS-1];
   reg                  hold_reg;
   reg                  hold_slot_reg;
 
@@ -54,6 +62,7 @@ module rpk_job_drain (
   wire                 pick;
   wire                 go;
   wire                 slot_open;
+  wire    [ SLOTS-1:0] count_bad;
 
   integer              s;
 
@@ -66,10 +75,17 @@ module rpk_job_drain (
       wire open_gate = gate[g*GW+:GW] == `RPK_GATE_OPEN;
 
       assign none[g] = total == {STEP_W{1'b0}};
-      assign dst_sent[g] = (cmd_reg[g] < dst) || (rsp_reg[g] >= dst);
-      assign total_last[g] = cmd_reg[g] == total - STEP_ONE;
+      assign dst_sent[g] = (cmd_count[g] < dst) || (rsp_count[g] >= dst);
+      assign total_last[g] = cmd_count[g] == total - STEP_ONE;
       assign response[g] = draining[g] && wrr_valid && !wrr_tag[2] && (wrr_tag[1] == g);
-      assign last[g] = response[g] && (rsp_reg[g] == total - STEP_ONE);
+      assign last[g] = response[g] && (rsp_count[g] == total - STEP_ONE);
+      // each count is held true, complemented and true again, and read through a vote
+      assign cmd_count[g] = (cmd_reg[g] & ~cmd_n_reg[g]) | (cmd_reg[g] & cmd_t_reg[g]) |
+          (~cmd_n_reg[g] & cmd_t_reg[g]);
+      assign rsp_count[g] = (rsp_reg[g] & ~rsp_n_reg[g]) | (rsp_reg[g] & rsp_t_reg[g]) |
+          (~rsp_n_reg[g] & rsp_t_reg[g]);
+      assign count_bad[g] = (cmd_reg[g] != ~cmd_n_reg[g]) || (cmd_reg[g] != cmd_t_reg[g]) ||
+          (rsp_reg[g] != ~rsp_n_reg[g]) || (rsp_reg[g] != rsp_t_reg[g]);
       // A fault or a failed check on the way out rewrites the destination. A job without a
       // destination writes nothing and ends at once.
       assign finished[g] = (draining[g] && none[g]) || (last[g] && !(released[g] && open_gate &&
@@ -85,7 +101,7 @@ module rpk_job_drain (
   assign go = draining[slot] && !none[slot] && !issued_reg[slot] && !engine_abort && !pause &&
       dst_sent[slot];
   assign slot_zero = zero[slot];
-  assign step = cmd_reg[slot];
+  assign step = cmd_count[slot];
   assign slot_open = released[slot] && !failed[slot] && !bad_reg[slot];
 
   // an engine abort flushes the dma engine, so a presented command may be withdrawn
@@ -101,7 +117,11 @@ module rpk_job_drain (
     if (!rst_n) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         cmd_reg[s]    <= {STEP_W{1'b0}};
+        cmd_n_reg[s] <= ~({STEP_W{1'b0}});
+        cmd_t_reg[s] <= {STEP_W{1'b0}};
         rsp_reg[s]    <= {STEP_W{1'b0}};
+        rsp_n_reg[s] <= ~({STEP_W{1'b0}});
+        rsp_t_reg[s] <= {STEP_W{1'b0}};
         issued_reg[s] <= 1'b0;
         redo_reg[s]   <= 1'b0;
         bad_reg[s]    <= 1'b0;
@@ -110,19 +130,27 @@ module rpk_job_drain (
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (!draining[s] || last[s]) begin
           cmd_reg[s]    <= {STEP_W{1'b0}};
+          cmd_n_reg[s] <= ~({STEP_W{1'b0}});
+          cmd_t_reg[s] <= {STEP_W{1'b0}};
           rsp_reg[s]    <= {STEP_W{1'b0}};
+          rsp_n_reg[s] <= ~({STEP_W{1'b0}});
+          rsp_t_reg[s] <= {STEP_W{1'b0}};
           issued_reg[s] <= 1'b0;
           redo_reg[s]   <= 1'b0;
           bad_reg[s]    <= 1'b0;
         end else begin
           if (take && (slot == s[0])) begin
-            cmd_reg[s] <= cmd_reg[s] + STEP_ONE;
+            cmd_reg[s]   <= cmd_count[s] + STEP_ONE;
+            cmd_n_reg[s] <= ~(cmd_count[s] + STEP_ONE);
+            cmd_t_reg[s] <= cmd_count[s] + STEP_ONE;
             if (total_last[s]) begin
               issued_reg[s] <= 1'b1;
             end
           end
           if (response[s]) begin
-            rsp_reg[s] <= rsp_reg[s] + STEP_ONE;
+            rsp_reg[s]   <= rsp_count[s] + STEP_ONE;
+            rsp_n_reg[s] <= ~(rsp_count[s] + STEP_ONE);
+            rsp_t_reg[s] <= rsp_count[s] + STEP_ONE;
             if (wrr_err == `RPK_DERR_INTEGRITY) begin
               redo_reg[s] <= 1'b1;
             end
@@ -144,6 +172,17 @@ module rpk_job_drain (
       hold_slot_reg <= slot;
     end
   end
+
+  // the copies of every count agree
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_counter_reg <= 1'b0;
+    end else begin
+      fault_counter_reg <= |count_bad;
+    end
+  end
+
+  assign fault_counter = fault_counter_reg;
 
   wire unused_tag = wrr_tag[0];
 

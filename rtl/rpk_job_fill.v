@@ -26,16 +26,24 @@ module rpk_job_fill (
     output wire [              1:0] done,
     output wire [              1:0] held,
     output wire [              1:0] quiet,
-    output wire [              1:0] read_err
+    output wire [              1:0] read_err,
+    output wire                     fault_counter
 );
 
   localparam SLOTS = 2;
   localparam STEP_W = `RPK_STEP_W;
   localparam [STEP_W-1:0] STEP_ONE = 1;
 
-  reg     [STEP_W-1:0] cmd_reg       [0:SLOTS-1];
-  reg     [STEP_W-1:0] rsp_reg       [0:SLOTS-1];
-  reg                  err_reg       [0:SLOTS-1];
+  reg     [STEP_W-1:0] cmd_reg           [0:SLOTS-1];
+  reg     [STEP_W-1:0] rsp_reg           [0:SLOTS-1];
+  reg     [STEP_W-1:0] cmd_n_reg         [0:SLOTS-1];
+  reg     [STEP_W-1:0] rsp_n_reg         [0:SLOTS-1];
+  reg     [STEP_W-1:0] cmd_t_reg         [0:SLOTS-1];
+  reg     [STEP_W-1:0] rsp_t_reg         [0:SLOTS-1];
+  wire    [STEP_W-1:0] cmd_count         [0:SLOTS-1];
+  wire    [STEP_W-1:0] rsp_count         [0:SLOTS-1];
+  reg                  fault_counter_reg;
+  reg                  err_reg           [0:SLOTS-1];
   reg                  hold_reg;
   reg                  hold_slot_reg;
 
@@ -43,6 +51,7 @@ module rpk_job_fill (
   wire                 pick;
   wire                 go;
   wire                 rsp;
+  wire    [ SLOTS-1:0] count_bad;
 
   integer              s;
 
@@ -50,11 +59,18 @@ module rpk_job_fill (
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : gen_slot
       assign can[g] = open[g] && !engine_abort && !issued[g];
-      assign issued[g] = cmd_reg[g] == count[g*STEP_W+:STEP_W];
-      assign done[g] = rsp_reg[g] == count[g*STEP_W+:STEP_W];
+      assign issued[g] = cmd_count[g] == count[g*STEP_W+:STEP_W];
+      assign done[g] = rsp_count[g] == count[g*STEP_W+:STEP_W];
       assign read_err[g] = err_reg[g];
       assign held[g] = hold_reg && (hold_slot_reg == g);
-      assign quiet[g] = rsp_reg[g] == cmd_reg[g];
+      assign quiet[g] = rsp_count[g] == cmd_count[g];
+      // each count is held true, complemented and true again, and read through a vote
+      assign cmd_count[g] = (cmd_reg[g] & ~cmd_n_reg[g]) | (cmd_reg[g] & cmd_t_reg[g]) |
+          (~cmd_n_reg[g] & cmd_t_reg[g]);
+      assign rsp_count[g] = (rsp_reg[g] & ~rsp_n_reg[g]) | (rsp_reg[g] & rsp_t_reg[g]) |
+          (~rsp_n_reg[g] & rsp_t_reg[g]);
+      assign count_bad[g] = (cmd_reg[g] != ~cmd_n_reg[g]) || (cmd_reg[g] != cmd_t_reg[g]) ||
+          (rsp_reg[g] != ~rsp_n_reg[g]) || (rsp_reg[g] != rsp_t_reg[g]);
     end
   endgenerate
 
@@ -66,7 +82,7 @@ module rpk_job_fill (
   // an engine abort flushes the dma engine, so a presented command may be withdrawn
   assign go = hold_reg ? !engine_abort : can[slot];
   assign take = go && rdc_ready;
-  assign step = cmd_reg[slot];
+  assign step = cmd_count[slot];
 
   assign rdc_valid = go;
   assign rdc_ring = slot ? ring[`RPK_RING_W+:`RPK_RING_W] : ring[0+:`RPK_RING_W];
@@ -78,22 +94,34 @@ module rpk_job_fill (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        cmd_reg[s] <= {STEP_W{1'b0}};
-        rsp_reg[s] <= {STEP_W{1'b0}};
-        err_reg[s] <= 1'b0;
+        cmd_reg[s]   <= {STEP_W{1'b0}};
+        cmd_n_reg[s] <= ~({STEP_W{1'b0}});
+        cmd_t_reg[s] <= {STEP_W{1'b0}};
+        rsp_reg[s]   <= {STEP_W{1'b0}};
+        rsp_n_reg[s] <= ~({STEP_W{1'b0}});
+        rsp_t_reg[s] <= {STEP_W{1'b0}};
+        err_reg[s]   <= 1'b0;
       end
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (restart[s]) begin
-          cmd_reg[s] <= {STEP_W{1'b0}};
-          rsp_reg[s] <= {STEP_W{1'b0}};
-          err_reg[s] <= 1'b0;
+          cmd_reg[s]   <= {STEP_W{1'b0}};
+          cmd_n_reg[s] <= ~({STEP_W{1'b0}});
+          cmd_t_reg[s] <= {STEP_W{1'b0}};
+          rsp_reg[s]   <= {STEP_W{1'b0}};
+          rsp_n_reg[s] <= ~({STEP_W{1'b0}});
+          rsp_t_reg[s] <= {STEP_W{1'b0}};
+          err_reg[s]   <= 1'b0;
         end
         if (take && (slot == s[0])) begin
-          cmd_reg[s] <= cmd_reg[s] + STEP_ONE;
+          cmd_reg[s]   <= cmd_count[s] + STEP_ONE;
+          cmd_n_reg[s] <= ~(cmd_count[s] + STEP_ONE);
+          cmd_t_reg[s] <= cmd_count[s] + STEP_ONE;
         end
         if (rsp && (rdr_tag[1] == s[0]) && valid[s]) begin
-          rsp_reg[s] <= rsp_reg[s] + STEP_ONE;
+          rsp_reg[s]   <= rsp_count[s] + STEP_ONE;
+          rsp_n_reg[s] <= ~(rsp_count[s] + STEP_ONE);
+          rsp_t_reg[s] <= rsp_count[s] + STEP_ONE;
           if (rdr_err != `RPK_DERR_OK) begin
             err_reg[s] <= 1'b1;
           end
@@ -111,6 +139,17 @@ module rpk_job_fill (
       hold_slot_reg <= slot;
     end
   end
+
+  // the copies of every count agree
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_counter_reg <= 1'b0;
+    end else begin
+      fault_counter_reg <= |count_bad;
+    end
+  end
+
+  assign fault_counter = fault_counter_reg;
 
   wire unused_tag = rdr_tag[0];
 

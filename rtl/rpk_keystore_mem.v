@@ -22,6 +22,8 @@ module rpk_keystore_mem (
   localparam RAM_AW = `RPK_KS_AW - 1;
   localparam SAW = `RPK_KS_SLOT_AW;
   localparam [SAW-1:0] LAST_WORD = {SAW{1'b1}};
+  localparam YIELD_W = $clog2(`RPK_KS_YIELD + 1);
+  localparam [YIELD_W-1:0] YIELD = `RPK_KS_YIELD;
 
   wire [`RPK_CODE_W-1:0] acc_code;
   wire [       RAMS-1:0] acc_hit;
@@ -52,11 +54,14 @@ module rpk_keystore_mem (
       reg                       forced_reg;
       reg     [            1:0] cur_reg;
       reg     [        SAW-1:0] word_reg;
+      reg     [    YIELD_W-1:0] yield_reg;
 
       wire    [    PER_RAM-1:0] forced_in;
       wire    [    PER_RAM-1:0] erase_in;
       wire    [    PER_RAM-1:0] pend;
       wire    [    PER_RAM-1:0] cur_mask;
+      wire                      forced_any;
+      wire                      give;
       wire                      held;
       wire                      advance;
       wire                      finish;
@@ -76,9 +81,12 @@ module rpk_keystore_mem (
       assign pend = forced_pend_reg | erase_pend_reg;
       assign cur_mask = active_reg ? (4'b0001 << cur_reg) : 4'b0000;
 
-      // a forced request anywhere in this ram takes it from the command path
-      assign held = active_reg && (forced_reg || (|forced_pend_reg));
-      assign advance = active_reg && (held || !acc_hit[r]);
+      // Only slots that were never swept in this busy period can be accessed, so the
+      // sweep gives way to them for a bounded number of cycles and then holds the ram.
+      assign forced_any = forced_reg || (|forced_pend_reg);
+      assign held = active_reg && forced_any && (yield_reg == {YIELD_W{1'b0}});
+      assign give = active_reg && acc_hit[r] && !held;
+      assign advance = active_reg && !give;
       assign finish = advance && (word_reg == LAST_WORD);
       assign start = (!active_reg || finish) && (|pend);
 
@@ -105,7 +113,14 @@ module rpk_keystore_mem (
           forced_reg      <= 1'b0;
           cur_reg         <= 2'd3;
           word_reg        <= {SAW{1'b0}};
+          yield_reg       <= YIELD;
         end else begin
+          if (!active_reg && !(|pend)) begin
+            yield_reg <= YIELD;
+          end else if (give && forced_any) begin
+            yield_reg <= yield_reg - 1'b1;
+          end
+
           forced_pend_reg <= (forced_pend_reg | (forced_in & ~cur_mask)) &
               ~(start ? (4'b0001 << pick) : 4'b0000);
           erase_pend_reg <= (erase_pend_reg | (erase_in & ~cur_mask)) &

@@ -71,7 +71,7 @@ module rpk_top (
   localparam AW = `RPK_AXI_AW;
   localparam RD_W = `RPK_RING_W + AW + 13 + 1 + 1 + `RPK_OPM_AW + 1 + `RPK_SLOT_W;
   localparam WR_W = `RPK_RING_W + AW + 13 + 1 + 2 + `RPK_AXI_DW + 1 + `RPK_OPM_AW +
-      2 * `RPK_GATE_W + 1 + `RPK_SLOT_W;
+      2 * `RPK_GATE_W + 2 + `RPK_SLOT_W;
 
   // register file and ring state
   wire [           `RPK_RINGS-1:0] ring_enable;
@@ -148,6 +148,7 @@ module rpk_top (
   wire [          `RPK_GATE_W-1:0] dst_wrc_gate;
   wire [          `RPK_GATE_W-1:0] dst_wrc_gate_n;
   wire                             dst_wrc_keep;
+  wire                             dst_wrc_keep_n;
   wire [          `RPK_SLOT_W-1:0] dst_wrc_tag;
   wire                             rec_wrc_valid;
   wire                             rec_wrc_ready;
@@ -189,6 +190,7 @@ module rpk_top (
   wire [          `RPK_GATE_W-1:0] wrc_gate;
   wire [          `RPK_GATE_W-1:0] wrc_gate_n;
   wire                             wrc_keep;
+  wire                             wrc_keep_n;
   wire [          `RPK_SLOT_W-1:0] wrc_tag;
   wire                             wrr_valid;
   wire [                      1:0] wrr_err;
@@ -377,8 +379,10 @@ module rpk_top (
 
   // faults
   wire                             job_fault_state;
+  wire                             job_fault_counter;
   wire                             desc_fault_state;
   wire                             dma_fault_state;
+  wire                             dma_fault_counter;
   wire                             dma_zeroize_busy;
   wire                             fault_state_any;
   wire                             stores_busy;
@@ -408,19 +412,20 @@ module rpk_top (
   assign stores_busy = opmem_zeroize_busy || dma_zeroize_busy || key_zeroize_busy;
 
   rpk_fault_mon u_fault_mon (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fault_state  (fault_state_any),
-      .fault_counter(exp_fault_counter || exp_fault_bits || ecc_fault_counter),
-      .fault_swap   (fault_swap || ecc_fault_swap),
-      .fault_ecc    (ded_fault || key_fault_ecc),
-      .fault_gate   (fault_gate),
-      .fault_parity (fault_parity || ecc_fault_parity),
-      .fault_cmd    (fault_cmd || fault_conflict || ecc_fault_cmd),
-      .alarm        (alarm),
-      .alarm_cause  (alarm_cause),
-      .zeroize      (fm_zeroize),
-      .zeroize_busy (stores_busy)
+      .clk(clk),
+      .rst_n(rst_n),
+      .fault_state(fault_state_any),
+      .fault_counter(exp_fault_counter || exp_fault_bits || ecc_fault_counter || job_fault_counter ||
+                     dma_fault_counter),
+      .fault_swap(fault_swap || ecc_fault_swap),
+      .fault_ecc(ded_fault || key_fault_ecc),
+      .fault_gate(fault_gate),
+      .fault_parity(fault_parity || ecc_fault_parity),
+      .fault_cmd(fault_cmd || fault_conflict || ecc_fault_cmd),
+      .alarm(alarm),
+      .alarm_cause(alarm_cause),
+      .zeroize(fm_zeroize),
+      .zeroize_busy(stores_busy)
   );
 
   // key store
@@ -591,6 +596,7 @@ module rpk_top (
       .alarm            (alarm),
       .alarm_zeroize    (fm_zeroize),
       .fault_state      (job_fault_state),
+      .fault_counter    (job_fault_counter),
       .slot_free        (slot_free),
       .slot_id          (slot_id),
       .claim            (claim),
@@ -638,6 +644,7 @@ module rpk_top (
       .wrc_gate         (dst_wrc_gate),
       .wrc_gate_n       (dst_wrc_gate_n),
       .wrc_keep         (dst_wrc_keep),
+      .wrc_keep_n       (dst_wrc_keep_n),
       .wrc_tag          (dst_wrc_tag),
       .wrr_valid        (wrr_valid),
       .wrr_err          (wrr_err),
@@ -782,6 +789,7 @@ module rpk_top (
         `RPK_GATE_SHUT,
         ~`RPK_GATE_SHUT,
         1'b0,
+        1'b1,
         rec_wrc_tag
       }),
       .s1_valid(dst_wrc_valid),
@@ -799,6 +807,7 @@ module rpk_top (
         dst_wrc_gate,
         dst_wrc_gate_n,
         dst_wrc_keep,
+        dst_wrc_keep_n,
         dst_wrc_tag
       }),
       .m_valid(wrc_valid),
@@ -816,6 +825,7 @@ module rpk_top (
         wrc_gate,
         wrc_gate_n,
         wrc_keep,
+        wrc_keep_n,
         wrc_tag
       })
   );
@@ -889,6 +899,7 @@ module rpk_top (
       .wrc_gate     (wrc_gate),
       .wrc_gate_n   (wrc_gate_n),
       .wrc_keep     (wrc_keep),
+      .wrc_keep_n   (wrc_keep_n),
       .wrc_tag      (wrc_tag),
       .wrr_valid    (wrr_valid),
       .wrr_err      (wrr_err),
@@ -906,7 +917,8 @@ module rpk_top (
       .zeroize_busy (dma_zeroize_busy),
       .idle         (dma_idle),
       .fault_gate   (fault_gate),
-      .fault_state  (dma_fault_state)
+      .fault_state  (dma_fault_state),
+      .fault_counter(dma_fault_counter)
   );
 
   rpk_opmem u_opmem (

@@ -28,6 +28,7 @@ module rpk_job_ctrl_chk (
     input logic [ 7:0] wrc_gate,
     input logic [ 7:0] wrc_gate_n,
     input logic        wrc_keep,
+    input logic        wrc_keep_n,
     input logic [ 2:0] wrc_tag,
     input logic        rec_valid,
     input logic        rec_ready,
@@ -71,8 +72,12 @@ module rpk_job_ctrl_chk (
   a_wrc_hold :
   assert property (@(posedge clk) disable iff (!rst_n || engine_abort)
                    wrc_valid && !wrc_ready |=> wrc_valid && $stable(
-      {wrc_ring, wrc_addr, wrc_bytes, wrc_bank, wrc_word, wrc_le, wrc_gate, wrc_gate_n, wrc_keep, wrc_tag}
+      {wrc_ring, wrc_addr, wrc_bytes, wrc_bank, wrc_word, wrc_le, wrc_gate, wrc_gate_n, wrc_keep, wrc_keep_n, wrc_tag}
   ));
+
+  // keep leaves as a pair, formed on both rails from the drain step
+  a_keep_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) wrc_valid |-> (wrc_keep_n == !wrc_keep));
 
   // release codes only as a consistent pair
   a_gate_pair :
@@ -129,6 +134,7 @@ bind rpk_job_ctrl rpk_job_ctrl_chk u_job_ctrl_chk (
     .wrc_gate    (wrc_gate),
     .wrc_gate_n  (wrc_gate_n),
     .wrc_keep    (wrc_keep),
+    .wrc_keep_n  (wrc_keep_n),
     .wrc_tag     (wrc_tag),
     .rec_valid   (rec_valid),
     .rec_ready   (rec_ready),

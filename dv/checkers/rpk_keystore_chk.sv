@@ -36,12 +36,14 @@ module rpk_keystore_chk (
 
   localparam CYCLE_W = 16;
   localparam [CYCLE_W-1:0] BOUND = `RPK_ZEROIZE_BOUND;
+  localparam [CYCLE_W-1:0] SLOT_BOUND = `RPK_SLOT_ZEROIZE_BOUND;
 
   logic [    CYCLE_W-1:0] remain;
   logic [    CYCLE_W-1:0] words;
   logic [    CYCLE_W-1:0] since_reset;
   logic [    CYCLE_W-1:0] waited                                             [0:`RPK_SLOTS-1];
   logic [ `RPK_SLOTS-1:0] counting;
+  logic [ `RPK_SLOTS-1:0] by_all;
   logic                   zeroize_all_last;
   logic [ `RPK_SLOTS-1:0] requested;
   logic                   ecc_pub;
@@ -150,6 +152,7 @@ module rpk_keystore_chk (
     if (!rst_n) begin
       zeroize_all_last <= 1'b0;
       counting <= '1;
+      by_all <= '1;
       for (int s = 0; s < `RPK_SLOTS; s++) waited[s] <= '0;
     end else begin
       zeroize_all_last <= zeroize_all;
@@ -157,11 +160,13 @@ module rpk_keystore_chk (
         if (counting[s] && (waited[s] != '0) && !clearing[s]) begin
           // the earlier request is met; a new one in this cycle counts afresh
           counting[s] <= requested[s];
+          by_all[s]   <= zeroize_all;
           waited[s]   <= '0;
         end else if (counting[s]) begin
           waited[s] <= waited[s] + 1'b1;
         end else if (requested[s]) begin
           counting[s] <= 1'b1;
+          by_all[s]   <= zeroize_all;
           waited[s]   <= '0;
         end
       end
@@ -170,7 +175,7 @@ module rpk_keystore_chk (
 
   for (genvar g = 0; g < `RPK_SLOTS; g++) begin : gen_bound
     a_zeroize_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) waited[g] <= BOUND);
+    assert property (@(posedge clk) disable iff (!rst_n) waited[g] <= (by_all[g] ? BOUND : SLOT_BOUND));
     a_zeroize_empty :
     assert property (@(posedge clk) disable iff (!rst_n) requested[g] |=> !valid_reg[g]);
   end

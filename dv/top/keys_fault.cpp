@@ -1,5 +1,6 @@
 #include "keys_fault.h"
 
+#include <algorithm>
 #include <cstdlib>
 #include <fstream>
 #include <sstream>
@@ -41,8 +42,13 @@ bool read_fault_points(const std::string& path, std::vector<FaultPoint>* points,
     FaultPoint point;
     point.line = line;
     std::string bits, cause;
-    if (!(fields >> point.name >> bits >> cause)) {
-      *error = path + ":" + std::to_string(line) + ": expected a name, bits and a cause";
+    if (!(fields >> point.name >> bits >> cause >> point.when)) {
+      *error = path + ":" + std::to_string(line) + ": expected a name, bits, a cause and a moment";
+      return false;
+    }
+    static const char* const moments[] = {"public", "fill", "drain", "crt", "ecdh"};
+    if (std::find(std::begin(moments), std::end(moments), point.when) == std::end(moments)) {
+      *error = path + ":" + std::to_string(line) + ": unknown moment '" + point.when + "'";
       return false;
     }
     std::getline(fields, point.description);
@@ -86,6 +92,27 @@ bool read_zeroize_probes(const std::string& path, std::vector<ZeroizeProbe>* pro
     ZeroizeProbe probe;
     probe.line = line;
     fields >> probe.name;
+    std::string word;
+    std::streampos before = fields.tellg();
+    while (fields >> word) {
+      bool bits = word.rfind("bits=", 0) == 0;
+      bool unless = word.rfind("unless=", 0) == 0;
+      if (!bits && !unless) break;
+      std::string value = word.substr(bits ? 5 : 7);
+      size_t colon = value.find(':');
+      bool parsed = bits ? colon != std::string::npos && parse_number(value.substr(0, colon), &probe.high) &&
+                               parse_number(value.substr(colon + 1), &probe.low) && probe.high >= probe.low
+                         : parse_number(value, &probe.exempt_bit);
+      if (!parsed) {
+        *error = path + ":" + std::to_string(line) + ": bad '" + word + "'";
+        return false;
+      }
+      probe.ranged |= bits;
+      probe.exempt |= unless;
+      before = fields.tellg();
+    }
+    fields.clear();
+    fields.seekg(before);
     std::getline(fields, probe.description);
     probe.description = trim(probe.description);
     probes->push_back(probe);
@@ -97,22 +124,37 @@ bool read_zeroize_probes(const std::string& path, std::vector<ZeroizeProbe>* pro
   return true;
 }
 
+static bool is_memory(vpiHandle handle) {
+  PLI_INT32 type = vpi_get(vpiType, handle);
+  return type == vpiRegArray || type == vpiMemory || type == vpiNetArray;
+}
+
 bool Signal::resolve(const std::string& name) {
   handle_ = nullptr;
   for (const std::string& prefix : {std::string("TOP.rpk_top."), std::string("TOP."), std::string()}) {
     std::string full = prefix + name;
     vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(full.c_str()), nullptr);
+    if (handle) {
+      handle_ = handle;
+      path_ = full;
+      return true;
+    }
+    // one word of a memory
+    size_t open = full.rfind('[');
+    unsigned index = 0;
+    if (full.empty() || full.back() != ']' || open == std::string::npos ||
+        !parse_number(full.substr(open + 1, full.size() - open - 2), &index))
+      continue;
+    std::string base = full.substr(0, open);
+    handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(base.c_str()), nullptr);
+    if (!handle || !is_memory(handle)) continue;
+    handle = vpi_handle_by_index(handle, PLI_INT32(index));
     if (!handle) continue;
     handle_ = handle;
     path_ = full;
     return true;
   }
   return false;
-}
-
-static bool is_memory(vpiHandle handle) {
-  PLI_INT32 type = vpi_get(vpiType, handle);
-  return type == vpiRegArray || type == vpiMemory || type == vpiNetArray;
 }
 
 static std::string binary(vpiHandle handle) {
@@ -189,6 +231,52 @@ bool Signal::zero(std::string* first_set) const {
     return false;
   }
   return clear;
+}
+
+// bit i of a binary string, counted from its right end
+static bool bit_set(const std::string& value, unsigned bit) {
+  return bit < value.size() && value[value.size() - 1 - bit] == '1';
+}
+
+static bool word_clear(const std::string& value, const ZeroizeProbe& probe) {
+  if (probe.exempt && bit_set(value, probe.exempt_bit)) return true;
+  unsigned high = probe.ranged ? probe.high : unsigned(value.size()) - 1;
+  unsigned low = probe.ranged ? probe.low : 0;
+  for (unsigned bit = low; bit <= high; bit++)
+    if (bit_set(value, bit)) return false;
+  return true;
+}
+
+bool Signal::zero(const ZeroizeProbe& probe, std::string* first_set) const {
+  vpiHandle handle = vpiHandle(handle_);
+  if (!handle) {
+    *first_set = "not resolved";
+    return false;
+  }
+  std::vector<std::string> values;
+  if (is_memory(handle)) {
+    vpiHandle words = vpi_iterate(vpiReg, handle);
+    while (words && (handle = vpi_scan(words))) values.push_back(binary(handle));
+  } else {
+    values.push_back(binary(handle));
+  }
+  if (values.empty()) {
+    *first_set = path_ + " has no words";
+    return false;
+  }
+  for (size_t index = 0; index < values.size(); index++) {
+    const std::string& value = values[index];
+    unsigned top = std::max(probe.ranged ? probe.high : 0, probe.exempt ? probe.exempt_bit : 0);
+    if (top >= value.size()) {
+      *first_set = path_ + " has " + std::to_string(value.size()) + " bits, bit " + std::to_string(top) + " named";
+      return false;
+    }
+    if (!word_clear(value, probe)) {
+      *first_set = path_ + " word " + std::to_string(index) + " = " + value;
+      return false;
+    }
+  }
+  return true;
 }
 
 uint64_t Signal::low_bits() const {

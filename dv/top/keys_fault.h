@@ -6,17 +6,27 @@
 
 namespace rpk {
 
+// when names the job and the moment of the flip: public (an RSA_PUBLIC job in mid-sequencer), fill
+// (the same job in mid-fill), drain (its first result beat), crt (an RSA_PRIVATE_CRT job on a slot key,
+// in mid-sequencer) or ecdh (a P-256 ECDH job on a slot key, in mid-fill, ahead of its key copy)
 struct FaultPoint {
   unsigned line = 0;
   std::string name;
   std::vector<unsigned> bits;
   unsigned cause = 0;
+  std::string when;
   std::string description;
 };
 
+// a probe may name the bits of each word that must read zero, and a bit that exempts a word when set
 struct ZeroizeProbe {
   unsigned line = 0;
   std::string name;
+  bool ranged = false;
+  unsigned high = 0;
+  unsigned low = 0;
+  bool exempt = false;
+  unsigned exempt_bit = 0;
   std::string description;
 };
 
@@ -27,6 +37,7 @@ bool read_zeroize_probes(const std::string& path, std::vector<ZeroizeProbe>* pro
 // a register or memory of the Verilated model, reached by its hierarchical name below rpk_top
 class Signal {
  public:
+  // a name may end in [index] to pick one word of a memory
   bool resolve(const std::string& name);
   bool resolved() const { return handle_ != nullptr; }
   const std::string& path() const { return path_; }
@@ -36,6 +47,8 @@ class Signal {
   bool flip(const std::vector<unsigned>& bits, std::string* error);
   // true when every bit, and every word of a memory, reads 0; otherwise names the first set word
   bool zero(std::string* first_set) const;
+  // the same over bits high..low of each word, skipping a word whose exempt bit is set
+  bool zero(const ZeroizeProbe& probe, std::string* first_set) const;
   uint64_t low_bits() const;
 
  private:

@@ -828,12 +828,25 @@ struct FaultState {
   Job* watched = nullptr;
 };
 
+// the running job of a fault round, which the flip meets at the moment its row names
+Job* place_running(Bench& b, SlotModel& model, const std::string& when, const RsaCrtKey& key,
+                   const std::vector<uint64_t>& scalar) {
+  if (when == "crt") return place_crt(b, model, 0, 1, 1, key.random_message(b.rng())).job;
+  if (when == "ecdh") {
+    EcdhCase p256 = ecdh_case(b.rng(), 1, std::vector<uint64_t>(scalar.begin() + 1, scalar.end()));
+    return place_slot_job(b, model, 0, kOpEcdh, 1, 0, p256.input, 32).job;
+  }
+  return place_rsa(b, 0, 4, random_rsa(b.rng(), 4)).job;
+}
+
 // one injection: alarm and cause, FAULT records, zeros, zeroized stores, idle master, no dispatch
-void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizeProbe>& probes, bool drain) {
+void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizeProbe>& probes,
+                 const std::string& when) {
   SlotModel model;
   restart(b, model, 2);
   b.check_spans = true;
-  if (load_slot(b, 0, ecc_scalar_words(b.rng(), 1), {}, "scalar before the fault")) model.loaded(0, kKeyEcc, 1);
+  std::vector<uint64_t> scalar = ecc_scalar_words(b.rng(), 1);
+  if (load_slot(b, 0, scalar, {}, "scalar before the fault")) model.loaded(0, kKeyEcc, 1);
   RsaCrtKey key(b.rng(), 1);
   if (load_slot(b, 1, key, "key before the fault")) model.loaded(1, key);
 
@@ -851,18 +864,24 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
     }
   });
 
-  RsaJob running = place_rsa(b, 0, 4, random_rsa(b.rng(), 4));
+  Job* running = place_running(b, model, when, key, scalar);
   RsaJob prefetched = place_rsa(b, 0, 4, random_rsa(b.rng(), 4));
   RsaJob waiting = place_rsa(b, 1, 1, random_rsa(b.rng(), 1));
-  state.watched = running.job;
+  state.watched = running;
   b.doorbell(0, 2);
-  b.wait_until([&] { return running.job->fetched && prefetched.job->fetched; }, 4000);
-  if (drain) {
+  // a key store word is flipped before the ECC program's key copy, so neither moment waits for the prefetch
+  bool early = when == "fill" || when == "ecdh";
+  if (early)
+    b.wait_until([&] { return running->fetched; }, 4000);
+  else
+    b.wait_until([&] { return running->fetched && prefetched.job->fetched; }, 4000);
+  const JobPrediction& p = running->pred;
+  if (when == "drain") {
     b.wait_until([&] { return state.first_result_beat != 0; }, rsa_timeout(4, 1));
     b.check(state.first_result_beat != 0, "%s: the running job never drained", point.name.c_str());
   } else {
-    const JobPrediction& p = running.job->pred;
-    uint64_t target = running.job->t0 + p.fill + p.val + p.seq / 2;
+    uint64_t target = running->t0 + (early ? p.fill / 2 : p.fill + p.val + p.seq / 2);
+    b.check(target >= b.cycle(), "line %u: the %s moment passed before the flip", point.line, when.c_str());
     if (target > b.cycle()) b.tick(unsigned(target - b.cycle()));
   }
   b.doorbell(1, 1);
@@ -878,8 +897,8 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
   uint64_t injected = b.cycle();
   bool flipped = target.flip(point.bits, &error);
   if (!b.check(flipped, "fault point line %u: %s", point.line, error.c_str())) return;
-  b.info("line %u: flipped %s at cycle %llu (%s)", point.line, target.path().c_str(), (unsigned long long)injected,
-         point.description.c_str());
+  b.info("line %u: flipped %s at cycle %llu, %s (%s)", point.line, target.path().c_str(),
+         (unsigned long long)injected, when.c_str(), point.description.c_str());
 
   state.alarmed = b.wait_until([&] { return alarm.low_bits() != 0; }, reg::kZeroizeBound);
   if (!b.check(state.alarmed, "line %u: no alarm within %u cycles of the flip of %s", point.line, reg::kZeroizeBound,
@@ -907,7 +926,7 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
                  probe.line, probe.name.c_str()))
       continue;
     std::string first_set;
-    bool clear = store.zero(&first_set);
+    bool clear = store.zero(probe, &first_set);
     b.check(clear, "line %u: %s (%s) not zeroized %u cycles after the alarm: %s", point.line,
             probe.name.c_str(), probe.description.c_str(), reg::kZeroizeBound, first_set.c_str());
   }
@@ -965,6 +984,67 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
   b.check(fresh.job->code == kOk, "line %u: job after reset posted %s", point.line, code_name(fresh.job->code));
 }
 
+// SLOT_ZEROIZE of slot 1 again and again while jobs on slots 0, 2 and 3 copy their keys and write back
+// their pairs; every job passes and every pair is selected, with the sweeps giving way in the shared ram
+void keys_zeroize_shared(Bench& b) {
+  SlotModel model;
+  b.keys().seed(b.rng()());
+  restart(b, model);
+  std::vector<std::unique_ptr<RsaCrtKey>> keys;
+  for (uint8_t s = 0; s < 4; s++) {
+    keys.push_back(std::make_unique<RsaCrtKey>(b.rng(), 1));
+    if (load_slot(b, s, *keys.back(), "key in the first ram")) model.loaded(s, *keys.back());
+  }
+
+  Signal select, yield, active;
+  bool named = select.resolve("u_keystore.sel_reg") && yield.resolve("u_keystore.u_mem.gen_ram[0].yield_reg") &&
+               active.resolve("u_keystore.u_mem.gen_ram[0].active_reg");
+  if (!b.check(named, "key store select bits or sweep registers do not resolve in the built model")) return;
+
+  const unsigned slots[] = {0, 2, 3};
+  constexpr unsigned kRounds = 2;
+  std::vector<SlotJob> jobs;
+  std::vector<std::vector<uint8_t>> messages;
+  for (unsigned round = 0; round < kRounds; round++)
+    for (unsigned s : slots) {
+      messages.push_back(keys[s]->random_message(b.rng()));
+      jobs.push_back(place_crt(b, model, 0, uint8_t(s), 1, messages.back()));
+    }
+
+  unsigned toggles[4] = {};
+  uint64_t last_select = select.low_bits();
+  uint64_t last_yield = yield.low_bits();
+  uint64_t gave_way = 0;
+  unsigned requests = 0;
+  auto watch = [&] {
+    uint64_t now = select.low_bits();
+    for (unsigned s = 0; s < 4; s++) toggles[s] += unsigned((now ^ last_select) >> s & 1);
+    last_select = now;
+    uint64_t left = yield.low_bits();
+    if (active.low_bits() && left < last_yield) gave_way += last_yield - left;
+    last_yield = left;
+    return std::all_of(jobs.begin(), jobs.end(), [](const SlotJob& job) { return job.job->done; });
+  };
+  b.doorbell(0, unsigned(jobs.size()));
+  uint64_t start = b.cycle();
+  while (!watch() && b.cycle() - start < jobs.size() * kSlotJobTimeout) {
+    b.expect_write(reg::kSlotZeroize, 1u << 1, kRespOkay, "SLOT_ZEROIZE slot 1 beside the jobs");
+    model.zeroized(1);
+    requests++;
+    b.wait_until(watch, 300);
+  }
+  b.wait_jobs(kSlotJobTimeout);
+  b.info("%u zeroize requests of slot 1, the sweep gave way in %llu cycles", requests,
+         (unsigned long long)gave_way);
+  for (size_t i = 0; i < jobs.size(); i++)
+    expect_job(b, jobs[i], kOk, keys[slots[i % 3]]->sign(messages[i]), "job beside the zeroize of slot 1");
+  for (unsigned s : slots)
+    b.check(toggles[s] == kRounds, "slot %u: pair selected %u times for %u passed jobs", s, toggles[s], kRounds);
+  b.check(toggles[1] == 0, "slot 1: pair select moved under its zeroize");
+  b.check(gave_way > 0, "no sweep of slot 1 gave way to a key command, so the test missed its case");
+  check_slots(b, model, "after the jobs beside the zeroize");
+}
+
 bool read_lists(Bench& b, std::vector<FaultPoint>* points, std::vector<ZeroizeProbe>* probes) {
   std::string error;
   bool read = read_fault_points(plusarg("fault-points=", "dv/tests/cases/fault_points.txt"), points, &error);
@@ -979,7 +1059,7 @@ void keys_fault(Bench& b) {
   std::vector<FaultPoint> points;
   std::vector<ZeroizeProbe> probes;
   if (!read_lists(b, &points, &probes)) return;
-  for (const FaultPoint& point : points) fault_round(b, point, probes, false);
+  for (const FaultPoint& point : points) fault_round(b, point, probes, point.when);
 }
 
 // the first point of the list while the running job drains its result
@@ -987,7 +1067,7 @@ void keys_fault_drain(Bench& b) {
   std::vector<FaultPoint> points;
   std::vector<ZeroizeProbe> probes;
   if (!read_lists(b, &points, &probes)) return;
-  fault_round(b, points.front(), probes, true);
+  fault_round(b, points.front(), probes, "drain");
 }
 
 #endif
@@ -1005,6 +1085,7 @@ const std::vector<TestCase>& key_test_cases() {
 #ifdef RPK_FAULT_BUILD
       {"keys-fault", nullptr, keys_fault},
       {"keys-fault-drain", nullptr, keys_fault_drain},
+      {"keys-zeroize-shared", nullptr, keys_zeroize_shared},
 #endif
   };
   return cases;

@@ -90,6 +90,9 @@ struct WrCmd {
   // a kind pair that is not complementary, both rails at kind_value
   bool kind_bad = false;
   bool kind_value = false;
+  // a keep pair that is not complementary, both rails at keep_value
+  bool keep_bad = false;
+  bool keep_value = false;
   int tag = 0;
   int expect = kDerrOk;
 };
@@ -312,7 +315,8 @@ struct Tb {
       dut->wrc_word = c.word;
       dut->wrc_gate = c.gate;
       dut->wrc_gate_n = c.gate_n;
-      dut->wrc_keep = c.keep;
+      dut->wrc_keep = c.keep_bad ? c.keep_value : c.keep;
+      dut->wrc_keep_n = c.keep_bad ? c.keep_value : !c.keep;
       dut->wrc_tag = c.tag;
     } else {
       dut->wrc_valid = 0;
@@ -596,7 +600,7 @@ struct Tb {
       for (int i = 0; i < n; i++) {
         if (open)
           want_mem[c.addr + i] = bytes[i];
-        else if (!c.keep)
+        else if (!c.keep && !c.keep_bad)
           want_mem[c.addr + i] = 0;
       }
     }
@@ -1078,6 +1082,52 @@ void test_kind_pair(Tb& tb) {
   tb.check_memories("kind pair");
 }
 
+// a keep pair that is not complementary keeps memory behind a closed gate and is a gate fault,
+// whichever rail is wrong; an open gate still writes the field
+void test_keep_pair(Tb& tb) {
+  std::printf("keep pair\n");
+  tb.reset();
+  open_windows(tb);
+  uint64_t base = tb.win_base[2];
+  tb.fill_opm(0, 600, 64);
+  for (uint64_t a = base; a < base + 0x2000; a++) tb.poke(a, static_cast<uint8_t>(rng()));
+  long faults0 = tb.fault_pulses;
+  const struct {
+    bool value;
+    uint8_t gate;
+    uint8_t gate_n;
+  } cases[] = {{false, kGateShut, kGateOpen}, {true, kGateShut, kGateOpen}, {false, kGateOpen, kGateShut}};
+  uint64_t addr = base;
+  for (const auto& c : cases) {
+    WrCmd w;
+    w.ring = 2;
+    w.keep_bad = true;
+    w.keep_value = c.value;
+    w.gate = c.gate;
+    w.gate_n = c.gate_n;
+    w.bank = 0;
+    w.word = 600;
+    w.bytes = 100;
+    w.addr = addr;
+    w.tag = tag();
+    tb.expect_write(w);
+    addr += 0x400;
+  }
+  WrCmd f;
+  f.ring = 2;
+  f.bank = 0;
+  f.word = 600;
+  f.bytes = 100;
+  f.gate = kGateShut;
+  f.gate_n = kGateOpen;
+  f.addr = addr;
+  f.tag = tag();
+  tb.expect_write(f);
+  tb.run_until_done();
+  tb.score.expect(tb.fault_pulses == faults0 + 3, "each bad keep pair pulses fault_gate once", tb.cycle);
+  tb.check_memories("keep pair");
+}
+
 // words that change after correction fail the command in the last register
 void test_integrity_last(Tb& tb) {
   std::printf("integrity in the last register\n");
@@ -1400,6 +1450,7 @@ int main(int argc, char** argv) {
   test_bus_errors(tb);
   test_gate(tb);
   test_kind_pair(tb);
+  test_keep_pair(tb);
   test_integrity_last(tb);
   test_concurrency(tb);
   test_flush(tb);

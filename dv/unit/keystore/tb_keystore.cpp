@@ -17,6 +17,8 @@ namespace {
 using ks::Vec;
 
 constexpr int kZeroizeBound = 2100;
+constexpr int kSlotZeroizeBound = 2612;
+constexpr int kYield = 512;
 constexpr int kSlotWords = 512;
 constexpr int kOffN = 160;
 constexpr int kOffE = 224;
@@ -657,7 +659,7 @@ void test_pair(Bench& tb) {
   tb.wait_idle();
   tb.check(tb.slot_clear(1), "zeroized under lock");
 
-  // a zeroize of another slot in the same ram cuts the write-back, so the pair is dropped
+  // a zeroize of another slot in the same ram gives way to the write-back, so the pair is kept
   tb.load_key(1, rsa(tb, cls));
   tb.load_key(0, rsa(tb, 1));
   j = tb.job(1);
@@ -665,9 +667,11 @@ void test_pair(Bench& tb) {
   fill_pair(tb, cls);
   tb.zeroize_next = 1;
   tb.model.zeroize(0);
+  sel_before = tb.root->rpk_keystore__DOT__sel_reg;
   tb.command(ks::kOpPair, true, j);
-  tb.model.spoil_pair();
   tb.pulse_commit();
+  tb.check(((tb.root->rpk_keystore__DOT__sel_reg ^ sel_before) & 2) != 0, "pair selected beside the sweep",
+           tb.root->rpk_keystore__DOT__sel_reg, sel_before ^ 2);
   tb.pulse_job_end();
   tb.wait_idle();
   tb.command(ks::kOpSec, true, tb.job(1));
@@ -833,6 +837,43 @@ void test_sweep_beside_copy(Bench& tb) {
   tb.pulse_job_end();
 }
 
+// copies and write-backs of the other slots of a ram run beside a slot zeroize, whose sweep
+// gives way to them and still ends within its bound
+void test_copy_beside_zeroize(Bench& tb) {
+  std::printf("copies and write-backs beside a slot zeroize\n");
+  for (int s = 0; s < 4; ++s) tb.load_key(s, rsa(tb, s == 0 ? 4 : 1));
+  tb.zeroize_slot(1);
+  long start = tb.cycle;
+  int words = 0;
+  for (int s : {0, 2, 3}) {
+    ks::Job j = tb.job(s);
+    tb.dut->eval();
+    tb.check(tb.dut->zeroize_busy, "sweep still running at the copy");
+    tb.command(ks::kOpPub, true, j);
+    tb.command(ks::kOpSec, true, j);
+    fill_pair(tb, j.cls);
+    uint8_t sel_before = tb.root->rpk_keystore__DOT__sel_reg;
+    tb.command(ks::kOpPair, true, j);
+    tb.pulse_commit();
+    tb.check(((tb.root->rpk_keystore__DOT__sel_reg ^ sel_before) >> s & 1) != 0, "pair committed beside the sweep",
+             tb.root->rpk_keystore__DOT__sel_reg, sel_before ^ (1 << s));
+    tb.pulse_job_end();
+    words += 60 * j.cls + 1;
+  }
+  tb.check(words <= kYield, "the copies fit the sweep's yield", words, kYield);
+  int n = tb.wait_idle();
+  tb.check(tb.cycle - start <= kSlotZeroizeBound, "slot zeroize beside the copies within its bound",
+           tb.cycle - start, kSlotZeroizeBound);
+  tb.check(n > 0 && tb.cycle - start >= kSlotWords + words, "the sweep waited for the copies", tb.cycle - start,
+           kSlotWords + words);
+  tb.check(tb.slot_clear(1), "zeroized slot is zero");
+  for (int s : {0, 2, 3}) {
+    tb.command(ks::kOpSec, true, tb.job(s));
+    tb.pulse_job_end();
+  }
+  tb.check_status("status after the copies beside the sweep");
+}
+
 // a slot zeroize must not wait behind the erase that a load starts, even when
 // key commands keep that ram busy
 void test_forced_over_erase(Bench& tb) {
@@ -987,6 +1028,7 @@ int main(int argc, char** argv) {
   test_pair(tb);
   test_lock(tb);
   test_sweep_beside_copy(tb);
+  test_copy_beside_zeroize(tb);
   test_forced_over_erase(tb);
   test_lock_shown(tb);
   test_faults(tb);

@@ -35,9 +35,11 @@ and P-521, and X25519, with the key store and the fault monitor.
   by cause, and parity on every configuration register.
 - AXI4 master with 128-bit data, 48-bit addresses, bursts of up to 16 beats
   that never cross 4 KiB, and up to eight reads and eight writes outstanding.
-  The release decision and the record kind reach the last register before
-  the write data as complementary pairs, and result words keep their SECDED
-  bits up to that register.
+  The release decision, the record kind and the keep and flush controls
+  reach the last register before the write data as complementary pairs, the
+  integrity and flush marks of a write travel as pairs to its response, the
+  burst and beat counters are held three times and voted, and result words
+  keep their SECDED bits up to that register.
 - Operand memory of two banks of 2048 x 72 bits (ASAP7 fakeram7_2048x39
   macros behind a RAM wrapper) with SECDED.
 - Two Montgomery multipliers (radix-2^64 FIOS, eight 64x64 lanes of 16x16
@@ -80,7 +82,8 @@ and P-521, and X25519, with the key store and the fault monitor.
   and down loop counters, complemented state registers.
 - Key store of eight write-only slots in SECDED macros, with load
   generations, a lock from key copy to job end, atomic pair write-back and
-  zeroization by command, abort, alarm and reset.
+  zeroization by command, abort, alarm and reset. A slot's zeroization gives
+  way to the key commands of the other slots in its RAM.
 - Fault monitor with a sticky alarm and cause, zeroization of every store
   and FAULT completions for every job in flight.
 
@@ -259,20 +262,19 @@ Each line names a feature not yet built, a missed figure or a failing test
   pair period holds for back-to-back MUL_OUT commands on stored operands;
   a load of new operands still needs an idle multiplier, and a product after
   a LADDER waits one cycle more than after a MUL.
-- The key store keeps four slots in each of its two RAMs. While a zeroize of
-  one slot is pending, a key copy of another slot in the same RAM fails with
-  KEY_SLOT and a pair write-back into that RAM is dropped. A load header that
-  waits holds the key port for every slot.
+- The key store keeps four slots in each of its two RAMs. The sweep of a
+  SLOT_ZEROIZE gives way to key copies and pair write-backs of the RAM's
+  other slots for at most 512 cycles until the RAM is idle again, which one
+  job's key commands (481 words at most) do not reach. SLOT_ZEROIZE requests
+  of one RAM written back to back over several jobs can spend it, and then a
+  copy fails with KEY_SLOT and a write-back is dropped as before. A load
+  header that waits holds the key port for every slot.
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS
   or INTEGRITY of the destination is known, so a slot pair can advance where
   an inline pair would stay.
 - A release-gate protocol error of the sequencer's gate pair ends the job
   with FAULT but is not reported to the fault monitor, so it raises no
   alarm. The DMA's own gate and kind pair errors do.
-- The DMA's keep, flush and integrity controls are single-rail. An upset of
-  them can only close the gate, but an upset of keep can write zeros over a
-  pair area. The DMA's burst counters and the job controller's fill and
-  drain counters are not duplicated.
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a
   write beat already presented on the bus within it.
 - The synthesis script sets no keep attribute on complemented registers, so
@@ -290,21 +292,19 @@ Each line names a feature not yet built, a missed figure or a failing test
   message p k hides, and expects those jobs to pass. The sequencer now checks
   the input pair (A B^e = 1 mod N), as the specification says, so those jobs
   end with CHECK_FAILED. The test needs another way to observe the refresh.
-- `test-top-keys-fault` and `test-top-keys-fault-drain` fail on their DMA
-  beat-buffer probes only. Every listed upset raises the alarm with its cause
-  within the bound, and the other stores read zero, but the probes read whole
-  FIFO entries: the control fields of the DMA beat FIFOs are kept on zeroize,
-  and the write FIFO carries the FAULT records after it. The upsets for the
-  ECC, gate and command causes flip the registered fault flag of the key
-  store and of the DMA's last stage, and an illegal length in the sequencer,
-  because no read, write beat or busy-unit command happens at the injection
-  point (`dv/tests/cases/fault_points.txt` says so row by row).
 - The top-level scan cannot see the blinded exponents, because the ports do
   not show which entropy words a job took. The entropy words themselves are
   scanned.
 - The sequencer testbench injects the directed upsets of the private
-  operations (blinding product, pair, swap rail, exponent bit, loop counter);
-  at the top level only the fault points above are injected, on RSA_PUBLIC.
+  operations (blinding product, pair, swap rail, exponent bit, loop counter).
+  At the top level the fault points of `dv/tests/cases/fault_points.txt` are
+  injected on RSA_PUBLIC, RSA_PRIVATE_CRT and ECDH jobs, one upset each. The
+  keep, flush and integrity rails of the write channel, one burst counter of
+  each direction and the fill and drain counters are upset once each there.
+  The other DMA counters (beats and bursts of the command being split, write
+  address credits and responses, read bursts received) and the response
+  counters of the fill and drain are voted in the same way but not upset at
+  the top level.
 - DH_MODEXP at class 8 stops on the sequencer checker's fixed-span assertion
   in `make test-top-dh-classes-large` and `make dh-cycles`, outside `make ci`.
   Built without the checkers, the job completes with the exact span and the
