@@ -30,8 +30,9 @@ test-entropy       Reservation, starvation stall at exactly the bound,
 test-dma           Field sizes 16 to 512 bytes and 66, both byte orders,
                    4 KiB splits, window refusals, SLVERR and DECERR on every
                    command kind, closed gate, strobes-off beats, illegal gate
-                   pair, integrity mismatch, flush with bursts outstanding,
-                   reset in traffic, eight reads outstanding
+                   pair, keep pairs that are not complementary behind a shut
+                   and an open gate, integrity mismatch, flush with bursts
+                   outstanding, reset in traffic, eight reads outstanding
 test-mm            Every product against OpenSSL at m in {4, 5, 6, 8, 9, 12,
                    16, 24, 32, 48, 64}, the chosen operands, both outcomes of
                    the final subtraction per m, 2,047-bit modulus, ladder
@@ -57,6 +58,11 @@ test-regs          Every register's reset value and access type, SLVERR
 test-sched         Weighted round-robin shares under saturation and the grant
                    order
 test-topsmoke      One RSA_PUBLIC job end to end with its exact span
+test-keystore      Loads of every type and class, refused loads, slot and
+                   engine zeroize within their bounds, key commands, pair
+                   commit and drop, the lock, copies and write-backs of slots
+                   0, 2 and 3 beside a zeroize of slot 1, whose sweep gives
+                   way to them, SECDED and state faults
 ================== ===========================================================
 
 Top-level testbench

@@ -275,6 +275,13 @@ Each line names a feature not yet built, a missed figure or a failing test
 - A release-gate protocol error of the sequencer's gate pair ends the job
   with FAULT but is not reported to the fault monitor, so it raises no
   alarm. The DMA's own gate and kind pair errors do.
+- The flush request of the DMA (`drop`, from the engine abort, the
+  zeroize and the register that holds it until the master is idle) is
+  single-rail up to the last register before the write data, where it
+  becomes a pair. An upset of it before that point can send an aborted job's
+  beats with their strobes on, which writes a checked result or zeros over a
+  destination but never over a pair area, whose keep pair still holds the
+  strobes off.
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a
   write beat already presented on the bus within it.
 - The synthesis script sets no keep attribute on complemented registers, so
