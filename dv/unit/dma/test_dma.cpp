@@ -168,6 +168,7 @@ struct Tb {
   bool zeroize = false;
   long flush_cycle = -1;
   long state_faults = 0;
+  long counter_faults = 0;
   long zeroize_busy_cycles = 0;
 
   // write address timing
@@ -511,6 +512,7 @@ struct Tb {
     }
     if (dut->fault_gate) fault_pulses++;
     if (dut->fault_state) state_faults++;
+    if (dut->fault_counter) counter_faults++;
     if (dut->zeroize_busy) zeroize_busy_cycles++;
     prev_arvalid = dut->m_axi_arvalid;
     prev_arready = dut->m_axi_arready;
@@ -1461,6 +1463,7 @@ int main(int argc, char** argv) {
               tb.aw_delay_checks, tb.ar_bursts, tb.aw_bursts, tb.cycle);
   tb.score.expect(tb.aw_delay_checks > 0, "write address delay was exercised", tb.cycle);
   tb.score.expect(tb.state_faults == 0, "no state fault in normal operation", tb.cycle);
+  tb.score.expect(tb.counter_faults == 0, "no counter fault in normal operation", tb.cycle);
   tb.score.report();
   tb.dut->final();
   if (tb.score.errors != 0) {
