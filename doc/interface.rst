@@ -394,11 +394,12 @@ The engine writes the pair after the write response of the destination. When
 the job fails for any reason, a failed write of the destination included, it
 receives the same beats with every strobe clear, so memory keeps the input
 pair. The pair area is never written with zeros. The controls that decide
-this on each write beat (the keep bit of the pair, the flush of an abort or
-alarm and the integrity mark of the result) travel as complementary pairs,
-and a pair that is not complementary raises the alarm and keeps memory, so no
-single upset of them writes zeros or an unchecked result over a pair area or
-a destination. Because a pair written by two bursts can be left half updated
+this on each write beat travel as complementary pairs: the keep bit of the
+pair from the job controller on, and the flush of an abort or alarm and the
+integrity mark of the result from the last register before the write data
+to the write response. A pair that is not complementary raises the alarm and
+keeps memory, so no single upset of them writes zeros or an unchecked result
+over a pair area or a destination. Because a pair written by two bursts can be left half updated
 when the second burst is cut short by an alarm, every DH job also checks its
 pair as r^x' * (r^-x) = 1 for its blinded exponent x' before release, and
 fails with CHECK_FAILED otherwise. Every RSA_PRIVATE_CRT job checks its input
