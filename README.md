@@ -282,6 +282,9 @@ Each line names a feature not yet built, a missed figure or a failing test
   beats with their strobes on, which writes a checked result or zeros over a
   destination but never over a pair area, whose keep pair still holds the
   strobes off.
+- The synthesis figures above predate the paired write controls, the voted
+  DMA, fill and drain counters and the key store's yield counter. `make
+  synth` has not been run since.
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a
   write beat already presented on the bus within it.
 - The synthesis script sets no keep attribute on complemented registers, so
