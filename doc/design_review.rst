@@ -47,8 +47,10 @@ not built.
      - The pair area is never written with zeros. A_M and B_M outside
        [1, N-1] poison the job. On failure the pair beats go out with every
        strobe clear (see DR-12).
-     - ``test-dma`` (strobes-off beats), ``test-top-private-retry``,
-       ``test-top-crt-malformed`` (A_M = 0 and B_M out of range)
+     - ``test-dma`` (strobes-off beats, keep pairs that are not
+       complementary), ``test-top-private-retry``,
+       ``test-top-crt-malformed`` (A_M = 0 and B_M out of range),
+       ``test-top-keys-fault`` (an upset of the keep rail)
    * - DR-4
      - High
      - Two back-to-back jobs on one inline key deadlock: the second job's key
@@ -105,8 +107,9 @@ not built.
      - A fault fails every job in flight. Each destination is rewritten with
        zeros from its first beat, and zeroization never waits for the bus.
      - ``test-topfault`` and ``test-top-keys-fault-drain`` (an upset while the
-       result drains; the latter is a listed known failure on its DMA
-       beat-buffer probes), ``test-topfault-gate`` (a sequencer gate pair
+       result drains), ``test-top-keys-fault`` (upsets of the gate, keep,
+       integrity and flush rails, the burst counter and the drain counter
+       while a result drains), ``test-topfault-gate`` (a sequencer gate pair
        that is no code raises the GATE alarm; a listed known failure on its
        destination), ``test-topfault`` (the top checker holds the
        zeroization until the arithmetic and ECC complexes are clear),
@@ -145,9 +148,12 @@ not built.
        leaves blinding factors in a zeroized slot.
      - A slot's pair write-back finishes before the next copy of that slot,
        and is dropped when the slot's generation has changed.
-     - ``test-keystore`` (pair commit and drop, the generation drop and a
-       write-back cut by a zeroize), ``test-top-keys-crt-blinding`` (the
-       stored pair squared once by each passed job and kept by a failed one)
+     - ``test-keystore`` (pair commit and drop, the generation drop, a
+       write-back cut by a zeroize, and copies and write-backs beside a
+       zeroize of another slot), ``test-top-keys-zeroize-shared`` (jobs on
+       slots 0, 2 and 3 beside repeated zeroizes of slot 1),
+       ``test-top-keys-crt-blinding`` (the stored pair squared once by each
+       passed job and kept by a failed one)
    * - DR-14
      - Medium
      - A tenant keeps a slot locked from decode to write-back with a stream of
