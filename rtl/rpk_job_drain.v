@@ -86,10 +86,10 @@ module rpk_job_drain (
           (~rsp_n_reg[g] & rsp_t_reg[g]);
       assign count_bad[g] = (cmd_reg[g] != ~cmd_n_reg[g]) || (cmd_reg[g] != cmd_t_reg[g]) ||
           (rsp_reg[g] != ~rsp_n_reg[g]) || (rsp_reg[g] != rsp_t_reg[g]);
-      // A fault or a failed check on the way out rewrites the destination. A job without a
-      // destination writes nothing and ends at once.
-      assign finished[g] = (draining[g] && none[g]) || (last[g] && !(released[g] && open_gate &&
-          ((wrr_err == `RPK_DERR_INTEGRITY) || redo_reg[g] || failed[g])));
+      // A fault rewrites the destination whatever its gate was, and a failed check on the way
+      // out rewrites an open one. A job without a destination writes nothing and ends at once.
+      assign finished[g] = (draining[g] && none[g]) || (last[g] && !(released[g] && (failed[g] ||
+          (open_gate && ((wrr_err == `RPK_DERR_INTEGRITY) || redo_reg[g])))));
     end
   endgenerate
 
