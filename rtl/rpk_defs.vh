@@ -449,6 +449,7 @@
 `define RPK_FRF_REGS        32
 `define RPK_FRF_RW          5
 `define RPK_FRF_QUADS       3
+`define RPK_QUAD_WORDS      4
 // units on the file's command port
 `define RPK_FU_W            2
 `define RPK_FU_LANE0        2'd0

@@ -55,7 +55,7 @@ module rpk_ecc_frf (
   localparam RW = QUADS * QW;
   localparam RAW = `RPK_FRF_RW;
   localparam FILE_W = `RPK_FRF_REGS * RW;
-  localparam [3:0] REG_WORDS = RW / `RPK_WORD_W;
+  localparam [3:0] REG_WORDS = QUADS * `RPK_QUAD_WORDS;
 
   // command decode
   wire [`RPK_FUNITS-1:0] unit_hit;
