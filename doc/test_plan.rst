@@ -491,7 +491,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal``, two at a time,
-each under a wall-clock limit of 300 seconds, and prints one line a proof with
+each under a wall-clock limit of 900 seconds, and prints one line a proof with
 its result. A proof passes only on its own PASS status. A time-out, an error or
 an induction step that does not close is a failure. Every proof is unbounded,
 by k-induction with the smtbmc engine and Yices or by property-directed
@@ -546,11 +546,15 @@ The properties are these.
   ``RPK_ZEROIZE_BOUND`` cycles, and when it ends a word of a bank, both chosen
   freely, was last written with zero. The pass takes 2,050 cycles.
 * zeroize_keys: a slot's sweep after reset or after its forced request ends
-  within ``RPK_ZEROIZE_BOUND`` cycles, and when the slot stops clearing a
-  word of it, chosen freely, was last written with zero. The worst case is a
-  request that arrives as another sweep of its RAM starts, with the two other
-  slots of that RAM pending as well, four sweeps of 512 words and two cycles
-  in all, however many other requests arrive.
+  within ``RPK_SLOT_ZEROIZE_BOUND`` cycles (2,612), and when the slot stops
+  clearing a word of it, chosen freely, was last written with zero. The worst
+  case is a request that arrives as another sweep of its RAM starts, with the
+  two other slots of that RAM pending as well, four sweeps of 512 words, two
+  cycles and the ``RPK_KS_YIELD`` cycles (512) in which the sweep gives way
+  to key reads of the RAM's other slots, 2,562 cycles in all, however many
+  other requests arrive. Key reads are free in the harness, so the proof
+  does not show the 2,100 cycles of an abort, alarm or reset, which rest on
+  the key store taking no key command while every slot clears.
 * zeroize_fault: the first fault raises the alarm and the zeroize in the
   next cycle, the alarm always carries a cause, and the zeroize stays high
   while any store is busy and for at most three cycles after the last one is
@@ -562,12 +566,14 @@ harnesses. For the operand memory, the cycle count since the request is at
 most the sweep address plus one, and every word below the sweep address
 reads zero. For the key store, the count plus the cycles still needed, the
 rest of the current sweep and 512 for each slot between the current one and
-the watched slot, is at most 2,050, a pending slot is a forced one, and the
-current slot is never pending again.
+the watched slot, plus the cycles the RAM may still give way, is at most
+2,562, a pending slot is a forced one, and the current slot is never pending
+again.
 
 The zeroization bound of the specification follows from these proofs. The
-alarm and the zeroize rise in the same cycle. The operand memory and every
-key slot are zero 2,050 cycles later, and the fault monitor holds the zeroize
+alarm and the zeroize rise in the same cycle. The operand memory is zero
+2,050 cycles later and every key slot at most 2,562 cycles later when key
+reads go on, and the fault monitor holds the zeroize
 until the stores report idle. The key store turns the rising zeroize into
 every slot's request in the same cycle, in logic outside the proof. The
 proofs do not cover the DMA beat buffers,

@@ -39,7 +39,7 @@ module rpk_keystore_zeroize_chk (
     for (genvar s = 0; s < `RPK_SLOTS; s++) begin : gen_slot
       a_zeroize_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       watch_reg[s] |-> count_reg[s] <= `RPK_ZEROIZE_BOUND)
+                       watch_reg[s] |-> count_reg[s] <= `RPK_SLOT_ZEROIZE_BOUND)
       else $error("key slot %0d zeroization past its bound", s);
     end
   endgenerate

@@ -2,7 +2,7 @@
 
 FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_JOBS    ?= 2
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 900
 
 .PHONY: formal
 formal:

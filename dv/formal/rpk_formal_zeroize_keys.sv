@@ -17,8 +17,10 @@ module rpk_formal_zeroize_keys (
   localparam int CNT_W = 12;
   localparam int SAW = `RPK_KS_SLOT_AW;
   localparam int WORDS = 1 << SAW;
-  localparam logic [CNT_W-1:0] BOUND = `RPK_ZEROIZE_BOUND;
-  // a slot ends at most four sweeps and one start cycle after its request
+  localparam logic [CNT_W-1:0] BOUND = `RPK_SLOT_ZEROIZE_BOUND;
+  localparam int YIELD = `RPK_KS_YIELD;
+  // a slot ends at most four sweeps, one start cycle and the cycles its ram gives way to key
+  // commands after its request
   localparam int WORST = 4 * WORDS + 2;
 
   logic                   init_reg = 1'b1;
@@ -53,6 +55,7 @@ module rpk_formal_zeroize_keys (
   logic [            1:0] ahead;
   logic [            2:0] sweeps;
   logic [           13:0] remaining;
+  logic [           13:0] yield_left;
 
   always @(posedge clk) begin
     init_reg <= 1'b0;
@@ -131,6 +134,7 @@ module rpk_formal_zeroize_keys (
   assign word        = ram ? u_mem.gen_ram[1].word_reg : u_mem.gen_ram[0].word_reg;
   assign pend        = ram ? u_mem.gen_ram[1].pend : u_mem.gen_ram[0].pend;
   assign forced_pend = ram ? u_mem.gen_ram[1].forced_pend_reg : u_mem.gen_ram[0].forced_pend_reg;
+  assign yield_left  = 14'(ram ? u_mem.gen_ram[1].yield_reg : u_mem.gen_ram[0].yield_reg);
 
   // sweeps still to start before the slot's own ends, taking every slot in between as pending
   assign ahead       = local_slot - cur;
@@ -150,6 +154,8 @@ module rpk_formal_zeroize_keys (
     if (rst_n) begin
       assert (!u_mem.gen_ram[0].active_reg || !u_mem.gen_ram[0].pend[u_mem.gen_ram[0].cur_reg]);
       assert (!u_mem.gen_ram[1].active_reg || !u_mem.gen_ram[1].pend[u_mem.gen_ram[1].cur_reg]);
+      assert (u_mem.gen_ram[0].yield_reg <= YIELD);
+      assert (u_mem.gen_ram[1].yield_reg <= YIELD);
     end
     if (rst_n && active && (cur == local_slot) && (word_reg < word)) begin
       assert (zero_reg);
@@ -158,7 +164,7 @@ module rpk_formal_zeroize_keys (
       assert ((active && (cur == local_slot)) || pend[local_slot]);
       assert (!(active && (cur == local_slot)) || forced);
       assert (!pend[local_slot] || forced_pend[local_slot]);
-      assert (14'(count_reg) + remaining <= 14'(WORST));
+      assert (14'(count_reg) + remaining + yield_left <= 14'(WORST + YIELD));
     end
   end
 

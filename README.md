@@ -235,7 +235,7 @@ described in [doc/test_plan.rst](doc/test_plan.rst):
 | gate_beats | Field beats behind a closed gate carry zero data or no strobes | PASS, unbounded |
 | order | Records in claim order, none lost or repeated, one completion each | PASS, unbounded |
 | zeroize_opmem | Operand memory zero within 2,100 cycles of reset or zeroize (2,050) | PASS, unbounded |
-| zeroize_keys | Each key slot zero within 2,100 cycles of its request (at most 2,050) | PASS, unbounded |
+| zeroize_keys | Each key slot zero within 2,612 cycles of its request (at most 2,562) | PASS, unbounded |
 | zeroize_fault | Alarm and zeroize the cycle after a fault, zeroize held while busy | PASS, unbounded |
 
 
