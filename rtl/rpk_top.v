@@ -390,12 +390,23 @@ module rpk_top (
   wire                             fm_zeroize;
   wire                             fm_clear;
   wire                             engine_clear;
+  reg                              engine_clear_reg;
   reg                              zeroized_reg;
 
-  // the arithmetic complex is cleared with the operand memory after reset, and again when an
-  // engine abort drops the jobs in flight; ZEROIZED reports the first clear only
-  assign engine_clear = opmem_zeroize_busy || abort_clear || fm_clear;
+  // The arithmetic complex is cleared with the operand memory after reset, and again when an
+  // engine abort drops the jobs in flight; ZEROIZED reports the first clear only. The clear is
+  // registered before it fans out to every register of both complexes, so it arrives a cycle
+  // after its cause.
+  assign engine_clear = engine_clear_reg;
   assign zeroized = zeroized_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      engine_clear_reg <= 1'b1;
+    end else begin
+      engine_clear_reg <= opmem_zeroize_busy || abort_clear || fm_clear;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -101,7 +101,7 @@ module rpk_top_chk (
 
   // the multiplier stores and the field register file are clear before the zeroization ends
   a_alarm_clears_engine :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(fm_zeroize) |-> engine_clear)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(fm_zeroize) |=> engine_clear)
   else $error("top_chk: zeroization began without clearing the arithmetic");
 
   a_zeroize_waits_engine :
