@@ -110,8 +110,8 @@ not built.
        result drains), ``test-top-keys-fault`` (upsets of the gate, keep,
        integrity and flush rails, the burst counter and the drain counter
        while a result drains), ``test-topfault-gate`` (a sequencer gate pair
-       that is no code raises the GATE alarm; a listed known failure on its
-       destination), ``test-topfault`` (the top checker holds the
+       that is no code raises the GATE alarm and its destination is rewritten
+       with zeros), ``test-topfault`` (the top checker holds the
        zeroization until the arithmetic and ECC complexes are clear),
        ``test-faultmon`` (the clear of each zeroization)
    * - DR-10

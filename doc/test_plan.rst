@@ -74,8 +74,9 @@ test-topfault      State pairs flipped in the validator, the sequencers and
                    zeroization until the arithmetic and ECC complexes are
                    clear
 test-topfault-gate A sequencer gate pair that is no code at its done: FAULT,
-                   zeros and the GATE alarm, with the checkers off because
-                   the sequencer's checker refuses the pair (known failure)
+                   zeros over the destination and the GATE alarm, with the
+                   checkers off because the sequencer's checker refuses the
+                   pair
 test-faultmon      First cause and its order, the zeroize hold against busy
                    stores, the clear of each zeroization, upsets of the
                    monitor's own registers
@@ -816,8 +817,8 @@ hang, and a changed pair after an error).
 Results
 ~~~~~~~
 
-The run of seed 1 was stopped after 1,693 of the 5,000 upsets when the
-session ended. On the shared machine each process got about a sixth of a
+The run of seed 1 was stopped after 1,693 of the 5,000 upsets. On a shared
+machine each process got about a sixth of a
 core, and by the measured speed of the model (7,000 to 15,000 cycles a
 second on a free core) the full run needs about five CPU-hours. Each job kind
 ran in whole rounds except its last, which covers the start of its span

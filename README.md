@@ -190,14 +190,11 @@ a worst setup slack of -193.0 ps, on the quotient datapath
 time on area, so the report's worst path moves from run to run.
 
 Synthesis of the whole instance, ECC complex included, at the same corner
-(`make synth`): 1,378,248 cells, of which 231,516 are registers, and
-227,872 um^2. The estimate misses the clock by 384 ps, and the path report
-gives a worst setup slack of -659.0 ps, on a lane of MM0 (`op_t_reg` into
-`g_lane[3].u_tn.tile_reg`). The synthesizer reports the clock as out of reach,
-so it lets every path slip as far as the worst one. The latest path of the
-whole runs from the job controller's completion address
-(`u_job.u_addr.cpl_reg`) through the abort clear into the zeroize of the
-multipliers' stores.
+(`make synth`): 1,333,056 cells, of which 232,012 are registers, and
+223,083 um^2. The synthesizer's estimate of the layout meets the clock with
+31 ps to spare. Its path report gives a worst setup slack of -222.9 ps, on a
+lane of MM0 (`op_x_reg` into `g_lane[3].u_xy.tile_reg`), and the latest path
+of its estimate runs from MM1's context pipeline into `acc_carry_reg`.
 The same target checks the netlist for both copies of every kept register
 pair: the fault monitor's registers and their complements, the release gate
 pairs, the swap rails and the two multipliers' write-back registers, which
@@ -258,7 +255,7 @@ shows that the test detects the leak. There, 535 of the 764 operations reach
 count from the job's first multiplier command.
 
 Fault injection (`make faults`, seed 1, stopped after 1,693 of the 5,000
-upsets when the session ended): 1,566 upsets left the result unchanged, 111
+upsets): 1,566 upsets left the result unchanged, 111
 were detected and 16 were missed, so 111 of the 127 upsets that changed the
 result (87.4%) ended detected, against the requirement of at least 99.5%.
 Every miss is in a DH_MODEXP job (see the known issues).
@@ -317,8 +314,8 @@ Each line names a feature not yet built, a missed figure or a failing test
   check of k G 142. No check or blinding was weakened to save cycles.
 - Fault detection reaches 87.4% of the upsets that change the result against
   the requirement's 99.5% (`make faults`, seed 1, 1,693 of the 5,000 upsets;
-  the run was stopped when the session ended, and no second seed has been
-  run). All 16 misses are DH_MODEXP jobs:
+  the run was stopped there, about a third of the five CPU-hours the full
+  run needs, and no second seed has been run). All 16 misses are DH_MODEXP jobs:
   - 12 upsets of MM0 during the ladder (lane tiles, carries, sums and
     products, the accumulator, the quotient carry and operand store words)
     end with OK and a wrong result. The DH ladder products on MM0 are
@@ -364,19 +361,21 @@ Each line names a feature not yet built, a missed figure or a failing test
 - The top-level scan covers the ECC scalar, the entropy words and every
   candidate blinded scalar, but not values derived from Z or the ladder's
   intermediate values.
-- 400 MHz is missed. For the multiplier alone the estimate meets the clock
-  by 28 ps, but the path report gives -193.0 ps (`make synth-mm`). The
-  report's best figure remains -76.8 ps, on the lane's 128-bit product add,
-  from the design before the operand copies. Two attempts at that add were
-  worse and reverted: two 64-bit halves with the carry passed to the
+- 400 MHz is missed by the synthesizer's path report, though its estimate
+  of the layout meets the clock. For the multiplier alone the estimate meets
+  the clock by 28 ps, but the path report gives -193.0 ps (`make synth-mm`).
+  The report's best figure remains -76.8 ps, on the lane's 128-bit product
+  add, from the design before the operand copies. Two attempts at that add
+  were worse and reverted: two 64-bit halves with the carry passed to the
   accumulator (-114.6 ps), and 100 ps of setup uncertainty in the
-  constraints (-234.2 ps with it). The whole instance misses by 384 ps by the
-  estimate and 659.0 ps by the report (`make synth`; 702 and 737.7 ps with
-  the one-cycle final subtraction). Of the report's 400 latest endpoints,
-  381 start at the job controller's completion address: `abort_clear` is
-  decoded in the cycle it is used and drives the zeroize of every cleared
-  register of the arithmetic complex. A register on the engine clear is not
-  built.
+  constraints (-234.2 ps with it). For the whole instance the estimate meets
+  the clock by 31 ps and the path report gives -222.9 ps (`make synth`).
+  Before the engine clear was registered, 381 of the report's 400 latest
+  endpoints started at the job controller's completion address and ran
+  through the abort clear into the zeroize of every register of the
+  arithmetic complex (-659.0 ps in the report, 384 ps short by the
+  estimate). The report's worst paths are now the multiplier lanes and the
+  constant unit's word multiply.
 - The m=4 dependent product takes 34 cycles against the plan's 30 or less
   (`make mm-figures`). The product latency, which fixes it, is unchanged: its
   first quotient needs word 0 of the previous result, which is final only a
@@ -419,14 +418,7 @@ Each line names a feature not yet built, a missed figure or a failing test
 - The DH ladder products on MM0 are checked only through the pair check on
   MM1 and the exponent compare, and DH unblinding runs on the two contexts
   of MM0, not across the multipliers.
-- `test-topfault-gate` fails. A sequencer gate pair that is no code at the
-  sequencer's done now raises the alarm with the GATE cause, and the job
-  posts FAULT, but its destination keeps its old contents. The alarm rises
-  two cycles after the job ends, the drain's first pass leaves memory as it
-  was, and the drain (`rpk_job_drain`) rewrites a failed destination only
-  when the job's own gate was open. The specification asks every job that
-  holds a bank to write zeros over its destination after the zeroization, so
-  the rewrite should not depend on the gate.
+
 - The top-level scan cannot see the blinded exponents, because the ports do
   not show which entropy words a job took. The entropy words themselves are
   scanned.
