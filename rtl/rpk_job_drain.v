@@ -52,6 +52,7 @@ module rpk_job_drain (
   reg                  fault_counter_reg;
   reg                  issued_reg        [0:SLOTS-1];
   reg                  redo_reg          [0:SLOTS-1];
+  reg                  early_reg         [0:SLOTS-1];
   reg                  bad_reg           [0:SLOTS-1];
   reg                  hold_reg;
   reg                  hold_slot_reg;
@@ -86,10 +87,12 @@ module rpk_job_drain (
           (~rsp_n_reg[g] & rsp_t_reg[g]);
       assign count_bad[g] = (cmd_reg[g] != ~cmd_n_reg[g]) || (cmd_reg[g] != cmd_t_reg[g]) ||
           (rsp_reg[g] != ~rsp_n_reg[g]) || (rsp_reg[g] != rsp_t_reg[g]);
-      // A fault rewrites the destination whatever its gate was, and a failed check on the way
-      // out rewrites an open one. A job without a destination writes nothing and ends at once.
-      assign finished[g] = (draining[g] && none[g]) || (last[g] && !(released[g] && (failed[g] ||
-          (open_gate && ((wrr_err == `RPK_DERR_INTEGRITY) || redo_reg[g])))));
+      // A fault rewrites the destination when beats went out before it, because the alarm's
+      // flush may have dropped them, and a failed check on the way out rewrites an open one.
+      // A job without a destination writes nothing and ends at once.
+      assign finished[g] = (draining[g] && none[g]) || (last[g] && !(released[g] &&
+          ((failed[g] && early_reg[g]) ||
+           (open_gate && ((wrr_err == `RPK_DERR_INTEGRITY) || redo_reg[g] || failed[g])))));
     end
   endgenerate
 
@@ -124,6 +127,7 @@ module rpk_job_drain (
         rsp_t_reg[s] <= {STEP_W{1'b0}};
         issued_reg[s] <= 1'b0;
         redo_reg[s]   <= 1'b0;
+        early_reg[s]  <= 1'b0;
         bad_reg[s]    <= 1'b0;
       end
     end else begin
@@ -137,8 +141,12 @@ module rpk_job_drain (
           rsp_t_reg[s] <= {STEP_W{1'b0}};
           issued_reg[s] <= 1'b0;
           redo_reg[s]   <= 1'b0;
+          early_reg[s]  <= 1'b0;
           bad_reg[s]    <= 1'b0;
         end else begin
+          if (take && (slot == s[0]) && !failed[s]) begin
+            early_reg[s] <= 1'b1;
+          end
           if (take && (slot == s[0])) begin
             cmd_reg[s]   <= cmd_count[s] + STEP_ONE;
             cmd_n_reg[s] <= ~(cmd_count[s] + STEP_ONE);
