@@ -13,6 +13,8 @@ FAULTS_SIMFLAGS ?= $(filter-out --assert,$(VFLAGS)) --top-module rpk_top --vpi -
 
 TEST_PREREQS += $(FAULTS_BIN)
 TOP_TESTS    += test-top-faults-short
+# the campaign's build has no coverage, so its short run leaves no data
+COVERAGE_NONE += test-top-faults-short
 
 .PHONY: faults test-top-faults-short
 

@@ -270,31 +270,34 @@ Every miss is in a DH_MODEXP job (see the known issues).
 | ECDH P-384 | 93 | 89 | 4 | 0 |
 | ECDH P-521 | 50 | 47 | 3 | 0 |
 
-Coverage of the shipped RTL (`make coverage`, which merges the data that the
-test runs leave) has been measured over twelve unit targets so far, each run
-on its coverage build (`test-common`, `test-opmem`, `test-entropy`,
-`test-faultmon`, `test-dma`, `test-mm`, `test-regs`, `test-sched`,
-`test-keystore`, `test-frf`, `test-job-addr` and `test-job-release`). Only
-the files these benches hold are counted:
+Coverage of the shipped RTL over the tests of `make test`, each run on its
+coverage build (`make coverage` at the end of a `make ci` run on a tree that
+differs from this one only in the drain's rewrite condition and the lists of
+tests without coverage data):
 
 | Unit | Lines | Branches |
 |---|---|---|
 | common | 109 of 110 (99.1%) | 92 of 94 (97.9%) |
-| opmem | 97 of 97 (100%) | 30 of 31 (96.8%) |
-| entropy | 29 of 29 (100%) | 14 of 14 (100%) |
-| faultmon | 54 of 54 (100%) | 12 of 12 (100%) |
-| dma | 382 of 385 (99.2%) | 204 of 204 (100%) |
-| multiplier | 576 of 594 (97.0%) | 281 of 301 (93.4%) |
-| regs | 251 of 251 (100%) | 84 of 84 (100%) |
-| scheduler | 20 of 20 (100%) | 9 of 9 (100%) |
-| keystore | 362 of 363 (99.7%) | 138 of 140 (98.6%) |
-| ecc (field register file) | 304 of 304 (100%) | 106 of 106 (100%) |
-| jobpath (address and release units) | 190 of 190 (100%) | 116 of 116 (100%) |
-| these files together | 2,374 of 2,397 (99.0%) | 1,086 of 1,111 (97.7%) |
+| dma | 468 of 469 (99.8%) | 582 of 583 (99.8%) |
+| ecc | 1,383 of 1,387 (99.7%) | 1,500 of 1,504 (99.7%) |
+| entropy | 29 of 29 (100%) | 36 of 36 (100%) |
+| faultmon | 54 of 54 (100%) | 60 of 60 (100%) |
+| jobpath | 793 of 801 (99.0%) | 547 of 557 (98.2%) |
+| keystore | 367 of 368 (99.7%) | 439 of 442 (99.3%) |
+| modarith | 461 of 461 (100%) | 576 of 576 (100%) |
+| multiplier | 595 of 613 (97.1%) | 749 of 769 (97.4%) |
+| opmem | 97 of 97 (100%) | 113 of 114 (99.1%) |
+| regs | 251 of 251 (100%) | 294 of 294 (100%) |
+| scheduler | 20 of 20 (100%) | 24 of 24 (100%) |
+| sequencer | 865 of 876 (98.7%) | 1,010 of 1,022 (98.8%) |
+| top | 10 of 10 (100%) | 4 of 4 (100%) |
+| total | 5,502 of 5,546 (99.2%) | 6,026 of 6,079 (99.1%) |
 
 Verilator counts a line point per block and a branch point per arm of an
-`if`, `?:` or `case`, so these are block figures, not statement figures. All
-28 cover points that these benches reach were hit. No point is excluded.
+`if`, `?:` or `case`, so these are block figures, not statement figures. No
+point is excluded. 67 of the 69 cover points were hit; the two missed ones
+are in the known issues, so `make coverage` fails and is listed in
+`dv/known_failures.txt`.
 
 ## Known issues
 
@@ -434,15 +437,22 @@ Each line names a feature not yet built, a missed figure or a failing test
   the top level.
 - Line and branch coverage, place and route and equivalence checking have
   not been run.
-- `make ci` has not been timed to completion on this tree. On a shared
-  machine whose load stood between 20 and 50 on eight cores, the coverage
-  builds of the test models had not all finished after 30 minutes, so the
-  CPU time against the budget of about 180 CPU-minutes, the wall time on two
-  cores, and the coverage and cover points over the whole test set are not
-  measured. Shared objects (the simulator runtime, harness files) are now
-  compiled once per tree, which took a small unit build from about 40 to
-  about 10 CPU-seconds. `dv/run_tests.sh` records each target's CPU seconds
-  in `build/logs/TARGET.rc` for that measurement.
+- `make coverage` fails, for two reasons. The cover points
+  `c_code_integrity` (a job that ends with INTEGRITY) and
+  `c_code_entropy_fail` (a job that ends with ENTROPY_FAIL) are reached by
+  no top-level test of `make test`. And the report refuses five shipped
+  files that hold no Verilator line point in any test model
+  (`rpk_cmd_mux.v`, `rpk_dma_window.v`, `rpk_mm_rows.v`, `rpk_mm_tiles.v`
+  and `rpk_mul16.v`, which are continuous assignments only), a check meant
+  for files that no model compiles. The line and branch totals are above
+  the 90% target.
+- `make ci` took 51 minutes on eight cores in its last run here (`.ci/run`
+  with an empty HOME), with 335 CPU-minutes of user time, against the aim of thirty minutes and
+  about 180 CPU-minutes. The coverage builds of the top-level models, the
+  campaign builds of the Welch and fault tests and the mutant builds all
+  start at once, and the tests wait for the slowest build. A two-core
+  machine is not measured; at this CPU time it would take well over two
+  hours.
 - M18 (the sequencer's true-rail exponent bits reset to ones) is waived in
   `dv/mutants/waivers.txt`. ABC leaves its proof from a common reset
   undecided (276 and 396 seconds in two interrupted `make mutants` runs), and
