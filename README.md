@@ -435,8 +435,7 @@ Each line names a feature not yet built, a missed figure or a failing test
   address credits and responses, read bursts received) and the response
   counters of the fill and drain are voted in the same way but not upset at
   the top level.
-- Line and branch coverage, place and route and equivalence checking have
-  not been run.
+- Place and route and equivalence checking have not been run.
 - `make coverage` fails, for two reasons. The cover points
   `c_code_integrity` (a job that ends with INTEGRITY) and
   `c_code_entropy_fail` (a job that ends with ENTROPY_FAIL) are reached by
