@@ -944,6 +944,8 @@ Code   Cause    Fault
                 flush pair of a write beat not valid
 0x06   PARITY   Parity error
 0x07   CMD      Command to a busy unit, or an illegal command
+0x08   SPAN     A validator or sequencer done that comes earlier or later
+                than the job's schedule, or never
 ====== ======== ==========================================================
 
 On the alarm the engine closes the release gate of every job in flight and

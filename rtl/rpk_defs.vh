@@ -301,6 +301,7 @@
 `define RPK_CAUSE_GATE      8'h05
 `define RPK_CAUSE_PARITY    8'h06
 `define RPK_CAUSE_CMD       8'h07
+`define RPK_CAUSE_SPAN      8'h08
 
 // private operation layout, word addresses in a bank
 // inputs are filled by the dma, outputs drained by it, the rest is scratch

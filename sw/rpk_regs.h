@@ -46,6 +46,7 @@
 #define RPK_CAUSE_GATE          0x05u
 #define RPK_CAUSE_PARITY        0x06u
 #define RPK_CAUSE_CMD           0x07u
+#define RPK_CAUSE_SPAN          0x08u
 
 /* key port header word, followed by the key fields */
 #define RPK_KEY_TYPE_RSA_CRT    1u
