@@ -3,8 +3,10 @@ FAULTS_DIR      := $(BUILD)/faults
 FAULTS_BIN      := $(FAULTS_DIR)/Vrpk_top
 FAULTS_SEED     ?= 1
 FAULTS_COUNT    ?= 5000
-# one process for each group of job kinds, about equal in simulated cycles
-FAULTS_GROUPS   ?= RSA_PRIVATE_CRT-1,DH_MODEXP-1 X25519 ECDH-P256 ECDSA_SIGN-P256 ECDH-P384 ECDH-P521
+# one process for each core, each taking every FAULTS_SHARDS-th upset of the draw; FAULTS_GROUPS, a list
+# of comma-separated job kinds, runs one process for each group instead
+FAULTS_SHARDS   ?= $(JOBS)
+FAULTS_GROUPS   ?=
 FAULTS_HARNESS  := dv/top/faults.cpp dv/top/bench.cpp dv/top/jobs.cpp dv/top/axi_memory.cpp dv/top/axil_master.cpp \
                    $(TOP_MODEL)
 # the bound checkers stop the process on a failed assertion, so this build leaves them and --assert out
@@ -29,4 +31,4 @@ test-top-faults-short: $(FAULTS_BIN)
 
 faults: $(FAULTS_BIN)
 	bash dv/top/faults.sh $(FAULTS_BIN) $(FAULTS_DIR)/seed-$(FAULTS_SEED) $(FAULTS_SEED) $(FAULTS_COUNT) \
-	  "$(FAULTS_GROUPS)" $(TOP_RUNFLAGS)
+	  "$(FAULTS_GROUPS)" $(FAULTS_SHARDS) $(TOP_RUNFLAGS)

@@ -1,21 +1,25 @@
 #!/bin/bash
-# runs the upsets of one seed in shards, one process for each group of job kinds, then merges their lists
+# runs the upsets of one seed in shards, then merges their lists; a shard takes either one group of job
+# kinds or, with no groups named, every shards-th upset of the draw
 set -u
 binary=$1
 out=$2
 seed=$3
 count=$4
 read -r -a groups <<<"$5"
-shift 5
-shards=${#groups[@]}
+shards=$6
+shift 6
+[ "${#groups[@]}" -gt 0 ] && shards=${#groups[@]}
 
 mkdir -p "$out"
 rm -f "$out"/shard-*.tsv "$out"/shard-*.log
 start=$(date +%s)
 pids=()
 for ((shard = 0; shard < shards; shard++)); do
+  kinds=()
+  [ "${#groups[@]}" -gt 0 ] && kinds=(+faults-kinds="${groups[$shard]}")
   "$binary" +test=faults "$@" +faults-seed="$seed" +faults-count="$count" +faults-shard="$shard" \
-    +faults-shards="$shards" +faults-kinds="${groups[$shard]}" +faults-list="$out/shard-$shard.tsv" >"$out/shard-$shard.log" 2>&1 &
+    +faults-shards="$shards" "${kinds[@]}" +faults-list="$out/shard-$shard.tsv" >"$out/shard-$shard.log" 2>&1 &
   pids+=($!)
 done
 
