@@ -1,0 +1,155 @@
+"""Reads the reports of one layout of the stock flow and fails on a missing
+report, section or figure, or on any violation.
+
+usage: check_reports.py WORK_HOME DESIGN
+"""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+VARIANT = "base"
+CORNERS = ("WC", "BC")
+FINISH_SECTIONS = (
+    "finish report_tns",
+    "finish report_worst_slack",
+    "finish report_check_types -max_slew -max_cap -max_fanout -violators",
+)
+
+
+class Check:
+    def __init__(self):
+        self.failures = []
+
+    def fail(self, text):
+        self.failures.append(text)
+        print(f"FAIL: {text}")
+
+
+def read_json(check, path):
+    if not path.is_file():
+        check.fail(f"missing report {path}")
+        return {}
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as err:
+        check.fail(f"unreadable report {path}: {err}")
+        return {}
+
+
+def figure(check, metrics, key, where):
+    if key not in metrics:
+        check.fail(f"no {key} in {where}")
+        return None
+    return metrics[key]
+
+
+def seconds(text):
+    parts = [float(p) for p in text.split(":")]
+    total = 0.0
+    for part in parts:
+        total = total * 60 + part
+    return total
+
+
+def run_time(check, logs):
+    total = 0.0
+    found = 0
+    for log in sorted(logs.glob("*.log")):
+        for line in log.read_text(errors="replace").splitlines():
+            m = re.match(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec", line)
+            if m:
+                total += seconds(m.group(1))
+                found += 1
+    if found == 0:
+        check.fail(f"no step times in {logs}")
+    return total
+
+
+def main():
+    if len(sys.argv) != 3:
+        print(__doc__)
+        return 2
+    work, design = Path(sys.argv[1]), sys.argv[2]
+    reports = work / "reports" / PLATFORM / design / VARIANT
+    logs = work / "logs" / PLATFORM / design / VARIANT
+    check = Check()
+
+    finish = reports / "6_finish.rpt"
+    if not finish.is_file():
+        check.fail(f"missing report {finish}")
+    else:
+        text = finish.read_text(errors="replace")
+        for section in FINISH_SECTIONS:
+            if section not in text:
+                check.fail(f"no section '{section}' in {finish}")
+
+    route = read_json(check, logs / "5_2_route.json")
+    drc = figure(check, route, "detailedroute__route__drc_errors", "5_2_route.json")
+    if drc is not None and drc != 0:
+        check.fail(f"{drc} router DRC violations")
+
+    final = read_json(check, logs / "6_report.json")
+    cells = figure(check, final, "finish__design__instance__count__stdcell", "6_report.json")
+    macros = figure(check, final, "finish__design__instance__count__macros", "6_report.json")
+    area = figure(check, final, "finish__design__instance__area", "6_report.json")
+    util = figure(check, final, "finish__design__instance__utilization", "6_report.json")
+    for key in ("max_slew", "max_cap", "max_fanout"):
+        count = figure(check, final, f"finish__timing__drv__{key}", "6_report.json")
+        if count is not None and count != 0:
+            check.fail(f"{count} {key} violations")
+
+    slack = {}
+    routed = None
+    signoff = reports / "6_signoff.rpt"
+    if not signoff.is_file():
+        check.fail(f"missing report {signoff}")
+    else:
+        for line in signoff.read_text().splitlines():
+            words = line.split()
+            if len(words) == 4 and words[0] == "slack":
+                try:
+                    slack[(words[1], words[2])] = float(words[3])
+                except ValueError:
+                    check.fail(f"{signoff}: no {words[2]} path at {words[1]}")
+            elif len(words) == 2 and words[0] == "routed":
+                routed = words[1] == "1"
+            else:
+                check.fail(f"{signoff}: unparsed line '{line}'")
+    if routed is None:
+        check.fail(f"no routing state in {signoff}")
+    elif not routed:
+        check.fail("nets left unrouted")
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            value = slack.get((corner, kind))
+            if value is None:
+                check.fail(f"no {kind} slack at {corner} in {signoff}")
+            elif value < 0:
+                check.fail(f"{kind} slack {value:.1f} ps at {corner}")
+
+    elapsed = run_time(check, logs)
+
+    def show(value, fmt):
+        return "missing" if value is None else format(value, fmt)
+
+    print(f"layout {design}")
+    print(f"  cells            {show(cells, ',')} (macros {show(macros, ',')})")
+    print(f"  area             {show(area, ',.0f')} um^2")
+    print(f"  utilization      {show(None if util is None else util * 100, '.1f')} %")
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            print(f"  {kind:5} slack {corner}   {show(slack.get((corner, kind)), '.1f')} ps")
+    print(f"  router DRC       {show(drc, 'd')}")
+    print(f"  run time         {elapsed / 60:.1f} min")
+    if check.failures:
+        print(f"layout {design}: {len(check.failures)} failures")
+        return 1
+    print(f"layout {design}: pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
