@@ -691,6 +691,20 @@ void ecc_ecdh(Bench& b) {
   final_checks(b);
 }
 
+// one inline ECDH job on P-256, short enough for the gate-level netlist
+void ecc_ecdh_p256(Bench& b) {
+  b.keys().seed(b.rng()());
+  begin(b);
+  SpanBook book;
+  Point q = random_point(b, 1);
+  Bytes d = random_scalar(b, 1);
+  EccJob job = place_ecdh(b, 0, 1, q, d, 0, kOk, "ECDH inline P-256");
+  job.result = openssl_ecdh(1, q, d);
+  run_alone(b, job, &book);
+  book.report(b);
+  final_checks(b);
+}
+
 // X25519 against EVP derive and the RFC 7748 vectors, inline and slot keys
 void ecc_x25519(Bench& b) {
   b.keys().seed(b.rng()());
@@ -1523,6 +1537,7 @@ const std::vector<TestCase>& ecc_test_cases() {
   static const std::vector<TestCase> cases = {
       {"ecc-model", nullptr, ecc_model},
       {"ecc-ecdh", nullptr, ecc_ecdh},
+      {"ecc-ecdh-p256", nullptr, ecc_ecdh_p256},
       {"ecc-x25519", nullptr, ecc_x25519},
       {"ecc-reject", nullptr, [](Bench& b) { ecc_reject(b, {1, 4}); }},
       {"ecc-reject-wide", nullptr, [](Bench& b) { ecc_reject(b, {2, 3}); }},

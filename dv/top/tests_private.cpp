@@ -1109,6 +1109,7 @@ const std::vector<TestCase>& private_test_cases() {
   static const std::vector<TestCase> cases = {
       {"crt-classes", nullptr, [](Bench& b) { crt_classes(b, 1, 6); }},
       {"crt-classes-large", nullptr, [](Bench& b) { crt_classes(b, 7, 8); }},
+      {"crt-class-1", nullptr, [](Bench& b) { crt_classes(b, 1, 1); }},
       {"crt-chosen", nullptr, crt_chosen},
       {"crt-malformed", nullptr, crt_malformed},
       {"private-model", nullptr, private_model},
