@@ -1,48 +1,67 @@
 # layouts by the stock OpenROAD flow with laypnr in place of openroad, from
-# netlists of gatesyn; equivalence of the routed netlists by eqcheck
+# netlists of gatesyn, and the equivalence of the routed netlists by eqcheck
 
 FLOW_HOME  ?= /opt/orfs/flow
 LAYPNR     ?= $(shell command -v laypnr)
-EQCHECK    ?= eqcheck
 PNR_BUILD  := $(BUILD)/pnr
 PNR_CORES  ?= 4
 PNR_SYN    := $(PNR_BUILD)/syn
-PNR_MM_RES := $(PNR_BUILD)/rpk_mm/results/asap7/rpk_mm/base
+PNR_RESULT  = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
 
-# the stock flow on one layout of syn/pnr; $(1) is the layout, $(2) the targets
-pnr_flow = set -o pipefail; $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(ROOT)/syn/pnr/$(1)/config.mk WORK_HOME=$(PNR_BUILD)/$(1) \
-  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(PNR_SYN)/$(1).v $(2) \
-  2>&1 | tee $(PNR_BUILD)/$(1).log
+# make pnr runs these, one after the other
+PNR_LAYOUTS := rpk_mm rpk_keystore
+# the rest of the instance, with both multipliers as macros of the first layout
+PNR_EXTRA   := rpk_top
 
-.PHONY: pnr pnr-syn-rpk_mm pnr-syn-rpk_top pnr-rpk_mm pnr-rpk_top pnr-check
+# per layout: file list, synthesis constraints, box and the flow's last target
+PNR_FILES_rpk_mm       := $(RTL)/rpk_mm.f
+PNR_SDC_rpk_mm         := syn/rpk_mm.sdc
+PNR_GOAL_rpk_mm        := generate_abstract
+PNR_FILES_rpk_keystore := syn/pnr/rpk_keystore/files.f
+PNR_SDC_rpk_keystore   := syn/rpk_top.sdc
+PNR_GOAL_rpk_keystore  := finish
+PNR_FILES_rpk_top      := $(RTL)/rpk_top.f
+PNR_SDC_rpk_top        := syn/rpk_top.sdc
+PNR_BOX_rpk_top        := rpk_mm $(call PNR_RESULT,rpk_mm)/rpk_mm_WC.lib
+PNR_GOAL_rpk_top       := finish
+
+PNR_ALL := $(PNR_LAYOUTS) $(PNR_EXTRA)
+
+.PHONY: pnr pnr-check equiv $(addprefix pnr-,$(PNR_ALL)) $(addprefix pnr-syn-,$(PNR_ALL)) \
+        $(addprefix pnr-check-,$(PNR_ALL)) $(addprefix equiv-,$(PNR_ALL))
 
 pnr:
-	$(MAKE) --no-print-directory pnr-rpk_mm
-	$(MAKE) --no-print-directory pnr-rpk_top
+	@for layout in $(PNR_LAYOUTS); do $(MAKE) --no-print-directory pnr-$$layout || exit 1; done
 
-pnr-syn-rpk_mm:
+$(addprefix pnr-syn-,$(PNR_ALL)): pnr-syn-%:
 	@mkdir -p $(PNR_SYN)
-	set -o pipefail; TMPDIR=/tmp $(GATESYN) tools/pnr_synth.tcl rpk_mm $(RTL)/rpk_mm.f syn/rpk_mm.sdc $(PNR_SYN) \
-	  2>&1 | tee $(PNR_SYN)/rpk_mm.log
+	set -o pipefail; TMPDIR=/tmp $(GATESYN) tools/pnr_synth.tcl $* $(PNR_FILES_$*) $(PNR_SDC_$*) $(PNR_SYN) \
+	  $(PNR_BOX_$*) 2>&1 | tee $(PNR_SYN)/$*.log
 
-# the rest of the instance, with both multipliers as boxes timed by their layout's model
-pnr-syn-rpk_top:
-	@mkdir -p $(PNR_SYN)
-	set -o pipefail; TMPDIR=/tmp $(GATESYN) tools/pnr_synth.tcl rpk_top $(RTL)/rpk_top.f syn/rpk_top.sdc $(PNR_SYN) \
-	  rpk_mm $(PNR_MM_RES)/rpk_mm_WC.lib 2>&1 | tee $(PNR_SYN)/rpk_top.log
+pnr-rpk_top: pnr-rpk_mm
 
-pnr-rpk_mm: pnr-syn-rpk_mm
-	@mkdir -p $(PNR_BUILD)/rpk_mm
-	$(call pnr_flow,rpk_mm,generate_abstract)
-	python3 syn/pnr/check_reports.py $(PNR_BUILD)/rpk_mm rpk_mm
-
-pnr-rpk_top: pnr-syn-rpk_top
-	@mkdir -p $(PNR_BUILD)/rpk_top
-	$(call pnr_flow,rpk_top,finish)
-	python3 syn/pnr/check_reports.py $(PNR_BUILD)/rpk_top rpk_top
+$(addprefix pnr-,$(PNR_ALL)): pnr-%: pnr-syn-%
+	@mkdir -p $(PNR_BUILD)/$*
+	set -o pipefail; $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(ROOT)/syn/pnr/$*/config.mk WORK_HOME=$(PNR_BUILD)/$* \
+	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(PNR_SYN)/$*.v $(PNR_GOAL_$*) \
+	  2>&1 | tee $(PNR_BUILD)/$*.log
+	python3 syn/pnr/check_reports.py $(PNR_BUILD)/$* $*
 
 # the report check alone, on the last layouts
-pnr-check:
-	python3 syn/pnr/check_reports.py $(PNR_BUILD)/rpk_mm rpk_mm
-	python3 syn/pnr/check_reports.py $(PNR_BUILD)/rpk_top rpk_top
+pnr-check: $(addprefix pnr-check-,$(PNR_LAYOUTS))
+
+$(addprefix pnr-check-,$(PNR_ALL)): pnr-check-%:
+	python3 syn/pnr/check_reports.py $(PNR_BUILD)/$* $*
+
+# routed netlists against the RTL, on the last layouts
+equiv: $(addprefix equiv-,$(PNR_LAYOUTS))
+
+$(addprefix equiv-,$(PNR_ALL)): equiv-%:
+	FLOW_HOME=$(FLOW_HOME) bash tools/equiv.sh $* $(PNR_FILES_$*) $(call PNR_RESULT,$*)/6_final.v \
+	  $(PNR_SYN)/$*_stages $(PNR_BUILD)/eq/$* $(firstword $(PNR_BOX_$*))
+
+# the synthesized netlists against the RTL, before layout
+$(addprefix equiv-syn-,$(PNR_ALL)): equiv-syn-%:
+	FLOW_HOME=$(FLOW_HOME) bash tools/equiv.sh $* $(PNR_FILES_$*) $(PNR_SYN)/$*.v \
+	  $(PNR_SYN)/$*_stages $(PNR_BUILD)/eq/$*_syn $(firstword $(PNR_BOX_$*))
