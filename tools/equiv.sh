@@ -36,6 +36,7 @@ hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 budget_wall_s: ${EQ_BUDGET_S:-3000}
+budget_rss_gb: ${EQ_RSS_GB:-4}
 threads: ${EQ_THREADS:-2}
 JOB
 cd "$out"

@@ -15,7 +15,7 @@ test-gate: test-gate-reset $(addprefix test-gate-,$(GATE_TESTS))
 test-gate-reset:
 	@mkdir -p $(GATE_BUILD)
 	@test -f $(GATE_NETLIST) || { echo "FAIL: no netlist $(GATE_NETLIST); run make synth"; exit 1; }
-	set -o pipefail; $(POPPY) sim -nospecify --top tb_reset --seed 1 -I$(RTL) dv/gate/tb_reset.sv $(GATE_NETLIST) \
+	set -o pipefail; $(POPPY) sim -nospecify --timescale 1ns/1ps --top tb_reset --seed 1 -I$(RTL) dv/gate/tb_reset.sv $(GATE_NETLIST) \
 	  $(wildcard $(GATE_CELLS)/asap7sc7p5t_*_RVT_*.v) $(GATE_CELLS)/empty.v $(MACRO_MODELS) \
 	  2>&1 | tee $(GATE_BUILD)/reset.log
 	@grep -q '^PASS' $(GATE_BUILD)/reset.log || { echo "FAIL: the reset test ended without its result"; exit 1; }
