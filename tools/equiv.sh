@@ -1,15 +1,15 @@
 #!/bin/bash
 # proves a netlist equal to its RTL with eqcheck; any end but a proof fails
-# usage: equiv.sh TOP FILE_LIST NETLIST STAGES OUT_DIR [BOX]
+# usage: equiv.sh TOP FILE_LIST NETLIST STAGES OUT_DIR [BOXES], boxes separated by commas
 set -euo pipefail
 top=$1 file_list=$2 netlist=$3 stages=$4 out=$5 box=${6:-}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=$(ls $lib_dir/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib* $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib \
   $lib_dir/fakeram7_2048x39.lib)
 box_args=()
-if [ -n "$box" ]; then
-  box_args=(--blackbox "$box")
-fi
+for name in ${box//,/ }; do
+  box_args+=(--blackbox "$name")
+done
 
 # the checker takes its inputs one folder below the folder it runs in
 rm -rf "$out"

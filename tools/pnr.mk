@@ -65,3 +65,25 @@ $(addprefix equiv-,$(PNR_ALL)): equiv-%:
 $(addprefix equiv-syn-,$(PNR_ALL)): equiv-syn-%:
 	FLOW_HOME=$(FLOW_HOME) bash tools/equiv.sh $* $(PNR_FILES_$*) $(PNR_SYN)/$*.v \
 	  $(PNR_SYN)/$*_stages $(PNR_BUILD)/eq/$*_syn $(firstword $(PNR_BOX_$*))
+
+# the multiplier unit by unit, as one equivalence run of the whole takes more
+# memory than the machine gives: each unit synthesized alone, then the top
+# with the units as boxes
+PNR_MM_UNITS := rpk_mm_ctrl rpk_mm_store rpk_mm_lane rpk_mm_accum rpk_mm_quot rpk_mm_fin
+PNR_UNITS    := $(PNR_SYN)/units
+PNR_EMPTY :=
+PNR_SPACE := $(PNR_EMPTY) $(PNR_EMPTY)
+PNR_COMMA := ,
+
+.PHONY: equiv-units-rpk_mm
+equiv-units-rpk_mm:
+	@mkdir -p $(PNR_UNITS)
+	@fails=0; for unit in $(PNR_MM_UNITS) rpk_mm; do \
+	  boxes=; [ $$unit = rpk_mm ] && boxes="$(subst $(PNR_SPACE),$(PNR_COMMA),$(PNR_MM_UNITS))"; \
+	  TMPDIR=/tmp $(GATESYN) tools/pnr_synth.tcl $$unit $(RTL)/rpk_mm.f syn/rpk_mm.sdc $(PNR_UNITS) $$boxes \
+	    >$(PNR_UNITS)/$$unit.log 2>&1 || { echo "FAIL: synthesis of $$unit"; fails=$$((fails + 1)); continue; }; \
+	  FLOW_HOME=$(FLOW_HOME) bash tools/equiv.sh $$unit $(RTL)/rpk_mm.f $(PNR_UNITS)/$$unit.v \
+	    $(PNR_UNITS)/$${unit}_stages $(PNR_BUILD)/eq/units/$$unit $$boxes \
+	    >$(PNR_UNITS)/$$unit.eq.log 2>&1; tail -n 1 $(PNR_UNITS)/$$unit.eq.log; \
+	  grep -q ': proved$$' $(PNR_UNITS)/$$unit.eq.log || fails=$$((fails + 1)); \
+	done; echo "$$fails units failed"; [ $$fails -eq 0 ]

@@ -1,6 +1,6 @@
 # synthesis of a layout's netlist at the slow corner, with the stages that
 # guide the equivalence checker
-# argv: top file_list sdc out_dir ?box box_lib..?
+# argv: top file_list sdc out_dir ?boxes box_lib..?, boxes separated by commas
 lassign $argv top file_list sdc out_dir box
 set box_libs [lrange $argv 5 end]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -27,8 +27,8 @@ foreach word [split [read $fh]] {
 }
 close $fh
 set_design_rules -same_polarity -apart_behind_keeps
-if {$box ne ""} {
-  read_rtl -blackbox $box
+foreach name [split $box ,] {
+  read_rtl -blackbox $name
 }
 read_rtl -top $top -ignore_assertions {*}$files
 read_sdc $sdc
