@@ -8,15 +8,20 @@ PNR_CORES  ?= 4
 PNR_SYN    := $(PNR_BUILD)/syn
 PNR_RESULT  = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
 
-# make pnr runs these, one after the other
-PNR_LAYOUTS := rpk_mm rpk_keystore
-# the rest of the instance, with both multipliers as macros of the first layout
-PNR_EXTRA   := rpk_top
+# make pnr runs these, one after the other: a lane of the multiplier and the
+# key store with its RAM macros
+PNR_LAYOUTS := rpk_mm_lane rpk_keystore
+# the whole multiplier, and the rest of the instance with both multipliers as
+# macros of its layout
+PNR_EXTRA   := rpk_mm rpk_top
 
 # per layout: file list, synthesis constraints, box and the flow's last target
 PNR_FILES_rpk_mm       := $(RTL)/rpk_mm.f
 PNR_SDC_rpk_mm         := syn/rpk_mm.sdc
 PNR_GOAL_rpk_mm        := generate_abstract
+PNR_FILES_rpk_mm_lane  := $(RTL)/rpk_mm.f
+PNR_SDC_rpk_mm_lane    := syn/rpk_mm.sdc
+PNR_GOAL_rpk_mm_lane   := finish
 PNR_FILES_rpk_keystore := syn/pnr/rpk_keystore/files.f
 PNR_SDC_rpk_keystore   := syn/rpk_top.sdc
 PNR_GOAL_rpk_keystore  := finish
