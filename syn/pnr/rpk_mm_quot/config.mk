@@ -1,0 +1,20 @@
+export PLATFORM        = asap7
+export DESIGN_NAME     = rpk_mm_quot
+export DESIGN_NICKNAME = rpk_mm_quot
+
+# the synthesized netlist comes from make pnr
+export SDC_FILE        = $(dir $(DESIGN_CONFIG))constraint.sdc
+
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.65
+
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))../signoff.tcl
