@@ -8,9 +8,9 @@ PNR_CORES  ?= 4
 PNR_SYN    := $(PNR_BUILD)/syn
 PNR_RESULT  = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
 
-# make pnr runs these, one after the other: a lane of the multiplier and the
-# key store with its RAM macros
-PNR_LAYOUTS := rpk_mm_lane rpk_keystore
+# make pnr runs these, one after the other: a lane and the quotient datapath
+# of the multiplier, and the key store with its RAM macros
+PNR_LAYOUTS := rpk_mm_lane rpk_keystore rpk_mm_quot
 # the whole multiplier, and the rest of the instance with both multipliers as
 # macros of its layout
 PNR_EXTRA   := rpk_mm rpk_top
@@ -22,6 +22,9 @@ PNR_GOAL_rpk_mm        := generate_abstract
 PNR_FILES_rpk_mm_lane  := $(RTL)/rpk_mm.f
 PNR_SDC_rpk_mm_lane    := syn/rpk_mm.sdc
 PNR_GOAL_rpk_mm_lane   := finish
+PNR_FILES_rpk_mm_quot  := $(RTL)/rpk_mm.f
+PNR_SDC_rpk_mm_quot    := syn/rpk_mm.sdc
+PNR_GOAL_rpk_mm_quot   := finish
 PNR_FILES_rpk_keystore := syn/pnr/rpk_keystore/files.f
 PNR_SDC_rpk_keystore   := syn/rpk_top.sdc
 PNR_GOAL_rpk_keystore  := finish
