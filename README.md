@@ -119,6 +119,22 @@ each cover point of `dv/coverage` as hit or missed, and fails when a test
 left no data, a cover point is missed or the total is below 90% of lines or
 branches. `COVERAGE=` builds the models without coverage.
 
+Layouts, equivalence checks and gate-level tests also sit outside `make
+ci`. `make pnr` lays out each block of `syn/pnr` in turn with the stock
+OpenROAD-flow-scripts on ASAP7, from a netlist that synthesis writes for the
+layout: the slow (WC) and fast (BC) corners, four cores, one layout at a
+time. Each block has its own `config.mk` and `constraint.sdc` there, with
+minimum and maximum delays on every port, and results stay under
+`build/pnr`. The script `syn/pnr/check_reports.py` then reads the flow's
+reports and fails on a missing report, section or figure, on a router DRC
+violation, an unrouted net, a slew, capacitance or fan-out violation, or on
+negative setup or hold slack at either corner. `make equiv` proves each
+routed netlist equal to its RTL, and an undecided proof fails. `make
+test-gate` runs the gate-level tests of the netlist of `make synth`: the
+reset from unknown values in four states, and one RSA_PRIVATE_CRT and one
+ECDH P-256 case of the top-level harness. The multiplier and the other units
+are laid out apart, the multiplier to become a hard macro of the rest.
+
 Longer runs sit outside `make ci`: `make test-ecc-long` (every ECC case of
 the unit bench on every curve, about 15 minutes), `make test-frf-long`,
 `make test-top-ecc-random-1` and `-2` (random ECC jobs in queues), `make
