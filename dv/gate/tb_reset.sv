@@ -97,12 +97,32 @@ module tb_reset;
       .alarm_cause    (alarm_cause)
   );
 
-  // handshakes, responses, interrupts and the alarm
-  wire [18 + `RPK_RINGS + `RPK_CAUSE_W - 1:0] control = {
-    s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_bresp, s_axil_arready, s_axil_rvalid,
-    s_axil_rresp, m_axi_awvalid, m_axi_wvalid, m_axi_wlast, m_axi_bready, m_axi_arvalid,
-    m_axi_rready, s_entropy_ready, s_key_ready, alarm, irq, alarm_cause
-  };
+  // handshakes, responses, interrupts and the alarm; any unknown bit counts
+  string unknown;
+
+`define RPK_KNOWN(sig) if (^(sig) === 1'bx) unknown = {unknown, " ", `"sig`"};
+
+  task automatic find_unknown;
+    unknown = "";
+    `RPK_KNOWN(s_axil_awready)
+    `RPK_KNOWN(s_axil_wready)
+    `RPK_KNOWN(s_axil_bvalid)
+    `RPK_KNOWN(s_axil_bresp)
+    `RPK_KNOWN(s_axil_arready)
+    `RPK_KNOWN(s_axil_rvalid)
+    `RPK_KNOWN(s_axil_rresp)
+    `RPK_KNOWN(m_axi_awvalid)
+    `RPK_KNOWN(m_axi_wvalid)
+    `RPK_KNOWN(m_axi_wlast)
+    `RPK_KNOWN(m_axi_bready)
+    `RPK_KNOWN(m_axi_arvalid)
+    `RPK_KNOWN(m_axi_rready)
+    `RPK_KNOWN(s_entropy_ready)
+    `RPK_KNOWN(s_key_ready)
+    `RPK_KNOWN(irq)
+    `RPK_KNOWN(alarm)
+    `RPK_KNOWN(alarm_cause)
+  endtask
 
   integer cycle;
   integer unknown_cycles = 0;
@@ -112,16 +132,18 @@ module tb_reset;
     #0.2 rst_n = 1'b1;
     for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
       @(negedge clk);
-      if (^control === 1'bx) begin
-        if (unknown_cycles < 10) $display("cycle %0d after reset: control outputs %b", cycle, control);
+      find_unknown();
+      if (unknown != "") begin
+        if (unknown_cycles < 3) $display("cycle %0d after reset: unknown%s", cycle, unknown);
         unknown_cycles = unknown_cycles + 1;
       end
     end
     if (unknown_cycles != 0) begin
       $error("FAIL: control outputs unknown in %0d of %0d cycles after reset", unknown_cycles, CHECK_CYCLES);
+    end else if (alarm !== 1'b0) begin
+      $error("FAIL: alarm raised after reset from unknown values");
     end else begin
-      $display("PASS: every control output known in the %0d cycles after reset, alarm %b", CHECK_CYCLES, alarm);
-      if (alarm !== 1'b0) $error("FAIL: alarm raised after reset from unknown values");
+      $display("PASS: every control output known in the %0d cycles after reset", CHECK_CYCLES);
     end
     $finish;
   end
