@@ -2,7 +2,7 @@
 # platform's cell models
 
 FLOW_HOME    ?= /opt/orfs/flow
-GATE_NETLIST ?= $(SYN_BUILD)/rpk_top.v
+GATE_NETLIST ?= $(BUILD)/syn/rpk_top.v
 GATE_BUILD   := $(BUILD)/gate
 GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_TESTS   := crt-class-1 ecc-ecdh-p256
