@@ -216,6 +216,39 @@ pair: the fault monitor's registers and their complements, the release gate
 pairs, the swap rails and the two multipliers' write-back registers, which
 carry the duplicated blinding products.
 
+Layouts at 400 MHz (2,500 ps) with the slow (WC) and fast (BC) corners
+(`make pnr`, four cores). Cells are the standard cells after layout, taps
+and buffers included and fill left out; the area counts cells and macros;
+the run time is the sum of the flow's steps on a machine shared with other
+jobs. The targets are every net routed, no router DRC violation and no
+negative setup or hold slack at either corner.
+
+| Layout | Cells | Macros | Area (um^2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Run time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `rpk_mm_lane` (one of the multiplier's 16 lanes) | 10,730 | 0 | 1,483 | 53.9% | 227.4 | 64.4 | 1,148.0 | 29.1 | 0 | 9.4 min |
+| `rpk_keystore` (key store with its RAM macros) | 9,314 | 4 | 14,396 | 40.8% | 1,041.8 | 55.0 | 1,331.0 | 22.4 | 0 | 3.4 min |
+@@QUOT@@
+Each layout met every target at its first run, and every net is routed. The
+whole multiplier and the rest of the instance were not laid out (see the
+known issues).
+
+Equivalence of netlist and RTL, where only a proof passes and an undecided
+check fails:
+
+| Netlist | Target | Result |
+|---|---|---|
+| `rpk_mm_lane`, routed | `make equiv` | proved |
+| `rpk_keystore`, routed, the four macros compared at their pins | `make equiv` | proved |
+@@QUOTEQ@@
+| `rpk_mm`, synthesized whole (422,162 cells) | `make equiv-syn-rpk_mm` | no answer within 3,000 s, a failure |
+@@UNITS@@
+
+Gate-level reset (`make test-gate-reset`): the netlist of `make synth`
+(1,333,179 cells) started from unknown values in four states, held in reset
+for 16 cycles with idle inputs, and checked for 2,200 cycles. Every control
+output is known in every cycle but `m_axi_wlast`, which stays unknown in all
+2,200, so the test fails (see the known issues).
+
 ECC spans with one job in flight (`make ecc-cycles`, equal to the model's
 prediction for every input) and the sequencer's own figures (`make
 ecc-step`):
@@ -451,7 +484,33 @@ Each line names a feature not yet built, a missed figure or a failing test
   address credits and responses, read bursts received) and the response
   counters of the fill and drain are voted in the same way but not upset at
   the top level.
-- Place and route and equivalence checking have not been run.
+- The whole multiplier (`make pnr-rpk_mm`, 422,162 cells) was not laid out.
+  Its run was stopped in global placement after 34 minutes on four cores,
+  with the machine's load near 30, since at that pace routing would not have
+  ended in the time there was. `make pnr` lays out the lane and the quotient
+  datapath of the multiplier instead, each synthesized alone, so the
+  multiplier has no abstract or timing model of its own yet.
+- The rest of the instance, with both multipliers as hard macros
+  (`syn/pnr/rpk_top`, `make pnr-rpk_top`), was not laid out, since it needs
+  the multiplier's abstract. `make pnr` lays out the key store with its four
+  RAM macros in its place; the operand memory, DMA, sequencers, ECC complex
+  and job controller have no layout.
+- The equivalence check of the whole multiplier's netlist
+  (`make equiv-syn-rpk_mm`) ends with no answer after 3,000 seconds, and a
+  first run was stopped by the machine at 4.5 GB. The units are proved one
+  by one instead (`make equiv-units-rpk_mm`), each synthesized alone, not in
+  the netlist that synthesis of the whole multiplier writes.
+- `make test-gate-reset` fails: `m_axi_wlast` of the netlist stays unknown
+  after reset. It is `w_last_reg` of `rpk_dma_wr_data`, a payload register
+  that no reset sets, loaded with the first write beat; the other write
+  payload registers behave alike but are data, not control.
+- The top-level cases on the netlist (`make test-gate-crt-class-1` and `make
+  test-gate-ecc-ecdh-p256`, three RSA_PRIVATE_CRT jobs at class 1 and one
+  ECDH job on P-256) have not run. Their build of the whole netlist by the
+  simulator's Verilator-compatible front end was stopped at 8.4 GB and
+  growing after seven minutes, on a machine of 24 GiB shared with other
+  jobs. The unit harnesses of the multiplier and the key store read
+  internal signals, so they do not run on a netlist either.
 - `make coverage` fails, for two reasons. The cover points
   `c_code_integrity` (a job that ends with INTEGRITY) and
   `c_code_entropy_fail` (a job that ends with ENTROPY_FAIL) are reached by
