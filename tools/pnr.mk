@@ -36,7 +36,7 @@ PNR_GOAL_rpk_top       := finish
 PNR_ALL := $(PNR_LAYOUTS) $(PNR_EXTRA)
 
 .PHONY: pnr pnr-check equiv $(addprefix pnr-,$(PNR_ALL)) $(addprefix pnr-syn-,$(PNR_ALL)) \
-        $(addprefix pnr-check-,$(PNR_ALL)) $(addprefix equiv-,$(PNR_ALL))
+        $(addprefix pnr-check-,$(PNR_ALL)) $(addprefix equiv-,$(PNR_ALL)) $(addprefix equiv-syn-,$(PNR_ALL))
 
 pnr:
 	@for layout in $(PNR_LAYOUTS); do $(MAKE) --no-print-directory pnr-$$layout || exit 1; done
