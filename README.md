@@ -120,10 +120,11 @@ left no data, a cover point is missed or the total is below 90% of lines or
 branches. `COVERAGE=` builds the models without coverage.
 
 Layouts, equivalence checks and gate-level tests also sit outside `make
-ci`. `make pnr` lays out each block of `syn/pnr` in turn with the stock
-OpenROAD-flow-scripts on ASAP7, from a netlist that synthesis writes for the
-layout: the slow (WC) and fast (BC) corners, four cores, one layout at a
-time. Each block has its own `config.mk` and `constraint.sdc` there, with
+ci`. `make pnr` lays out a lane of the multiplier, the key store and the
+multiplier's quotient datapath in turn with the stock OpenROAD-flow-scripts
+on ASAP7, from a netlist that synthesis writes for the layout: the slow (WC)
+and fast (BC) corners, four cores, one layout at a time. Each block has its
+own `config.mk` and `constraint.sdc` in `syn/pnr`, with
 minimum and maximum delays on every port, and results stay under
 `build/pnr`. The script `syn/pnr/check_reports.py` then reads the flow's
 reports and fails on a missing report, section or figure, on a router DRC
@@ -133,7 +134,10 @@ routed netlist equal to its RTL, and an undecided proof fails. `make
 test-gate` runs the gate-level tests of the netlist of `make synth`: the
 reset from unknown values in four states, and one RSA_PRIVATE_CRT and one
 ECDH P-256 case of the top-level harness. The multiplier and the other units
-are laid out apart, the multiplier to become a hard macro of the rest.
+are laid out apart: `make pnr-rpk_mm` lays out the whole multiplier and
+writes its abstract and timing model, and `make pnr-rpk_top` then lays out
+the rest of the instance with both multipliers as hard macros and the RAM
+macros at full size. Neither has yet run to its end (see the known issues).
 
 Longer runs sit outside `make ci`: `make test-ecc-long` (every ECC case of
 the unit bench on every curve, about 15 minutes), `make test-frf-long`,
@@ -227,10 +231,15 @@ negative setup or hold slack at either corner.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `rpk_mm_lane` (one of the multiplier's 16 lanes) | 10,730 | 0 | 1,483 | 53.9% | 227.4 | 64.4 | 1,148.0 | 29.1 | 0 | 9.4 min |
 | `rpk_keystore` (key store with its RAM macros) | 9,314 | 4 | 14,396 | 40.8% | 1,041.8 | 55.0 | 1,331.0 | 22.4 | 0 | 3.4 min |
-@@QUOT@@
+| `rpk_mm_quot` (the multiplier's quotient datapath) | 60,609 | 0 | 8,271 | 54.0% | 204.8 | 66.6 | 1,148.5 | 31.7 | 0 | 20.3 min |
 Each layout met every target at its first run, and every net is routed. The
-whole multiplier and the rest of the instance were not laid out (see the
-known issues).
+quotient datapath holds the worst path of the synthesizer's path report for
+the multiplier (`u_quot.w_carry_reg` into `u_quot.cw_reg`, -193.0 ps in
+`make synth-mm`), and after layout, with a propagated clock and routed
+wires, it meets the slow corner by 204.8 ps. Its ports carry the
+constraints' input and output delays of 500 ps, not the timing of its
+neighbours in the multiplier. The whole multiplier and the rest of the
+instance were not laid out (see the known issues).
 
 Equivalence of netlist and RTL, where only a proof passes and an undecided
 check fails:
@@ -239,9 +248,9 @@ check fails:
 |---|---|---|
 | `rpk_mm_lane`, routed | `make equiv` | proved |
 | `rpk_keystore`, routed, the four macros compared at their pins | `make equiv` | proved |
-@@QUOTEQ@@
+| `rpk_mm_quot`, routed | `make equiv` | proved |
 | `rpk_mm`, synthesized whole (422,162 cells) | `make equiv-syn-rpk_mm` | no answer within 3,000 s, a failure |
-@@UNITS@@
+| `rpk_mm` unit by unit, each synthesized alone: `rpk_mm_ctrl` (2,367 cells), `rpk_mm_store` (16,757), `rpk_mm_lane` (9,266), `rpk_mm_accum` (35,528), `rpk_mm_quot` (52,276), `rpk_mm_fin` (72,558), and the top with these six as boxes (63,360) | `make equiv-units-rpk_mm` | all seven proved |
 
 Gate-level reset (`make test-gate-reset`): the netlist of `make synth`
 (1,333,179 cells) started from unknown values in four states, held in reset
@@ -510,7 +519,9 @@ Each line names a feature not yet built, a missed figure or a failing test
   simulator's Verilator-compatible front end was stopped at 8.4 GB and
   growing after seven minutes, on a machine of 24 GiB shared with other
   jobs. The unit harnesses of the multiplier and the key store read
-  internal signals, so they do not run on a netlist either.
+  internal signals, so they do not run on a netlist either. Both cases pass
+  on the RTL model of the top-level harness (`+test=crt-class-1` and
+  `+test=ecc-ecdh-p256`, seed 1); neither is in `make test`.
 - `make coverage` fails, for two reasons. The cover points
   `c_code_integrity` (a job that ends with INTEGRITY) and
   `c_code_entropy_fail` (a job that ends with ENTROPY_FAIL) are reached by
