@@ -9,8 +9,8 @@ PNR_SYN    := $(PNR_BUILD)/syn
 PNR_RESULT  = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
 
 # make pnr runs these, one after the other: a lane and the quotient datapath
-# of the multiplier, and the key store with its RAM macros
-PNR_LAYOUTS := rpk_mm_lane rpk_keystore rpk_mm_quot
+# of the multiplier, and the key store and operand memory with their RAM macros
+PNR_LAYOUTS := rpk_mm_lane rpk_keystore rpk_mm_quot rpk_opmem
 # the whole multiplier, and the rest of the instance with both multipliers as
 # macros of its layout
 PNR_EXTRA   := rpk_mm rpk_top
@@ -28,6 +28,9 @@ PNR_GOAL_rpk_mm_quot   := finish
 PNR_FILES_rpk_keystore := syn/pnr/rpk_keystore/files.f
 PNR_SDC_rpk_keystore   := syn/rpk_top.sdc
 PNR_GOAL_rpk_keystore  := finish
+PNR_FILES_rpk_opmem    := syn/pnr/rpk_opmem/files.f
+PNR_SDC_rpk_opmem      := syn/rpk_top.sdc
+PNR_GOAL_rpk_opmem     := finish
 PNR_FILES_rpk_top      := $(RTL)/rpk_top.f
 PNR_SDC_rpk_top        := syn/rpk_top.sdc
 PNR_BOX_rpk_top        := rpk_mm $(call PNR_RESULT,rpk_mm)/rpk_mm_WC.lib
