@@ -120,8 +120,9 @@ left no data, a cover point is missed or the total is below 90% of lines or
 branches. `COVERAGE=` builds the models without coverage.
 
 Layouts, equivalence checks and gate-level tests also sit outside `make
-ci`. `make pnr` lays out a lane of the multiplier, the key store and the
-multiplier's quotient datapath in turn with the stock OpenROAD-flow-scripts
+ci`. `make pnr` lays out a lane of the multiplier, the key store, the
+multiplier's quotient datapath and the operand memory in turn with the stock
+OpenROAD-flow-scripts
 on ASAP7, from a netlist that synthesis writes for the layout: the slow (WC)
 and fast (BC) corners, four cores, one layout at a time. Each block has its
 own `config.mk` and `constraint.sdc` in `syn/pnr`, with
@@ -232,7 +233,14 @@ negative setup or hold slack at either corner.
 | `rpk_mm_lane` (one of the multiplier's 16 lanes) | 10,730 | 0 | 1,483 | 53.9% | 227.4 | 64.4 | 1,148.0 | 29.1 | 0 | 9.4 min |
 | `rpk_keystore` (key store with its RAM macros) | 9,314 | 4 | 14,396 | 40.8% | 1,041.8 | 55.0 | 1,331.0 | 22.4 | 0 | 3.4 min |
 | `rpk_mm_quot` (the multiplier's quotient datapath) | 60,609 | 0 | 8,271 | 54.0% | 204.8 | 66.6 | 1,148.5 | 31.7 | 0 | 20.3 min |
-Each layout met every target at its first run, and every net is routed. The
+| `rpk_opmem` (operand memory with its RAM macros) | 8,624 | 4 | 14,185 | 41.1% | 520.8 | 31.5 | 1,286.8 | -12.8 | 0 | 1.3 min |
+
+Every net is routed in each layout. The lane, the key store and the
+quotient datapath met every target at their first run. The operand memory
+misses hold at the fast corner by 12.8 ps, on the paths from its write data
+inputs to the RAM macros' data pins, which the clock tree reaches some
+150 ps late; a second run with a hold margin of 30 ps for repair was worse
+(-38.5 ps at WC, -43.3 ps at BC), so the table gives the first. The
 quotient datapath holds the worst path of the synthesizer's path report for
 the multiplier (`u_quot.w_carry_reg` into `u_quot.cw_reg`, -193.0 ps in
 `make synth-mm`), and after layout, with a propagated clock and routed
@@ -501,9 +509,17 @@ Each line names a feature not yet built, a missed figure or a failing test
   multiplier has no abstract or timing model of its own yet.
 - The rest of the instance, with both multipliers as hard macros
   (`syn/pnr/rpk_top`, `make pnr-rpk_top`), was not laid out, since it needs
-  the multiplier's abstract. `make pnr` lays out the key store with its four
-  RAM macros in its place; the operand memory, DMA, sequencers, ECC complex
-  and job controller have no layout.
+  the multiplier's abstract. `make pnr` lays out the key store and the
+  operand memory, each with its four RAM macros at full size, in its place;
+  the DMA, sequencers, ECC complex, modular arithmetic, register slave and
+  job controller have no layout.
+- The operand memory's layout (`make pnr-rpk_opmem`, part of `make pnr`,
+  which therefore fails) misses hold at the fast corner by 12.8 ps, from the
+  write data inputs to the data pins of the RAM macros, whose clock arrives
+  about 150 ps after the inputs' minimum delay of 50 ps. Hold repair leaves
+  some of these ends unrepaired, and a hold margin of 30 ps made it worse.
+  A clock latency for the ports in the constraints, taken from the tree of
+  the level that drives them, has not been tried.
 - The equivalence check of the whole multiplier's netlist
   (`make equiv-syn-rpk_mm`) ends with no answer after 3,000 seconds, and a
   first run was stopped by the machine at 4.5 GB. The units are proved one
