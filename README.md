@@ -119,26 +119,26 @@ each cover point of `dv/coverage` as hit or missed, and fails when a test
 left no data, a cover point is missed or the total is below 90% of lines or
 branches. `COVERAGE=` builds the models without coverage.
 
-Layouts, equivalence checks and gate-level tests also sit outside `make
-ci`. `make pnr` lays out a lane of the multiplier, the key store, the
+Layouts, equivalence checks and gate-level tests also sit outside `make ci`.
+`make pnr` lays out a lane of the multiplier, the key store, the
 multiplier's quotient datapath and the operand memory in turn with the stock
-OpenROAD-flow-scripts
-on ASAP7, from a netlist that synthesis writes for the layout: the slow (WC)
-and fast (BC) corners, four cores, one layout at a time. Each block has its
-own `config.mk` and `constraint.sdc` in `syn/pnr`, with
-minimum and maximum delays on every port, and results stay under
+OpenROAD-flow-scripts on ASAP7, from a netlist that synthesis writes for the
+layout: the slow (WC) and fast (BC) corners, four cores, one layout at a
+time. Each block has its own `config.mk` and `constraint.sdc` in `syn/pnr`,
+with minimum and maximum delays on every port, and results stay under
 `build/pnr`. The script `syn/pnr/check_reports.py` then reads the flow's
 reports and fails on a missing report, section or figure, on a router DRC
 violation, an unrouted net, a slew, capacitance or fan-out violation, or on
 negative setup or hold slack at either corner. `make equiv` proves each
-routed netlist equal to its RTL, and an undecided proof fails. `make
-test-gate` runs the gate-level tests of the netlist of `make synth`: the
-reset from unknown values in four states, and one RSA_PRIVATE_CRT and one
-ECDH P-256 case of the top-level harness. The multiplier and the other units
-are laid out apart: `make pnr-rpk_mm` lays out the whole multiplier and
-writes its abstract and timing model, and `make pnr-rpk_top` then lays out
-the rest of the instance with both multipliers as hard macros and the RAM
-macros at full size. Neither has yet run to its end (see the known issues).
+routed netlist equal to its RTL, and an undecided proof fails. `make test-
+gate` runs the gate-level tests of the netlist of `make synth`: the reset
+from unknown values in four states, and two cases of the top-level harness,
+three RSA_PRIVATE_CRT jobs at class 1 and one ECDH job on P-256. The
+multiplier and the other units are laid out apart: `make pnr-rpk_mm` lays
+out the whole multiplier and writes its abstract and timing model, and `make
+pnr-rpk_top` then lays out the rest of the instance with both multipliers as
+hard macros and the RAM macros at full size. Neither has yet run to its end
+(see the known issues).
 
 Longer runs sit outside `make ci`: `make test-ecc-long` (every ECC case of
 the unit bench on every curve, about 15 minutes), `make test-frf-long`,
@@ -157,8 +157,8 @@ team simulator named in
 
 ## Measured results
 
-Every figure below was measured in simulation or synthesis by the make
-target named with it. Spans run from the descriptor read address to the
+Every figure below was measured in simulation, synthesis or layout by the
+make target named with it. Spans run from the descriptor read address to the
 completion write address with one job in flight, equal the specification's
 formula, and are the same for every input of their class, valid or rejected.
 
