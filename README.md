@@ -257,6 +257,7 @@ check fails:
 | `rpk_mm_lane`, routed | `make equiv` | proved |
 | `rpk_keystore`, routed, the four macros compared at their pins | `make equiv` | proved |
 | `rpk_mm_quot`, routed | `make equiv` | proved |
+| `rpk_opmem`, routed, the four macros compared at their pins | `make equiv` | proved |
 | `rpk_mm`, synthesized whole (422,162 cells) | `make equiv-syn-rpk_mm` | no answer within 3,000 s, a failure |
 | `rpk_mm` unit by unit, each synthesized alone: `rpk_mm_ctrl` (2,367 cells), `rpk_mm_store` (16,757), `rpk_mm_lane` (9,266), `rpk_mm_accum` (35,528), `rpk_mm_quot` (52,276), `rpk_mm_fin` (72,558), and the top with these six as boxes (63,360) | `make equiv-units-rpk_mm` | all seven proved |
 
