@@ -522,8 +522,9 @@ Each line names a feature not yet built, a missed figure or a failing test
   A clock latency for the ports in the constraints, taken from the tree of
   the level that drives them, has not been tried.
 - The equivalence check of the whole multiplier's netlist
-  (`make equiv-syn-rpk_mm`) ends with no answer after 3,000 seconds, and a
-  first run was stopped by the machine at 4.5 GB. The units are proved one
+  (`make equiv-syn-rpk_mm`) ends with no answer after 3,000 seconds; the
+  machine ran out of memory once in that run and stopped its search process
+  at 4.5 GB, which the checker started again. The units are proved one
   by one instead (`make equiv-units-rpk_mm`), each synthesized alone, not in
   the netlist that synthesis of the whole multiplier writes.
 - `make test-gate-reset` fails: `m_axi_wlast` of the netlist stays unknown
