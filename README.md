@@ -119,6 +119,27 @@ each cover point of `dv/coverage` as hit or missed, and fails when a test
 left no data, a cover point is missed or the total is below 90% of lines or
 branches. `COVERAGE=` builds the models without coverage.
 
+Layouts, equivalence checks and gate-level tests also sit outside `make ci`.
+`make pnr` lays out a lane of the multiplier, the key store, the
+multiplier's quotient datapath and the operand memory in turn with the stock
+OpenROAD-flow-scripts on ASAP7, from a netlist that synthesis writes for the
+layout: the slow (WC) and fast (BC) corners, four cores, one layout at a
+time. Each block has its own `config.mk` and `constraint.sdc` in `syn/pnr`,
+with minimum and maximum delays on every port, and results stay under
+`build/pnr`. The script `syn/pnr/check_reports.py` then reads the flow's
+reports and fails on a missing report, section or figure, on a router DRC
+violation, an unrouted net, a slew, capacitance or fan-out violation, or on
+negative setup or hold slack at either corner. `make equiv` proves each
+routed netlist equal to its RTL, and an undecided proof fails. `make test-
+gate` runs the gate-level tests of the netlist of `make synth`: the reset
+from unknown values in four states, and two cases of the top-level harness,
+three RSA_PRIVATE_CRT jobs at class 1 and one ECDH job on P-256. The
+multiplier and the other units are laid out apart: `make pnr-rpk_mm` lays
+out the whole multiplier and writes its abstract and timing model, and `make
+pnr-rpk_top` then lays out the rest of the instance with both multipliers as
+hard macros and the RAM macros at full size. Neither has yet run to its end
+(see the known issues).
+
 Longer runs sit outside `make ci`: `make test-ecc-long` (every ECC case of
 the unit bench on every curve, about 15 minutes), `make test-frf-long`,
 `make test-top-ecc-random-1` and `-2` (random ECC jobs in queues), `make
@@ -136,8 +157,8 @@ team simulator named in
 
 ## Measured results
 
-Every figure below was measured in simulation or synthesis by the make
-target named with it. Spans run from the descriptor read address to the
+Every figure below was measured in simulation, synthesis or layout by the
+make target named with it. Spans run from the descriptor read address to the
 completion write address with one job in flight, equal the specification's
 formula, and are the same for every input of their class, valid or rejected.
 
@@ -199,6 +220,52 @@ The same target checks the netlist for both copies of every kept register
 pair: the fault monitor's registers and their complements, the release gate
 pairs, the swap rails and the two multipliers' write-back registers, which
 carry the duplicated blinding products.
+
+Layouts at 400 MHz (2,500 ps) with the slow (WC) and fast (BC) corners
+(`make pnr`, four cores). Cells are the standard cells after layout, taps
+and buffers included and fill left out; the area counts cells and macros;
+the run time is the sum of the flow's steps on a machine shared with other
+jobs. The targets are every net routed, no router DRC violation and no
+negative setup or hold slack at either corner.
+
+| Layout | Cells | Macros | Area (um^2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Run time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `rpk_mm_lane` (one of the multiplier's 16 lanes) | 10,730 | 0 | 1,483 | 53.9% | 227.4 | 64.4 | 1,148.0 | 29.1 | 0 | 9.4 min |
+| `rpk_keystore` (key store with its RAM macros) | 9,314 | 4 | 14,396 | 40.8% | 1,041.8 | 55.0 | 1,331.0 | 22.4 | 0 | 3.4 min |
+| `rpk_mm_quot` (the multiplier's quotient datapath) | 60,609 | 0 | 8,271 | 54.0% | 204.8 | 66.6 | 1,148.5 | 31.7 | 0 | 20.3 min |
+| `rpk_opmem` (operand memory with its RAM macros) | 8,624 | 4 | 14,185 | 41.1% | 520.8 | 31.5 | 1,286.8 | -12.8 | 0 | 1.3 min |
+
+Every net is routed in each layout. The lane, the key store and the
+quotient datapath met every target at their first run. The operand memory
+misses hold at the fast corner by 12.8 ps, on the paths from its write data
+inputs to the RAM macros' data pins, which the clock tree reaches some
+150 ps late; a second run with a hold margin of 30 ps for repair was worse
+(-38.5 ps at WC, -43.3 ps at BC), so the table gives the first. The
+quotient datapath holds the worst path of the synthesizer's path report for
+the multiplier (`u_quot.w_carry_reg` into `u_quot.cw_reg`, -193.0 ps in
+`make synth-mm`), and after layout, with a propagated clock and routed
+wires, it meets the slow corner by 204.8 ps. Its ports carry the
+constraints' input and output delays of 500 ps, not the timing of its
+neighbours in the multiplier. The whole multiplier and the rest of the
+instance were not laid out (see the known issues).
+
+Equivalence of netlist and RTL, where only a proof passes and an undecided
+check fails:
+
+| Netlist | Target | Result |
+|---|---|---|
+| `rpk_mm_lane`, routed | `make equiv` | proved |
+| `rpk_keystore`, routed, the four macros compared at their pins | `make equiv` | proved |
+| `rpk_mm_quot`, routed | `make equiv` | proved |
+| `rpk_opmem`, routed, the four macros compared at their pins | `make equiv` | proved |
+| `rpk_mm`, synthesized whole (422,162 cells) | `make equiv-syn-rpk_mm` | no answer within 3,000 s, a failure |
+| `rpk_mm` unit by unit, each synthesized alone: `rpk_mm_ctrl` (2,367 cells), `rpk_mm_store` (16,757), `rpk_mm_lane` (9,266), `rpk_mm_accum` (35,528), `rpk_mm_quot` (52,276), `rpk_mm_fin` (72,558), and the top with these six as boxes (63,360) | `make equiv-units-rpk_mm` | all seven proved |
+
+Gate-level reset (`make test-gate-reset`): the netlist of `make synth`
+(1,333,179 cells) started from unknown values in four states, held in reset
+for 16 cycles with idle inputs, and checked for 2,200 cycles. Every control
+output is known in every cycle but `m_axi_wlast`, which stays unknown in all
+2,200, so the test fails (see the known issues).
 
 ECC spans with one job in flight (`make ecc-cycles`, equal to the model's
 prediction for every input) and the sequencer's own figures (`make
@@ -435,7 +502,44 @@ Each line names a feature not yet built, a missed figure or a failing test
   address credits and responses, read bursts received) and the response
   counters of the fill and drain are voted in the same way but not upset at
   the top level.
-- Place and route and equivalence checking have not been run.
+- The whole multiplier (`make pnr-rpk_mm`, 422,162 cells) was not laid out.
+  Its run was stopped in global placement after 34 minutes on four cores,
+  with the machine's load near 30, since at that pace routing would not have
+  ended in the time there was. `make pnr` lays out the lane and the quotient
+  datapath of the multiplier instead, each synthesized alone, so the
+  multiplier has no abstract or timing model of its own yet.
+- The rest of the instance, with both multipliers as hard macros
+  (`syn/pnr/rpk_top`, `make pnr-rpk_top`), was not laid out, since it needs
+  the multiplier's abstract. `make pnr` lays out the key store and the
+  operand memory, each with its four RAM macros at full size, in its place;
+  the DMA, sequencers, ECC complex, modular arithmetic, register slave and
+  job controller have no layout.
+- The operand memory's layout (`make pnr-rpk_opmem`, part of `make pnr`,
+  which therefore fails) misses hold at the fast corner by 12.8 ps, from the
+  write data inputs to the data pins of the RAM macros, whose clock arrives
+  about 150 ps after the inputs' minimum delay of 50 ps. Hold repair leaves
+  some of these ends unrepaired, and a hold margin of 30 ps made it worse.
+  A clock latency for the ports in the constraints, taken from the tree of
+  the level that drives them, has not been tried.
+- The equivalence check of the whole multiplier's netlist
+  (`make equiv-syn-rpk_mm`) ends with no answer after 3,000 seconds; the
+  machine ran out of memory once in that run and stopped its search process
+  at 4.5 GB, which the checker started again. The units are proved one
+  by one instead (`make equiv-units-rpk_mm`), each synthesized alone, not in
+  the netlist that synthesis of the whole multiplier writes.
+- `make test-gate-reset` fails: `m_axi_wlast` of the netlist stays unknown
+  after reset. It is `w_last_reg` of `rpk_dma_wr_data`, a payload register
+  that no reset sets, loaded with the first write beat; the other write
+  payload registers behave alike but are data, not control.
+- The top-level cases on the netlist (`make test-gate-crt-class-1` and `make
+  test-gate-ecc-ecdh-p256`, three RSA_PRIVATE_CRT jobs at class 1 and one
+  ECDH job on P-256) have not run. Their build of the whole netlist by the
+  simulator's Verilator-compatible front end was stopped at 8.4 GB and
+  growing after seven minutes, on a machine of 24 GiB shared with other
+  jobs. The unit harnesses of the multiplier and the key store read
+  internal signals, so they do not run on a netlist either. Both cases pass
+  on the RTL model of the top-level harness (`+test=crt-class-1` and
+  `+test=ecc-ecdh-p256`, seed 1); neither is in `make test`.
 - `make coverage` fails, for two reasons. The cover points
   `c_code_integrity` (a job that ends with INTEGRITY) and
   `c_code_entropy_fail` (a job that ends with ENTROPY_FAIL) are reached by
