@@ -547,6 +547,11 @@ not there is written as zero and nothing is popped. Such a job has already
 failed with ENTROPY_STALL, because the lane command comes later than the
 stall bound after dispatch.
 
+``rpk_entropy`` flushes its buffer on a stall and on a cancel that finds the
+reservation open. The buffer then holds fewer words than the reservation, so
+every word it drops was reserved for the failed job. The repetition check
+keeps its last word across such a flush.
+
 Exponentiation sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

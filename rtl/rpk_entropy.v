@@ -37,6 +37,7 @@ module rpk_entropy (
   wire                  accept;
   wire                  repeated;
   wire                  flush;
+  wire                  discard;
   wire                  take;
   wire                  unused_fifo_zeroize_busy;
 
@@ -44,7 +45,11 @@ module rpk_entropy (
   assign s_entropy_ready = rst_n && enable && !zeroize && fifo_ready;
   assign accept = s_entropy_valid && s_entropy_ready;
   assign repeated = accept && last_valid_reg && (s_entropy_data == last_word_reg);
-  assign flush = zeroize || repeated;
+  // The words of a reservation that ends unmet belong to a failed job. They are all in the
+  // buffer, since it holds fewer than the reservation, and are dropped so that no later job
+  // takes them.
+  assign discard = stall || (cancel && reserved_reg);
+  assign flush = zeroize || repeated || discard;
 
   // a repeat clears the reference, so the next word starts a new comparison
   always @(posedge clk) begin

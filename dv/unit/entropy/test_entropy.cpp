@@ -37,6 +37,7 @@ struct Bench {
   double p_repeat = 0.0;
   double p_pop = 0.7;
   long stalls = 0;
+  long discarded = 0;
   long fails = 0;
   long popped = 0;
   long reserves = 0;
@@ -94,9 +95,18 @@ struct Bench {
     } else {
       bool repeated = accept && last_valid && top->s_entropy_data == last;
       bool clear = top->zeroize || repeated;
+      // an unmet reservation drops the buffer and the word arriving with it, but keeps the reference
+      bool discard = stall_now || (top->cancel && reserved);
       if (clear) {
         fifo.clear();
         last_valid = false;
+      } else if (discard) {
+        fifo.clear();
+        discarded++;
+        if (accept) {
+          last_valid = true;
+          last = top->s_entropy_data;
+        }
       } else {
         if (take) {
           fifo.pop_front();
@@ -160,13 +170,16 @@ struct Bench {
 
   // reserve n words with n-1 buffered and deliver the last one at the given cycle offset
   bool starve(int n, long last_offset) {
+    // the pins keep the last word offered, so each step offers the source's present one
     idle_job();
     while (reserved) {
       top->pop = words_ready();
+      source(false);
       step();
     }
     idle_job();
     top->zeroize = 1;
+    source(false);
     step();
     idle_job();
     while (static_cast<int>(fifo.size()) < n - 1) {
@@ -245,6 +258,26 @@ int main(int argc, char** argv) {
               bench.stalls - stalls_before, exact ? "stalls at 2048" : "WRONG",
               none ? "no stall" : "WRONG");
 
+  // the nine words buffered for a stalled reservation of ten are not offered to the next one
+  bool dry = bench.starve(10, 3 * kBound);
+  bench.score.expect(dry, "stall with nine words buffered", bench.cycle);
+  bench.idle_job();
+  top->reserve = 1;
+  top->reserve_words = 9;
+  bench.step();
+  bool offered = false;
+  for (int i = 0; i < 20; i++) {
+    bench.idle_job();
+    bench.source(false);
+    bench.step();
+    offered = offered || top->words_ready;
+  }
+  bench.score.expect(!offered, "words of a stalled reservation offered again", bench.cycle);
+  bench.idle_job();
+  top->cancel = 1;
+  bench.step();
+  std::printf("stalled words: %s\n", offered ? "OFFERED AGAIN" : "discarded");
+
   // reset in the middle of traffic
   bench.p_source = 0.3;
   bench.traffic(3000, false);
@@ -262,8 +295,8 @@ int main(int argc, char** argv) {
 
   errors += bench.score.errors;
   bench.score.report();
-  std::printf("%ld reservations, %ld words popped, %ld stalls, %ld fails (%ld from repeats)\n",
-              bench.reserves, bench.popped, bench.stalls, bench.fails, repeats);
+  std::printf("%ld reservations, %ld words popped, %ld stalls, %ld fails (%ld from repeats), %ld discards\n",
+              bench.reserves, bench.popped, bench.stalls, bench.fails, repeats, bench.discarded);
   if (repeats < 20 || bench.popped < 5000) {
     std::printf("FAIL too little traffic\n");
     errors++;

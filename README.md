@@ -334,9 +334,6 @@ Each line names a feature not yet built, a missed figure or a failing test
   that start one cycle before the bench's bound for a bank freed by an
   ECDSA_VERIFY job, whose exact release cycle the specification does not
   give. Codes, results and spans are right.
-- An ECDSA_SIGN job that ends with ENTROPY_STALL leaves its reserved but
-  untaken words to the next job, so a retry may use words that the stalled
-  job already took in part; the specification does not say which.
 - BAD_NONCE is tested only with s = 0; an r of 0 cannot be constructed.
 - The verify case with x(R) at or above n runs on P-256 and P-384 only. It
   exists on P-521 too, where n is below p, but is not run there for time.
