@@ -950,6 +950,23 @@ Code   Cause    Fault
                 than the job's schedule, or never
 ====== ======== ==========================================================
 
+The span rule counts from the cycle in which a job's validator starts. The
+validator's done is due T_VAL cycles later and the sequencer's done T_SEQ
+cycles after the validator's done, with T_VAL and T_SEQ of the job's opcode
+and class or curve as given under "Job timing". Cause SPAN is raised by a
+done before or after its due cycle, by a due cycle that passes without its
+done, by a done of the sequencer that does not run the job, by a done while
+no job runs, and by a validator start while the previous job's sequencer done
+is still due. A validator start in the cycle of that done is the normal case.
+
+A started job runs both schedules in full whatever it meets. A rejected
+input, a key-slot error, ENTROPY_STALL, ENTROPY_FAIL, a bus error and a ring
+or engine abort change neither due cycle, so none of them ends the expectation
+and none can raise SPAN. Only the alarm ends a job before its sequencer's
+done, and it ends the expectation with it. No unit waits on the entropy
+stream (a word that is late is written as zero and the job fails with
+ENTROPY_STALL), so every cycle from the validator's start counts.
+
 On the alarm the engine closes the release gate of every job in flight and
 zeroizes these stores: the key store, the operand memory, the multiplier
 stores, the field register file, the entropy buffer, the data words of the

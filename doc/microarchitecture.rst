@@ -421,22 +421,24 @@ that is later.
 The job controller holds two job slots, each with its own state machine and
 a complemented copy of its state register. It is split into these units:
 
-=================== =========================================================
-Unit                Role
-=================== =========================================================
-``rpk_job_ctrl``    Order pointers, arithmetic start and grant, the key
-                    store and entropy hooks, and the engine abort
-``rpk_job_table``   Slot state machines, control fields and failure flags
-                    of each slot, and the completion code
-``rpk_job_record``  Ring, sequence, tag, opcode, class, key source, slot and
-                    recorded load generation of each slot, and the job age
-``rpk_job_addr``    Pointers and field ends, overlap hazards, the fill and
-                    drain command lists, T_FILL and T_DRAIN of each slot
-``rpk_job_fill``    Read commands of the fill and their responses
-``rpk_job_drain``   Write commands of the drain and their responses
-``rpk_job_release`` Error code and release gate pair at the release
-``rpk_job_banks``   Operand bank ownership and the clear after each job
-=================== =========================================================
+==================== =========================================================
+Unit                 Role
+==================== =========================================================
+``rpk_job_ctrl``     Order pointers, arithmetic start and grant, the key
+                     store and entropy hooks, and the engine abort
+``rpk_job_table``    Slot state machines, control fields and failure flags
+                     of each slot, and the completion code
+``rpk_job_record``   Ring, sequence, tag, opcode, class, key source, slot and
+                     recorded load generation of each slot, and the job age
+``rpk_job_addr``     Pointers and field ends, overlap hazards, the fill and
+                     drain command lists, T_FILL and T_DRAIN of each slot
+``rpk_job_fill``     Read commands of the fill and their responses
+``rpk_job_drain``    Write commands of the drain and their responses
+``rpk_job_release``  Error code and release gate pair at the release
+``rpk_job_banks``    Operand bank ownership and the clear after each job
+``rpk_job_watchdog`` Due cycles of the validator's and the sequencer's done
+``rpk_job_spans``    T_VAL and T_SEQ of each opcode and class or curve
+==================== =========================================================
 
 The fill and the drain count the commands they issued and the responses they
 took for each job slot. Each count is held three times in the same way as
@@ -495,6 +497,24 @@ source, key type, class and generation of the executing job, and in the
 cycle of the release ``job_end`` with ``pair_commit`` when the code is OK and
 ``pair_drop`` otherwise. The entropy words are reserved in the cycle the
 validator starts, and a reservation left at the release is cancelled.
+
+``rpk_job_watchdog`` holds a phase register (idle, validator, sequencer) with
+its complement, the job's T_SEQ, the due count of the present phase and an
+elapsed count. The start of a validator loads T_VAL and T_SEQ from
+``rpk_job_spans`` and sets the elapsed count to 1 in the next cycle, and a
+validator's done restarts it with T_SEQ as the due count. The flag is
+registered, so SPAN reaches the monitor a cycle after the done or the due
+cycle, and the alarm rises a cycle after that. A phase that disagrees with
+its complement is a STATE fault of the controller. An upset of a count while
+a job runs moves its due cycle, which the real done then misses, so it
+also ends in SPAN.
+
+``rpk_job_spans`` computes the RSA and DH entries at elaboration from the
+specification's formulas and holds the ECC sequencer's T_SEQ as named
+constants at the top of the file. ``test-watchdog`` compares every entry with
+the model, which reads the ECC figures from the table of "Job timing" in
+``doc/interface.rst``, so a T_SEQ changed in the specification and not in
+the table fails that test.
 
 On the alarm the controller ends a running job at once, stops the fills,
 withdraws the command grant and holds every write command and record until
@@ -824,6 +844,7 @@ fault_gate    1     in    Gate or kind pair not valid, or a sequencer's gate
                           pair that is no code at the job's end
 fault_parity  1     in    Parity error
 fault_cmd     1     in    Command to a busy unit
+fault_span    1     in    Validator or sequencer done off its due cycle
 alarm         1     out   High from the cycle after the first flag until reset
 alarm_cause   8     out   First cause, lowest code of that cycle, 0 without
                           an alarm

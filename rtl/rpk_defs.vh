@@ -260,6 +260,8 @@
 `define RPK_T_DECFAIL       128
 `define RPK_AGE_W           12
 `define RPK_STEP_W          4
+// cycles from a validator start to its job's sequencer done, DH_MODEXP class 8 the longest
+`define RPK_SPAN_W          24
 // operand read beats after the descriptor, and result write beats, per unit of class
 `define RPK_READ_L_PUB      8
 `define RPK_READ_L_CRT      26

@@ -10,6 +10,7 @@ module rpk_fault_mon (
     input  wire                    fault_gate,
     input  wire                    fault_parity,
     input  wire                    fault_cmd,
+    input  wire                    fault_span,
     output wire                    alarm,
     output wire [`RPK_CAUSE_W-1:0] alarm_cause,
     output wire                    zeroize,
@@ -55,7 +56,7 @@ module rpk_fault_mon (
 
   // lowest code first
   assign flagged = mismatch || fault_state || fault_counter || fault_swap || fault_ecc ||
-                   fault_gate || fault_parity || fault_cmd;
+                   fault_gate || fault_parity || fault_cmd || fault_span;
 
   always @(*) begin
     if (mismatch || fault_state) begin
@@ -72,6 +73,8 @@ module rpk_fault_mon (
       cause_first = `RPK_CAUSE_PARITY;
     end else if (fault_cmd) begin
       cause_first = `RPK_CAUSE_CMD;
+    end else if (fault_span) begin
+      cause_first = `RPK_CAUSE_SPAN;
     end else begin
       cause_first = `RPK_CAUSE_NONE;
     end

@@ -13,6 +13,7 @@ module rpk_job_ctrl (
     output wire                     fault_state,
     output wire                     fault_gate,
     output wire                     fault_counter,
+    output wire                     fault_span,
     // job slots
     output wire                     slot_free,
     output wire                     slot_id,
@@ -202,6 +203,8 @@ module rpk_job_ctrl (
   wire [    2*`RPK_RING_W-1:0] ring;
   wire [      SLOTS*AGE_W-1:0] age;
   wire [                  5:0] start_words;
+  wire                         table_fault_state;
+  wire                         watch_fault_state;
 
   // job table
   rpk_job_table u_table (
@@ -275,7 +278,7 @@ module rpk_job_ctrl (
       .rec_code     (rec_code),
       .rec_ack      (rec_ack),
       .rec_ack_slot (rec_ack_slot),
-      .fault_state  (fault_state),
+      .fault_state  (table_fault_state),
       .fault_gate   (fault_gate)
   );
 
@@ -430,6 +433,24 @@ module rpk_job_ctrl (
       ({`RPK_GATE_W{ecc_ends}} & ecc_gate_n);
   assign seq_err = {`RPK_ERR_W{ecc_ends}} & ecc_err;
   assign active_bank = active_bank_reg;
+
+  // span watchdog
+  rpk_job_watchdog u_watchdog (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alarm       (alarm),
+      .start       (start_go),
+      .start_opcode(job_opcode),
+      .start_class (job_class),
+      .start_ecc   (job_ecc),
+      .val_done    (val_done),
+      .exp_done    (exp_done),
+      .ecc_done    (ecc_done),
+      .fault_span  (fault_span),
+      .fault_state (watch_fault_state)
+  );
+
+  assign fault_state = table_fault_state || watch_fault_state;
 
   // key store, the executing job until the cycle after its release
   assign key_end = job_end[exec_reg];

@@ -67,6 +67,8 @@ rtl/rpk_job_drain.v
 rtl/rpk_job_banks.v
 rtl/rpk_job_record.v
 rtl/rpk_job_table.v
+rtl/rpk_job_spans.v
+rtl/rpk_job_watchdog.v
 rtl/rpk_job_ctrl.v
 rtl/rpk_cpl.v
 rtl/rpk_dma_cmd_mux.v

@@ -381,6 +381,7 @@ module rpk_top (
   wire                             job_fault_state;
   wire                             job_fault_gate;
   wire                             job_fault_counter;
+  wire                             job_fault_span;
   wire                             desc_fault_state;
   wire                             dma_fault_state;
   wire                             dma_fault_counter;
@@ -437,6 +438,7 @@ module rpk_top (
       .fault_gate   (fault_gate || job_fault_gate),
       .fault_parity (fault_parity || ecc_fault_parity),
       .fault_cmd    (fault_cmd || fault_conflict || ecc_fault_cmd),
+      .fault_span   (job_fault_span),
       .alarm        (alarm),
       .alarm_cause  (alarm_cause),
       .zeroize      (fm_zeroize),
@@ -614,6 +616,7 @@ module rpk_top (
       .fault_state      (job_fault_state),
       .fault_gate       (job_fault_gate),
       .fault_counter    (job_fault_counter),
+      .fault_span       (job_fault_span),
       .slot_free        (slot_free),
       .slot_id          (slot_id),
       .claim            (claim),

@@ -3,7 +3,7 @@
 module rpk_fault_mon_chk (
     input wire                    clk,
     input wire                    rst_n,
-    input wire [             6:0] flags,
+    input wire [             7:0] flags,
     input wire                    alarm,
     input wire [`RPK_CAUSE_W-1:0] alarm_cause,
     input wire                    zeroize,
@@ -38,12 +38,12 @@ module rpk_fault_mon_chk (
   else $error("fault_mon_chk: alarm fell before reset");
 
   a_flag_alarm :
-  assert property (@(posedge clk) disable iff (!rst_n) (flags != 7'd0) |=> alarm)
+  assert property (@(posedge clk) disable iff (!rst_n) (flags != 8'd0) |=> alarm)
   else $error("fault_mon_chk: fault flag without an alarm");
 
   a_cause_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alarm |-> (alarm_cause >= `RPK_CAUSE_STATE) && (alarm_cause <= `RPK_CAUSE_CMD))
+      alarm |-> (alarm_cause >= `RPK_CAUSE_STATE) && (alarm_cause <= `RPK_CAUSE_SPAN))
   else $error("fault_mon_chk: alarm cause out of range");
 
   a_cause_quiet :
@@ -98,7 +98,7 @@ bind rpk_fault_mon rpk_fault_mon_chk u_fault_mon_chk (
     .clk(clk),
     .rst_n(rst_n),
     .flags({
-      fault_state, fault_counter, fault_swap, fault_ecc, fault_gate, fault_parity, fault_cmd
+      fault_state, fault_counter, fault_swap, fault_ecc, fault_gate, fault_parity, fault_cmd, fault_span
     }),
     .alarm(alarm),
     .alarm_cause(alarm_cause),

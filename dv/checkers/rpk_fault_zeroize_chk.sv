@@ -10,6 +10,7 @@ module rpk_fault_zeroize_chk (
     input logic fault_gate,
     input logic fault_parity,
     input logic fault_cmd,
+    input logic fault_span,
     input logic alarm,
     input logic zeroize,
     input logic zeroize_busy
@@ -21,7 +22,7 @@ module rpk_fault_zeroize_chk (
   int   idle_reg;
 
   assign flagged = fault_state || fault_counter || fault_swap || fault_ecc || fault_gate ||
-      fault_parity || fault_cmd;
+      fault_parity || fault_cmd || fault_span;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -5,7 +5,8 @@ module rpk_fault_mon_cov (
     input logic zeroize,
     input logic fault_state,
     input logic fault_ecc,
-    input logic fault_swap
+    input logic fault_swap,
+    input logic fault_span
 );
 
   c_fault_alarm :
@@ -18,6 +19,8 @@ module rpk_fault_mon_cov (
   cover property (@(posedge clk) disable iff (!rst_n) fault_ecc);
   c_fault_swap :
   cover property (@(posedge clk) disable iff (!rst_n) fault_swap);
+  c_fault_span :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_span);
 
 endmodule
 

@@ -10,6 +10,7 @@ module rpk_formal_zeroize_fault (
     input logic fault_gate,
     input logic fault_parity,
     input logic fault_cmd,
+    input logic fault_span,
     input logic zeroize_busy
 );
 
@@ -42,6 +43,7 @@ module rpk_formal_zeroize_fault (
       .fault_gate   (fault_gate),
       .fault_parity (fault_parity),
       .fault_cmd    (fault_cmd),
+      .fault_span   (fault_span),
       .alarm        (alarm),
       .alarm_cause  (alarm_cause),
       .zeroize      (zeroize),
@@ -49,7 +51,7 @@ module rpk_formal_zeroize_fault (
   );
 
   assign flagged = fault_state || fault_counter || fault_swap || fault_ecc || fault_gate ||
-      fault_parity || fault_cmd;
+      fault_parity || fault_cmd || fault_span;
 
   always @(posedge clk) begin
     if (!rst_n) begin

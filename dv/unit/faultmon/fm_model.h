@@ -10,12 +10,15 @@
 constexpr int kCauseNone = 0x00;
 constexpr int kCauseState = 0x01;
 constexpr int kCauseCmd = 0x07;
+constexpr int kCauseSpan = 0x08;
+constexpr int kCauses = 8;
+constexpr int kAllFlags = (1 << kCauses) - 1;
 constexpr int kHoldMin = 2;
 constexpr int kZeroizeBound = 2100;
 
-// flag bit f (0 state .. 6 cmd) has cause code f + 1
+// flag bit f (0 state .. 7 span) has cause code f + 1
 inline int lowest_cause(unsigned flags) {
-  for (int f = 0; f < 7; f++)
+  for (int f = 0; f < kCauses; f++)
     if ((flags >> f) & 1) return f + 1;
   return kCauseNone;
 }

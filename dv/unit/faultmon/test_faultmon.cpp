@@ -15,7 +15,7 @@ std::mt19937_64 rng(0xfa017);
 bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; }
 int pick(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
 
-const char* kCauseNames[] = {"state", "counter", "swap", "ecc", "gate", "parity", "cmd"};
+const char* kCauseNames[] = {"state", "counter", "swap", "ecc", "gate", "parity", "cmd", "span"};
 
 struct Tb {
   std::unique_ptr<VerilatedContext> context;
@@ -36,11 +36,11 @@ struct Tb {
     dut = std::make_unique<Vtb_faultmon>(context.get());
   }
 
-  // model flag bit f (0 state .. 6 cmd) sits at port bit 6 - f
+  // model flag bit f (0 state .. 7 span) sits at port bit 7 - f
   static unsigned port_flags(unsigned flags) {
     unsigned p = 0;
-    for (int f = 0; f < 7; f++)
-      if ((flags >> f) & 1) p |= 1u << (6 - f);
+    for (int f = 0; f < kCauses; f++)
+      if ((flags >> f) & 1) p |= 1u << (kCauses - 1 - f);
     return p;
   }
 
@@ -112,7 +112,7 @@ struct Tb {
 // each cause alone, at a random cycle after reset
 void test_each_cause(Tb& tb) {
   std::printf("each cause alone\n");
-  for (int f = 0; f < 7; f++) {
+  for (int f = 0; f < kCauses; f++) {
     tb.reset();
     for (int i = pick(1, 30); i > 0; i--) tb.step();
     tb.score.expect(!tb.dut->alarm, "no alarm before a fault", tb.cycle);
@@ -131,7 +131,7 @@ void test_simultaneous(Tb& tb) {
   for (int n = 0; n < 60; n++) {
     tb.reset();
     unsigned flags = 0;
-    while (__builtin_popcount(flags) < 2) flags = static_cast<unsigned>(pick(1, 127));
+    while (__builtin_popcount(flags) < 2) flags = static_cast<unsigned>(pick(1, kAllFlags));
     tb.step(0);
     tb.step(flags);
     tb.score.expect(tb.dut->alarm_cause == lowest_cause(flags), "lowest code of simultaneous causes", tb.cycle);
@@ -147,7 +147,7 @@ void test_sticky(Tb& tb) {
   int first = tb.dut->alarm_cause;
   tb.run_zeroize(10);
   long zeroizations = tb.zeroizations;
-  for (int i = 0; i < 2000; i++) tb.step(chance(0.2) ? static_cast<unsigned>(pick(1, 127)) : 0, chance(0.5));
+  for (int i = 0; i < 2000; i++) tb.step(chance(0.2) ? static_cast<unsigned>(pick(1, kAllFlags)) : 0, chance(0.5));
   tb.score.expect(tb.dut->alarm && tb.dut->alarm_cause == first, "first cause kept", tb.cycle);
   tb.score.expect(tb.zeroizations == zeroizations && !tb.dut->zeroize, "later faults do not zeroize again",
                   tb.cycle);
@@ -239,7 +239,7 @@ void test_random(Tb& tb) {
     int busy_left = 0;
     bool prev_zeroize = false;
     for (int i = 0; i < 3000; i++) {
-      unsigned flags = chance(p_fault) ? static_cast<unsigned>(pick(1, 127)) : 0;
+      unsigned flags = chance(p_fault) ? static_cast<unsigned>(pick(1, kAllFlags)) : 0;
       if (tb.dut->zeroize && !prev_zeroize) busy_left = pick(0, 600);
       prev_zeroize = tb.dut->zeroize;
       bool busy = busy_left > 0 ? true : chance(0.02);
