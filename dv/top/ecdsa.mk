@@ -1,7 +1,7 @@
 # ECDSA sign and verify at the top level
 TOP_HARNESS += dv/top/tests_ecdsa.cpp
 TOP_CASES   += ecdsa-model ecdsa-sign ecdsa-sign-p521 ecdsa-verify ecdsa-verify-reject ecdsa-verify-p384 \
-               ecdsa-verify-p521 ecdsa-edges ecdsa-edges-p521 ecdsa-nonce ecdsa-spans ecdsa-entropy ecdsa-bus \
+               ecdsa-verify-p521 ecdsa-edges ecdsa-edges-p521 ecdsa-nonce ecdsa-spans ecdsa-entropy ecdsa-entropy-fresh ecdsa-bus \
                ecdsa-aborts ecdsa-scan
 
 # queued random runs take minutes, so they stay out of the test list

@@ -947,6 +947,61 @@ void ecdsa_entropy(Bench& b) {
   final_checks(b);
 }
 
+// a signature that stalls with six of its ten words buffered, then one whose nonce must come from words
+// delivered after those six: the stalled job's words are discarded and offered to no later job
+void ecdsa_entropy_fresh(Bench& b) {
+  Nonces nonces(b);
+  begin(b, nonces);
+  uint8_t c = 1;
+  Bytes d = random_scalar(b, c), digest = random_bytes(b, 32);
+  b.entropy().stall = 0;
+  size_t base = b.entropy().delivered.size();
+  b.wait_until(
+      [&] {
+        if (b.entropy().delivered.size() >= base + 6) b.entropy().stall = 1.0;
+        return b.entropy().stall == 1.0;
+      },
+      4000);
+  b.tick(50);
+  size_t stale_end = b.entropy().delivered.size();
+  b.check(stale_end > base && stale_end - base < ecdsa::nonce_words(c), "%zu words buffered ahead of the stall",
+          stale_end - base);
+
+  b.check_spans = false;
+  b.model.entropy_code = kEntropyStall;
+  EcdsaJob stalled = place_sign(b, 0, c, digest, d, false, 0, kEntropyStall, "sign P-256 with six words buffered");
+  run(b, 0, 1, ecdsa_timeout(kOpEcdsaSign, c) + 4 * kEntropyStallBound);
+  nonces.lose();
+  expect(b, nonces, stalled);
+  b.check(b.entropy().delivered.size() == stale_end, "the DRBG delivered %zu words while it was stopped",
+          b.entropy().delivered.size() - stale_end);
+
+  b.entropy().stall = 0;
+  b.model.entropy_code = kOk;
+  b.check_spans = true;
+  b.tick(400);
+  EcdsaJob retry = place_sign(b, 0, c, digest, d, false, 0, kOk, "sign P-256 after the stall");
+  run(b, 0, 1, ecdsa_timeout(kOpEcdsaSign, c));
+  expect(b, nonces, retry);
+
+  // the first delivered word of the run of words that reproduces the retry's signature
+  unsigned bytes = field(c);
+  Bytes r = b.get(retry.dst, bytes), s = b.get(retry.dst + padded(bytes), bytes);
+  const Words& delivered = b.entropy().delivered;
+  size_t need = ecdsa::nonce_words(c);
+  size_t first = delivered.size();
+  for (size_t at = base; at + need <= delivered.size() && first == delivered.size(); at++) {
+    Words words(delivered.begin() + long(at), delivered.begin() + long(at + need));
+    ecdsa::Signature guess = ecdsa::sign(c, digest, d, words);
+    if (guess.r == r && guess.s == s) first = at;
+  }
+  if (b.check(first < delivered.size(), "no run of delivered words reproduces the retry's signature"))
+    b.check(first >= stale_end, "the retry's nonce starts at delivered word %zu, one of the %zu words buffered for "
+            "the stalled job (%zu to %zu)", first, stale_end - base, base, stale_end - 1);
+  b.info("stalled job's words %zu to %zu, retry's nonce from word %zu", base, stale_end - 1, first);
+  final_checks(b);
+}
+
 // SLVERR and DECERR on operand reads and on the s beat: the job's code, zeros, the span, then clean retries
 void ecdsa_bus(Bench& b) {
   b.keys().seed(b.rng()());
@@ -1365,6 +1420,7 @@ const std::vector<TestCase>& ecdsa_test_cases() {
       {"ecdsa-nonce", nullptr, ecdsa_nonce},
       {"ecdsa-spans", nullptr, ecdsa_spans},
       {"ecdsa-entropy", [](BenchOptions& options) { options.entropy_stall = 1.0; }, ecdsa_entropy},
+      {"ecdsa-entropy-fresh", [](BenchOptions& options) { options.entropy_stall = 1.0; }, ecdsa_entropy_fresh},
       {"ecdsa-bus", nullptr, ecdsa_bus},
       {"ecdsa-aborts", nullptr, ecdsa_aborts},
       {"ecdsa-scan", nullptr, ecdsa_scan},
