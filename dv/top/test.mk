@@ -24,6 +24,7 @@ TOP_MIX_SEEDS := 1 2 3 4
 -include dv/top/private.mk
 -include dv/top/ecc.mk
 -include dv/top/ecdsa.mk
+-include dv/top/span.mk
 -include dv/top/keys.mk
 -include dv/top/welch.mk
 -include dv/top/faults.mk
