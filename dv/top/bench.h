@@ -60,6 +60,7 @@ constexpr uint32_t kAbort = 1u << 1;
 constexpr uint32_t kIrqDone = 1u << 0;
 constexpr uint32_t kIrqError = 1u << 1;
 constexpr unsigned kZeroizeBound = 2100;
+constexpr uint32_t kCauseSpan = 0x08;
 inline uint16_t ring(unsigned r, uint16_t offset) { return uint16_t(0x100 + 0x100 * r + offset); }
 }  // namespace reg
 

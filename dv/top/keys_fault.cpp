@@ -46,7 +46,7 @@ bool read_fault_points(const std::string& path, std::vector<FaultPoint>* points,
       *error = path + ":" + std::to_string(line) + ": expected a name, bits, a cause and a moment";
       return false;
     }
-    static const char* const moments[] = {"public", "fill", "drain", "crt", "ecdh"};
+    static const char* const moments[] = {"public", "fill", "drain", "crt", "ecdh", "ecdh-seq"};
     if (std::find(std::begin(moments), std::end(moments), point.when) == std::end(moments)) {
       *error = path + ":" + std::to_string(line) + ": unknown moment '" + point.when + "'";
       return false;

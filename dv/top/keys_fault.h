@@ -8,7 +8,8 @@ namespace rpk {
 
 // when names the job and the moment of the flip: public (an RSA_PUBLIC job in mid-sequencer), fill
 // (the same job in mid-fill), drain (its first result beat), crt (an RSA_PRIVATE_CRT job on a slot key,
-// in mid-sequencer) or ecdh (a P-256 ECDH job on a slot key, in mid-fill, ahead of its key copy)
+// in mid-sequencer), ecdh (a P-256 ECDH job on a slot key, in mid-fill, ahead of its key copy) or ecdh-seq
+// (the same job in mid-sequencer)
 struct FaultPoint {
   unsigned line = 0;
   std::string name;

@@ -830,7 +830,7 @@ struct FaultState {
 Job* place_running(Bench& b, SlotModel& model, const std::string& when, const RsaCrtKey& key,
                    const std::vector<uint64_t>& scalar) {
   if (when == "crt") return place_crt(b, model, 0, 1, 1, key.random_message(b.rng())).job;
-  if (when == "ecdh") {
+  if (when == "ecdh" || when == "ecdh-seq") {
     EcdhCase p256 = ecdh_case(b.rng(), 1, std::vector<uint64_t>(scalar.begin() + 1, scalar.end()));
     return place_slot_job(b, model, 0, kOpEcdh, 1, 0, p256.input, 32).job;
   }
@@ -838,8 +838,10 @@ Job* place_running(Bench& b, SlotModel& model, const std::string& when, const Rs
 }
 
 // one injection: alarm and cause, FAULT records, zeros, zeroized stores, idle master, no dispatch
+// A span row waits for its alarm until two cycles after the running job's sequencer done is due, when the
+// registered SPAN flag has reached the monitor; any other row waits at most the zeroization bound.
 void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizeProbe>& probes,
-                 const std::string& when) {
+                 const std::string& when, bool span = false) {
   SlotModel model;
   restart(b, model, 2);
   b.check_spans = true;
@@ -898,12 +900,18 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
   b.info("line %u: flipped %s at cycle %llu, %s (%s)", point.line, target.path().c_str(),
          (unsigned long long)injected, when.c_str(), point.description.c_str());
 
-  state.alarmed = b.wait_until([&] { return alarm.low_bits() != 0; }, reg::kZeroizeBound);
-  if (!b.check(state.alarmed, "line %u: no alarm within %u cycles of the flip of %s", point.line, reg::kZeroizeBound,
-               target.path().c_str()))
+  uint64_t due = running->t0 + p.fill + p.val + p.seq;
+  uint64_t within = span && due + 2 > injected ? due + 2 - injected : reg::kZeroizeBound;
+  state.alarmed = b.wait_until([&] { return alarm.low_bits() != 0; }, unsigned(within));
+  if (!b.check(state.alarmed, "line %u: no alarm within %llu cycles of the flip of %s", point.line,
+               (unsigned long long)within, target.path().c_str()))
     return;
   state.alarm_cycle = b.cycle();
-  b.info("line %u: alarm %llu cycles after the flip", point.line, (unsigned long long)(state.alarm_cycle - injected));
+  b.info("line %u: alarm %llu cycles after the flip, %lld after the sequencer done was due", point.line,
+         (unsigned long long)(state.alarm_cycle - injected), (long long)(state.alarm_cycle - due));
+  if (span && point.cause == reg::kCauseSpan)
+    b.check(state.alarm_cycle == due + 2, "line %u: SPAN alarm %lld cycles after the sequencer done was due, 2 expected",
+            point.line, (long long)(state.alarm_cycle - due));
   b.check(cause.low_bits() == point.cause, "line %u: alarm_cause 0x%02llx, expected 0x%02x", point.line,
           (unsigned long long)cause.low_bits(), point.cause);
   b.check_spans = false;
@@ -1060,6 +1068,18 @@ void keys_fault(Bench& b) {
   for (const FaultPoint& point : points) fault_round(b, point, probes, point.when);
 }
 
+// upsets that leave a sequencer without its done: the span watchdog's alarm, or a detector that is first
+void keys_fault_span(Bench& b) {
+  std::vector<FaultPoint> points;
+  std::vector<ZeroizeProbe> probes;
+  if (!read_lists(b, &points, &probes)) return;
+  points.clear();
+  std::string error;
+  bool read = read_fault_points(plusarg("span-points=", "dv/tests/cases/span_points.txt"), &points, &error);
+  if (!b.check(read, "%s", error.c_str())) return;
+  for (const FaultPoint& point : points) fault_round(b, point, probes, point.when, true);
+}
+
 // the first point of the list while the running job drains its result
 void keys_fault_drain(Bench& b) {
   std::vector<FaultPoint> points;
@@ -1083,6 +1103,7 @@ const std::vector<TestCase>& key_test_cases() {
 #ifdef RPK_FAULT_BUILD
       {"keys-fault", nullptr, keys_fault},
       {"keys-fault-drain", nullptr, keys_fault_drain},
+      {"keys-fault-span", nullptr, keys_fault_span},
       {"keys-zeroize-shared", nullptr, keys_zeroize_shared},
 #endif
   };
