@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it and worked only from the requirements and the plan. They worked
 concrete cases through the plan, recomputed its budgets, and reported faults
-that they could show. A second review of the plan added DR-11 to DR-16. Each
+that they could show. A second review of the plan added DR-11 to DR-16, and a
+review of the fault detectors added after the first fault campaign found
+DR-17 onwards. Each
 finding below has its failing case, its severity, the fix now in the design or
 the specification, and the test or run that covers it. A cover marked
 *planned* names a test that does not exist yet, because the unit it needs is
@@ -181,3 +183,30 @@ not built.
      - Top-level malformed-input tests compare spans with a valid job of the
        class (``test-top-rsa-malformed``), ``test-top-ecc-spans`` and
        ``test-top-ecdsa-spans`` (valid and rejected ECC jobs of each curve)
+   * - DR-17
+     - High
+     - A span watchdog on the job's end alarms when a rejected ECDH point, a
+       key-slot error, ENTROPY_STALL or an abort ends the job before the
+       sequencer's done. Every job in flight then fails and the key store is
+       zeroized, so one bad descriptor erases every key.
+     - The watchdog expects the end of the path the job takes. A started job
+       runs its validator and sequencer schedules in full whatever error or
+       abort it meets, so both due cycles are the same on every path, the
+       watchdog reads no error flag, and no job error or abort can raise
+       SPAN. Only the alarm ends a job, and the expectation, before its done.
+     - ``test-top-span-own-errors`` (a rejected input, an entropy stall past
+       its bound and a ring abort in mid-sequencer end with their own codes
+       and full spans, and no alarm), ``test-watchdog`` (done early, late,
+       never, from the wrong sequencer, and the alarm ending a job),
+       ``test-top-keys-fault-span``
+   * - DR-20
+     - Medium
+     - Span expectations by opcode and class only would alarm on slot-key
+       jobs, whose fill differs.
+     - Closed in the specification, where a slot-key job's span equals the
+       inline-key job's. The watchdog also counts from the validator's start,
+       after the fill, and takes the specification's T_VAL and T_SEQ, which
+       do not depend on the key source.
+     - ``test-watchdog`` (the table against the model for every opcode and
+       class or curve), ``test-top-keys-crt-blinding`` (slot-key
+       RSA_PRIVATE_CRT jobs under the watchdog)

@@ -27,7 +27,8 @@ test-opmem         Both ports against a model, corrected and uncorrectable
                    reads, scrub and zeroization bounds, the bank-conflict
                    assertion seen to fire in a negative run
 test-entropy       Reservation, starvation stall at exactly the bound,
-                   repeated words, zeroize, enable low, reset in traffic
+                   repeated words, zeroize, enable low, reset in traffic,
+                   the words of a stalled or cancelled reservation discarded
 test-dma           Field sizes 16 to 512 bytes and 66, both byte orders,
                    4 KiB splits, window refusals, SLVERR and DECERR on every
                    command kind, closed gate, strobes-off beats, illegal gate
@@ -80,6 +81,13 @@ test-topfault-gate A sequencer gate pair that is no code at its done: FAULT,
 test-faultmon      First cause and its order, the zeroize hold against busy
                    stores, the clear of each zeroization, upsets of the
                    monitor's own registers
+test-watchdog      The span table against the model for every opcode and
+                   class or curve, with the ECC T_SEQ read from the
+                   specification, then RSA_PUBLIC and DH_MODEXP class 1 and
+                   ECDH P-256 with each done on time, a cycle early, a cycle
+                   late, never and from the other sequencer, the alarm in
+                   mid-sequencer, a start on the previous done, a start over
+                   a running job, dones with no job, a phase upset
 test-validator     The private programs at L = 1 to 8 with the bounds of each
                    check, the whole inline e of RSA_PRIVATE_CRT and the
                    one-word e of a slot, exact T_VAL
@@ -329,6 +337,10 @@ test-top-ecdsa-spans                Per curve d = 0 (BAD_SCALAR) and a slot
 test-top-ecdsa-entropy              A silent DRBG and one that stops six
                                     words short: ENTROPY_STALL with zeros, a
                                     verify passes meanwhile, then a retry
+test-top-ecdsa-entropy-fresh        A signature stalled with six words
+                                    buffered, then a retry whose nonce the
+                                    bench finds among the words delivered
+                                    after those six
 test-top-ecdsa-bus                  P-256: SLVERR on the digest with an
                                     inline and a slot key, DECERR on d = 0
                                     (READ_BUS first), SLVERR on the last s
@@ -437,7 +449,14 @@ keys-reset          Reset with a load half taken and jobs on two rings, a key
 keys-fault          One injection per line of ``dv/tests/cases/fault_points.txt``
                     at the moment the line names, in an RSA_PUBLIC,
                     RSA_PRIVATE_CRT or ECDH job, with another job prefetched
+                    (``ecdh-seq`` is the ECDH job in mid-sequencer)
 keys-fault-drain    The first fault point while the running job drains
+keys-fault-span     One injection per line of ``dv/tests/cases/span_points.txt``:
+                    a lane busy bit of the exponent sequencer in the ladder of
+                    RSA_PRIVATE_CRT and of the ECC sequencer in the ladder of
+                    P-256 ECDH, each ending in SPAN exactly two cycles after
+                    the sequencer done was due, and the exponent sequencer's
+                    program counter, whose complement raises STATE first
 keys-zeroize-shared SLOT_ZEROIZE of slot 1, written again every 300 cycles,
                     while two rounds of RSA_PRIVATE_CRT jobs on slots 0, 2 and
                     3 copy their keys and write back their pairs: every job
@@ -918,9 +937,9 @@ c_opmem_zeroize,              corrects a single-bit error and reports an
 c_opmem_corrected,            uncorrectable one
 c_opmem_uncorrectable
 c_fault_alarm,                The fault monitor raises the alarm, zeroizes,
-c_fault_zeroize,              and sees a state, SECDED and swap-rail fault
-c_fault_state, c_fault_ecc,
-c_fault_swap
+c_fault_zeroize,              and sees a state, SECDED, swap-rail and span
+c_fault_state, c_fault_ecc,   fault
+c_fault_swap, c_fault_span
 c_grant_ring0 to              The scheduler grants each ring
 c_grant_ring3
 ============================= ===============================================
@@ -981,8 +1000,9 @@ Rows leave the table only when their line is gone, and then move to
 when the constant unit was rebuilt and the job controller was split). Later
 draws add rows for the key store (M31 to M34), the fault monitor (M35 to
 M38), the constant unit (M39), the job drain (M40, M41), the ECC sequencer
-(M42 to M44), its microcode (M45, M46) and the field register file (M47,
-M48), and ids keep counting over the retired rows. M46 changes the ECDSA
+(M42 to M44), its microcode (M45, M46), the field register file (M47,
+M48) and the span watchdog (M49 to M51), and ids keep counting over the
+retired rows. M46 changes the ECDSA
 signing program, so its row names ``test-top-ecdsa-sign``. The seven ECC
 rows were run on their own when they were drawn and were all killed, M42 once
 the ECC unit bench checked that no fault flag is high while zeroize or reset

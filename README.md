@@ -89,7 +89,9 @@ and P-521, and X25519, with the key store and the fault monitor.
   zeroization by command, abort, alarm and reset. A slot's zeroization gives
   way to the key commands of the other slots in its RAM.
 - Fault monitor with a sticky alarm and cause, zeroization of every store
-  and FAULT completions for every job in flight.
+  and FAULT completions for every job in flight, and a span watchdog that
+  expects each validator and sequencer done in the cycle the specification
+  gives for the job's opcode and class.
 
 The specification is [doc/interface.rst](doc/interface.rst), the internal
 structure is in [doc/microarchitecture.rst](doc/microarchitecture.rst), and
@@ -196,9 +198,11 @@ Synthesis of the whole instance, ECC complex included, at the same corner
 lane of MM0 (`op_x_reg` into `g_lane[3].u_xy.tile_reg`), and the latest path
 of its estimate runs from MM1's context pipeline into `acc_carry_reg`.
 The same target checks the netlist for both copies of every kept register
-pair: the fault monitor's registers and their complements, the release gate
-pairs, the swap rails and the two multipliers' write-back registers, which
-carry the duplicated blinding products.
+pair: the fault monitor's registers and their complements, the span
+watchdog's phase and its complement, the release gate pairs, the swap rails
+and the two multipliers' write-back registers, which carry the duplicated
+blinding products. The figures above were measured before the span watchdog
+was added, and `make synth` has not been run with it.
 
 ECC spans with one job in flight (`make ecc-cycles`, equal to the model's
 prediction for every input) and the sequencer's own figures (`make
@@ -272,8 +276,9 @@ Every miss is in a DH_MODEXP job (see the known issues).
 
 Coverage of the shipped RTL over the tests of `make test`, each run on its
 coverage build (`make coverage` at the end of a `make ci` run on a tree that
-differs from this one only in the drain's rewrite condition and the lists of
-tests without coverage data):
+differs from this one in the drain's rewrite condition, the lists of tests
+without coverage data, the span watchdog with its tests and cover point, and
+the discard of an unmet entropy reservation):
 
 | Unit | Lines | Branches |
 |---|---|---|
@@ -328,8 +333,23 @@ Each line names a feature not yet built, a missed figure or a failing test
     write beat FIFO (`u_dma.u_wr.u_data.u_beat_fifo`) end with OK and a wrong
     result. Neither register is checked, and the stale beats the FIFO then
     gives carry valid SECDED bits.
-  - Bit 2 of `u_expseq.u_run.busy_reg` at t0 + 9,273 leaves the job without
-    a completion, a hang that nothing detects.
+  - Bit 2 of `u_expseq.u_run.busy_reg` at t0 + 9,273 left the job without
+    a completion, a hang that nothing detected. The span watchdog added
+    since raises SPAN when a sequencer done does not come in its cycle
+    (`make test-top-keys-fault-span` flips the same bit in the ladder of an
+    RSA_PUBLIC job), but the campaign has not been run again, so the
+    figures above are those of the design without it.
+- The span watchdog watches a job from its validator's start to its
+  sequencer's done. A hang before the validator starts (a fill whose read
+  responses never come) or after the release decision (a drain or a
+  completion write that never ends) is not detected by it. No formal proof
+  covers the watchdog; `make test-watchdog` and `make
+  test-top-keys-fault-span` test it in simulation.
+- The ECC T_SEQ figures are held twice, in the specification's table and as
+  named constants in `rtl/rpk_job_spans.v`. A change to the ECC microcode
+  must update both. `make test-watchdog` fails while the two differ, and
+  an ECC job whose sequencer no longer meets the constant ends in the SPAN
+  alarm.
 - `make test-top-ecdsa-random-1` (outside `make ci`) fails on three fills
   that start one cycle before the bench's bound for a bank freed by an
   ECDSA_VERIFY job, whose exact release cycle the specification does not
