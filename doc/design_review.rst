@@ -6,11 +6,10 @@ in it and worked only from the requirements and the plan. They worked
 concrete cases through the plan, recomputed its budgets, and reported faults
 that they could show. A second review of the plan added DR-11 to DR-16, and a
 review of the fault detectors added after the first fault campaign found
-DR-17 onwards. Each
-finding below has its failing case, its severity, the fix now in the design or
-the specification, and the test or run that covers it. A cover marked
-*planned* names a test that does not exist yet, because the unit it needs is
-not built.
+DR-17 onwards. Each finding below has its failing case, its severity, the fix
+now in the design or the specification, and the test or run that covers it.
+A cover marked *planned* names a test that does not exist yet, because the
+unit it needs is not built.
 
 .. list-table::
    :header-rows: 1

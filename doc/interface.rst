@@ -128,8 +128,8 @@ ENTROPY_FAIL, and the comparison restarts with the next word. A job that needs
 words and does not have them all within 2,048 cycles of its start fails with
 ENTROPY_STALL, and the words buffered at that moment are discarded. The words
 of a reservation still open when its job ends are discarded as well, so no
-word is ever offered to two jobs. RSA_PUBLIC takes no words. The key port is specified under
-"Key slots".
+word is ever offered to two jobs. RSA_PUBLIC takes no words. The key port is
+specified under "Key slots".
 
 Register map
 ------------
