@@ -126,9 +126,9 @@ words and holds ready low while the buffer is full. Two equal consecutive
 words flush the buffer and fail the job waiting for words, if any, with
 ENTROPY_FAIL, and the comparison restarts with the next word. A job that needs
 words and does not have them all within 2,048 cycles of its start fails with
-ENTROPY_STALL, and the words buffered at that moment are discarded. The words
-of a reservation still open when its job ends are discarded as well, so no
-word is ever offered to two jobs. RSA_PUBLIC takes no words. The key port is
+ENTROPY_STALL, and the words buffered at that moment are discarded. When a
+job ends with its reservation still open, the whole buffer is discarded as
+well, so no word is ever offered to two jobs. RSA_PUBLIC takes no words. The key port is
 specified under "Key slots".
 
 Register map

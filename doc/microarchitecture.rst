@@ -496,7 +496,8 @@ slot-key job (SLOT_STATUS bits 31:16). The key store sees the slot, key
 source, key type, class and generation of the executing job, and in the
 cycle of the release ``job_end`` with ``pair_commit`` when the code is OK and
 ``pair_drop`` otherwise. The entropy words are reserved in the cycle the
-validator starts, and a reservation left at the release is cancelled.
+validator starts, and a reservation left at the release is cancelled, which
+discards the buffered words.
 
 ``rpk_job_watchdog`` holds a phase register (idle, validator, sequencer) with
 its complement, the job's T_SEQ, the due count of the present phase and an
@@ -567,10 +568,11 @@ not there is written as zero and nothing is popped. Such a job has already
 failed with ENTROPY_STALL, because the lane command comes later than the
 stall bound after dispatch.
 
-``rpk_entropy`` flushes its buffer on a stall and on a cancel that finds the
-reservation open. The buffer then holds fewer words than the reservation, so
-every word it drops was reserved for the failed job. The repetition check
-keeps its last word across such a flush.
+``rpk_entropy`` flushes its buffer on a stall. The buffer then holds fewer
+words than the reservation, so every word it drops was reserved for the
+failed job. A cancel that finds the reservation open, which a job that took
+all its words never meets, flushes the whole buffer as well. The repetition
+check keeps its last word across either flush.
 
 Exponentiation sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~
