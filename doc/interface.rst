@@ -126,8 +126,10 @@ words and holds ready low while the buffer is full. Two equal consecutive
 words flush the buffer and fail the job waiting for words, if any, with
 ENTROPY_FAIL, and the comparison restarts with the next word. A job that needs
 words and does not have them all within 2,048 cycles of its start fails with
-ENTROPY_STALL. RSA_PUBLIC takes no words. The key port is specified under
-"Key slots".
+ENTROPY_STALL, and the words buffered at that moment are discarded. When a
+job ends with its reservation still open, the whole buffer is discarded as
+well, so no word is ever offered to two jobs. RSA_PUBLIC takes no words. The key port is
+specified under "Key slots".
 
 Register map
 ------------
@@ -947,6 +949,23 @@ Code   Cause    Fault
 0x08   SPAN     A validator or sequencer done that comes earlier or later
                 than the job's schedule, or never
 ====== ======== ==========================================================
+
+The span rule counts from the cycle in which a job's validator starts. The
+validator's done is due T_VAL cycles later and the sequencer's done T_SEQ
+cycles after the validator's done, with T_VAL and T_SEQ of the job's opcode
+and class or curve as given under "Job timing". Cause SPAN is raised by a
+done before or after its due cycle, by a due cycle that passes without its
+done, by a done of the sequencer that does not run the job, by a done while
+no job runs, and by a validator start while the previous job's sequencer done
+is still due. A validator start in the cycle of that done is the normal case.
+
+A started job runs both schedules in full whatever it meets. A rejected
+input, a key-slot error, ENTROPY_STALL, ENTROPY_FAIL, a bus error and a ring
+or engine abort change neither due cycle, so none of them ends the expectation
+and none can raise SPAN. Only the alarm ends a job before its sequencer's
+done, and it ends the expectation with it. No unit waits on the entropy
+stream (a word that is late is written as zero and the job fails with
+ENTROPY_STALL), so every cycle from the validator's start counts.
 
 On the alarm the engine closes the release gate of every job in flight and
 zeroizes these stores: the key store, the operand memory, the multiplier
