@@ -239,6 +239,16 @@ module rpk_mm (
   wire [63:0] quot_a;
   wire [63:0] quot_b;
 
+  // lanes 1 to 3 read their own copies of X and T, so that one register
+  // drives the tiles of one lane. The keep list of synthesis holds each copy,
+  // which would otherwise be joined with op_x_reg or op_t_reg
+  reg [63:0] op_x_lane1_reg;
+  reg [63:0] op_x_lane2_reg;
+  reg [63:0] op_x_lane3_reg;
+  reg [63:0] op_t_lane1_reg;
+  reg [63:0] op_t_lane2_reg;
+  reg [63:0] op_t_lane3_reg;
+
   // the quotient has its own copies, loaded for group 0 only, so that the
   // lane operands drive the lane tiles alone
   reg [63:0] quot_t_reg;
@@ -274,6 +284,12 @@ module rpk_mm (
       op_y_reg        <= 256'd0;
       op_n_reg        <= 256'd0;
       op_t_reg        <= 64'd0;
+      op_x_lane1_reg  <= 64'd0;
+      op_x_lane2_reg  <= 64'd0;
+      op_x_lane3_reg  <= 64'd0;
+      op_t_lane1_reg  <= 64'd0;
+      op_t_lane2_reg  <= 64'd0;
+      op_t_lane3_reg  <= 64'd0;
       t_row_a_reg     <= 64'd0;
       t_row_b_reg     <= 64'd0;
       quot_t_reg      <= 64'd0;
@@ -287,6 +303,12 @@ module rpk_mm (
         op_y_reg <= y_quad;
         op_n_reg <= n_quad;
         op_t_reg <= t_word;
+        op_x_lane1_reg <= x_word;
+        op_x_lane2_reg <= x_word;
+        op_x_lane3_reg <= x_word;
+        op_t_lane1_reg <= t_word;
+        op_t_lane2_reg <= t_word;
+        op_t_lane3_reg <= t_word;
       end
       if (issue_valid && group0) begin
         quot_t_reg      <= new_t;
@@ -345,13 +367,24 @@ module rpk_mm (
   // four x * y_j lanes and four t * n_j lanes
   wire [127:0] xy_product[0:3];
   wire [127:0] tn_product[0:3];
+  wire [ 63:0] lane_x    [0:3];
+  wire [ 63:0] lane_t    [0:3];
+
+  assign lane_x[0] = op_x_reg;
+  assign lane_x[1] = op_x_lane1_reg;
+  assign lane_x[2] = op_x_lane2_reg;
+  assign lane_x[3] = op_x_lane3_reg;
+  assign lane_t[0] = op_t_reg;
+  assign lane_t[1] = op_t_lane1_reg;
+  assign lane_t[2] = op_t_lane2_reg;
+  assign lane_t[3] = op_t_lane3_reg;
 
   generate
     for (q = 0; q < 4; q = q + 1) begin : g_lane
       rpk_mm_lane u_xy (
           .clk    (clk),
           .zeroize(zeroize),
-          .a      (op_x_reg),
+          .a      (lane_x[q]),
           .b      (op_y_reg[64*q+:64]),
           .product(xy_product[q])
       );
@@ -359,7 +392,7 @@ module rpk_mm (
       rpk_mm_lane u_tn (
           .clk    (clk),
           .zeroize(zeroize),
-          .a      (op_t_reg),
+          .a      (lane_t[q]),
           .b      (op_n_reg[64*q+:64]),
           .product(tn_product[q])
       );
