@@ -10,17 +10,34 @@ read_liberty [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
 read_liberty $lib_dir/fakeram7_2048x39.lib
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
+# file lists may name other lists with -f
+proc read_file_list {file_list} {
+  set files {}
+  set fh [open $file_list]
+  set words [split [read $fh]]
+  close $fh
+  set nested 0
+  foreach word $words {
+    if {$word eq ""} continue
+    if {$nested} {
+      lappend files {*}[read_file_list $word]
+      set nested 0
+    } elseif {$word eq "-f"} {
+      set nested 1
+    } elseif {[string match +incdir+* $word]} {
+      read_rtl -include [string range $word 8 end]
+    } else {
+      lappend files $word
+    }
+  }
+  return $files
+}
 set files {}
-set fh [open $file_list]
-foreach word [split [read $fh]] {
-  if {$word eq ""} continue
-  if {[string match +incdir+* $word]} {
-    read_rtl -include [string range $word 8 end]
-  } else {
-    lappend files $word
+foreach file [read_file_list $file_list] {
+  if {$file ni $files} {
+    lappend files $file
   }
 }
-close $fh
 # registers behind a kept pair stay apart too
 set_design_rules -same_polarity -apart_behind_keeps
 read_rtl -top $top -ignore_assertions {*}$files
@@ -43,7 +60,12 @@ if {[file exists $keep_list]} {
   }
   close $fh
 }
-set_thread_count 8
+# the machine is shared, so the thread count is set by the make include
+set threads 4
+if {[info exists ::env(SYN_THREADS)]} {
+  set threads $::env(SYN_THREADS)
+}
+set_thread_count $threads
 synthesize -effort medium
 file mkdir $out_dir
 write_netlist $out_dir/$top.v

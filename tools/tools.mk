@@ -3,8 +3,10 @@
 GATESYN    ?= gatesyn
 POPPY      ?= poppy
 SYN_BUILD  := $(BUILD)/syn
+SYN_THREADS ?= 4
+export SYN_THREADS
 
-.PHONY: elab $(addprefix elab-,$(BUILDS)) synth-mm synth
+.PHONY: elab $(addprefix elab-,$(BUILDS)) synth-mm synth-ecc synth
 
 elab: $(addprefix elab-,$(BUILDS))
 
@@ -16,6 +18,13 @@ synth-mm:
 	@mkdir -p $(SYN_BUILD)
 	set -o pipefail; TMPDIR=/tmp $(GATESYN) tools/synth.tcl rpk_mm $(RTL)/rpk_mm.f syn/rpk_mm.sdc $(SYN_BUILD) \
 	  2>&1 | tee $(SYN_BUILD)/rpk_mm.log
+	set -o pipefail; bash tools/check_keep.sh tools/keep_rpk_mm.txt $(SYN_BUILD)/rpk_mm.v \
+	  2>&1 | tee $(SYN_BUILD)/rpk_mm_keep.log
+
+synth-ecc:
+	@mkdir -p $(SYN_BUILD)
+	set -o pipefail; TMPDIR=/tmp $(GATESYN) tools/synth.tcl rpk_ecc $(RTL)/rpk_ecc.f syn/rpk_ecc.sdc $(SYN_BUILD) \
+	  2>&1 | tee $(SYN_BUILD)/rpk_ecc.log
 
 synth:
 	@mkdir -p $(SYN_BUILD)
