@@ -66,6 +66,11 @@ if {[info exists ::env(SYN_THREADS)]} {
   set threads $::env(SYN_THREADS)
 }
 set_thread_count $threads
+
+# The path report times wires by fan-out alone, which is slower on wide nets
+# than the layout estimate that synthesis works to. A derate of a tenth on the
+# estimate makes synthesis build for the report's timing too.
+set_layout_estimate -figures {derate 0.1}
 synthesize -effort medium
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
@@ -73,3 +78,4 @@ report_cell_usage
 report_design_area
 report_worst_slack -max
 report_checks -path_count 1
+report_checks -path_count 20 -format end
