@@ -980,7 +980,10 @@ Leakage probe
 The leakage test reads these registers of both multipliers each cycle and
 sums their Hamming distance over an operation:
 ``u_arith.u_mm0.op_x_reg``, ``op_y_reg``, ``op_t_reg``, ``acc_sum_reg`` and
-``acc_carry_reg``, and the same names under ``u_arith.u_mm1``.
+``acc_carry_reg``, and the same names under ``u_arith.u_mm1``. Lanes 1 to 3
+of a multiplier read copies of ``op_x_reg`` and ``op_t_reg``
+(``op_x_lane1_reg`` to ``op_t_lane3_reg``), which load in the same cycles with
+the same values and are not probed.
 
 Implementation status
 ---------------------

@@ -282,6 +282,19 @@ fifth cycle after each issue. A result moves into the other multiplier's
 copies as it streams, in cycles T + 1 to T + 2c(m) of its product, while that
 multiplier runs its own product.
 
+Lane operands
+~~~~~~~~~~~~~
+
+Each multiplier has eight 64x64 lanes, four for x y_j and four for t n_j.
+The word of X and the quotient word T of a row reach the lanes through
+registers of their own, one for each lane. ``op_x_reg`` and ``op_t_reg``
+feed lane 0, and ``op_x_lane1_reg`` to ``op_x_lane3_reg`` and
+``op_t_lane1_reg`` to ``op_t_lane3_reg`` the other three. All four copies
+load in the same cycle with the same value, so no latency changes. A single
+register would drive the tiles of all four lanes, which the synthesizer's
+path report shows as the slowest path of the lanes. Synthesis keeps the
+copies apart by its keep list.
+
 Final subtraction
 ~~~~~~~~~~~~~~~~~
 
