@@ -68,9 +68,9 @@ if {[info exists ::env(SYN_THREADS)]} {
 set_thread_count $threads
 
 # The path report times wires by fan-out alone, which is slower on wide nets
-# than the layout estimate that synthesis works to. A derate of a tenth on the
+# than the layout estimate that synthesis works to. A derate of 15% on the
 # estimate makes synthesis build for the report's timing too.
-set_layout_estimate -figures {derate 0.1}
+set_layout_estimate -figures {derate 0.15}
 synthesize -effort medium
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
