@@ -181,24 +181,39 @@ takes 67m + 6 cycles (274 at m=4). The W and R^2 constants of p, q and N at
 class 4, overlapped by a testbench schedule, take 5,867 cycles (`make
 arith-figures`).
 
-Synthesis of the multiplier alone at 400 MHz, ASAP7 slow corner (`make
-synth-mm`): 422,162 cells, of which 76,477 are registers, and 62,944 um^2.
-The synthesizer's estimate of the layout meets the clock with 28 ps to
-spare. Its path report, with an ideal clock and wires by fan-out alone, gives
-a worst setup slack of -193.0 ps, on the quotient datapath
-(`u_quot.w_carry_reg` into `u_quot.cw_reg`). The synthesizer spends spare
-time on area, so the report's worst path moves from run to run.
+Synthesis at 400 MHz (a clock of 2,500 ps) at the ASAP7 slow corner. The
+figure that counts is the worst setup slack of the synthesizer's path
+report, which takes the clock as ideal and wires by fan-out alone. Synthesis
+works to its estimate of the layout with a derate of 15%, so that it builds
+for the report's timing too (see [tools/README.rst](tools/README.rst)). The
+clock in the constraints is unchanged.
 
-Synthesis of the whole instance, ECC complex included, at the same corner
-(`make synth`): 1,333,056 cells, of which 232,012 are registers, and
-223,083 um^2. The synthesizer's estimate of the layout meets the clock with
-31 ps to spare. Its path report gives a worst setup slack of -222.9 ps, on a
-lane of MM0 (`op_x_reg` into `g_lane[3].u_xy.tile_reg`), and the latest path
-of its estimate runs from MM1's context pipeline into `acc_carry_reg`.
-The same target checks the netlist for both copies of every kept register
+| Target | Unit | Cells | Registers | Area (um^2) | Worst slack | Worst path of the report |
+|---|---|---|---|---|---|---|
+| `make synth-mm` | Multiplier | 444,324 | 76,861 | 65,265 | +2.5 ps | quotient datapath, `quot_x_reg` into `u_quot.xy0_reg` |
+| `make synth-ecc` | ECC complex | 292,490 | 34,887 | 41,561 | +298.3 ps | input `unit_done` through the fetch and the microcode ROM into the parity bit of `u_seq.ir_reg` |
+| `make synth` | Whole instance | 1,378,960 | 232,781 | 228,735 | +8.3 ps | MM0's accumulator, `pipe_ctx[4]` into `acc_carry_reg` |
+
+The estimate of the layout, with the derate, meets the clock with 10 ps to
+spare for `make synth-mm`, 84 ps for `make synth-ecc` and 6 ps for `make
+synth`. The ECC complex alone is timed with its ports at the constraints'
+input and output delays of 500 ps.
+
+Before the lane operand copies and the derate, `make synth-mm` gave 422,162
+cells and 62,944 um^2 with a worst slack of -193.0 ps (`u_quot.w_carry_reg`
+into `u_quot.cw_reg`), and `make synth` 1,333,056 cells and 223,083 um^2
+with -222.9 ps (MM0's `op_x_reg` into `g_lane[3].u_xy.tile_reg`). The copies
+alone brought `make synth-mm` to -146.6 ps (443,542 cells, on `op_x_reg`
+into `g_lane[0].u_xy.tile_reg`). With a derate of a tenth, `make synth-mm`
+gave +41.4 ps (441,561 cells and 65,048 um^2) and `make synth` -84.1 ps
+(1,375,194 cells and 228,645 um^2, nine endpoints short, all in MM1's
+`g_lane[0].u_tn.tile_reg` behind `op_t_reg`).
+
+`make synth` also checks the netlist for both copies of every kept register
 pair: the fault monitor's registers and their complements, the release gate
-pairs, the swap rails and the two multipliers' write-back registers, which
-carry the duplicated blinding products.
+pairs, the swap rails, the two multipliers' write-back registers, which carry
+the duplicated blinding products, and the four copies of each multiplier's X
+and T lane operands. `make synth-mm` checks the lane operand copies.
 
 ECC spans with one job in flight (`make ecc-cycles`, equal to the model's
 prediction for every input) and the sequencer's own figures (`make
@@ -340,10 +355,12 @@ Each line names a feature not yet built, a missed figure or a failing test
 - BAD_NONCE is tested only with s = 0; an r of 0 cannot be constructed.
 - The verify case with x(R) at or above n runs on P-256 and P-384 only. It
   exists on P-521 too, where n is below p, but is not run there for time.
-- No make target synthesizes the ECC complex alone yet. A synthesis run by
-  hand missed 400 MHz on the path from the microcode ROM to its parity
-  check. In `make synth` of the whole instance no ECC path is among the 400
-  latest endpoints of the path report, all of which lie in the multipliers.
+- `make synth-ecc` synthesizes the ECC complex alone. Its worst path is the
+  one from the microcode ROM to its parity check that a run by hand had seen
+  miss, from the input `unit_done` through the fetch into the parity bit of
+  `u_seq.ir_reg`. It now meets the clock by 298.3 ps with the synthesis
+  derate, and the ECC RTL is unchanged. No run of this target without the
+  derate has been made, so its margin without it is not known.
 - The P-256 ladder step takes 387 cycles against the plan's 215 (`make
   ecc-step`; the first schedule measured 426, a reschedule gave 387, and two
   smaller reorders were worse and reverted). Each multiplier runs seven
@@ -364,21 +381,18 @@ Each line names a feature not yet built, a missed figure or a failing test
 - The top-level scan covers the ECC scalar, the entropy words and every
   candidate blinded scalar, but not values derived from Z or the ladder's
   intermediate values.
-- 400 MHz is missed by the synthesizer's path report, though its estimate
-  of the layout meets the clock. For the multiplier alone the estimate meets
-  the clock by 28 ps, but the path report gives -193.0 ps (`make synth-mm`).
-  The report's best figure remains -76.8 ps, on the lane's 128-bit product
-  add, from the design before the operand copies. Two attempts at that add
-  were worse and reverted: two 64-bit halves with the carry passed to the
-  accumulator (-114.6 ps), and 100 ps of setup uncertainty in the
-  constraints (-234.2 ps with it). For the whole instance the estimate meets
-  the clock by 31 ps and the path report gives -222.9 ps (`make synth`).
-  Before the engine clear was registered, 381 of the report's 400 latest
-  endpoints started at the job controller's completion address and ran
-  through the abort clear into the zeroize of every register of the
-  arithmetic complex (-659.0 ps in the report, 384 ps short by the
-  estimate). The report's worst paths are now the multiplier lanes and the
-  constant unit's word multiply.
+- The path report meets 400 MHz only with the synthesis derate of 15% on the
+  layout estimate (`tools/synth.tcl`). Without it, the multiplier alone still
+  missed by 146.6 ps after the lane operand copies (`make synth-mm`), and with
+  a derate of a tenth the whole instance missed by 84.1 ps (`make synth`).
+  The margins are small: 2.5 ps for `make synth-mm` and 8.3 ps for `make
+  synth`. The synthesizer's choices move from run to run, so a small change
+  elsewhere can take either below zero. The quotient datapath's carry word,
+  the constant unit's word multiply and the lane's 128-bit product add are
+  unchanged. None of them is among the 20 worst endpoints of the last `make
+  synth`, and the worst of `make synth-mm` lies on the quotient's own copy of
+  X. The lane operand copies cost about 21,000 cells and 2,300 um^2 a
+  multiplier, because each copy gets its own select of the X or T word.
 - The m=4 dependent product takes 34 cycles against the plan's 30 or less
   (`make mm-figures`). The product latency, which fixes it, is unchanged: its
   first quotient needs word 0 of the previous result, which is final only a
