@@ -409,6 +409,10 @@ when the second burst is cut short by an alarm, every DH job also checks its
 pair as r^x' * (r^-x) = 1 for its blinded exponent x' before release, and
 fails with CHECK_FAILED otherwise. Every RSA_PRIVATE_CRT job checks its input
 pair as A B^e = 1 mod N before release and fails with CHECK_FAILED otherwise.
+A DH job also fails with CHECK_FAILED when the two registers of its ladder
+do not end with R1 = R0 b', where b' = g r' mod P is the base blinded with
+the refreshed r', or when the result unblinded on one multiplier differs
+from the one unblinded on the other.
 
 ECDH and X25519
 ~~~~~~~~~~~~~~~
@@ -790,8 +794,8 @@ ladder steps::
           + 2 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
           + 5 (LOAD(K) + 1) + 2 (LOADW + 1) + 2 (R2PREP(K) + 1) + 7 (MUL(K) + 1)
           + 2 AFTER(K) + 2 (LOAD(K) + 1)
-          + (ONE(2) + 1) + (ONE(K) + 1) + 2 (ADD2(K) + 1) + 2 (WMAC(K) + 1)
-          + 12 (LOAD(K) + 1) + AFTER(K) + 2 (ADD3(K) + 1)
+          + (ONE(2) + 1) + (ONE(K) + 1) + 2 (ADD2(K) + 1) + 4 (WMAC(K) + 1)
+          + 2 (CMP(K + 1) + 1) + 12 (LOAD(K) + 1) + AFTER(K) + 2 (ADD3(K) + 1)
           + 2 (PROBE(K + 2) + 1) + 1 + S (MUL(K) + 1) + 1
           + 5 (LOAD(K) + 1) + 3 (MUL_OUT(K) + 1) + (ADD3(K) + 1) + K (WMAC(K) + 1)
           + 10 (LOAD(M) + 1) + 2 (LOADW + 1) + 3 + 18 (MUL(M) + 1) + AFTER(M)
@@ -799,13 +803,15 @@ ladder steps::
 
 For DH_MODEXP of class L, with M = 8L and S = 64 (M + 1) + 1::
 
-    T_SEQ = (CONST_W + 1) + 2 (LOAD(M) + 1) + 2 (LOADW + 1)
+    T_SEQ = 1 + (CONST_W + 1) + 2 (LOAD(M) + 1) + 2 (LOADW + 1)
           + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
           + 2 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
           + (R2(M) + 1) + (LOAD(M) + 1) + 2 (MUL_OUT(M) + 1)
-          + (ONE(1) + 1) + (ONE(M) + 1) + (ADD2(M) + 1) + (WMAC(M) + 1)
-          + 4 (LOAD(M) + 1) + 2 (PROBE(1) + 1) + 1 + S (MUL(M) + 1) + 1
-          + 2 (LOAD(M) + 1) + 1 + 2 (MUL_OUT(M) + 1) + 2 (CMP(M) + 1) + 1
+          + (ONE(1) + 1) + (ONE(M) + 1) + (ADD2(M) + 1) + 2 (WMAC(M) + 1)
+          + (CMP(M + 1) + 1) + 6 (LOAD(M) + 1) + (MUL_OUT(M) + 1)
+          + 2 (PROBE(1) + 1) + 1 + S (MUL(M) + 1) + 1
+          + 7 (LOAD(M) + 1) + 2 (MUL(M) + 1) + 4 (MUL_OUT(M) + 1)
+          + 3 (CMP(M) + 1) + 1
 
 For ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519 the validator issues no
 command, so ``T_VAL`` = 1, and ``T_SEQ`` is the ECC sequencer's schedule,
@@ -936,8 +942,9 @@ Code   Cause    Fault
                 complement, also in the fault monitor itself
 0x02   COUNTER  Duplicated counters disagree, including the burst and beat
                 counters of the AXI4 master and the command counters of the
-                fill and the drain, or the exponent bits consumed by a ladder
-                differ from a second read of the exponent
+                fill and the drain, the exponent bits consumed by a ladder
+                differ from a second read of the exponent, or the two
+                formations of a blinded exponent differ
 0x03   SWAP     The two rails of a swap mask disagree
 0x04   ECC      Uncorrectable SECDED error
 0x05   GATE     Release gate code pair, record kind pair, keep pair or

@@ -584,8 +584,9 @@ gate, gate_n    RPK_GATE_OPEN or RPK_GATE_SHUT and its complement,
                 valid with done
 fault_state     State or program counter differs from its complement
 fault_counter   Loop counters out of step
-fault_bits      Consumed exponent bits differ from the second read
-                (cause COUNTER)
+fault_bits      Consumed exponent bits differ from the second read, or
+                the two formations of a blinded exponent differ (cause
+                COUNTER)
 =============== =====================================================
 
 RSA_PRIVATE_CRT runs in this order:
@@ -605,6 +606,8 @@ RSA_PRIVATE_CRT runs in this order:
    with R_p mod p loaded gives R_p^2 mod p.
 5. Two entropy words are moved to ENT, and d_p + k_p (p - 1) and
    d_q + k_q (q - 1) are formed with CONST_WMAC, d_q' directly after d_p'.
+   Both are then formed a second time into a copy 66 words above and
+   compared with the first, each with a CMP of K + 1 words.
 6. c' is reduced into each half as MM(c'_hi, R^3) + MM(c'_lo, R^2), which
    is c' R_p mod p, and both ladders run 64 (K + 1) + 1 steps in parallel.
    In the second step the constant unit starts ``CONST_RMODN`` for the R mod
@@ -623,11 +626,23 @@ RSA_PRIVATE_CRT runs in this order:
 9. s = MM(X, B'_M) converted out, on both multipliers, and compared.
 
 DH_MODEXP refreshes and blinds in the same way with P in place of N, forms
-R^2 mod P with ``CONST_R2`` on multiplier 0, and blinds
-the exponent as x + k (P - 1). Multiplier 0 raises g r' to x', and
-multiplier 1 raises the input r to the same x' from the same probe,
-multiplies by the input r^-x and must reach 1. The result is unblinded with
-both contexts of multiplier 0 and compared.
+R^2 mod P with ``CONST_R2`` on multiplier 0, and blinds the exponent as
+x + k (P - 1), which is formed twice and compared like the CRT exponents.
+Multiplier 1 then forms the blinded base b'_M = MM(c', R^2) on its own and
+writes it to scratch. Multiplier 0 raises c' = g r' to x', and multiplier 1
+raises the input r to the same x' from the same probe, multiplies by the
+input r^-x and must reach 1.
+
+The ladder leaves R0 = b'^x' in XA, XB and YB of multiplier 0 and R1 = R0 b'
+in YA, both in the Montgomery domain. One output with R mod P loaded into XA
+and YB writes R1 and R0 unchanged to scratch. Multiplier 1 then forms
+MM(R0, b'_M) in context B beside its pair check in context A, and the lane
+compares it with R1 into the seventh check code. A wrong product of
+multiplier 0 anywhere in its ladder breaks R1 = R0 b', and b'_M does not come
+from the conversion step of multiplier 0, so a wrong conversion is caught
+too. The result is unblinded on both multipliers: multiplier 0 multiplies
+its own R0 (still in XB) by s'_M, multiplier 1 the R0 it reads back, each
+converts out, and the two results are compared.
 
 The exponent bits reach the swap through ``rpk_expseq_bits``. A probe of K +
 2 words at word j of d_p' returns that word and word j of d_q' together, one
@@ -637,9 +652,13 @@ the swaps are shifted into a second register as they are used, and one step
 after a word is spent the same word is probed again and compared, which
 raises ``fault_bits`` on any difference. DH loads both rails from one word.
 
+The two formations of a blinded exponent are compared with a lane CMP whose
+result is not a check code. A difference pulses ``fault_bits`` (cause
+COUNTER) and keeps the gate shut, since it means an upset in the word
+multiply-accumulate or in the memory and not a bad input.
+
 The gate opens only when all seven check codes are RPK_XCHK_PASS, no
-counter or exponent fault was seen, and the job was not dropped. DH sets the
-unused seventh code to pass at its start.
+counter or exponent fault was seen, and the job was not dropped.
 
 Key store on the command port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -409,6 +409,7 @@
 `define RPK_XCAP_CMP        3'd2
 `define RPK_XCAP_CHK        3'd3
 `define RPK_XCAP_EXP        3'd4
+`define RPK_XCAP_TWICE      3'd5
 `define RPK_XCOND_W         2
 `define RPK_XCOND_NONE      2'd0
 `define RPK_XCOND_PREF      2'd1

@@ -99,8 +99,9 @@ module rpk_expseq_run (
   reg  [     TIMER_W-1:0] timer_reg;
   reg  [ `RPK_XCAP_W-1:0] lane_cap_reg;
   reg  [             2:0] lane_chk_reg;
-  reg  [       CHK_W-1:0] code_reg          [0:SLOTS-1];
+  reg  [       CHK_W-1:0] code_reg           [0:SLOTS-1];
   reg                     bad_reg;
+  reg                     twice_mismatch_reg;
   reg                     fault_state_reg;
   reg                     fault_counter_reg;
 
@@ -432,10 +433,6 @@ module rpk_expseq_run (
       for (s = 0; s < SLOTS; s = s + 1) begin
         code_reg[s] <= `RPK_XCHK_FAIL;
       end
-      // dh has one check fewer
-      if (!crt) begin
-        code_reg[SLOTS-1] <= `RPK_XCHK_PASS;
-      end
     end else if (lane_done && (lane_cap_reg == `RPK_XCAP_CHK)) begin
       code_reg[lane_chk_reg] <= rsp_flags[`RPK_LFLAG_EQ] ? `RPK_XCHK_PASS : `RPK_XCHK_FAIL;
     end
@@ -464,6 +461,15 @@ module rpk_expseq_run (
       .mismatch     (bits_mismatch)
   );
 
+  // the two formations of a blinded exponent must agree
+  always @(posedge clk) begin
+    if (!rst_n || (state_reg == S_IDLE)) begin
+      twice_mismatch_reg <= 1'b0;
+    end else begin
+      twice_mismatch_reg <= lane_done && (lane_cap_reg == `RPK_XCAP_TWICE) && !rsp_flags[`RPK_LFLAG_EQ];
+    end
+  end
+
   // every fault of the job keeps its gate shut
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -473,7 +479,7 @@ module rpk_expseq_run (
     end else begin
       if ((state_reg == S_IDLE) && start) begin
         bad_reg <= 1'b0;
-      end else if (counter_mismatch || bits_mismatch) begin
+      end else if (counter_mismatch || bits_mismatch || twice_mismatch_reg) begin
         bad_reg <= 1'b1;
       end
       fault_state_reg   <= state_mismatch;
@@ -509,6 +515,6 @@ module rpk_expseq_run (
   assign pass = all_pass && !counter_mismatch;
   assign fault_state = fault_state_reg;
   assign fault_counter = fault_counter_reg;
-  assign fault_bits = bits_mismatch;
+  assign fault_bits = bits_mismatch || twice_mismatch_reg;
 
 endmodule

@@ -81,7 +81,13 @@ module rpk_expseq_run_chk (
     input logic                    cmd_valid,
     input logic [ `RPK_UNIT_W-1:0] cmd_unit,
     input logic [             6:0] busy_reg,
-    input logic [             1:0] state_reg
+    input logic [             1:0] state_reg,
+    input logic                    lane_done,
+    input logic [ `RPK_XCAP_W-1:0] lane_cap_reg,
+    input logic [`RPK_LFLAG_W-1:0] rsp_flags,
+    input logic                    fault_bits,
+    input logic                    finishing,
+    input logic                    pass
 );
 
   int span;
@@ -111,6 +117,25 @@ module rpk_expseq_run_chk (
   a_issue_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !busy_reg[cmd_unit])
   else $error("private command to busy unit %0d", cmd_unit);
+
+  // a second formation that disagrees is a fault, and the job never passes
+  logic twice_differs;
+  logic twice_seen;
+
+  assign twice_differs = lane_done && (lane_cap_reg == `RPK_XCAP_TWICE) && !rsp_flags[`RPK_LFLAG_EQ];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (start && (state_reg == 2'd0))) twice_seen <= 1'b0;
+    else if (twice_differs) twice_seen <= 1'b1;
+  end
+
+  a_twice_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) twice_differs |=> fault_bits)
+  else $error("blinded exponent formed twice differs without fault_bits");
+
+  a_twice_shut :
+  assert property (@(posedge clk) disable iff (!rst_n) (finishing && twice_seen) |-> !pass)
+  else $error("job passed after its blinded exponents differed");
 
   // every job of one opcode and class takes the same number of cycles
   a_fixed_span :

@@ -590,6 +590,7 @@ long expectedPrivateTSeq(bool crt, long cls) {
          7 * (tMul(k) + 1);
     t += delayedOut(k) + 2 * (tLoad(k) + 1) + delayedOut(k);
     t += (tLane0(2) + 1) + (tLane0(k) + 1) + 2 * (tLane2(k) + 1) + 2 * (tWmac(k) + 1);
+    t += 2 * (tWmac(k) + 1) + 2 * (tCmp(k + 1) + 1);
     t += 8 * (tLoad(k) + 1) + delayedOut(k) + 2 * (tLane3(k) + 1) + 4 * (tLoad(k) + 1) + (tProbe(k + 2) + 1) + 1;
     t += steps * (tMul(k) + 1) + 1 + (tProbe(k + 2) + 1);
     t += (tLoad(k) + 1) + (tMulOut(k) + 1) + 2 * (tLoad(k) + 1) + (tMulOut(k) + 1) + (tLane3(k) + 1) +
@@ -601,14 +602,19 @@ long expectedPrivateTSeq(bool crt, long cls) {
     return t;
   }
   const long steps = 64 * (mm + 1) + 1;
-  long t = (tConstW() + 1) + 2 * (tLoad(mm) + 1) + 2 * (tLoadW() + 1);
+  long t = 1 + (tConstW() + 1) + 2 * (tLoad(mm) + 1) + 2 * (tLoadW() + 1);
   t += 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1);
   t += (tLane3(mm) + 1) + 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1) + (tLane3(mm) + 1);
   t += (tR2(mm) + 1) + (tMulOut(mm) + 1) + (tLoad(mm) + 1) + (tMulOut(mm) + 1);
   t += (tLane0(1) + 1) + (tLane0(mm) + 1) + (tLane2(mm) + 1) + (tWmac(mm) + 1);
+  t += (tWmac(mm) + 1) + (tCmp(mm + 1) + 1);
+  t += 2 * (tLoad(mm) + 1) + (tMulOut(mm) + 1);
   t += 4 * (tLoad(mm) + 1) + (tProbe(1) + 1) + 1;
   t += steps * (tMul(mm) + 1) + 1 + (tProbe(1) + 1);
-  t += 2 * (tLoad(mm) + 1) + 1 + 2 * (tMulOut(mm) + 1) + 2 * (tCmp(mm) + 1) + 1;
+  t += (tLoad(mm) + 1) + (tMulOut(mm) + 1);
+  t += 3 * (tLoad(mm) + 1) + (tMulOut(mm) + 1) + 2 * (tCmp(mm) + 1);
+  t += (tLoad(mm) + 1) + (tMul(mm) + 1) + (tMulOut(mm) + 1);
+  t += 2 * (tLoad(mm) + 1) + (tMul(mm) + 1) + (tMulOut(mm) + 1) + (tCmp(mm) + 1) + 1;
   return t;
 }
 
@@ -920,10 +926,15 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
   const int k = 4;
   const int dpb = 1792;
   // the main ladder's loop of the CRT schedule, and two fetch points of its compares
-  constexpr int kLadderFirst = 75;
-  constexpr int kLadderLast = 79;
+  constexpr int kLadderFirst = 79;
+  constexpr int kLadderLast = 83;
   constexpr int kCmpV = 24;
-  constexpr int kRecheck0 = 80;
+  constexpr int kRecheck0 = 84;
+  // entries fetched while the second formation of d_p' and of x' runs, a load of the DH tail, and R1 out
+  constexpr int kFormAgain = 57;
+  constexpr int kDhFormAgain = 128 + 32;
+  constexpr int kDhPairCheck = 128 + 50;
+  constexpr int kDhR1Out = 896 + 256;
   auto pc = [](Vtb_expseq* t) { return static_cast<int>(t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__pc_reg); };
   auto up = [](Vtb_expseq* t) { return static_cast<int>(t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__up_reg); };
   auto in_ladder = [&](Vtb_expseq* t) { return pc(t) >= kLadderFirst && pc(t) <= kLadderLast; };
@@ -1004,6 +1015,44 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
     });
   }
 
+  // d_p' of the first formation changes while the second forms: the two disagree
+  {
+    PrivJob j = crtJob("d_p' against its second formation", 1, rng, c);
+    expectCrt(j, c);
+    const Words dpw = blindedExponent(j.dp.get(), j.p.get(), j.k0, k + 1, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultExpBits;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (pc(t) != kFormAgain) return false;
+      return bench.pokeWhenFree(dpb + 1, dpw[1] ^ (uint64_t{1} << 11));
+    });
+  }
+
+  // DH: x' of the first formation changes while the second forms
+  {
+    Bn prime = genPrime(512);
+    PrivJob j = dhJob("x' against its second formation", 1, rng, c, prime.get());
+    expectDh(j, c);
+    const Words xw = blindedExponent(j.x.get(), prime.get(), j.k0, 9, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultExpBits;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (pc(t) != kDhFormAgain) return false;
+      return bench.pokeWhenFree(dpb + 8, xw[8] ^ 1);
+    });
+  }
+
+  // DH: R1 out of multiplier 0 is corrupted before the ladder check compares it with R0 b'
+  {
+    Bn prime = genPrime(512);
+    PrivJob j = dhJob("DH ladder check", 1, rng, c, prime.get());
+    expectDh(j, c);
+    suite.run(j, shut, [&](Vtb_expseq* t, uint64_t) {
+      if (pc(t) != kDhPairCheck) return false;
+      return bench.pokeWhenFree(kDhR1Out + 3, 0x5a5a5a5a5a5a5a5aull);
+    });
+  }
+
   // DH: a bit of x' flips after its first read
   {
     Bn prime = genPrime(512);
@@ -1014,7 +1063,7 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
     want.required_faults = 1u << kFaultExpBits;
     suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
       const int p = pc(t);
-      if (p < 128 + 37 || p > 128 + 40 || up(t) != 70) return false;
+      if (p < 128 + 42 || p > 128 + 45 || up(t) != 70) return false;
       return bench.pokeWhenFree(dpb + 7, xw[7] ^ (uint64_t{1} << 3));
     });
   }
