@@ -7,6 +7,10 @@
 #include "jobs.h"
 #include "tests.h"
 
+#ifdef RPK_FAULT_BUILD
+#include "keys_fault.h"
+#endif
+
 namespace rpk {
 
 namespace {
@@ -1103,6 +1107,182 @@ void cycles(Bench& b, uint8_t opcode) {
   if (rsa) b.info("target for class 4: at most %llu cycles", (unsigned long long)kCrtTarget);
 }
 
+#ifdef RPK_FAULT_BUILD
+
+// program entries of rpk_expseq_prog, each fetched in the cycle after the one before it issues
+constexpr uint64_t kDhLadderMm1 = 128 + 43;
+constexpr uint64_t kCrtFormEntries[] = {54, 55, 56, 57};
+constexpr uint64_t kDhFormEntries[] = {128 + 30, 128 + 31};
+constexpr uint64_t kCauseCounter = 0x02;
+constexpr uint64_t kCheckFail = 0x3c;
+// cycles after a ladder step's issue, inside its rows
+constexpr unsigned kIntoStep = 21;
+
+// one upset of multiplier 0 in the middle of a DH ladder
+struct LadderUpset {
+  const char* name;
+  unsigned bit;
+  // the flip waits for this register to read 1, when it names one
+  const char* live;
+  const char* what;
+};
+
+const LadderUpset kLadderUpsets[] = {
+    {"u_arith.u_mm0.g_lane[1].u_xy.product_reg", 40, "u_arith.u_mm0.pipe_valid[4]",
+     "product register of x * y lane 1"},
+    {"u_arith.u_mm0.u_accum.sum_a_reg[2]", 17, nullptr, "column 2 of context A in the accumulator"},
+    {"u_arith.u_mm0.g_store[2].u_store.g_word[6].word_reg", 9, nullptr, "word 6 of the YA store"},
+};
+
+bool resolve_all(Bench& b, std::initializer_list<std::pair<Signal*, const char*>> signals) {
+  bool all = true;
+  for (const auto& [signal, name] : signals)
+    all &= b.check(signal->resolve(name), "'%s' does not resolve in the built model", name);
+  return all;
+}
+
+// a job in flight until its record, the prediction turned to FAULT once the alarm rises
+bool finish_upset_job(Bench& b, Job* job, Signal& alarm) {
+  bool alarmed = false;
+  bool done = b.wait_until(
+      [&] {
+        if (!alarmed && alarm.low_bits()) {
+          alarmed = true;
+          job->pred.code = kFault;
+          job->pred.pair_present = false;
+          b.check_spans = false;
+        }
+        return job->done;
+      },
+      private_timeout(1, 1));
+  b.check(done, "the job posted no record after the upset");
+  return alarmed;
+}
+
+// the control runs the same kind of job with no flip and must pass
+void dh_ladder_round(Bench& b, const LadderUpset* upset) {
+  begin(b);
+  b.alarm_expected = upset != nullptr;
+  b.check_spans = true;
+  DhKey key = make_dh_key(b.rng(), 1);
+  if (!b.check(!key.prime.empty(), "no class 1 DH prime")) return;
+  std::vector<uint8_t> pair = dh_pair_random(b.rng(), key);
+  std::vector<uint8_t> base = random_below_bytes(b, key.prime);
+  PrivateJob job = place_private(b, 0, kOpDhModexp, 1, base, dh_block(key, pair));
+  const char* what = upset ? upset->what : "no upset";
+
+  Signal pc, alarm, cause, check_code, target, live;
+  if (!resolve_all(b, {{&pc, "u_expseq.u_run.pc_reg"}, {&alarm, "alarm"}, {&cause, "alarm_cause"},
+                       {&check_code, "u_expseq.u_run.code_reg[6]"}}))
+    return;
+  if (upset && !resolve_all(b, {{&target, upset->name}})) return;
+  if (upset && upset->live && !resolve_all(b, {{&live, upset->live}})) return;
+
+  b.doorbell(0, 1);
+  b.wait_until([&] { return job.job->fetched; }, 4000);
+  const JobPrediction& p = job.job->pred;
+  uint64_t middle = job.job->t0 + p.fill + p.val + p.seq / 2;
+  if (middle > b.cycle()) b.tick(unsigned(middle - b.cycle()));
+  bool stepped = b.wait_until([&] { return pc.low_bits() == kDhLadderMm1; }, 1000);
+  if (!b.check(stepped, "%s: no ladder step of multiplier 0 after mid-sequencer", what)) return;
+  b.tick(kIntoStep);
+  if (upset) {
+    if (upset->live && !b.check(b.wait_until([&] { return live.low_bits() != 0; }, 100),
+                                "%s: %s never set", what, upset->live))
+      return;
+    std::string error;
+    if (!b.check(target.flip({upset->bit}, &error), "%s: %s", what, error.c_str())) return;
+    b.info("flipped bit %u of %s at t0 + %llu", upset->bit, target.path().c_str(),
+           (unsigned long long)(b.cycle() - job.job->t0));
+    job.job->pred.code = kCheckFailed;
+  }
+
+  bool alarmed = finish_upset_job(b, job.job, alarm);
+  uint64_t code6 = check_code.low_bits();
+  if (!upset) {
+    expect_outcome(b, job, kOk, dh_expected(key, base), pair, key.prime, "DH_MODEXP without an upset");
+    b.check(!alarmed, "alarm without an upset");
+    return;
+  }
+  if (alarmed) {
+    b.info("%s: alarm with cause 0x%02llx, FAULT", what, (unsigned long long)cause.low_bits());
+    b.check(job.job->code == kFault, "%s: posted %s after the alarm, FAULT expected", what,
+            code_name(job.job->code));
+    b.check(b.get(job.dst, 64) == std::vector<uint8_t>(64, 0), "%s: destination not zeroed", what);
+    b.check(b.get(job.pair.addr, job.pair.bytes) == pair, "%s: pair area changed", what);
+  } else {
+    expect_outcome(b, job, kCheckFailed, {}, pair, key.prime, what);
+    b.check(code6 == kCheckFail, "%s: ladder check code 0x%02llx, the failing code 0x%02llx expected", what,
+            (unsigned long long)code6, (unsigned long long)kCheckFail);
+    b.info("%s: CHECK_FAILED, ladder check code 0x%02llx", what, (unsigned long long)code6);
+  }
+}
+
+void dh_ladder_upsets(Bench& b) {
+  dh_ladder_round(b, nullptr);
+  for (const LadderUpset& upset : kLadderUpsets) dh_ladder_round(b, &upset);
+}
+
+// one upset of the word multiply-accumulate's carry while a blinded exponent forms; the two formations differ
+void formation_round(Bench& b, uint8_t opcode, uint64_t entry) {
+  begin(b);
+  b.alarm_expected = true;
+  b.check_spans = true;
+  std::vector<uint8_t> pair, input, modulus;
+  PrivateJob job;
+  if (opcode == kOpRsaPrivateCrt) {
+    CrtKey key = make_crt_key(b.rng(), 1);
+    pair = crt_pair_random(b.rng(), key);
+    input = random_below_bytes(b, key.n);
+    job = place_private(b, 0, opcode, 1, input, crt_block(key, pair));
+  } else {
+    DhKey key = make_dh_key(b.rng(), 1);
+    if (!b.check(!key.prime.empty(), "no class 1 DH prime")) return;
+    pair = dh_pair_random(b.rng(), key);
+    input = random_below_bytes(b, key.prime);
+    job = place_private(b, 0, opcode, 1, input, dh_block(key, pair));
+  }
+  const char* name = opcode == kOpRsaPrivateCrt ? "RSA_PRIVATE_CRT" : "DH_MODEXP";
+
+  const char* carry_name = "u_arith.u_modarith.u_const.u_wordmac.carry_word_reg";
+  Signal pc, alarm, cause, valid, carry;
+  if (!resolve_all(b, {{&pc, "u_expseq.u_run.pc_reg"}, {&alarm, "alarm"}, {&cause, "alarm_cause"},
+                       {&valid, "u_arith.u_modarith.u_const.u_wordmac.valid_reg"}, {&carry, carry_name}}))
+    return;
+
+  b.doorbell(0, 1);
+  b.wait_until([&] { return job.job->fetched; }, 4000);
+  bool issued = b.wait_until([&] { return pc.low_bits() == entry + 1; }, private_timeout(1, 1));
+  if (!b.check(issued, "%s: entry %llu never issued", name, (unsigned long long)entry)) return;
+  // the carry of the first word is written, and the second word has not yet read it
+  bool first_word = b.wait_until([&] { return (valid.low_bits() >> 4 & 1) != 0; }, 100);
+  if (!b.check(first_word, "%s: the word multiply-accumulate of entry %llu gave no word", name,
+               (unsigned long long)entry))
+    return;
+  b.tick(1);
+  std::string error;
+  if (!b.check(carry.flip({0}, &error), "%s", error.c_str())) return;
+  b.info("%s: flipped bit 0 of %s in entry %llu at t0 + %llu", name, carry_name, (unsigned long long)entry,
+         (unsigned long long)(b.cycle() - job.job->t0));
+
+  bool alarmed = finish_upset_job(b, job.job, alarm);
+  b.check(alarmed && cause.low_bits() == kCauseCounter, "%s entry %llu: alarm %d with cause 0x%02llx, COUNTER expected",
+          name, (unsigned long long)entry, alarmed, (unsigned long long)cause.low_bits());
+  b.check(job.job->done && job.job->code == kFault, "%s entry %llu: posted %s, FAULT expected", name,
+          (unsigned long long)entry, job.job->done ? code_name(job.job->code) : "nothing");
+  b.check(b.get(job.dst, 64) == std::vector<uint8_t>(64, 0), "%s entry %llu: destination not zeroed", name,
+          (unsigned long long)entry);
+  b.check(b.get(job.pair.addr, job.pair.bytes) == pair, "%s entry %llu: pair area changed", name,
+          (unsigned long long)entry);
+}
+
+void formation_upsets(Bench& b) {
+  for (uint64_t entry : kCrtFormEntries) formation_round(b, kOpRsaPrivateCrt, entry);
+  for (uint64_t entry : kDhFormEntries) formation_round(b, kOpDhModexp, entry);
+}
+
+#endif
+
 }  // namespace
 
 const std::vector<TestCase>& private_test_cases() {
@@ -1124,6 +1304,10 @@ const std::vector<TestCase>& private_test_cases() {
       {"private-random", nullptr, private_random},
       {"rsa-crt-cycles", nullptr, [](Bench& b) { cycles(b, kOpRsaPrivateCrt); }},
       {"dh-cycles", nullptr, [](Bench& b) { cycles(b, kOpDhModexp); }},
+#ifdef RPK_FAULT_BUILD
+      {"private-upsets-ladder", nullptr, dh_ladder_upsets},
+      {"private-upsets-blinding", nullptr, formation_upsets},
+#endif
   };
   return cases;
 }
