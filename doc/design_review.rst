@@ -4,9 +4,11 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it and worked only from the requirements and the plan. They worked
 concrete cases through the plan, recomputed its budgets, and reported faults
-that they could show. A second review of the plan added DR-11 to DR-16. Each
-finding below has its failing case, its severity, the fix now in the design or
-the specification, and the test or run that covers it. A cover marked
+that they could show. A second review of the plan added DR-11 to DR-16, a
+review of the fault detectors added DR-21, and the row named DH check answers
+the first fault campaign. Each finding below has its failing case, its
+severity, the fix now in the design or the specification, and the test or run
+that covers it. A cover marked
 *planned* names a test that does not exist yet, because the unit it needs is
 not built.
 
@@ -181,3 +183,29 @@ not built.
      - Top-level malformed-input tests compare spans with a valid job of the
        class (``test-top-rsa-malformed``), ``test-top-ecc-spans`` and
        ``test-top-ecdsa-spans`` (valid and rejected ECC jobs of each curve)
+   * - DR-21
+     - Medium
+     - A one-bit upset while x + k (P - 1) is formed gives a wrong x' that
+       the DH pair check, the ladder check and the consumed-bit compare all
+       accept, since each uses the same x', so a wrong result is released.
+       A wrong d_p' or d_q' fails the check s'^e = c' instead.
+     - Every blinded exponent is formed twice, d_p + k_p (p - 1),
+       d_q + k_q (q - 1) and x + k (P - 1), and the two are compared word by
+       word before the ladder starts. A difference is a COUNTER fault.
+     - ``test-expseq`` (a word of d_p' or x' changed between the two
+       formations), ``test-top-private-upsets-blinding`` (the carry of the
+       word multiply-accumulate flipped in each of the six formations). The
+       ECC scalars are outside these tests
+   * - DH check
+     - High
+     - The first fault campaign found upsets of multiplier 0 during the DH
+       ladder that end with OK and a wrong result: the pair check runs on
+       multiplier 1, and the result was unblinded on the two contexts of
+       multiplier 0 from the same R0.
+     - Multiplier 1 forms R0 b' from the ladder's R0 and its own b'_M and
+       compares it with R1 into a check code, and the result is unblinded
+       on both multipliers and compared.
+     - ``test-expseq`` (R1 corrupted before the compare),
+       ``test-top-private-upsets-ladder`` (a lane product register, an
+       accumulator column and a YA store word of multiplier 0 flipped in
+       mid-ladder). ``make faults`` has not been run again since

@@ -54,9 +54,11 @@ and P-521, and X25519, with the key store and the fault monitor.
 - RSA public operation from 512 to 4,096 bits.
 - RSA CRT private operation from 512 to 4,096 bits with a slot or inline
   key: pair refresh and message blinding duplicated on both multipliers,
-  exponents blinded with 64 fresh bits, both CRT ladders in parallel, Garner
+  exponents blinded with 64 fresh bits and formed twice, both CRT ladders in parallel, Garner
   recombination, the checks s'^e = c' and A B^e = 1, duplicated unblinding.
-- DH modular exponentiation with an inline key and its pair check.
+- DH modular exponentiation with an inline key, its pair check, the ladder
+  check R1 = R0 b' on the other multiplier, the blinded exponent formed twice
+  and the result unblinded on both multipliers.
 - ECC complex: a sequencer running hand-written microcode (one ROM of 104-bit
   words with parity per program), a field register file of 32 registers of
   three 256-bit quads with two modular add/subtract lanes, a transfer unit
@@ -155,9 +157,10 @@ formula, and are the same for every input of their class, valid or rejected.
 The RSA-2048 CRT private operation, with blinding and checks, takes 176,749
 cycles against the requirement of at most 180,000.
 
-DH_MODEXP (`make dh-cycles`): 37,564, 160,172, 492,768, 1,125,396,
-2,156,360, 3,683,964, 5,806,512 and 8,622,308 cycles for classes 1 to 8,
-each equal to the model.
+DH_MODEXP (`make dh-cycles`): 38,100, 161,278, 494,834 and 1,128,742
+cycles for classes 1 to 4, each equal to the model. Classes 5 to 8 have not
+been measured since the ladder check, the second formation of x' and the
+unblinding on both multipliers were added, which lengthen every class.
 
 Montgomery multiplier (`make mm-figures`), against the plan's lines:
 
@@ -321,15 +324,23 @@ Each line names a feature not yet built, a missed figure or a failing test
   run needs, and no second seed has been run). All 16 misses are DH_MODEXP jobs:
   - 12 upsets of MM0 during the ladder (lane tiles, carries, sums and
     products, the accumulator, the quotient carry and operand store words)
-    end with OK and a wrong result. The DH ladder products on MM0 are
-    checked only through the pair check on MM1 and the exponent compare, so
-    a wrong product reaches the result.
+    end with OK and a wrong result. That run predates the DH ladder check
+    (R0 b' formed on MM1 and compared with R1) and the unblinding on both
+    multipliers. `make test-top-private-upsets-ladder` shows a lane
+    product register, an accumulator column and a store word of MM0 caught
+    by the check, but the campaign has not been run again, so the figure
+    above is still that of the design without the check.
   - Bits 0 and 1 of the count and bit 0 of the read pointer of the DMA's
     write beat FIFO (`u_dma.u_wr.u_data.u_beat_fifo`) end with OK and a wrong
     result. Neither register is checked, and the stale beats the FIFO then
     gives carry valid SECDED bits.
   - Bit 2 of `u_expseq.u_run.busy_reg` at t0 + 9,273 leaves the job without
     a completion, a hang that nothing detects.
+- The blinded message or base c' is formed once, by a lane MODSUB from the
+  two compared products, and both the ladder and its check read that one
+  copy (s'^e = c' for RSA_PRIVATE_CRT, b'_M on MM1 for DH_MODEXP). An upset
+  of the lane during that MODSUB therefore gives a wrong result that every
+  check accepts. This was found by reasoning and has no test.
 - `make test-top-ecdsa-random-1` (outside `make ci`) fails on three fills
   that start one cycle before the bench's bound for a bank freed by an
   ECDSA_VERIFY job, whose exact release cycle the specification does not
