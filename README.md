@@ -145,17 +145,19 @@ formula, and are the same for every input of their class, valid or rejected.
 
 | Class | Modulus | RSA_PUBLIC (`make rsa-public-cycles`) | RSA_PRIVATE_CRT (`make rsa-crt-cycles`) |
 |---|---|---|---|
-| 1 | 512 | 2,169 | 15,467 |
-| 2 | 1,024 | 4,621 | 43,049 |
-| 3 | 1,536 | 9,229 | 85,897 |
-| 4 | 2,048 | 15,629 | 176,749 |
-| 5 | 2,560 | 23,821 | 319,633 |
-| 6 | 3,072 | 33,805 | 526,837 |
-| 7 | 3,584 | 45,581 | 810,649 |
-| 8 | 4,096 | 59,149 | 1,183,357 |
+| 1 | 512 | 2,169 | 15,553 |
+| 2 | 1,024 | 4,621 | 43,175 |
+| 3 | 1,536 | 9,229 | 86,063 |
+| 4 | 2,048 | 15,629 | 176,955 |
+| 5 | 2,560 | 23,821 | 319,879 |
+| 6 | 3,072 | 33,805 | 527,123 |
+| 7 | 3,584 | 45,581 | 810,975 |
+| 8 | 4,096 | 59,149 | 1,183,723 |
 
-The RSA-2048 CRT private operation, with blinding and checks, takes 176,749
-cycles against the requirement of at most 180,000.
+The RSA-2048 CRT private operation, with blinding and checks, takes 176,955
+cycles against the requirement of at most 180,000. Of these, 206 go to the
+second formation of d_p' and d_q' and its compare, which run after the first
+and do not overlap other work.
 
 DH_MODEXP (`make dh-cycles`): 38,100, 161,278, 494,834 and 1,128,742
 cycles for classes 1 to 4, each equal to the model. Classes 5 to 8 have not
