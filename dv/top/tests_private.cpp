@@ -1149,7 +1149,6 @@ bool finish_upset_job(Bench& b, Job* job, Signal& alarm) {
         if (!alarmed && alarm.low_bits()) {
           alarmed = true;
           job->pred.code = kFault;
-          job->pred.pair_present = false;
           b.check_spans = false;
         }
         return job->done;
