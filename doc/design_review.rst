@@ -206,6 +206,7 @@ not built.
        compares it with R1 into a check code, and the result is unblinded
        on both multipliers and compared.
      - ``test-expseq`` (R1 corrupted before the compare),
-       ``test-top-private-upsets-ladder`` (a lane product register, an
-       accumulator column and a YA store word of multiplier 0 flipped in
-       mid-ladder). ``make faults`` has not been run again since
+       ``test-top-private-upsets-ladder`` (a YA store word of multiplier 0
+       flipped in mid-ladder is caught; its lane and accumulator flips miss
+       their products and the test fails, README, known issues). ``make
+       faults`` has not been run again since
