@@ -1122,16 +1122,19 @@ constexpr unsigned kIntoStep = 21;
 struct LadderUpset {
   const char* name;
   unsigned bit;
-  // the flip waits for this register to read 1, when it names one
+  // the flip waits for this register to read 1, when it names one, and then for settle cycles
   const char* live;
+  unsigned settle;
   const char* what;
 };
 
+// a column is flipped in the cycle after its write, so the next row reads the flipped value
 const LadderUpset kLadderUpsets[] = {
-    {"u_arith.u_mm0.g_lane[1].u_xy.product_reg", 40, "u_arith.u_mm0.pipe_valid[4]",
+    {"u_arith.u_mm0.g_lane[1].u_xy.product_reg", 40, "u_arith.u_mm0.pipe_valid[4]", 0,
      "product register of x * y lane 1"},
-    {"u_arith.u_mm0.u_accum.sum_a_reg[2]", 17, nullptr, "column 2 of context A in the accumulator"},
-    {"u_arith.u_mm0.g_store[2].u_store.g_word[6].word_reg", 9, nullptr, "word 6 of the YA store"},
+    {"u_arith.u_mm0.u_accum.sum_a_reg[2]", 17, "u_arith.u_mm0.u_accum.g_column[2].write_a", 1,
+     "column 2 of context A in the accumulator"},
+    {"u_arith.u_mm0.g_store[2].u_store.g_word[6].word_reg", 9, nullptr, 0, "word 6 of the YA store"},
 };
 
 bool resolve_all(Bench& b, std::initializer_list<std::pair<Signal*, const char*>> signals) {
@@ -1189,6 +1192,7 @@ void dh_ladder_round(Bench& b, const LadderUpset* upset) {
     if (upset->live && !b.check(b.wait_until([&] { return live.low_bits() != 0; }, 100),
                                 "%s: %s never set", what, upset->live))
       return;
+    if (upset->settle) b.tick(upset->settle);
     std::string error;
     if (!b.check(target.flip({upset->bit}, &error), "%s: %s", what, error.c_str())) return;
     b.info("flipped bit %u of %s at t0 + %llu", upset->bit, target.path().c_str(),
