@@ -206,7 +206,7 @@ not built.
        compares it with R1 into a check code, and the result is unblinded
        on both multipliers and compared.
      - ``test-expseq`` (R1 corrupted before the compare),
-       ``test-top-private-upsets-ladder`` (a YA store word of multiplier 0
-       flipped in mid-ladder is caught; its lane and accumulator flips miss
-       their products and the test fails, README, known issues). ``make
-       faults`` has not been run again since
+       ``test-top-private-upsets-ladder`` (a YA store word and an
+       accumulator column of multiplier 0 flipped in mid-ladder are caught;
+       its lane flip misses its product and the test fails, README, known
+       issues). ``make faults`` has not been run again since

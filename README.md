@@ -339,14 +339,13 @@ Each line names a feature not yet built, a missed figure or a failing test
   - Bit 2 of `u_expseq.u_run.busy_reg` at t0 + 9,273 leaves the job without
     a completion, a hang that nothing detects.
 - `make test-top-private-upsets-ladder` fails. Its control job passes, and
-  the flip of word 6 of MM0's YA store in mid-ladder ends with CHECK_FAILED,
-  the ladder check's failing code and a zeroed destination. The flips of a
-  lane product register (`g_lane[1].u_xy.product_reg`, bit 40) and of an
-  accumulator column (`u_accum.sum_a_reg[2]`, bit 17), 21 cycles into a
-  ladder step, leave the job OK with the correct result, so at that moment
-  neither upset reached a product. The moments have not yet been chosen so
-  that these two registers are live, and until they are the test does not
-  show the check catching a lane or accumulator upset.
+  the flips of word 6 of MM0's YA store and of accumulator column 2 of
+  context A in mid-ladder each end with CHECK_FAILED, the ladder check's
+  failing code and a zeroed destination. The flip of a lane product register
+  (`g_lane[1].u_xy.product_reg`, bit 40, in a cycle in which
+  `pipe_valid[4]` reads 1) leaves the job OK with the correct result, so
+  that upset never reached a product. Why it is masked has not been found,
+  and until it is the test does not show the check catching a lane upset.
 - The blinded message or base c' is formed once, by a lane MODSUB from the
   two compared products, and both the ladder and its check read that one
   copy (s'^e = c' for RSA_PRIVATE_CRT, b'_M on MM1 for DH_MODEXP). An upset
