@@ -328,10 +328,11 @@ Each line names a feature not yet built, a missed figure or a failing test
     products, the accumulator, the quotient carry and operand store words)
     end with OK and a wrong result. That run predates the DH ladder check
     (R0 b' formed on MM1 and compared with R1) and the unblinding on both
-    multipliers. `make test-top-private-upsets-ladder` shows a lane
-    product register, an accumulator column and a store word of MM0 caught
-    by the check, but the campaign has not been run again, so the figure
-    above is still that of the design without the check.
+    multipliers. `make test-top-private-upsets-ladder` shows an
+    accumulator column and a store word of MM0 caught by the check (its
+    lane flip is masked, see below), but the campaign has not been run
+    again, so the figure above is still that of the design without the
+    check.
   - Bits 0 and 1 of the count and bit 0 of the read pointer of the DMA's
     write beat FIFO (`u_dma.u_wr.u_data.u_beat_fifo`) end with OK and a wrong
     result. Neither register is checked, and the stale beats the FIFO then
