@@ -16,6 +16,11 @@
 `define RPK_SECDED_H        512'h8fc7e3f1f87c3e1fe0d0b070c8a868985838c4a4649454348c4c2c1cc2a2629252328a4a2a1a864626160ec1a16191513189492919854525150d834323130b07
 `define RPK_OPM_CLEAR_BOUND (`RPK_OPM_DEPTH + 8)
 
+// operand memory place fold, column of word address bit i in bits 8i+7:8i and
+// of the bank in bits 95:88, all of even weight
+`define RPK_OPM_FOLD_COLUMNS 96'he2ff1d6a5f508b56870f7727
+`define RPK_OPM_FOLD_BASE    8'h7f
+
 // bus widths
 `define RPK_AXI_AW          48
 `define RPK_AXI_DW          128

@@ -2,6 +2,7 @@
 rtl/rpk_fifo.v
 rtl/rpk_secded_enc.v
 rtl/rpk_secded_dec.v
+rtl/rpk_opm_fold.v
 rtl/rpk_dma_window.v
 rtl/rpk_dma_pack.v
 rtl/rpk_dma_unpack.v

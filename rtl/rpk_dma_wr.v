@@ -17,6 +17,7 @@ module rpk_dma_wr (
     input  wire                              wrc_kind_n,
     input  wire [           `RPK_AXI_DW-1:0] wrc_record,
     input  wire                              wrc_bank,
+    input  wire                              wrc_bank_n,
     input  wire [           `RPK_OPM_AW-1:0] wrc_word,
     input  wire [           `RPK_GATE_W-1:0] wrc_gate,
     input  wire [           `RPK_GATE_W-1:0] wrc_gate_n,
@@ -86,6 +87,14 @@ module rpk_dma_wr (
   reg  [          `RPK_AXI_DW-1:0] cmd_record_reg;
   reg                              cmd_bank_reg;
   reg  [          `RPK_OPM_AW-1:0] cmd_word_reg;
+
+  // place the last stage expects, apart from the reader's copy
+  reg                              place_record_reg;
+  reg                              place_bank_reg;
+  reg                              place_le_reg;
+  reg  [          `RPK_OPM_AW-1:0] place_start_reg;
+  reg  [              WORDS_W-1:0] place_words_reg;
+  reg  [              BEATS_W-1:0] place_beats_reg;
   reg  [          `RPK_GATE_W-1:0] cmd_gate_reg;
   reg  [          `RPK_GATE_W-1:0] cmd_gate_n_reg;
   reg                              cmd_keep_reg;
@@ -174,6 +183,8 @@ module rpk_dma_wr (
   wire                             unused_int_zeroize_busy;
   wire [              BYTES_W-1:0] bytes_in;
   wire [              BEATS_W-1:0] beats_in;
+  wire [              WORDS_W-1:0] words_in;
+  wire                             place_room;
   wire [          `RPK_AXI_AW-1:0] ring_base;
   wire [          `RPK_AXI_AW-1:0] ring_limit;
   wire [          `RPK_AXI_AW-1:0] last_beat_addr;
@@ -268,6 +279,7 @@ module rpk_dma_wr (
   assign record_in = wrc_kind && !wrc_kind_n;
   assign bytes_in = record_in ? BEAT_BYTES : wrc_bytes;
   assign beats_in = bytes_in[12:4] + {{(BEATS_W - 1) {1'b0}}, |bytes_in[3:0]};
+  assign words_in = bytes_in[12:3] + {{(WORDS_W - 1) {1'b0}}, |bytes_in[2:0]};
 
   // window of the command's ring, checked once over all of its beats
   assign ring_base = win_base[cmd_ring_reg*`RPK_AXI_AW+:`RPK_AXI_AW];
@@ -301,7 +313,8 @@ module rpk_dma_wr (
   assign out_room = out_count_vote < OUT_MAX;
   assign refuse = cmd_first_reg && !(inside_field && inside_last);
 
-  assign issue = cmd_valid_reg && !drop && !refuse && aw_free && out_room && burst_s_ready && end_s_ready;
+  assign issue = cmd_valid_reg && !drop && !refuse && aw_free && out_room && burst_s_ready && end_s_ready &&
+      (!cmd_first_reg || place_room);
   assign retire = cmd_valid_reg && (drop || refuse) && end_s_ready;
   assign retire_code = drop ? `RPK_DERR_BUS : `RPK_DERR_WINDOW;
 
@@ -354,6 +367,19 @@ module rpk_dma_wr (
       cmd_bursts_reg <= cmd_bursts_vote + 1'b1;
       cmd_bursts_n_reg <= ~(cmd_bursts_vote + 1'b1);
       cmd_bursts_t_reg <= cmd_bursts_vote + 1'b1;
+    end
+  end
+
+  // the bank comes from the job's complement rail and the first word from the
+  // command, so that neither passes through the reader's registers
+  always @(posedge clk) begin
+    if (accept) begin
+      place_record_reg <= record_in;
+      place_bank_reg   <= !wrc_bank_n;
+      place_le_reg     <= wrc_le;
+      place_start_reg  <= wrc_le ? wrc_word : wrc_word + words_in[`RPK_OPM_AW-1:0] - 1'b1;
+      place_words_reg  <= words_in;
+      place_beats_reg  <= beats_in;
     end
   end
 
@@ -582,6 +608,14 @@ module rpk_dma_wr (
       .slot_pad        (rb_kind_reg ? 3'd0 : rc_pad_reg),
       .slot_le         (rb_kind_reg || rc_le_reg),
       .d_rcode         (d_rcode),
+      .place_push      (issue && cmd_first_reg),
+      .place_record    (place_record_reg),
+      .place_bank      (place_bank_reg),
+      .place_le        (place_le_reg),
+      .place_start     (place_start_reg),
+      .place_words     (place_words_reg),
+      .place_beats     (place_beats_reg),
+      .place_room      (place_room),
       .beat_room       (beat_room),
       .aw_credit       (aw_credit_vote != {OUT_W{1'b0}}),
       .burst_start     (burst_start),

@@ -23,6 +23,14 @@ module rpk_dma_wr_data (
     input  wire [            2:0] slot_pad,
     input  wire                   slot_le,
     input  wire [`RPK_CODE_W-1:0] d_rcode,
+    input  wire                   place_push,
+    input  wire                   place_record,
+    input  wire                   place_bank,
+    input  wire                   place_le,
+    input  wire [`RPK_OPM_AW-1:0] place_start,
+    input  wire [           10:0] place_words,
+    input  wire [            9:0] place_beats,
+    output wire                   place_room,
     output wire                   beat_room,
     input  wire                   aw_credit,
     output wire                   burst_start,
@@ -51,85 +59,121 @@ module rpk_dma_wr_data (
   localparam COUNT_W = $clog2(BEAT_DEPTH + 1);
   localparam [COUNT_W:0] BEAT_SLOTS = BEAT_DEPTH;
   localparam [COUNT_W:0] ONE = 1;
+  localparam WORDS_W = 11;
+  localparam BEATS_W = 10;
+  localparam PLACE_W = 3 + `RPK_OPM_AW + WORDS_W + BEATS_W;
+  localparam PLACE_DEPTH = 8;
+  localparam PLACE_COUNT_W = $clog2(PLACE_DEPTH + 1);
+  localparam SLOTS = 3;
+  localparam [`RPK_OPM_AW-1:0] STEP = 2;
+  localparam [WORDS_W-1:0] WORD_STEP = 2;
+  localparam [BEATS_W-1:0] BEAT_ONE = 1;
 
   // read latency line
-  reg     [        LAT-1:0] dl_valid_reg;
-  reg     [        LAT-1:0] dl_first_reg;
-  reg     [        LAT-1:0] dl_second_reg;
-  reg     [        LAT-1:0] dl_read_reg;
-  reg     [`RPK_WORD_W-1:0] dl_literal_reg           [0:LAT-1];
-  reg     [     INFO_W-1:0] dl_info_reg              [0:LAT-1];
+  reg     [          LAT-1:0] dl_valid_reg;
+  reg     [          LAT-1:0] dl_first_reg;
+  reg     [          LAT-1:0] dl_second_reg;
+  reg     [          LAT-1:0] dl_read_reg;
+  reg     [  `RPK_WORD_W-1:0] dl_literal_reg            [  0:LAT-1];
+  reg     [       INFO_W-1:0] dl_info_reg               [  0:LAT-1];
 
   // beat assembly
-  reg     [`RPK_CODE_W-1:0] as_carry_reg;
-  reg     [`RPK_CODE_W-1:0] as_first_reg;
+  reg     [  `RPK_CODE_W-1:0] as_carry_reg;
+  reg     [  `RPK_CODE_W-1:0] as_first_reg;
 
   // last stage before the write data
-  reg                       w_valid_reg;
-  reg                       w_valid_n_reg;
-  reg                       fault_state_reg;
-  reg                       wipe_pend_reg;
-  reg     [`RPK_CODE_W-1:0] w_code_0_reg;
-  reg     [`RPK_CODE_W-1:0] w_code_1_reg;
-  reg     [`RPK_CODE_W-1:0] w_code_2_reg;
-  reg     [`RPK_AXI_SW-1:0] w_strb_reg;
-  reg                       w_last_reg;
-  reg                       w_burst_first_reg;
-  reg                       w_cmd_first_reg;
-  reg                       w_kind_reg;
-  reg                       w_kind_n_reg;
-  reg                       gate_fault_seen_reg;
-  reg                       w_keep_reg;
-  reg                       w_keep_n_reg;
-  reg     [`RPK_GATE_W-1:0] w_gate_reg;
-  reg     [`RPK_GATE_W-1:0] w_gate_n_reg;
-  reg     [      PAD_W-1:0] w_pad_reg;
-  reg                       w_le_reg;
-  reg                       w_kill_reg;
-  reg                       w_kill_n_reg;
-  reg                       int_sticky_reg;
-  reg                       int_sticky_n_reg;
-  reg                       kill_sticky_reg;
-  reg                       kill_sticky_n_reg;
-  reg                       fault_gate_reg;
+  reg                         w_valid_reg;
+  reg                         w_valid_n_reg;
+  reg                         fault_state_reg;
+  reg                         wipe_pend_reg;
+  reg     [  `RPK_CODE_W-1:0] w_code_0_reg;
+  reg     [  `RPK_CODE_W-1:0] w_code_1_reg;
+  reg     [  `RPK_CODE_W-1:0] w_code_2_reg;
+  reg     [  `RPK_AXI_SW-1:0] w_strb_reg;
+  reg                         w_last_reg;
+  reg                         w_burst_first_reg;
+  reg                         w_cmd_first_reg;
+  reg                         w_kind_reg;
+  reg                         w_kind_n_reg;
+  reg                         gate_fault_seen_reg;
+  reg                         w_keep_reg;
+  reg                         w_keep_n_reg;
+  reg     [  `RPK_GATE_W-1:0] w_gate_reg;
+  reg     [  `RPK_GATE_W-1:0] w_gate_n_reg;
+  reg     [        PAD_W-1:0] w_pad_reg;
+  reg                         w_le_reg;
+  reg                         w_kill_reg;
+  reg                         w_kill_n_reg;
+  reg                         int_sticky_reg;
+  reg                         int_sticky_n_reg;
+  reg                         kill_sticky_reg;
+  reg                         kill_sticky_n_reg;
+  reg                         fault_gate_reg;
 
-  reg     [      COUNT_W:0] pending_second;
-  integer                   s;
+  // places the last stage expects
+  reg     [   `RPK_ECC_W-1:0] w_fold_reg                [0:SLOTS-1];
+  reg     [      BEATS_W-1:0] ex_beat_reg;
+  reg     [  `RPK_OPM_AW-1:0] ex_addr_reg;
+  reg     [      WORDS_W-1:0] ex_index_reg;
+  reg     [  `RPK_OPM_AW-1:0] ex_base_addr;
+  reg     [      WORDS_W-1:0] ex_base_index;
+  reg     [  `RPK_OPM_AW-1:0] ex_slot_addr              [0:SLOTS-1];
+  reg     [   `RPK_ECC_W-1:0] ex_slot_fold              [0:SLOTS-1];
+  wire    [   `RPK_ECC_W-1:0] ex_fold                   [0:SLOTS-1];
+  wire    [      PLACE_W-1:0] place_s_data;
+  wire    [      PLACE_W-1:0] place_m_data;
+  wire                        place_m_valid;
+  wire                        place_pop;
+  wire                        unused_place_zeroize_busy;
+  wire    [PLACE_COUNT_W-1:0] unused_place_count;
+  wire                        pl_record;
+  wire                        pl_bank;
+  wire                        pl_le;
+  wire    [  `RPK_OPM_AW-1:0] pl_start;
+  wire    [      WORDS_W-1:0] pl_words;
+  wire    [      BEATS_W-1:0] pl_beats;
+  wire                        ex_first;
+  wire                        ex_last;
+  wire    [  `RPK_CODE_W-1:0] check_code                [0:SLOTS-1];
 
-  wire    [     INFO_W-1:0] slot_info;
-  wire    [`RPK_CODE_W-1:0] literal_code;
-  wire    [`RPK_CODE_W-1:0] dl_code;
-  wire                      as_push;
-  wire                      unused_beat_s_ready;
-  wire                      beat_m_valid;
-  wire                      beat_pop;
-  wire    [     BEAT_W-1:0] beat_s_data;
-  wire    [     BEAT_W-1:0] beat_m_data;
-  wire    [    COUNT_W-1:0] beat_count;
-  wire                      bt_burst_first;
-  wire                      w_fire;
-  wire                      w_load;
-  wire                      w_valid_next;
-  wire                      w_hold;
-  wire                      wipe;
-  wire                      unused_beat_zeroize_busy;
+  reg     [        COUNT_W:0] pending_second;
+  integer                     s;
+  integer                     e;
 
-  wire    [            2:0] code_bad;
-  wire    [`RPK_WORD_W-1:0] unused_data_0;
-  wire    [`RPK_WORD_W-1:0] unused_data_1;
-  wire    [`RPK_WORD_W-1:0] unused_data_2;
-  wire    [`RPK_CODE_W-1:0] unused_fixed_0;
-  wire    [`RPK_CODE_W-1:0] unused_fixed_1;
-  wire    [`RPK_CODE_W-1:0] unused_fixed_2;
-  wire    [            2:0] single_err;
-  wire    [            2:0] double_err;
-  wire                      int_now;
-  wire                      int_now_n;
-  wire                      kill_now;
-  wire                      kill_now_n;
-  wire                      rails_bad;
-  wire    [`RPK_AXI_DW-1:0] beat_data;
-  wire                      gate_illegal;
+  wire    [       INFO_W-1:0] slot_info;
+  wire    [  `RPK_CODE_W-1:0] literal_code;
+  wire    [  `RPK_CODE_W-1:0] dl_code;
+  wire                        as_push;
+  wire                        unused_beat_s_ready;
+  wire                        beat_m_valid;
+  wire                        beat_pop;
+  wire    [       BEAT_W-1:0] beat_s_data;
+  wire    [       BEAT_W-1:0] beat_m_data;
+  wire    [      COUNT_W-1:0] beat_count;
+  wire                        bt_burst_first;
+  wire                        w_fire;
+  wire                        w_load;
+  wire                        w_valid_next;
+  wire                        w_hold;
+  wire                        wipe;
+  wire                        unused_beat_zeroize_busy;
+
+  wire    [              2:0] code_bad;
+  wire    [  `RPK_WORD_W-1:0] unused_data_0;
+  wire    [  `RPK_WORD_W-1:0] unused_data_1;
+  wire    [  `RPK_WORD_W-1:0] unused_data_2;
+  wire    [  `RPK_CODE_W-1:0] unused_fixed_0;
+  wire    [  `RPK_CODE_W-1:0] unused_fixed_1;
+  wire    [  `RPK_CODE_W-1:0] unused_fixed_2;
+  wire    [              2:0] single_err;
+  wire    [              2:0] double_err;
+  wire                        int_now;
+  wire                        int_now_n;
+  wire                        kill_now;
+  wire                        kill_now_n;
+  wire                        rails_bad;
+  wire    [  `RPK_AXI_DW-1:0] beat_data;
+  wire                        gate_illegal;
 
   assign slot_info = {
     slot_strb,
@@ -242,6 +286,87 @@ module rpk_dma_wr_data (
 
   assign w_valid_next = w_load || (w_valid_reg && !m_axi_wready);
 
+  // One place per command is queued when its first burst issues. The last
+  // stage counts the command's beats itself and expects words 2k, 2k+1 and
+  // 2k+2 of the field in beat k, so a beat that the reader or the beat queue
+  // repeats, skips or fetches from elsewhere fails its check. Records, the
+  // padding past the field and beats after a flush carry no fold.
+  assign place_s_data = {place_record, place_bank, place_le, place_start, place_words, place_beats};
+
+  rpk_fifo #(
+      .WIDTH (PLACE_W),
+      .DEPTH (PLACE_DEPTH),
+      .ZERO_W(0)
+  ) u_place_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (drop),
+      .zeroize     (1'b0),
+      .zeroize_busy(unused_place_zeroize_busy),
+      .s_valid     (place_push),
+      .s_ready     (place_room),
+      .s_data      (place_s_data),
+      .m_valid     (place_m_valid),
+      .m_ready     (place_pop),
+      .m_data      (place_m_data),
+      .count       (unused_place_count)
+  );
+
+  assign {pl_record, pl_bank, pl_le, pl_start, pl_words, pl_beats} = place_m_data;
+
+  assign ex_first = ex_beat_reg == {BEATS_W{1'b0}};
+  assign ex_last = ex_beat_reg == pl_beats - BEAT_ONE;
+  assign place_pop = w_load && place_m_valid && ex_last && !drop;
+
+  always @(*) begin
+    ex_base_addr  = ex_first ? pl_start : ex_addr_reg;
+    ex_base_index = ex_first ? {WORDS_W{1'b0}} : ex_index_reg;
+    for (e = 0; e < SLOTS; e = e + 1) begin
+      ex_slot_addr[e] = pl_le ? ex_base_addr + e[`RPK_OPM_AW-1:0] : ex_base_addr - e[`RPK_OPM_AW-1:0];
+    end
+  end
+
+  genvar f;
+  generate
+    for (f = 0; f < SLOTS; f = f + 1) begin : gen_expect
+      rpk_opm_fold u_fold (
+          .bank(pl_bank),
+          .addr(ex_slot_addr[f]),
+          .fold(ex_fold[f])
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    for (e = 0; e < SLOTS; e = e + 1) begin
+      ex_slot_fold[e] = (place_m_valid && !pl_record && (ex_base_index + e[WORDS_W-1:0] < pl_words)) ?
+          ex_fold[e] : {`RPK_ECC_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || drop) begin
+      ex_beat_reg <= {BEATS_W{1'b0}};
+    end else if (w_load && place_m_valid) begin
+      ex_beat_reg <= ex_last ? {BEATS_W{1'b0}} : ex_beat_reg + BEAT_ONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_load) begin
+      ex_addr_reg  <= pl_le ? ex_base_addr + STEP : ex_base_addr - STEP;
+      ex_index_reg <= ex_base_index + WORD_STEP;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_load) begin
+      for (e = 0; e < SLOTS; e = e + 1) begin
+        w_fold_reg[e] <= drop ? {`RPK_ECC_W{1'b0}} : ex_slot_fold[e];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       w_valid_reg     <= 1'b0;
@@ -288,10 +413,15 @@ module rpk_dma_wr_data (
     end
   end
 
-  assign zeroize_busy = wipe_pend_reg;
+  assign zeroize_busy  = wipe_pend_reg;
+
+  // each word is checked with the fold of the place expected for it
+  assign check_code[0] = w_code_0_reg ^ {w_fold_reg[0], {`RPK_WORD_W{1'b0}}};
+  assign check_code[1] = w_code_1_reg ^ {w_fold_reg[1], {`RPK_WORD_W{1'b0}}};
+  assign check_code[2] = w_code_2_reg ^ {w_fold_reg[2], {`RPK_WORD_W{1'b0}}};
 
   rpk_secded_dec u_check_0 (
-      .code      (w_code_0_reg),
+      .code      (check_code[0]),
       .data      (unused_data_0),
       .code_fixed(unused_fixed_0),
       .single_err(single_err[0]),
@@ -299,7 +429,7 @@ module rpk_dma_wr_data (
   );
 
   rpk_secded_dec u_check_1 (
-      .code      (w_code_1_reg),
+      .code      (check_code[1]),
       .data      (unused_data_1),
       .code_fixed(unused_fixed_1),
       .single_err(single_err[1]),
@@ -307,7 +437,7 @@ module rpk_dma_wr_data (
   );
 
   rpk_secded_dec u_check_2 (
-      .code      (w_code_2_reg),
+      .code      (check_code[2]),
       .data      (unused_data_2),
       .code_fixed(unused_fixed_2),
       .single_err(single_err[2]),

@@ -57,6 +57,7 @@ module rpk_job_ctrl (
     output wire [  `RPK_AXI_AW-1:0] wrc_addr,
     output wire [ `RPK_BYTES_W-1:0] wrc_bytes,
     output wire                     wrc_bank,
+    output wire                     wrc_bank_n,
     output wire [  `RPK_OPM_AW-1:0] wrc_word,
     output wire                     wrc_le,
     output wire [  `RPK_GATE_W-1:0] wrc_gate,
@@ -143,6 +144,7 @@ module rpk_job_ctrl (
   wire [            SLOTS-1:0] sequencing;
   wire [            SLOTS-1:0] zero;
   wire [            SLOTS-1:0] bank;
+  wire [            SLOTS-1:0] bank_n;
   wire [            SLOTS-1:0] ent_used;
   wire [            SLOTS-1:0] fill_hazard;
   wire [            SLOTS-1:0] fill_open;
@@ -226,6 +228,7 @@ module rpk_job_ctrl (
       .alloc_bank   (alloc_bank),
       .alloc_go     (alloc_go),
       .bank         (bank),
+      .bank_n       (bank_n),
       .fill_hazard  (fill_hazard),
       .fill_open    (fill_open),
       .fill_issued  (fill_issued),
@@ -456,12 +459,14 @@ module rpk_job_ctrl (
       .dst_count    (drain_dst_count),
       .ring         (ring),
       .bank         (bank),
+      .bank_n       (bank_n),
       .gate         (gate),
       .gate_n       (gate_n),
       .wrc_valid    (wrc_valid),
       .wrc_ready    (wrc_ready),
       .wrc_ring     (wrc_ring),
       .wrc_bank     (wrc_bank),
+      .wrc_bank_n   (wrc_bank_n),
       .wrc_gate     (wrc_gate),
       .wrc_gate_n   (wrc_gate_n),
       .wrc_tag      (wrc_tag),

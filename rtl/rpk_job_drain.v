@@ -14,12 +14,14 @@ module rpk_job_drain (
     input  wire [2*`RPK_STEP_W-1:0] dst_count,
     input  wire [2*`RPK_RING_W-1:0] ring,
     input  wire [              1:0] bank,
+    input  wire [              1:0] bank_n,
     input  wire [2*`RPK_GATE_W-1:0] gate,
     input  wire [2*`RPK_GATE_W-1:0] gate_n,
     output wire                     wrc_valid,
     input  wire                     wrc_ready,
     output wire [  `RPK_RING_W-1:0] wrc_ring,
     output wire                     wrc_bank,
+    output wire                     wrc_bank_n,
     output wire [  `RPK_GATE_W-1:0] wrc_gate,
     output wire [  `RPK_GATE_W-1:0] wrc_gate_n,
     output wire [  `RPK_SLOT_W-1:0] wrc_tag,
@@ -112,6 +114,7 @@ module rpk_job_drain (
   assign take = wrc_valid && wrc_ready;
   assign wrc_ring = slot ? ring[`RPK_RING_W+:`RPK_RING_W] : ring[0+:`RPK_RING_W];
   assign wrc_bank = bank[slot];
+  assign wrc_bank_n = bank_n[slot];
   assign wrc_gate = slot_open ? (slot ? gate[GW+:GW] : gate[0+:GW]) : `RPK_GATE_SHUT;
   assign wrc_gate_n = slot_open ? (slot ? gate_n[GW+:GW] : gate_n[0+:GW]) : ~`RPK_GATE_SHUT;
   assign wrc_tag = {1'b0, slot, slot_zero};

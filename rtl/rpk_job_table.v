@@ -24,6 +24,7 @@ module rpk_job_table (
     input  wire                     alloc_bank,
     output wire [              1:0] alloc_go,
     output wire [              1:0] bank,
+    output wire [              1:0] bank_n,
     input  wire [              1:0] fill_hazard,
     output wire [              1:0] fill_open,
     input  wire [              1:0] fill_issued,
@@ -107,6 +108,7 @@ module rpk_job_table (
   reg                       early_reg       [0:SLOTS-1];
   reg                       has_bank_reg    [0:SLOTS-1];
   reg                       bank_reg        [0:SLOTS-1];
+  reg                       bank_n_reg       [0:SLOTS-1];
   reg                       aborted_reg     [0:SLOTS-1];
   reg                       faulted_reg     [0:SLOTS-1];
   reg                       poison_reg      [0:SLOTS-1];
@@ -148,6 +150,7 @@ module rpk_job_table (
       assign sequencing[g] = state_reg[g] == S_SEQ;
       assign zero[g] = state_reg[g] == S_ZERO;
       assign bank[g] = bank_reg[g];
+      assign bank_n[g] = bank_n_reg[g];
       assign gate[g*GW+:GW] = gate_reg[g];
       assign gate_n[g*GW+:GW] = gate_n_reg[g];
       assign ent_used[g] = ent_used_reg[g];
@@ -375,6 +378,7 @@ module rpk_job_table (
       for (s = 0; s < SLOTS; s = s + 1) begin
         has_bank_reg[s] <= 1'b0;
         bank_reg[s]     <= 1'b0;
+        bank_n_reg[s]   <= 1'b1;
         aborted_reg[s]  <= 1'b0;
         faulted_reg[s]  <= 1'b0;
         poison_reg[s]   <= 1'b0;
@@ -396,6 +400,7 @@ module rpk_job_table (
         if (alloc_go[s]) begin
           has_bank_reg[s] <= 1'b1;
           bank_reg[s]     <= alloc_bank;
+          bank_n_reg[s]   <= !alloc_bank;
         end
         if (ring_abort[ring_of[s]] && ((state_reg[s] == S_FETCH) || (state_reg[s] == S_FILL) ||
             (state_reg[s] == S_READY) || (state_reg[s] == S_VAL) || (state_reg[s] == S_SEQ) ||

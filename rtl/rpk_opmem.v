@@ -58,6 +58,7 @@ module rpk_opmem (
   reg  [      BANKS-1:0] sec_reg;
   reg                    ded_reg;
   reg                    conflict_reg;
+  reg  [      BANKS-1:0] sec_bank;
 
   wire                   clearing;
   wire                   a_go;
@@ -69,11 +70,33 @@ module rpk_opmem (
   wire                   scrub_go;
   wire                   conflict;
 
-  wire [      BANKS-1:0] bank_valid;
-  wire [      BANKS-1:0] bank_single;
-  wire [      BANKS-1:0] bank_double;
-  wire [`RPK_WORD_W-1:0] bank_data        [0:BANKS-1];
-  wire [`RPK_CODE_W-1:0] bank_code        [0:BANKS-1];
+  reg  [ `RPK_ECC_W-1:0] a_fold_reg;
+  reg  [ `RPK_ECC_W-1:0] k_fold_reg;
+  reg  [ `RPK_ECC_W-1:0] d_fold_reg;
+
+  wire [      BANKS-1:0] unused_bank_valid;
+  wire [`RPK_CODE_W-1:0] bank_code         [0:BANKS-1];
+  wire [ `RPK_ECC_W-1:0] a_fold;
+  wire [ `RPK_ECC_W-1:0] k_fold;
+  wire [ `RPK_ECC_W-1:0] d_fold;
+  wire [`RPK_CODE_W-1:0] a_code;
+  wire [`RPK_CODE_W-1:0] k_code;
+  wire [`RPK_CODE_W-1:0] d_code;
+  wire [`RPK_WORD_W-1:0] a_data;
+  wire [`RPK_WORD_W-1:0] k_data;
+  wire [`RPK_WORD_W-1:0] unused_d_data;
+  wire [`RPK_CODE_W-1:0] unused_a_fixed;
+  wire [`RPK_CODE_W-1:0] unused_k_fixed;
+  wire [`RPK_CODE_W-1:0] d_fixed;
+  wire                   a_single;
+  wire                   a_double;
+  wire                   k_single;
+  wire                   k_double;
+  wire                   d_single;
+  wire                   d_double;
+  wire                   a_live;
+  wire                   k_live;
+  wire                   d_live;
 
   // port arbitration
   assign clearing = zeroize || zeroize_busy_reg;
@@ -157,10 +180,10 @@ module rpk_opmem (
       reg                    we;
       reg  [`RPK_OPM_AW-1:0] addr;
       reg  [`RPK_WORD_W-1:0] wdata;
+      wire [`RPK_CODE_W-1:0] dcode;
       wire [`RPK_CODE_W-1:0] wcode;
-      wire [`RPK_CODE_W-1:0] rcode;
+      wire [ `RPK_ECC_W-1:0] wfold;
 
-      // zero data encodes to the zero codeword
       always @(*) begin
         en    = 1'b0;
         we    = 1'b0;
@@ -192,10 +215,19 @@ module rpk_opmem (
         end
       end
 
+      // every write, scrub and zeroize included, carries the fold of its place
       rpk_secded_enc u_enc (
           .data(wdata),
-          .code(wcode)
+          .code(dcode)
       );
+
+      rpk_opm_fold u_wfold (
+          .bank(b[0]),
+          .addr(addr),
+          .fold(wfold)
+      );
+
+      assign wcode = dcode ^ {wfold, {`RPK_WORD_W{1'b0}}};
 
       rpk_ram_sp #(
           .WIDTH(`RPK_CODE_W),
@@ -208,19 +240,70 @@ module rpk_opmem (
           .we     (we),
           .addr   (addr),
           .wdata  (wcode),
-          .rdata  (rcode),
-          .valid  (bank_valid[b])
-      );
-
-      rpk_secded_dec u_dec (
-          .code      (rcode),
-          .data      (bank_data[b]),
-          .code_fixed(bank_code[b]),
-          .single_err(bank_single[b]),
-          .double_err(bank_double[b])
+          .rdata  (bank_code[b]),
+          .valid  (unused_bank_valid[b])
       );
     end
   endgenerate
+
+  // place of each port's read as it was issued
+  rpk_opm_fold u_afold (
+      .bank(active_bank),
+      .addr(a_addr),
+      .fold(a_fold)
+  );
+
+  rpk_opm_fold u_kfold (
+      .bank(active_bank),
+      .addr(k_addr),
+      .fold(k_fold)
+  );
+
+  rpk_opm_fold u_dfold (
+      .bank(d_bank),
+      .addr(d_addr),
+      .fold(d_fold)
+  );
+
+  always @(posedge clk) begin
+    a_fold_reg <= a_fold;
+    k_fold_reg <= k_fold;
+    d_fold_reg <= d_fold;
+  end
+
+  // check of each read against the place it was issued for, so that a word
+  // from another place is uncorrectable
+  assign a_code = bank_code[a_read_bank_reg] ^ {a_fold_reg, {`RPK_WORD_W{1'b0}}};
+  assign k_code = bank_code[k_read_bank_reg] ^ {k_fold_reg, {`RPK_WORD_W{1'b0}}};
+  assign d_code = bank_code[d_read_bank_reg] ^ {d_fold_reg, {`RPK_WORD_W{1'b0}}};
+
+  rpk_secded_dec u_adec (
+      .code      (a_code),
+      .data      (a_data),
+      .code_fixed(unused_a_fixed),
+      .single_err(a_single),
+      .double_err(a_double)
+  );
+
+  rpk_secded_dec u_kdec (
+      .code      (k_code),
+      .data      (k_data),
+      .code_fixed(unused_k_fixed),
+      .single_err(k_single),
+      .double_err(k_double)
+  );
+
+  rpk_secded_dec u_ddec (
+      .code      (d_code),
+      .data      (unused_d_data),
+      .code_fixed(d_fixed),
+      .single_err(d_single),
+      .double_err(d_double)
+  );
+
+  assign a_live = a_read_reg && !clearing;
+  assign k_live = k_read_reg && !clearing;
+  assign d_live = d_read_reg && !clearing;
 
   // read return, second cycle
   always @(posedge clk) begin
@@ -241,7 +324,16 @@ module rpk_opmem (
     end
   end
 
-  // a read still in flight when zeroization starts returns zero
+  // corrected single errors by bank
+  always @(*) begin
+    sec_bank = {BANKS{1'b0}};
+    sec_bank[a_read_bank_reg] = a_live && a_single;
+    sec_bank[k_read_bank_reg] = sec_bank[k_read_bank_reg] || (k_live && k_single);
+    sec_bank[d_read_bank_reg] = sec_bank[d_read_bank_reg] || (d_live && d_single);
+  end
+
+  // a read still in flight when zeroization starts returns zero, and the dma
+  // codeword keeps the fold of its place for the check before the bus
   always @(posedge clk) begin
     if (!rst_n) begin
       a_rdata_reg  <= {`RPK_WORD_W{1'b0}};
@@ -251,11 +343,11 @@ module rpk_opmem (
       ded_reg      <= 1'b0;
       conflict_reg <= 1'b0;
     end else begin
-      a_rdata_reg  <= (a_read_reg && !clearing) ? bank_data[a_read_bank_reg] : {`RPK_WORD_W{1'b0}};
-      k_rdata_reg  <= (k_read_reg && !clearing) ? bank_data[k_read_bank_reg] : {`RPK_WORD_W{1'b0}};
-      d_rcode_reg  <= (d_read_reg && !clearing) ? bank_code[d_read_bank_reg] : {`RPK_CODE_W{1'b0}};
-      sec_reg      <= bank_valid & bank_single;
-      ded_reg      <= |(bank_valid & bank_double);
+      a_rdata_reg  <= a_live ? a_data : {`RPK_WORD_W{1'b0}};
+      k_rdata_reg  <= k_live ? k_data : {`RPK_WORD_W{1'b0}};
+      d_rcode_reg  <= d_live ? (d_fixed ^ {d_fold_reg, {`RPK_WORD_W{1'b0}}}) : {`RPK_CODE_W{1'b0}};
+      sec_reg      <= sec_bank;
+      ded_reg      <= (a_live && a_double) || (k_live && k_double) || (d_live && d_double);
       conflict_reg <= conflict;
     end
   end

@@ -70,7 +70,7 @@ module rpk_top (
 
   localparam AW = `RPK_AXI_AW;
   localparam RD_W = `RPK_RING_W + AW + 13 + 1 + 1 + `RPK_OPM_AW + 1 + `RPK_SLOT_W;
-  localparam WR_W = `RPK_RING_W + AW + 13 + 1 + 2 + `RPK_AXI_DW + 1 + `RPK_OPM_AW +
+  localparam WR_W = `RPK_RING_W + AW + 13 + 1 + 2 + `RPK_AXI_DW + 2 + `RPK_OPM_AW +
       2 * `RPK_GATE_W + 2 + `RPK_SLOT_W;
 
   // register file and ring state
@@ -143,6 +143,7 @@ module rpk_top (
   wire [                   AW-1:0] dst_wrc_addr;
   wire [                     12:0] dst_wrc_bytes;
   wire                             dst_wrc_bank;
+  wire                             dst_wrc_bank_n;
   wire [          `RPK_OPM_AW-1:0] dst_wrc_word;
   wire                             dst_wrc_le;
   wire [          `RPK_GATE_W-1:0] dst_wrc_gate;
@@ -186,6 +187,7 @@ module rpk_top (
   wire                             wrc_kind_n;
   wire [          `RPK_AXI_DW-1:0] wrc_record;
   wire                             wrc_bank;
+  wire                             wrc_bank_n;
   wire [          `RPK_OPM_AW-1:0] wrc_word;
   wire [          `RPK_GATE_W-1:0] wrc_gate;
   wire [          `RPK_GATE_W-1:0] wrc_gate_n;
@@ -656,6 +658,7 @@ module rpk_top (
       .wrc_addr         (dst_wrc_addr),
       .wrc_bytes        (dst_wrc_bytes),
       .wrc_bank         (dst_wrc_bank),
+      .wrc_bank_n       (dst_wrc_bank_n),
       .wrc_word         (dst_wrc_word),
       .wrc_le           (dst_wrc_le),
       .wrc_gate         (dst_wrc_gate),
@@ -802,6 +805,7 @@ module rpk_top (
         1'b0,
         rec_wrc_record,
         1'b0,
+        1'b1,
         {`RPK_OPM_AW{1'b0}},
         `RPK_GATE_SHUT,
         ~`RPK_GATE_SHUT,
@@ -820,6 +824,7 @@ module rpk_top (
         1'b1,
         {`RPK_AXI_DW{1'b0}},
         dst_wrc_bank,
+        dst_wrc_bank_n,
         dst_wrc_word,
         dst_wrc_gate,
         dst_wrc_gate_n,
@@ -838,6 +843,7 @@ module rpk_top (
         wrc_kind_n,
         wrc_record,
         wrc_bank,
+        wrc_bank_n,
         wrc_word,
         wrc_gate,
         wrc_gate_n,
@@ -912,6 +918,7 @@ module rpk_top (
       .wrc_kind_n   (wrc_kind_n),
       .wrc_record   (wrc_record),
       .wrc_bank     (wrc_bank),
+      .wrc_bank_n   (wrc_bank_n),
       .wrc_word     (wrc_word),
       .wrc_gate     (wrc_gate),
       .wrc_gate_n   (wrc_gate_n),

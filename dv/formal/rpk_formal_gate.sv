@@ -23,6 +23,13 @@ module rpk_formal_gate (
     input logic [            2:0] slot_pad,
     input logic                   slot_le,
     input logic [`RPK_CODE_W-1:0] d_rcode,
+    input logic                   place_push,
+    input logic                   place_record,
+    input logic                   place_bank,
+    input logic                   place_le,
+    input logic [`RPK_OPM_AW-1:0] place_start,
+    input logic [           10:0] place_words,
+    input logic [            9:0] place_beats,
     input logic                   aw_credit,
     input logic                   m_axi_wready
 );
@@ -33,6 +40,7 @@ module rpk_formal_gate (
   logic                   closed_reg;
 
   logic                   beat_room;
+  logic                   place_room;
   logic                   burst_start;
   logic [`RPK_AXI_DW-1:0] m_axi_wdata;
   logic [`RPK_AXI_SW-1:0] m_axi_wstrb;
@@ -89,6 +97,14 @@ module rpk_formal_gate (
       .slot_pad        (slot_pad),
       .slot_le         (slot_le),
       .d_rcode         (d_rcode),
+      .place_push      (place_push),
+      .place_record    (place_record),
+      .place_bank      (place_bank),
+      .place_le        (place_le),
+      .place_start     (place_start),
+      .place_words     (place_words),
+      .place_beats     (place_beats),
+      .place_room      (place_room),
       .beat_room       (beat_room),
       .aw_credit       (aw_credit),
       .burst_start     (burst_start),

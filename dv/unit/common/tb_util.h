@@ -75,6 +75,24 @@ inline Word72 secded_encode(uint64_t data) {
   return w;
 }
 
+// fold of an operand-memory place into the check bits: a constant of weight
+// seven and one even-weight column per word address bit, then one for the bank
+inline uint8_t opm_fold(int bank, int addr) {
+  static const uint8_t cols[12] = {0x27, 0x77, 0x0f, 0x87, 0x56, 0x8b, 0x50, 0x5f, 0x6a, 0x1d, 0xff, 0xe2};
+  uint8_t fold = 0x7f;
+  int place = (bank & 1) << 11 | (addr & 0x7ff);
+  for (int i = 0; i < 12; i++)
+    if ((place >> i) & 1) fold ^= cols[i];
+  return fold;
+}
+
+// a word as the operand memory stores it at its place
+inline Word72 opm_encode(uint64_t data, int bank, int addr) {
+  Word72 w = secded_encode(data);
+  w.hi ^= opm_fold(bank, addr);
+  return w;
+}
+
 struct Score {
   const char* name;
   long checks = 0;

@@ -93,6 +93,8 @@ struct WrCmd {
   // a keep pair that is not complementary, both rails at keep_value
   bool keep_bad = false;
   bool keep_value = false;
+  // a bank complement that names the other bank
+  bool bank_n_bad = false;
   int tag = 0;
   int expect = kDerrOk;
 };
@@ -125,6 +127,8 @@ struct Tb {
   std::set<std::pair<int, int>> loose_words;
   // codeword bits flipped on the way back from the operand memory
   std::map<std::pair<int, int>, std::vector<int>> corrupt;
+  // a read of the first place returns the word stored at the second, with its fold
+  std::map<std::pair<int, int>, std::pair<int, int>> misplace;
 
   uint64_t win_base[kRings] = {};
   uint64_t win_limit[kRings] = {};
@@ -313,6 +317,7 @@ struct Tb {
         dut->wrc_record[w] = v;
       }
       dut->wrc_bank = c.bank;
+      dut->wrc_bank_n = c.bank_n_bad ? c.bank : !c.bank;
       dut->wrc_word = c.word;
       dut->wrc_gate = c.gate;
       dut->wrc_gate_n = c.gate_n;
@@ -450,7 +455,9 @@ struct Tb {
         opm_writes++;
       } else {
         score.expect(inside_write_words(b, a), "operand read inside a taken write command's words", cycle);
-        Word72 code = secded_encode(opm[b][a]);
+        auto moved = misplace.find({b, a});
+        std::pair<int, int> place = moved != misplace.end() ? moved->second : std::make_pair(b, a);
+        Word72 code = opm_encode(opm[place.first][place.second], place.first, place.second);
         auto bad = corrupt.find({b, a});
         if (bad != corrupt.end())
           for (int bit : bad->second) code = flip72(code, bit);
@@ -1190,6 +1197,80 @@ void test_integrity_last(Tb& tb) {
   }
 }
 
+// a word of another place fails the command in the last register: the word two
+// places back (a repeated beat), the next word, the same word of the other bank,
+// a word several address bits away, and a command whose bank complement names
+// the other bank
+void test_place_last(Tb& tb) {
+  std::printf("words from another place in the last register\n");
+  tb.reset();
+  open_windows(tb);
+  uint64_t base = tb.win_base[0];
+  tb.fill_opm(0, 1200, 400);
+  tb.fill_opm(1, 1200, 400);
+  for (uint64_t a = base; a < base + 0x4000; a++) tb.poke(a, static_cast<uint8_t>(rng()));
+  struct Case {
+    int index;
+    int bank_from;
+    int delta;
+    int bits;
+    bool le;
+    bool bank_n_bad;
+    const char* what;
+  };
+  const Case cases[] = {{9, 0, -2, 0, true, false, "repeated word"},
+                        {12, 0, 1, 0, false, false, "next word, big-endian"},
+                        {5, 1, 0, 0, true, false, "other bank"},
+                        {20, 0, 0, 0x140, true, false, "two address bits"},
+                        {0, 0, 0, 0, true, true, "bank complement"}};
+  int n = 0;
+  for (const Case& c : cases) {
+    int first = 1200 + 40 * n;
+    const int bytes = 256;
+    int words = bytes / 8;
+    int addr = c.le ? first + c.index : first + words - 1 - c.index;
+    if (!c.bank_n_bad) tb.misplace[{0, addr}] = {c.bank_from, (addr + c.delta) ^ c.bits};
+    WrCmd bad;
+    bad.bank = 0;
+    bad.word = first;
+    bad.bytes = bytes;
+    bad.le = c.le;
+    bad.bank_n_bad = c.bank_n_bad;
+    bad.addr = base + 0x800 * n;
+    bad.expect = kDerrIntegrity;
+    bad.tag = tag();
+    tb.expect_write(bad);
+    WrCmd good = bad;
+    good.word = first + 200;
+    tb.fill_opm(0, good.word, 8);
+    good.bytes = 64;
+    good.bank_n_bad = false;
+    good.addr = base + 0x800 * n + 0x400;
+    good.expect = kDerrOk;
+    good.tag = tag();
+    tb.expect_write(good);
+    tb.run_until_done();
+    // zeros from the misplaced word's beat on, beats two or more ahead intact
+    std::vector<uint64_t> field(words);
+    for (int k = 0; k < words; k++) field[k] = tb.opm[0][first + k];
+    auto expect = words_to_field(field, bytes, c.le);
+    int bad_beat = c.index / 2;
+    bool ok = true;
+    for (int i = 0; i < bytes; i++) {
+      int beat = i / 16;
+      uint8_t seen = tb.mem_byte(bad.addr + i);
+      if (beat >= bad_beat && seen != 0) ok = false;
+      if (beat < bad_beat - 1 && seen != expect[i]) ok = false;
+    }
+    char what[96];
+    std::snprintf(what, sizeof what, "place, %s: zeros from the misplaced word's beat", c.what);
+    tb.score.expect(ok, what, tb.cycle);
+    tb.check_memories(c.what);
+    tb.misplace.clear();
+    n++;
+  }
+}
+
 // eight reads outstanding, and fill and drain at once
 void test_concurrency(Tb& tb) {
   std::printf("outstanding reads, fill and drain together\n");
@@ -1454,6 +1535,7 @@ int main(int argc, char** argv) {
   test_kind_pair(tb);
   test_keep_pair(tb);
   test_integrity_last(tb);
+  test_place_last(tb);
   test_concurrency(tb);
   test_flush(tb);
   test_zeroize(tb, false);

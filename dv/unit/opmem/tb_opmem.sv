@@ -34,13 +34,14 @@ module tb_opmem (
     input  wire                   inject_bank,
     input  wire [`RPK_OPM_AW-1:0] inject_addr,
     input  wire [`RPK_CODE_W-1:0] inject_mask,
-    output wire [       4*39-1:0] macro_latch
+    output wire [2*`RPK_WORD_W-1:0] macro_latch
 );
 
+  // data bits only, the check bits of a zeroed word hold the fold of its place
   assign macro_latch = {
-    u_dut.gen_bank[1].u_ram.gen_macro.gen_row[0].gen_col[1].u_macro.rd_out,
+    u_dut.gen_bank[1].u_ram.gen_macro.gen_row[0].gen_col[1].u_macro.rd_out[24:0],
     u_dut.gen_bank[1].u_ram.gen_macro.gen_row[0].gen_col[0].u_macro.rd_out,
-    u_dut.gen_bank[0].u_ram.gen_macro.gen_row[0].gen_col[1].u_macro.rd_out,
+    u_dut.gen_bank[0].u_ram.gen_macro.gen_row[0].gen_col[1].u_macro.rd_out[24:0],
     u_dut.gen_bank[0].u_ram.gen_macro.gen_row[0].gen_col[0].u_macro.rd_out
   };
 

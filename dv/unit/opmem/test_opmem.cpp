@@ -36,6 +36,8 @@ struct Bench {
   // model
   std::array<std::array<uint64_t, kDepth>, 2> data{};
   std::array<std::array<Word72, kDepth>, 2> error{};
+  std::array<std::array<bool, kDepth>, 2> misplaced{};
+  long misplaced_reads = 0;
   Expect stage1;
   Expect stage2;
   bool conflict_expected = false;
@@ -52,6 +54,7 @@ struct Bench {
   long sec_expected = 0;
   long ded_expected = 0;
   long reads_compared = 0;
+  bool inject_place = false;
 
   Bench(int argc, char** argv) : context(new VerilatedContext) {
     context->commandArgs(argc, argv);
@@ -68,17 +71,20 @@ struct Bench {
     top->scrub_req = 0;
     top->zeroize = 0;
     top->inject_en = 0;
+    inject_place = false;
   }
 
   void clear_bank(int b) {
     data[b].fill(0);
     error[b].fill(Word72());
+    misplaced[b].fill(false);
   }
 
   void clear_words(int b, long last) {
     for (long a = 0; a <= last; ++a) {
       data[b][a] = 0;
       error[b][a] = Word72();
+      misplaced[b][a] = false;
     }
   }
 
@@ -102,6 +108,8 @@ struct Bench {
       score.expect(top->scrub_busy == model_sbusy, "scrub busy", cycle);
       score.expect(top->scrub_done == model_sdone, "scrub done", cycle);
       reads_compared += e.a_read + e.k_read + e.d_read;
+      sec_expected += (e.sec & 1) + (e.sec >> 1);
+      ded_expected += e.ded;
       sec_seen += (top->sec_corrected & 1) + (top->sec_corrected >> 1);
       ded_seen += top->ded_fault;
     }
@@ -109,25 +117,29 @@ struct Bench {
     // predict this cycle's accesses
     bool clearing = top->zeroize || model_zbusy;
     Expect next;
+    // the syndrome of the stored error against the place read: a check or data
+    // column is corrected, anything else non-zero is uncorrectable
     auto read_word = [&](int b, int a, bool want_code, uint64_t& out, Word72& code) {
-      Word72 good = secded_encode(data[b][a]);
+      Word72 good = opm_encode(data[b][a], b, a);
       Word72 err = error[b][a];
-      int bits = __builtin_popcountll(err.lo) + __builtin_popcount(err.hi);
-      if (bits == 1) {
-        next.sec |= 1 << b;
-        sec_expected++;
+      uint8_t syndrome = static_cast<uint8_t>(err.hi ^ secded_encode(err.lo).hi);
+      bool column = __builtin_popcount(syndrome) == 1;
+      for (int i = 0; i < 64; i++)
+        if (secded_columns()[i] == syndrome) column = true;
+      if (misplaced[b][a]) misplaced_reads++;
+      if (syndrome == 0) {
         out = data[b][a];
         code = good;
-      } else if (bits == 2) {
+      } else if (column) {
+        next.sec |= 1 << b;
+        out = data[b][a];
+        code = good;
+      } else {
         next.ded = true;
-        ded_expected++;
         out = data[b][a] ^ err.lo;
         code = good;
         code.lo ^= err.lo;
         code.hi ^= err.hi;
-      } else {
-        out = data[b][a];
-        code = good;
       }
       (void)want_code;
     };
@@ -143,6 +155,7 @@ struct Bench {
         if (top->a_we) {
           data[act][top->a_addr] = top->a_wdata;
           error[act][top->a_addr] = Word72();
+          misplaced[act][top->a_addr] = false;
         } else {
           next.a_read = true;
           read_word(act, top->a_addr, false, next.a_data, unused_code);
@@ -151,6 +164,7 @@ struct Bench {
         if (top->k_we) {
           data[act][top->k_addr] = top->k_wdata;
           error[act][top->k_addr] = Word72();
+          misplaced[act][top->k_addr] = false;
         } else {
           next.k_read = true;
           read_word(act, top->k_addr, false, next.k_data, unused_code);
@@ -160,6 +174,7 @@ struct Bench {
         if (top->d_we) {
           data[top->d_bank][top->d_addr] = top->d_wdata;
           error[top->d_bank][top->d_addr] = Word72();
+          misplaced[top->d_bank][top->d_addr] = false;
         } else {
           uint64_t raw;
           next.d_read = true;
@@ -167,15 +182,18 @@ struct Bench {
         }
       }
     }
-    // a read still in flight when zeroization starts returns zero
+    // a read still in flight when zeroization starts returns zero and raises no flag
     if (clearing) {
       stage1.a_read = stage1.k_read = stage1.d_read = false;
+      stage1.sec = 0;
+      stage1.ded = false;
     }
     if (top->inject_en) {
       Word72& e = error[top->inject_bank][top->inject_addr];
       Word72 m = get72(top->inject_mask);
       e.lo ^= m.lo;
       e.hi ^= m.hi;
+      if (inject_place) misplaced[top->inject_bank][top->inject_addr] = true;
     }
 
     // control model
@@ -251,9 +269,9 @@ struct Bench {
       step();
       n++;
     }
-    // the macros' output latches hold zeros once zeroization is done
+    // the macros' output latches hold zero data once zeroization is done
     bool latches_clear = true;
-    for (int w = 0; w < 5; w++)
+    for (int w = 0; w < 4; w++)
       if (top->macro_latch[w] != 0) latches_clear = false;
     score.expect(latches_clear, "macro output latches cleared by zeroization", cycle);
     return n;
@@ -316,6 +334,15 @@ struct Bench {
           if (chance(0.35)) {
             int b1 = (b0 + 1 + static_cast<int>(rng() % 71)) % 72;
             m = flip72(m, b1);
+          }
+          // or the word takes the check bits of its data at another place: one
+          // bit of the bank or word address apart, or anywhere
+          inject_place = chance(0.3);
+          if (inject_place) {
+            int other = chance(0.7) ? ((b << 11 | a) ^ (1 << (rng() % 12))) : static_cast<int>(rng() % 4096);
+            if (other == (b << 11 | a)) other ^= 1;
+            m = Word72();
+            m.hi = opm_fold(b, a) ^ opm_fold(other >> 11, other & 0x7ff);
           }
           top->inject_en = 1;
           top->inject_bank = b;
@@ -464,7 +491,8 @@ int main(int argc, char** argv) {
   std::printf("%ld reads compared, corrected %ld (expected %ld), uncorrectable %ld (expected %ld)\n",
               bench.reads_compared, bench.sec_seen, bench.sec_expected, bench.ded_seen,
               bench.ded_expected);
-  if (bench.sec_expected < 50 || bench.ded_expected < 20) {
+  std::printf("%ld reads of words with the check bits of another place\n", bench.misplaced_reads);
+  if (bench.sec_expected < 50 || bench.ded_expected < 20 || bench.misplaced_reads < 20) {
     std::printf("FAIL too few injected errors were read\n");
     errors++;
   }
