@@ -8,7 +8,8 @@ that they could show. A second review of the plan added DR-11 to DR-16. Each
 finding below has its failing case, its severity, the fix now in the design or
 the specification, and the test or run that covers it. A cover marked
 *planned* names a test that does not exist yet, because the unit it needs is
-not built.
+not built. DR-18 comes from a later review of the detectors added after the
+first fault campaign.
 
 .. list-table::
    :header-rows: 1
@@ -181,3 +182,19 @@ not built.
      - Top-level malformed-input tests compare spans with a valid job of the
        class (``test-top-rsa-malformed``), ``test-top-ecc-spans`` and
        ``test-top-ecdsa-spans`` (valid and rejected ECC jobs of each curve)
+   * - DR-18
+     - High
+     - A word bound only to its index within the output vector: an upset of
+       the drain's read address fetches a word of d_p, whose check bits are
+       valid for the same index, and the key word leaves on the bus with OK.
+     - Each word carries the fold of its bank and word address in its check
+       bits. Internal reads take out the place they issued, and the last
+       register before the write data takes out the place it expects from
+       the job's complemented bank, the output vector of the opcode and
+       class, and its own beat count.
+     - ``test-opmem`` (words with the check bits of another place),
+       ``test-dma`` (a repeated word, the next word, the other bank, a word
+       two address bits away, a bank complement naming the other bank),
+       ``test-top-keys-fault-place`` (the write beat buffer's read pointer
+       and count, the drain's read address moved onto d_p, its bank select,
+       the operand-memory port address, the read bank selects)

@@ -628,8 +628,8 @@ Code   Name              Early    Retry  Cause
 0x11   ENTROPY_FAIL      no       yes    Two equal consecutive DRBG words
 0x12   ABORTED           .        yes    Ring abort
 0x13   FAULT             .        no     Fault reported, alarm raised
-0x14   INTEGRITY         no       yes    Result failed its SECDED check on
-                                         the way to the bus
+0x14   INTEGRITY         no       yes    Result word failed its SECDED or
+                                         place check on the way to the bus
 0x15   UNSUPPORTED       yes      no     Opcode defined but not implemented
 0x16   CPL_BUS           .        yes    SLVERR or DECERR on the completion
                                          write (counted, record lost)
@@ -652,6 +652,17 @@ A DESC_BUS record carries TAG 0 and sets only the ERROR interrupt bit,
 because no field of a descriptor that was not read whole is trusted.
 A job that never started because its ring was aborted writes nothing to its
 destination.
+
+Every word of the operand memory carries the fold of its place, its bank and
+word address, in its check bits. The last register before the write data
+expects for each word of a result beat the place that follows from the job's
+bank, the output vector of the opcode and class and its own count of the
+command's beats. A word from another place, because a beat was repeated,
+skipped or read from a wrong address or bank, fails the check as a changed
+word does. Its beat and the rest of the command carry zeros, the job ends
+with INTEGRITY, and its destination is rewritten with zeros. A word that the
+arithmetic, a key copy or an ECC load reads from a place other than the one
+it addressed is an uncorrectable error and raises the ECC fault.
 
 Job timing
 ----------
@@ -939,7 +950,8 @@ Code   Cause    Fault
                 fill and the drain, or the exponent bits consumed by a ladder
                 differ from a second read of the exponent
 0x03   SWAP     The two rails of a swap mask disagree
-0x04   ECC      Uncorrectable SECDED error
+0x04   ECC      Uncorrectable SECDED error, also of a word that an internal
+                read finds at another place than it addressed
 0x05   GATE     Release gate code pair, record kind pair, keep pair or
                 flush pair of a write beat not valid
 0x06   PARITY   Parity error

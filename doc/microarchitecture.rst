@@ -306,8 +306,8 @@ assertion checks this. Read data returns ``RPK_RD_LAT`` (two) cycles after the
 address. The arithmetic port returns corrected data. The DMA port returns the
 corrected 72-bit codeword, which the DMA checks again in its last register
 before the AXI write data. A corrected single-bit error pulses
-``sec_corrected``, and a double-bit error pulses ``ded_fault``. A scrub request
-writes zeros over the 2048 words of one bank in 2048 cycles.
+``sec_corrected``, and an uncorrectable error pulses ``ded_fault``. A scrub
+request writes zeros over the 2048 words of one bank in 2048 cycles.
 
 Zeroization starts at reset and at a rising ``zeroize``, and does both banks at
 once. It writes zeros over the 2048 words and then reads one of them back, so
@@ -317,6 +317,63 @@ refused while it is high. A rising ``zeroize`` during a zeroization starts no
 second one. The flop variant of ``rpk_ram_sp`` clears its read register on its
 own ``zeroize`` input. The macro variant ignores that input, and its owner
 clears the latch with the read described above.
+
+Place fold
+~~~~~~~~~~
+
+Each word is bound to its place, the bank and the word address. Every write
+into a bank, scrub and zeroization included, adds the fold of its place to
+the eight check bits of the codeword. The fold is a constant of odd weight
+plus one column for each set bit of the place (``rpk_opm_fold``,
+``RPK_OPM_FOLD_BASE`` and ``RPK_OPM_FOLD_COLUMNS``):
+
+========= ====== ======
+Place bit Column Weight
+========= ====== ======
+constant  0x7f   7
+addr 0    0x27   4
+addr 1    0x77   6
+addr 2    0x0f   4
+addr 3    0x87   4
+addr 4    0x56   4
+addr 5    0x8b   4
+addr 6    0x50   2
+addr 7    0x5f   6
+addr 8    0x6a   4
+addr 9    0x1d   4
+addr 10   0xff   8
+bank      0xe2   4
+========= ====== ======
+
+A read takes out the fold of the place it expects. The SECDED code has odd
+columns only, so the syndrome left by a word from another place is the
+difference of two folds. It is even, so it is never taken for a correctable
+error. It is not zero for places that differ in one or two bits, or whose
+addresses lie less than 56 words apart, in the same or in different banks.
+No word of RES, AM_NEW or BM_NEW of the private layout shares its fold with
+the word of the same index of P, Q, DP, DQ, QINV or ENT in either bank, and
+no word of the ECC result shares it with the word of the same index of KEY,
+ENT, SCR_D, SCR_BLIND or SCR_K. Eight check bits hold 128 folds, so other
+places do share one (word addresses that differ in bits 0, 1 and 6, for
+example). Because the constant is odd, no place folds to zero, so a word
+from the memory never passes where a record word or padding, which carry no
+fold, is expected.
+
+Each port registers the fold of the place it issued, the active bank and
+its address for the arithmetic and key ports, and ``d_bank`` and ``d_addr``
+for the DMA port. In the next cycle it selects the codeword of its bank,
+takes out that fold and decodes. The arithmetic and key ports return the
+corrected data, and a misplaced word raises ``ded_fault``, which the fault
+monitor reports as an ECC fault. The DMA port returns the corrected codeword
+with its fold kept, so the fold travels with the word to the last register
+before the write data, where the DMA takes it out again (see DMA command
+interfaces). The fold costs one level of XOR in the write path and the
+address-to-register paths, and it joins the check bits in the syndrome tree
+of the read, where the data bits are deeper.
+
+A zeroed word holds zero data and the fold of its place, so the read after a
+zeroization leaves zero data in the macros' output latches, with the fold in
+the check bits.
 
 Job layout of RSA_PUBLIC
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -369,14 +426,34 @@ before ``m_axi_wdata``, and ``rpk_release_gate`` decides there, so no single
 upset on the way opens the gate or lets a closed gate write zeros over a pair
 area. The flush that stops a beat is registered there as a pair too, and a
 flush pair that is not complementary stops the beat and is a gate protocol
-fault. The three codewords of a beat also reach that register
-with their check bits. Record words are encoded on their way in, so every word
-is checked. A non-zero syndrome zeroes the beat and the rest of the command,
-which answers ``wrr_err`` 3 (integrity). The integrity and flush marks that
-carry this to the rest of the command and to its response are kept as pairs,
-the true rail as the OR over the beats and bursts and the complement as the
-AND, and either rail that asks for integrity or a bus error is obeyed. A
-mark pair that is not complementary pulses ``fault_state``.
+fault. The three codewords of a beat also reach that register with their
+check bits and the fold of their place. Record words are encoded on their
+way in without a fold, so every word is checked. A non-zero syndrome zeroes
+the beat and the rest of the command, which answers ``wrr_err`` 3
+(integrity). The integrity and flush marks that carry this to the rest of
+the command and to its response are kept as pairs, the true rail as the OR
+over the beats and bursts and the complement as the AND, and either rail
+that asks for integrity or a bus error is obeyed. A mark pair that is not
+complementary pulses ``fault_state``.
+
+The last register takes out the place it expects for each word from state of
+its own. A write command also carries ``bank_n``, the complement rail of the
+job's bank from the job table. When the DMA takes the command it keeps the
+place of the field apart from the reader's copy: the bank from ``bank_n``,
+the first word read (``word`` for a little-endian field, ``word`` plus the
+length less one otherwise), the length in words and beats, the byte order
+and whether it is a record. These places wait in a queue of eight, one for
+each command whose first burst has issued, and a command does not issue its
+first burst while the queue is full. Beat k of a command holds the words 2k,
+2k + 1 and 2k + 2 of its reading order in its three codewords. The last
+register counts the beats of the command at the head of the queue, forms the
+three places of the next beat, and registers their folds when the beat is
+loaded. A word past the end of the field, a record word and a beat loaded
+during a flush expect no fold. A beat that the reader or the beat queue
+repeats, skips or takes from another place, a word read through an upset
+read address or bank select, and a command whose bank differs from the job's
+complement rail all leave a syndrome and end as an integrity failure. A flush
+empties the place queue and restarts the count.
 
 The control state of both directions (command, address and reader valid bits,
 the reader's slot, the packer phase) is held with its complement, and a
