@@ -24,15 +24,20 @@ test-common        SECDED encoder against a C++ model, every single-bit and
                    every double-bit error position, RAM wrapper in flops and
                    on macros, FIFO under backpressure, flush and reset
 test-opmem         Both ports against a model, corrected and uncorrectable
-                   reads, scrub and zeroization bounds, the bank-conflict
-                   assertion seen to fire in a negative run
+                   reads, words holding the check bits of another place (one
+                   place bit away or anywhere) read as uncorrectable, scrub
+                   and zeroization bounds, the bank-conflict assertion seen
+                   to fire in a negative run
 test-entropy       Reservation, starvation stall at exactly the bound,
                    repeated words, zeroize, enable low, reset in traffic
 test-dma           Field sizes 16 to 512 bytes and 66, both byte orders,
                    4 KiB splits, window refusals, SLVERR and DECERR on every
                    command kind, closed gate, strobes-off beats, illegal gate
                    pair, keep pairs that are not complementary behind a shut
-                   and an open gate, integrity mismatch, flush with bursts
+                   and an open gate, integrity mismatch, words of another
+                   place in the last register (a repeated word, the next
+                   word, the other bank, two address bits away, a bank
+                   complement naming the other bank), flush with bursts
                    outstanding, reset in traffic, eight reads outstanding
 test-mm            Every product against OpenSSL at m in {4, 5, 6, 8, 9, 12,
                    16, 24, 32, 48, 64}, the chosen operands, both outcomes of
@@ -438,6 +443,10 @@ keys-fault          One injection per line of ``dv/tests/cases/fault_points.txt`
                     at the moment the line names, in an RSA_PUBLIC,
                     RSA_PRIVATE_CRT or ECDH job, with another job prefetched
 keys-fault-drain    The first fault point while the running job drains
+keys-fault-place    One upset per line of ``dv/tests/cases/place_points.txt``
+                    in an RSA_PRIVATE_CRT job on slot 1: INTEGRITY, or FAULT
+                    with the listed cause, zeros over the destination and no
+                    key word on the bus
 keys-zeroize-shared SLOT_ZEROIZE of slot 1, written again every 300 cycles,
                     while two rounds of RSA_PRIVATE_CRT jobs on slots 0, 2 and
                     3 copy their keys and write back their pairs: every job
@@ -476,6 +485,19 @@ it reads the key store's pair select bits. A round then checks:
 
 A list entry whose name does not resolve in the built model fails the run.
 Entries named ``?`` are causes whose registers the design has not yet named.
+
+``keys-fault-place`` runs on the same build. Each line of
+``dv/tests/cases/place_points.txt`` names a register on the way between a
+word's place and the arithmetic or the bus (the write beat buffer's read
+pointer and count, the drain's read address and bank select, the address of
+the operand-memory port, the bank selects of the read returns), the bits to
+flip, the outcome, and a register and value that arm the flip once the job
+has reached its fill's end or its release. The job runs alone, and a round
+checks that it posts INTEGRITY without the alarm, or FAULT with the listed
+alarm cause, that its destination reads zeros, and that the bench's scan of
+every write beat finds no slot-key or entropy word. The bound checkers are
+turned off from the flip to the next reset, because these upsets break the
+handshake and count invariants that they hold.
 
 The tests read the specification as follows where it leaves a point open:
 

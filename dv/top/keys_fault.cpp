@@ -76,6 +76,69 @@ bool read_fault_points(const std::string& path, std::vector<FaultPoint>* points,
   return true;
 }
 
+// name, bits, integrity or a cause, phase, trigger=value, description
+bool read_place_points(const std::string& path, std::vector<PlacePoint>* points, std::string* error) {
+  std::ifstream file(path);
+  if (!file) {
+    *error = "cannot open " + path;
+    return false;
+  }
+  std::string text;
+  unsigned line = 0;
+  while (std::getline(file, text)) {
+    line++;
+    text = trim(text.substr(0, text.find('#')));
+    if (text.empty()) continue;
+    std::istringstream fields(text);
+    PlacePoint point;
+    point.line = line;
+    std::string bits, outcome, trigger;
+    std::string where = path + ":" + std::to_string(line) + ": ";
+    if (!(fields >> point.name >> bits >> outcome >> point.phase >> trigger)) {
+      *error = where + "expected a name, bits, an outcome, a phase and a trigger";
+      return false;
+    }
+    if (point.phase != "run" && point.phase != "drain") {
+      *error = where + "unknown phase '" + point.phase + "'";
+      return false;
+    }
+    size_t equals = trigger.find('=');
+    unsigned value = 0;
+    if (equals == std::string::npos || !parse_number(trigger.substr(equals + 1), &value)) {
+      *error = where + "trigger '" + trigger + "' is not register=value";
+      return false;
+    }
+    point.trigger = trigger.substr(0, equals);
+    point.trigger_value = value;
+    if (outcome != "integrity" && (!parse_number(outcome, &point.cause) || point.cause == 0 || point.cause > 0xff)) {
+      *error = where + "outcome '" + outcome + "' is neither integrity nor an alarm cause";
+      return false;
+    }
+    std::getline(fields, point.description);
+    point.description = trim(point.description);
+    std::istringstream list(bits);
+    std::string bit;
+    while (std::getline(list, bit, ',')) {
+      unsigned number = 0;
+      if (!parse_number(bit, &number)) {
+        *error = where + "bit '" + bit + "' is not a number";
+        return false;
+      }
+      point.bits.push_back(number);
+    }
+    if (point.bits.empty()) {
+      *error = where + "no bit";
+      return false;
+    }
+    points->push_back(point);
+  }
+  if (points->empty()) {
+    *error = path + " lists no point";
+    return false;
+  }
+  return true;
+}
+
 bool read_zeroize_probes(const std::string& path, std::vector<ZeroizeProbe>* probes, std::string* error) {
   std::ifstream file(path);
   if (!file) {

@@ -30,7 +30,22 @@ struct ZeroizeProbe {
   std::string description;
 };
 
+// an upset of the path by which a word reaches its place or the bus: the register and bits flipped, the
+// job's end (INTEGRITY, or FAULT with an alarm cause), the phase (run, from the end of the fill, or drain,
+// from the release) and the register and value that arm the flip once the phase has begun
+struct PlacePoint {
+  unsigned line = 0;
+  std::string name;
+  std::vector<unsigned> bits;
+  unsigned cause = 0;
+  std::string phase;
+  std::string trigger;
+  uint64_t trigger_value = 0;
+  std::string description;
+};
+
 // list files, one entry a line, '#' starts a comment; a line that does not parse is an error
+bool read_place_points(const std::string& path, std::vector<PlacePoint>* points, std::string* error);
 bool read_fault_points(const std::string& path, std::vector<FaultPoint>* points, std::string* error);
 bool read_zeroize_probes(const std::string& path, std::vector<ZeroizeProbe>* probes, std::string* error);
 

@@ -1068,6 +1068,89 @@ void keys_fault_drain(Bench& b) {
   fault_round(b, points.front(), probes, "drain");
 }
 
+// One upset of the path between a word's place in the operand memory and the arithmetic or the bus, during an
+// RSA_PRIVATE_CRT job on slot 1. The job ends with INTEGRITY, or with FAULT and the point's alarm cause, its
+// destination reads zeros, and the bench's scan of every write beat sees no key word. The bound checkers are
+// turned off from the flip to the next reset, since the upsets break the handshake invariants that they hold.
+void place_round(Bench& b, const PlacePoint& point) {
+  SlotModel model;
+  restart(b, model);
+  Verilated::threadContextp()->assertOn(true);
+  b.alarm_expected = false;
+  // a failed destination is written twice, so the span grows
+  b.check_spans = false;
+  RsaCrtKey key(b.rng(), 1);
+  if (!load_slot(b, 1, key, "key before the upset")) return;
+  model.loaded(1, key);
+  SlotJob crt = place_crt(b, model, 0, 1, 1, key.random_message(b.rng()));
+  Job* job = crt.job;
+  // the rewrite sends the destination again from its first beat, so the bench counts each beat once
+  WriteBeatHook watch(b, [job](uint64_t, uint64_t addr, const uint8_t*, uint16_t) {
+    if (!job->pred.dst.holds_beat(addr)) return;
+    auto it = job->dst_count.find(addr);
+    if (it != job->dst_count.end() && it->second > 0) it->second--;
+  });
+
+  Signal target, trigger, alarm, cause;
+  bool named = b.check(target.resolve(point.name), "place point line %u: '%s' does not resolve", point.line,
+                       point.name.c_str());
+  named &= b.check(trigger.resolve(point.trigger), "place point line %u: trigger '%s' does not resolve", point.line,
+                   point.trigger.c_str());
+  named &= b.check(alarm.resolve("alarm") && cause.resolve("alarm_cause"), "alarm pins do not resolve");
+  if (!named) return;
+
+  b.doorbell(0, 1);
+  if (!b.check(b.wait_until([&] { return job->fetched; }, 4000), "line %u: job never fetched", point.line)) return;
+  const JobPrediction& p = job->pred;
+  bool drain = point.phase == "drain";
+  uint64_t start = job->t0 + p.fill + (drain ? p.val + p.seq : 0);
+  if (start > b.cycle()) b.tick(unsigned(start - b.cycle()));
+  uint64_t window = drain ? p.drain + 1000 : p.val + p.seq;
+  bool armed = b.wait_until([&] { return trigger.low_bits() == point.trigger_value; }, window);
+  if (!b.check(armed, "line %u: %s never read %llu in the %s phase", point.line, point.trigger.c_str(),
+               (unsigned long long)point.trigger_value, point.phase.c_str()))
+    return;
+
+  Verilated::threadContextp()->assertOn(false);
+  b.alarm_expected = point.cause != 0;
+  std::string error;
+  uint64_t injected = b.cycle();
+  if (!b.check(target.flip(point.bits, &error), "place point line %u: %s", point.line, error.c_str())) return;
+  b.info("line %u: flipped %s at t0 + %llu, %s", point.line, target.path().c_str(),
+         (unsigned long long)(injected - job->t0), point.description.c_str());
+  uint8_t code = point.cause ? kFault : kIntegrity;
+  job->pred.code = code;
+  job->pred.dst_data.assign(crt.dst_bytes, 0);
+  b.reference().write(crt.dst, job->pred.dst_data);
+
+  bool ended = b.wait_until([&] { return job->done; }, kSlotJobTimeout);
+  b.check(ended, "line %u: no completion %llu cycles after the flip", point.line,
+          (unsigned long long)kSlotJobTimeout);
+  char what[64];
+  snprintf(what, sizeof what, "place point line %u", point.line);
+  expect_job(b, crt, code, {}, what);
+  if (point.cause)
+    b.check(alarm.low_bits() == 1 && cause.low_bits() == point.cause, "line %u: alarm %llu cause 0x%02llx, "
+            "expected the alarm with cause 0x%02x", point.line, (unsigned long long)alarm.low_bits(),
+            (unsigned long long)cause.low_bits(), point.cause);
+  else
+    b.check(alarm.low_bits() == 0, "line %u: alarm raised with cause 0x%02llx, INTEGRITY alone expected",
+            point.line, (unsigned long long)cause.low_bits());
+  b.wait_until([&] { return b.memory().writes_outstanding() == 0; }, 4000);
+}
+
+void keys_fault_place(Bench& b) {
+  std::vector<PlacePoint> points;
+  std::string error;
+  bool read = read_place_points(plusarg("place-points=", "dv/tests/cases/place_points.txt"), &points, &error);
+  if (!b.check(read, "%s", error.c_str())) return;
+  for (const PlacePoint& point : points) place_round(b, point);
+  SlotModel model;
+  restart(b, model);
+  Verilated::threadContextp()->assertOn(true);
+  b.alarm_expected = false;
+}
+
 #endif
 
 }  // namespace
@@ -1083,6 +1166,7 @@ const std::vector<TestCase>& key_test_cases() {
 #ifdef RPK_FAULT_BUILD
       {"keys-fault", nullptr, keys_fault},
       {"keys-fault-drain", nullptr, keys_fault_drain},
+      {"keys-fault-place", nullptr, keys_fault_place},
       {"keys-zeroize-shared", nullptr, keys_zeroize_shared},
 #endif
   };
