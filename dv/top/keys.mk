@@ -5,10 +5,11 @@ TOP_CASES   += keys-load keys-zeroize keys-reload-queued keys-load-bound keys-cr
 # a second build of the top whose registers the harness can write, for fault injection
 TOP_FAULT_DIR    := $(BUILD)/top-fault
 TOP_FAULT_BIN    := $(TOP_FAULT_DIR)/Vrpk_top
-TOP_FAULT_CASES  := keys-fault keys-fault-drain keys-fault-place keys-zeroize-shared
+TOP_FAULT_CASES  := keys-fault keys-fault-drain keys-fault-place keys-fault-place-count keys-zeroize-shared
 TOP_FAULT_LISTS  := +fault-points=$(ROOT)/dv/tests/cases/fault_points.txt \
                     +zeroize-probes=$(ROOT)/dv/tests/cases/zeroize_probes.txt \
-                    +place-points=$(ROOT)/dv/tests/cases/place_points.txt
+                    +place-points=$(ROOT)/dv/tests/cases/place_points.txt \
+                    +place-count-points=$(ROOT)/dv/tests/cases/place_count_points.txt
 
 TEST_PREREQS += $(TOP_FAULT_BIN)
 TOP_TESTS    += $(addprefix test-top-,$(TOP_FAULT_CASES))
@@ -24,5 +25,6 @@ $(TOP_FAULT_BIN): $(COVER_DEPS) $(TOP_HARNESS) dv/top/keys_fault.cpp $(TOP_HEADE
 	  >$(TOP_FAULT_DIR)/build.log 2>&1 || { tail -n 40 $(TOP_FAULT_DIR)/build.log; exit 1; }
 
 $(addprefix test-top-,$(TOP_FAULT_CASES)): test-top-%: $(TOP_FAULT_BIN) dv/tests/cases/fault_points.txt \
-                                            dv/tests/cases/zeroize_probes.txt dv/tests/cases/place_points.txt
+                                            dv/tests/cases/zeroize_probes.txt dv/tests/cases/place_points.txt \
+                                            dv/tests/cases/place_count_points.txt
 	$(TOP_FAULT_BIN) +test=$* $(TOP_RUNFLAGS) $(TOP_FAULT_LISTS)

@@ -160,12 +160,14 @@ bool read_zeroize_probes(const std::string& path, std::vector<ZeroizeProbe>* pro
     while (fields >> word) {
       bool bits = word.rfind("bits=", 0) == 0;
       bool unless = word.rfind("unless=", 0) == 0;
-      if (!bits && !unless) break;
-      std::string value = word.substr(bits ? 5 : 7);
+      bool data = word.rfind("data=", 0) == 0;
+      if (!bits && !unless && !data) break;
+      std::string value = word.substr(unless ? 7 : 5);
       size_t colon = value.find(':');
       bool parsed = bits ? colon != std::string::npos && parse_number(value.substr(0, colon), &probe.high) &&
                                parse_number(value.substr(colon + 1), &probe.low) && probe.high >= probe.low
-                         : parse_number(value, &probe.exempt_bit);
+                    : unless ? parse_number(value, &probe.exempt_bit)
+                             : parse_number(value, &probe.code_width) && probe.code_width > 64;
       if (!parsed) {
         *error = path + ":" + std::to_string(line) + ": bad '" + word + "'";
         return false;
@@ -305,8 +307,10 @@ static bool word_clear(const std::string& value, const ZeroizeProbe& probe) {
   if (probe.exempt && bit_set(value, probe.exempt_bit)) return true;
   unsigned high = probe.ranged ? probe.high : unsigned(value.size()) - 1;
   unsigned low = probe.ranged ? probe.low : 0;
-  for (unsigned bit = low; bit <= high; bit++)
+  for (unsigned bit = low; bit <= high; bit++) {
+    if (probe.code_width && (bit - low) % probe.code_width >= 64) continue;
     if (bit_set(value, bit)) return false;
+  }
   return true;
 }
 

@@ -18,7 +18,8 @@ struct FaultPoint {
   std::string description;
 };
 
-// a probe may name the bits of each word that must read zero, and a bit that exempts a word when set
+// a probe may name the bits of each word that must read zero, a bit that exempts a word when set, and the
+// width of the codewords in that range, whose bits above the 64 data bits are then not probed
 struct ZeroizeProbe {
   unsigned line = 0;
   std::string name;
@@ -27,6 +28,7 @@ struct ZeroizeProbe {
   unsigned low = 0;
   bool exempt = false;
   unsigned exempt_bit = 0;
+  unsigned code_width = 0;
   std::string description;
 };
 

@@ -1139,16 +1139,22 @@ void place_round(Bench& b, const PlacePoint& point) {
   b.wait_until([&] { return b.memory().writes_outstanding() == 0; }, 4000);
 }
 
-void keys_fault_place(Bench& b) {
+void place_rounds(Bench& b, const char* list, const char* fallback) {
   std::vector<PlacePoint> points;
   std::string error;
-  bool read = read_place_points(plusarg("place-points=", "dv/tests/cases/place_points.txt"), &points, &error);
+  bool read = read_place_points(plusarg(list, fallback), &points, &error);
   if (!b.check(read, "%s", error.c_str())) return;
   for (const PlacePoint& point : points) place_round(b, point);
   SlotModel model;
   restart(b, model);
   Verilated::threadContextp()->assertOn(true);
   b.alarm_expected = false;
+}
+
+void keys_fault_place(Bench& b) { place_rounds(b, "place-points=", "dv/tests/cases/place_points.txt"); }
+
+void keys_fault_place_count(Bench& b) {
+  place_rounds(b, "place-count-points=", "dv/tests/cases/place_count_points.txt");
 }
 
 #endif
@@ -1167,6 +1173,7 @@ const std::vector<TestCase>& key_test_cases() {
       {"keys-fault", nullptr, keys_fault},
       {"keys-fault-drain", nullptr, keys_fault_drain},
       {"keys-fault-place", nullptr, keys_fault_place},
+      {"keys-fault-place-count", nullptr, keys_fault_place_count},
       {"keys-zeroize-shared", nullptr, keys_zeroize_shared},
 #endif
   };
