@@ -195,6 +195,8 @@ first fault campaign.
      - ``test-opmem`` (words with the check bits of another place),
        ``test-dma`` (a repeated word, the next word, the other bank, a word
        two address bits away, a bank complement naming the other bank),
-       ``test-top-keys-fault-place`` (the write beat buffer's read pointer
-       and count, the drain's read address moved onto d_p, its bank select,
-       the operand-memory port address, the read bank selects)
+       ``test-top-keys-fault-place`` (the drain's read address, also moved
+       onto d_p, its bank select, the operand-memory port address, the read
+       bank selects). Upsets of the write beat buffer's read pointer and
+       count (``test-top-keys-fault-place-count``) still fail (README, known
+       issues)

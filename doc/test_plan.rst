@@ -446,7 +446,9 @@ keys-fault-drain    The first fault point while the running job drains
 keys-fault-place    One upset per line of ``dv/tests/cases/place_points.txt``
                     in an RSA_PRIVATE_CRT job on slot 1: INTEGRITY, or FAULT
                     with the listed cause, zeros over the destination and no
-                    key word on the bus
+                    key word on the bus; ``keys-fault-place-count`` does the
+                    same for the read pointer and count of the write beat
+                    buffer (``place_count_points.txt``), a known failure
 keys-zeroize-shared SLOT_ZEROIZE of slot 1, written again every 300 cycles,
                     while two rounds of RSA_PRIVATE_CRT jobs on slots 0, 2 and
                     3 copy their keys and write back their pairs: every job
@@ -488,9 +490,9 @@ Entries named ``?`` are causes whose registers the design has not yet named.
 
 ``keys-fault-place`` runs on the same build. Each line of
 ``dv/tests/cases/place_points.txt`` names a register on the way between a
-word's place and the arithmetic or the bus (the write beat buffer's read
-pointer and count, the drain's read address and bank select, the address of
-the operand-memory port, the bank selects of the read returns), the bits to
+word's place and the arithmetic or the bus (the drain's read address and
+bank select, the address of the operand-memory port, the bank selects of the
+read returns), the bits to
 flip, the outcome, and a register and value that arm the flip once the job
 has reached its fill's end or its release. The job runs alone, and a round
 checks that it posts INTEGRITY without the alarm, or FAULT with the listed

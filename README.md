@@ -39,9 +39,13 @@ and P-521, and X25519, with the key store and the fault monitor.
   reach the last register before the write data as complementary pairs, the
   integrity and flush marks of a write travel as pairs to its response, the
   burst and beat counters are held three times and voted, and result words
-  keep their SECDED bits up to that register.
+  keep their SECDED bits and the fold of their place up to that register,
+  which checks each word against the place it expects from the job's bank,
+  the output vector and its own beat count.
 - Operand memory of two banks of 2048 x 72 bits (ASAP7 fakeram7_2048x39
-  macros behind a RAM wrapper) with SECDED.
+  macros behind a RAM wrapper) with SECDED, and each word's bank and word
+  address folded into its check bits, so that a word read from another
+  place is uncorrectable.
 - Two Montgomery multipliers (radix-2^64 FIOS, eight 64x64 lanes of 16x16
   tiles, dedicated quotient datapath, two interleaved contexts, branch-free
   final subtraction, masked ladder swap with a dual-rail mask). A product
@@ -327,9 +331,42 @@ Each line names a feature not yet built, a missed figure or a failing test
   - Bits 0 and 1 of the count and bit 0 of the read pointer of the DMA's
     write beat FIFO (`u_dma.u_wr.u_data.u_beat_fifo`) end with OK and a wrong
     result. Neither register is checked, and the stale beats the FIFO then
-    gives carry valid SECDED bits.
+    gives carry valid SECDED bits. The place fold, added after this run,
+    checks each beat against the beat count of the last register, so such a
+    beat now fails the place check, but directed upsets of these registers
+    still do not end as they should (see `make
+    test-top-keys-fault-place-count` below). The campaign has not been run
+    again, so the figures above are those of the design without the fold.
   - Bit 2 of `u_expseq.u_run.busy_reg` at t0 + 9,273 leaves the job without
     a completion, a hang that nothing detects.
+- The place fold checks a read against the place it was issued for. An
+  upset of the issuing state itself (the job controller's active bank, an
+  address counter of the arithmetic, the first word that the drain list
+  gives a command) reads a word whose fold matches the place issued, and the
+  fold does not catch it. The drain's expected bank comes from the job
+  table's complement rail, so an upset of the job's bank register is caught.
+- Eight check bits hold 128 folds, so some places share one: word addresses
+  that differ in bits 0, 1 and 6, for example. A read that an upset moves to
+  such a place is not caught by the fold. Places one or two bits apart, or
+  less than 56 words apart, never share a fold.
+- A word with a single-bit data error that is also read from another place
+  leaves an odd syndrome, which can match a data column, and the arithmetic
+  port then corrects it into a wrong word without a flag. This takes two
+  faults in one word.
+- `make test-top-keys-fault-place-count` fails. It raises the count of the
+  DMA's write beat FIFO from one to three, and moves its read pointer by
+  one and by two entries, while a result drains. A stale entry that leaves
+  in a beat's place fails the place check, but it brings its own burst
+  marks and gate, kind and keep pairs. In the runs here the count and
+  pointer-bit-0 upsets raised the GATE alarm and the job then posted no
+  record within the bench's 1,500,000 cycles (the runs were stopped there);
+  an earlier run of the count upset, which met other stale entries, raised
+  no alarm, put a wlast on the wrong beat and sent the completion record as
+  zeros. The pointer-bit-1 upset has not been run to its end. The place
+  check covers the content of the beats, not their framing. An upset that
+  lowers the count holds the last beats of a burst back, so the write
+  channel waits for them and the job never completes; nothing in this
+  release detects that hang, and no test upsets the count that way.
 - `make test-top-ecdsa-random-1` (outside `make ci`) fails on three fills
   that start one cycle before the bench's bound for a bank freed by an
   ECDSA_VERIFY job, whose exact release cycle the specification does not
@@ -434,12 +471,22 @@ Each line names a feature not yet built, a missed figure or a failing test
   The other DMA counters (beats and bursts of the command being split, write
   address credits and responses, read bursts received) and the response
   counters of the fill and drain are voted in the same way but not upset at
-  the top level.
+  the top level. The upsets of `dv/tests/cases/place_points.txt` (`make
+  test-top-keys-fault-place`) run with the bound checkers off from the flip,
+  because they break the invariants that the checkers hold.
 - Place and route and equivalence checking have not been run.
+- The synthesis figures above were measured before the place fold was added
+  to the operand memory and the DMA's last register, and `make synth` has
+  not been run since. The fold adds XOR levels to the write path of each
+  bank, from the port addresses to the fold registers, and from the place
+  queue to the last register's fold registers; none of them is registered
+  further.
 - `make coverage` fails, for two reasons. The cover points
   `c_code_integrity` (a job that ends with INTEGRITY) and
   `c_code_entropy_fail` (a job that ends with ENTROPY_FAIL) are reached by
-  no top-level test of `make test`. And the report refuses five shipped
+  no top-level test of `make test`. `test-top-keys-fault-place`, added
+  since, ends jobs with INTEGRITY, but the coverage report has not been run
+  again. And the report refuses five shipped
   files that hold no Verilator line point in any test model
   (`rpk_cmd_mux.v`, `rpk_dma_window.v`, `rpk_mm_rows.v`, `rpk_mm_tiles.v`
   and `rpk_mul16.v`, which are continuous assignments only), a check meant
