@@ -1123,9 +1123,11 @@ void place_round(Bench& b, const PlacePoint& point) {
   job->pred.dst_data.assign(crt.dst_bytes, 0);
   b.reference().write(crt.dst, job->pred.dst_data);
 
-  bool ended = b.wait_until([&] { return job->done; }, kSlotJobTimeout);
-  b.check(ended, "line %u: no completion %llu cycles after the flip", point.line,
-          (unsigned long long)kSlotJobTimeout);
+  // the rest of the schedule, the zeroization after an alarm and the rewrite, with room to spare
+  uint64_t limit = p.val + p.seq + p.drain + 4 * reg::kZeroizeBound + 20000;
+  bool ended = b.wait_until([&] { return job->done; }, limit);
+  if (!b.check(ended, "line %u: no completion %llu cycles after the flip", point.line, (unsigned long long)limit))
+    return;
   char what[64];
   snprintf(what, sizeof what, "place point line %u", point.line);
   expect_job(b, crt, code, {}, what);

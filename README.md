@@ -359,7 +359,9 @@ Each line names a feature not yet built, a missed figure or a failing test
   in a beat's place fails the place check, but it brings its own burst
   marks and gate, kind and keep pairs. In the runs here the count and
   pointer-bit-0 upsets raised the GATE alarm and the job then posted no
-  record within the bench's 1,500,000 cycles (the runs were stopped there);
+  record (the runs were stopped after several minutes). The case now waits
+  for the rest of the job's schedule and four zeroization bounds after the
+  flip, a change built but not yet run;
   an earlier run of the count upset, which met other stale entries, raised
   no alarm, put a wlast on the wrong beat and sent the completion record as
   zeros. The pointer-bit-1 upset has not been run to its end. The place
