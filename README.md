@@ -357,15 +357,13 @@ Each line names a feature not yet built, a missed figure or a failing test
   DMA's write beat FIFO from one to three, and moves its read pointer by
   one and by two entries, while a result drains. A stale entry that leaves
   in a beat's place fails the place check, but it brings its own burst
-  marks and gate, kind and keep pairs. In the runs here the count and
-  pointer-bit-0 upsets raised the GATE alarm and the job then posted no
-  record (the runs were stopped after several minutes). The case now waits
-  for the rest of the job's schedule and four zeroization bounds after the
-  flip, a change built but not yet run;
-  an earlier run of the count upset, which met other stale entries, raised
-  no alarm, put a wlast on the wrong beat and sent the completion record as
-  zeros. The pointer-bit-1 upset has not been run to its end. The place
-  check covers the content of the beats, not their framing. An upset that
+  marks and gate, kind and keep pairs. In the last run the count upset
+  raised the GATE alarm and the job posted no record within 43,645 cycles of
+  the flip, and both pointer upsets raised no alarm, put wlast on the wrong
+  beats and sent the completion record as zeros, which the bench reads as
+  code OK with a wrong tag. An earlier run of the count upset, which met
+  other stale entries, ended as the pointer upsets did. The place check
+  covers the content of the beats, not their framing. An upset that
   lowers the count holds the last beats of a burst back, so the write
   channel waits for them and the job never completes; nothing in this
   release detects that hang, and no test upsets the count that way.
