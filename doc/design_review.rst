@@ -237,3 +237,21 @@ unit it needs is not built.
        accumulator column of multiplier 0 flipped in mid-ladder are caught;
        its lane flip misses its product and the test fails, README, known
        issues). ``make faults`` has not been run again since
+   * - DR-18
+     - High
+     - A word bound only to its index within the output vector: an upset of
+       the drain's read address fetches a word of d_p, whose check bits are
+       valid for the same index, and the key word leaves on the bus with OK.
+     - Each word carries the fold of its bank and word address in its check
+       bits. Internal reads take out the place they issued, and the last
+       register before the write data takes out the place it expects from
+       the job's complemented bank, the output vector of the opcode and
+       class, and its own beat count.
+     - ``test-opmem`` (words with the check bits of another place),
+       ``test-dma`` (a repeated word, the next word, the other bank, a word
+       two address bits away, a bank complement naming the other bank),
+       ``test-top-keys-fault-place`` (the drain's read address, also moved
+       onto d_p, its bank select, the operand-memory port address, the read
+       bank selects). Upsets of the write beat buffer's read pointer and
+       count (``test-top-keys-fault-place-count``) still fail (README, known
+       issues)
