@@ -482,7 +482,7 @@ module rpk_dma_wr_data (
   );
 
   assign m_axi_wvalid = rst_n && w_valid_reg;
-  assign m_axi_wlast  = w_last_reg;
+  assign m_axi_wlast  = m_axi_wvalid && w_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -293,7 +293,8 @@ Gate-level reset (`make test-gate-reset`): the netlist of `make synth`
 (1,333,179 cells) started from unknown values in four states, held in reset
 for 16 cycles with idle inputs, and checked for 2,200 cycles. Every control
 output is known in every cycle but `m_axi_wlast`, which stays unknown in all
-2,200, so the test fails (see the known issues).
+2,200, so the test fails (see the known issues). The RTL now gives
+`m_axi_wlast` only with `m_axi_wvalid`, and the test has not been run again.
 
 ECC spans with one job in flight (`make ecc-cycles`, equal to the model's
 prediction for every input) and the sequencer's own figures (`make
@@ -617,10 +618,11 @@ Each line names a feature not yet built, a missed figure or a failing test
   at 4.5 GB, which the checker started again. The units are proved one
   by one instead (`make equiv-units-rpk_mm`), each synthesized alone, not in
   the netlist that synthesis of the whole multiplier writes.
-- `make test-gate-reset` fails: `m_axi_wlast` of the netlist stays unknown
-  after reset. It is `w_last_reg` of `rpk_dma_wr_data`, a payload register
-  that no reset sets, loaded with the first write beat; the other write
-  payload registers behave alike but are data, not control.
+- `make test-gate-reset` failed: `m_axi_wlast` of the netlist stayed unknown
+  after reset. It was `w_last_reg` of `rpk_dma_wr_data`, a payload register
+  that no reset sets, loaded with the first write beat. The output is now
+  `m_axi_wvalid` and `w_last_reg` together, so it is low while no beat is
+  valid, but synthesis and the reset test have not been run on that RTL.
 - The top-level cases on the netlist (`make test-gate-crt-class-1` and `make
   test-gate-ecc-ecdh-p256`, three RSA_PRIVATE_CRT jobs at class 1 and one
   ECDH job on P-256) have not run. Their build of the whole netlist by the
