@@ -444,7 +444,9 @@ ladder's scalar has its top set bit at bit L for every d and r, with L = 320,
 512, 640 and 576 bits on P-256, P-384, P-521 and Curve25519. The ladder starts
 from the pair (P, 2P) that this bit gives and runs over the L bits below it.
 The start point gets a random projective coordinate Z from the next m entropy
-words, so every step works on randomized values.
+words, so every step works on randomized values. Every blinded scalar, that of
+ECDSA_SIGN's nonce included, is formed twice and the two are compared word by
+word before the ladder starts. A difference is a fault of cause COUNTER.
 
 Z is taken as drawn and is not forced to be nonzero. When the m words are 0
 modulo p, which happens with probability 2^-255 on P-256, 2^-383 on P-384,
@@ -814,10 +816,10 @@ which is fixed per opcode and curve:
 =============== ======== ======== ========= ==========
 Opcode          P-256    P-384    P-521     Curve25519
 =============== ======== ======== ========= ==========
-ECDH            138,027  309,257  530,156   .
-X25519          .        .        .         108,428
-ECDSA_SIGN      146,945  321,879  551,677   .
-ECDSA_VERIFY    278,219  617,868  1,052,324 .
+ECDH            134,809  297,249  502,134   .
+X25519          .        .        .         101,775
+ECDSA_SIGN      136,443  298,895  503,804   .
+ECDSA_VERIFY    270,777  595,544  1,004,106 .
 =============== ======== ======== ========= ==========
 
 The figures were measured by ``make ecc-step``. ECDH and X25519 jobs reserve
@@ -936,8 +938,9 @@ Code   Cause    Fault
                 complement, also in the fault monitor itself
 0x02   COUNTER  Duplicated counters disagree, including the burst and beat
                 counters of the AXI4 master and the command counters of the
-                fill and the drain, or the exponent bits consumed by a ladder
-                differ from a second read of the exponent
+                fill and the drain, the exponent bits consumed by a ladder
+                differ from a second read of the exponent, or the two
+                formations of a blinded ECC scalar differ
 0x03   SWAP     The two rails of a swap mask disagree
 0x04   ECC      Uncorrectable SECDED error
 0x05   GATE     Release gate code pair, record kind pair, keep pair or

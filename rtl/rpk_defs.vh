@@ -486,7 +486,7 @@
 `define RPK_T_FRF_LDC(q)    ((q) + 3)
 `define RPK_T_FRF_LOAD(q)   ((q) + 1)
 
-// curve constants, up to nine words each, index on the constant port
+// curve constants, up to twelve words each, index on the constant port
 `define RPK_EK_W            4
 `define RPK_EK_P            4'd0
 `define RPK_EK_N            4'd1
@@ -500,7 +500,7 @@
 `define RPK_EK_WP           4'd9
 `define RPK_EK_WN           4'd10
 `define RPK_EK_PM2          4'd11
-`define RPK_EK_NM2          4'd12
+`define RPK_EK_FOLD         4'd12
 `define RPK_EK_BLIND        4'd13
 `define RPK_EK_GX_M         4'd14
 `define RPK_EK_GY_M         4'd15
@@ -588,6 +588,8 @@
 `define RPK_ECOND_LT        2'd0
 `define RPK_ECOND_EQ        2'd1
 `define RPK_ECOND_NE        2'd2
+// equal, or a counter fault
+`define RPK_ECOND_SAME      2'd3
 // check codes, held with their complement
 `define RPK_ECODE_W         8
 `define RPK_ECODE_PASS      8'ha5
@@ -604,7 +606,7 @@
 `define RPK_ESKIP_NONE      2'd0
 `define RPK_ESKIP_PREF      2'd1
 `define RPK_ESKIP_CMP       2'd2
-`define RPK_ESKIP_EBIT      2'd3
+`define RPK_ESKIP_PCHAIN    2'd3
 // address offsets by the scalar word of the ladder
 `define RPK_EOFF_W          2
 `define RPK_EOFF_NONE       2'd0
@@ -624,11 +626,25 @@
 // counted loops of ECTL_LOOP, named by the K field
 `define RPK_ELOOP_SHIFT     4'd0
 `define RPK_ELOOP_FOLD      4'd1
+// chains of an inversion loop, by its K field
+`define RPK_ECHAIN_P        4'd0
+`define RPK_ECHAIN_N        4'd1
+`define RPK_ECHAIN_PN       4'd2
+// a round of both inversion chains from the curve table, p in the low op
+`define RPK_ECH_W           26
+`define RPK_ECH_OP_W        13
+`define RPK_ECH_MODE        1:0
+`define RPK_ECH_SRC         6:2
+`define RPK_ECH_CAP         7
+`define RPK_ECH_DST         12:8
+`define RPK_ECH_IDLE        2'd0
+`define RPK_ECH_SQUARE      2'd1
+`define RPK_ECH_MUL         2'd2
+`define RPK_ECH_START       2'd3
 // skips of the second skip field: the last pass of a word, a bit of n - 2
 `define RPK_EXSKIP_W        2
 `define RPK_EXSKIP_NONE     2'd0
-`define RPK_EXSKIP_WEND     2'd1
-`define RPK_EXSKIP_NBIT     2'd2
+`define RPK_EXSKIP_NCHAIN   2'd2
 // entry points
 `define RPK_EPC_ECDH        10'd0
 `define RPK_EPC_X25519      10'd256
@@ -649,5 +665,7 @@
 `define RPK_LAY_ECC_SCR_E     11'd304
 `define RPK_LAY_ECC_SCR_KN    11'd320
 `define RPK_LAY_ECC_SCR_P1    11'd336
+`define RPK_LAY_ECC_SCR_NEG   11'd336
+`define RPK_LAY_ECC_SCR_K2    11'd352
 
 `endif

@@ -81,9 +81,12 @@ module rpk_ecc (
   wire [   `RPK_EK_W-1:0] const_k;
   wire [             1:0] const_index;
   wire [ `RPK_WIDE_W-1:0] const_data;
-  wire [   `RPK_EK_W-1:0] word_k;
-  wire [             3:0] word_index;
-  wire [ `RPK_WORD_W-1:0] word_data;
+  wire [ `RPK_ECNT_W-1:0] chain_round;
+  wire [  `RPK_ECH_W-1:0] chain_data;
+  wire [ `RPK_ECNT_W-1:0] chain_last_p;
+  wire [ `RPK_ECNT_W-1:0] chain_last_n;
+  wire [ `RPK_ECNT_W-1:0] chain_last_pn;
+  wire [ `RPK_ECNT_W-1:0] fold_last;
   // read by the unit bench
   /* verilator lint_off UNUSEDSIGNAL */
   wire                    ladder_step;
@@ -168,9 +171,12 @@ module rpk_ecc (
       .cap_en       (cap_en),
       .ucode_pc     (ucode_pc),
       .ucode_word   (ucode_word),
-      .word_k       (word_k),
-      .word_index   (word_index),
-      .word_data    (word_data),
+      .chain_round  (chain_round),
+      .chain_data   (chain_data),
+      .chain_last_p (chain_last_p),
+      .chain_last_n (chain_last_n),
+      .chain_last_pn(chain_last_pn),
+      .fold_last    (fold_last),
       .fault_state  (fault_state),
       .fault_counter(fault_counter),
       .fault_parity (fault_parity),
@@ -233,15 +239,18 @@ module rpk_ecc (
   );
 
   rpk_ecc_curves u_curves (
-      .clk       (clk),
-      .quad_curve(const_curve),
-      .quad_k    (const_k),
-      .quad_index(const_index),
-      .quad_data (const_data),
-      .word_curve(curve_reg),
-      .word_k    (word_k),
-      .word_index(word_index),
-      .word_data (word_data)
+      .clk          (clk),
+      .quad_curve   (const_curve),
+      .quad_k       (const_k),
+      .quad_index   (const_index),
+      .quad_data    (const_data),
+      .chain_curve  (curve_reg),
+      .chain_round  (chain_round),
+      .chain_data   (chain_data),
+      .chain_last_p (chain_last_p),
+      .chain_last_n (chain_last_n),
+      .chain_last_pn(chain_last_pn),
+      .fold_last    (fold_last)
   );
 
 endmodule

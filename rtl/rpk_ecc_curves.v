@@ -7,134 +7,137 @@ module rpk_ecc_curves (
     input  wire [   `RPK_EK_W-1:0] quad_k,
     input  wire [             1:0] quad_index,
     output wire [ `RPK_WIDE_W-1:0] quad_data,
-    input  wire [`RPK_CLASS_W-1:0] word_curve,
-    input  wire [   `RPK_EK_W-1:0] word_k,
-    input  wire [             3:0] word_index,
-    output wire [ `RPK_WORD_W-1:0] word_data
+    input  wire [`RPK_CLASS_W-1:0] chain_curve,
+    input  wire [ `RPK_ECNT_W-1:0] chain_round,
+    output wire [  `RPK_ECH_W-1:0] chain_data,
+    output wire [ `RPK_ECNT_W-1:0] chain_last_p,
+    output wire [ `RPK_ECNT_W-1:0] chain_last_n,
+    output wire [ `RPK_ECNT_W-1:0] chain_last_pn,
+    output wire [ `RPK_ECNT_W-1:0] fold_last
 );
 
   localparam WORD_W = `RPK_WORD_W;
   localparam QUAD_W = `RPK_WIDE_W;
-  localparam CONST_W = 9 * WORD_W;
-  localparam PAD_W = 3 * QUAD_W - CONST_W;
+  localparam CONST_W = 12 * WORD_W;
+  localparam CHAIN_W = `RPK_ECH_W;
+  localparam CNT_W = `RPK_ECNT_W;
 
   // p256
   localparam [CONST_W-1:0] P256_P =
-      576'hffffffff00000001_0000000000000000_00000000ffffffff_ffffffffffffffff;
+      768'hffffffff00000001_0000000000000000_00000000ffffffff_ffffffffffffffff;
   localparam [CONST_W-1:0] P256_N =
-      576'hffffffff00000000_ffffffffffffffff_bce6faada7179e84_f3b9cac2fc632551;
+      768'hffffffff00000000_ffffffffffffffff_bce6faada7179e84_f3b9cac2fc632551;
   localparam [CONST_W-1:0] P256_B_M =
-      576'hdc30061d04874834_e5a220abf7212ed6_acf005cd78843090_d89cdf6229c4bddf;
+      768'hdc30061d04874834_e5a220abf7212ed6_acf005cd78843090_d89cdf6229c4bddf;
   localparam [CONST_W-1:0] P256_GX =
-      576'h6b17d1f2e12c4247_f8bce6e563a440f2_77037d812deb33a0_f4a13945d898c296;
+      768'h6b17d1f2e12c4247_f8bce6e563a440f2_77037d812deb33a0_f4a13945d898c296;
   localparam [CONST_W-1:0] P256_PAD =
-      576'hffffffff_bce6faad63fe9932_9ad16947f01cf013_fc63255100000000;
+      768'hffffffff_bce6faad63fe9932_9ad16947f01cf013_fc63255100000000;
   localparam [CONST_W-1:0] P256_R2P =
-      576'h4fffffffd_fffffffffffffffe_fffffffbffffffff_0000000000000003;
+      768'h4fffffffd_fffffffffffffffe_fffffffbffffffff_0000000000000003;
   localparam [CONST_W-1:0] P256_R2N =
-      576'h66e12d94f3d95620_2845b2392b6bec59_4699799c49bd6fa6_83244c95be79eea2;
+      768'h66e12d94f3d95620_2845b2392b6bec59_4699799c49bd6fa6_83244c95be79eea2;
   localparam [CONST_W-1:0] P256_ONEP =
-      576'hfffffffe_ffffffffffffffff_ffffffff00000000_0000000000000001;
+      768'hfffffffe_ffffffffffffffff_ffffffff00000000_0000000000000001;
   localparam [CONST_W-1:0] P256_ONEN =
-      576'hffffffff_0000000000000000_4319055258e8617b_0c46353d039cdaaf;
-  localparam [CONST_W-1:0] P256_WP = 576'h1;
-  localparam [CONST_W-1:0] P256_WN = 576'hccd1c8aaee00bc4f;
+      768'hffffffff_0000000000000000_4319055258e8617b_0c46353d039cdaaf;
+  localparam [CONST_W-1:0] P256_WP = 768'h1;
+  localparam [CONST_W-1:0] P256_WN = 768'hccd1c8aaee00bc4f;
   localparam [CONST_W-1:0] P256_PM2 =
-      576'hffffffff00000001_0000000000000000_00000000ffffffff_fffffffffffffffd;
-  localparam [CONST_W-1:0] P256_NM2 =
-      576'hffffffff00000000_ffffffffffffffff_bce6faada7179e84_f3b9cac2fc63254f;
+      768'hffffffff00000001_0000000000000000_00000000ffffffff_fffffffffffffffd;
+  localparam [CONST_W-1:0] P256_FOLD =
+      768'h1_00000000ffffffff_0000000000000000_4319055258e8617b_0c46353d039cdab0;
   localparam [CONST_W-1:0] P256_BLIND =
-      576'hffffffff00000000_ffffffffffffffff_bce6faada7179e84_f3b9cac2fc632551;
+      768'hffffffff00000000_ffffffffffffffff_bce6faada7179e84_f3b9cac2fc632551;
   localparam [CONST_W-1:0] P256_GX_M =
-      576'h18905f76a53755c6_79fb732b77622510_75ba95fc5fedb601_79e730d418a9143c;
+      768'h18905f76a53755c6_79fb732b77622510_75ba95fc5fedb601_79e730d418a9143c;
   localparam [CONST_W-1:0] P256_GY_M =
-      576'h8571ff1825885d85_d2e88688dd21f325_8b4ab8e4ba19e45c_ddf25357ce95560a;
+      768'h8571ff1825885d85_d2e88688dd21f325_8b4ab8e4ba19e45c_ddf25357ce95560a;
 
   // p384
   localparam [CONST_W-1:0] P384_P =
-      576'hffffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffe_ffffffff00000000_00000000ffffffff;
+      768'hffffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffe_ffffffff00000000_00000000ffffffff;
   localparam [CONST_W-1:0] P384_N =
-      576'hffffffffffffffff_ffffffffffffffff_ffffffffffffffff_c7634d81f4372ddf_581a0db248b0a77a_ecec196accc52973;
+      768'hffffffffffffffff_ffffffffffffffff_ffffffffffffffff_c7634d81f4372ddf_581a0db248b0a77a_ecec196accc52973;
   localparam [CONST_W-1:0] P384_B_M =
-      576'hcd08114b604fbff9_b62b21f41f022094_e3374bee94938ae2_77f2209b1920022e_f729add87a4c32ec_081188719d412dcc;
+      768'hcd08114b604fbff9_b62b21f41f022094_e3374bee94938ae2_77f2209b1920022e_f729add87a4c32ec_081188719d412dcc;
   localparam [CONST_W-1:0] P384_GX =
-      576'haa87ca22be8b0537_8eb1c71ef320ad74_6e1d3b628ba79b98_59f741e082542a38_5502f25dbf55296c_3a545e3872760ab7;
+      768'haa87ca22be8b0537_8eb1c71ef320ad74_6e1d3b628ba79b98_59f741e082542a38_5502f25dbf55296c_3a545e3872760ab7;
   localparam [CONST_W-1:0] P384_PAD =
-      576'hffffffffffffffff_c7634d81f4372ddf_581a0db248b0a77a_b44f66ecc0fc5752_581a0db248b0a77a_ecec196accc52973;
+      768'hffffffffffffffff_c7634d81f4372ddf_581a0db248b0a77a_b44f66ecc0fc5752_581a0db248b0a77a_ecec196accc52973;
   localparam [CONST_W-1:0] P384_R2P =
-      576'h1_0000000200000000_fffffffe00000000_0000000200000000_fffffffe00000001;
+      768'h1_0000000200000000_fffffffe00000000_0000000200000000_fffffffe00000001;
   localparam [CONST_W-1:0] P384_R2N =
-      576'hc84ee012b39bf21_3fb05b7a28266895_d40d49174aab1cc5_bc3e483afcb82947_ff3d81e5df1aa419_2d319b2419b409a9;
-  localparam [CONST_W-1:0] P384_ONEP = 576'h1_00000000ffffffff_ffffffff00000001;
-  localparam [CONST_W-1:0] P384_ONEN = 576'h389cb27e0bc8d220_a7e5f24db74f5885_1313e695333ad68d;
-  localparam [CONST_W-1:0] P384_WP = 576'h100000001;
-  localparam [CONST_W-1:0] P384_WN = 576'h6ed46089e88fdc45;
+      768'hc84ee012b39bf21_3fb05b7a28266895_d40d49174aab1cc5_bc3e483afcb82947_ff3d81e5df1aa419_2d319b2419b409a9;
+  localparam [CONST_W-1:0] P384_ONEP = 768'h1_00000000ffffffff_ffffffff00000001;
+  localparam [CONST_W-1:0] P384_ONEN = 768'h389cb27e0bc8d220_a7e5f24db74f5885_1313e695333ad68d;
+  localparam [CONST_W-1:0] P384_WP = 768'h100000001;
+  localparam [CONST_W-1:0] P384_WN = 768'h6ed46089e88fdc45;
   localparam [CONST_W-1:0] P384_PM2 =
-      576'hffffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffe_ffffffff00000000_00000000fffffffd;
-  localparam [CONST_W-1:0] P384_NM2 =
-      576'hffffffffffffffff_ffffffffffffffff_ffffffffffffffff_c7634d81f4372ddf_581a0db248b0a77a_ecec196accc52971;
+      768'hffffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffe_ffffffff00000000_00000000fffffffd;
+  localparam [CONST_W-1:0] P384_FOLD =
+      768'h1_0000000000000000_0000000000000000_0000000000000000_389cb27e0bc8d220_a7e5f24db74f5885_1313e695333ad68e;
   localparam [CONST_W-1:0] P384_BLIND =
-      576'hffffffffffffffff_ffffffffffffffff_ffffffffffffffff_c7634d81f4372ddf_581a0db248b0a77a_ecec196accc52973;
+      768'hffffffffffffffff_ffffffffffffffff_ffffffffffffffff_c7634d81f4372ddf_581a0db248b0a77a_ecec196accc52973;
   localparam [CONST_W-1:0] P384_GX_M =
-      576'h4d3aadc2299e1513_812ff723614ede2b_6454868459a30eff_879c3afc541b4d6e_20e378e2a0d6ce38_3dd0756649c0b528;
+      768'h4d3aadc2299e1513_812ff723614ede2b_6454868459a30eff_879c3afc541b4d6e_20e378e2a0d6ce38_3dd0756649c0b528;
   localparam [CONST_W-1:0] P384_GY_M =
-      576'h2b78abc25a15c5e9_dd8002263969a840_c6c3521968f4ffd9_8bade7562e83b050_a1bfa8bf7bb4a9ac_23043dad4b03a4fe;
+      768'h2b78abc25a15c5e9_dd8002263969a840_c6c3521968f4ffd9_8bade7562e83b050_a1bfa8bf7bb4a9ac_23043dad4b03a4fe;
 
   // p521
   localparam [CONST_W-1:0] P521_P =
-      576'h1ff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff;
+      768'h1ff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff;
   localparam [CONST_W-1:0] P521_N =
-      576'h1ff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffa_51868783bf2f966b_7fcc0148f709a5d0_3bb5c9b8899c47ae_bb6fb71e91386409;
+      768'h1ff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffa_51868783bf2f966b_7fcc0148f709a5d0_3bb5c9b8899c47ae_bb6fb71e91386409;
   localparam [CONST_W-1:0] P521_B_M =
-      576'h4d_0fc94d10d05b42a0_77516d392dccd98a_f9dc5a44c8c77884_f0ab0c9ca8f63f49_bd8b29605e9dd8df_839ab9efc41e961a_78f7a28fea35a81f_8014654fae586387;
+      768'h4d_0fc94d10d05b42a0_77516d392dccd98a_f9dc5a44c8c77884_f0ab0c9ca8f63f49_bd8b29605e9dd8df_839ab9efc41e961a_78f7a28fea35a81f_8014654fae586387;
   localparam [CONST_W-1:0] P521_GX =
-      576'hc6_858e06b70404e9cd_9e3ecb662395b442_9c648139053fb521_f828af606b4d3dba_a14b5e77efe75928_fe1dc127a2ffa8de_3348b3c1856a429b_f97e7e31c2e5bd66;
+      768'hc6_858e06b70404e9cd_9e3ecb662395b442_9c648139053fb521_f828af606b4d3dba_a14b5e77efe75928_fe1dc127a2ffa8de_3348b3c1856a429b_f97e7e31c2e5bd66;
   localparam [CONST_W-1:0] P521_PAD =
-      576'h1ff_ffffffffffffffff_ffffffffffffffff_fd28c343c1df97cb_35bfe600a47b84cd_39a462689b74648f_5729b92486524202_4035c9b8899c47ae_bb6fb71e91386409;
-  localparam [CONST_W-1:0] P521_R2P = 576'h400000000000_0000000000000000;
+      768'h1ff_ffffffffffffffff_ffffffffffffffff_fd28c343c1df97cb_35bfe600a47b84cd_39a462689b74648f_5729b92486524202_4035c9b8899c47ae_bb6fb71e91386409;
+  localparam [CONST_W-1:0] P521_R2P = 768'h400000000000_0000000000000000;
   localparam [CONST_W-1:0] P521_R2N =
-      576'h3d_2d8e03d1492d0d45_5bcc6d61a8e567bc_cff3d142b7756e3e_dd6e23d82e49c7db_d3721ef557f75e06_12a78d38794573ff_f707badce5547ea3_137cd04dcf15dd04;
-  localparam [CONST_W-1:0] P521_ONEP = 576'h80000000000000;
+      768'h3d_2d8e03d1492d0d45_5bcc6d61a8e567bc_cff3d142b7756e3e_dd6e23d82e49c7db_d3721ef557f75e06_12a78d38794573ff_f707badce5547ea3_137cd04dcf15dd04;
+  localparam [CONST_W-1:0] P521_ONEP = 768'h80000000000000;
   localparam [CONST_W-1:0] P521_ONEN =
-      576'h2d73cbc3e206834_ca4019ff5b847b2d_17e2251b23bb31dc_28a2482470b763cd_fb80000000000000;
-  localparam [CONST_W-1:0] P521_WP = 576'h1;
-  localparam [CONST_W-1:0] P521_WN = 576'h1d2f5ccd79a995c7;
+      768'h2d73cbc3e206834_ca4019ff5b847b2d_17e2251b23bb31dc_28a2482470b763cd_fb80000000000000;
+  localparam [CONST_W-1:0] P521_WP = 768'h1;
+  localparam [CONST_W-1:0] P521_WN = 768'h1d2f5ccd79a995c7;
   localparam [CONST_W-1:0] P521_PM2 =
-      576'h1ff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffd;
-  localparam [CONST_W-1:0] P521_NM2 =
-      576'h1ff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffa_51868783bf2f966b_7fcc0148f709a5d0_3bb5c9b8899c47ae_bb6fb71e91386407;
+      768'h1ff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffd;
+  localparam [CONST_W-1:0] P521_FOLD =
+      768'h80000000000000_0000000000000000_0000000000000000_0000000000000000_0000000000000000_02d73cbc3e206834_ca4019ff5b847b2d_17e2251b23bb31dc_28a2482470b763cd_fc00000000000000;
   localparam [CONST_W-1:0] P521_BLIND =
-      576'h1ff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffa_51868783bf2f966b_7fcc0148f709a5d0_3bb5c9b8899c47ae_bb6fb71e91386409;
+      768'h1ff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffa_51868783bf2f966b_7fcc0148f709a5d0_3bb5c9b8899c47ae_bb6fb71e91386409;
   localparam [CONST_W-1:0] P521_GX_M =
-      576'h74_e6cf1f65b311cada_214e32409c829fda_90fc1457b035a69e_dd50a5af3bf7f3ac_947f0ee093d17fd4_6f19a459e0c2b521_4dfcbf3f18e172de_b331a16381adc101;
+      768'h74_e6cf1f65b311cada_214e32409c829fda_90fc1457b035a69e_dd50a5af3bf7f3ac_947f0ee093d17fd4_6f19a459e0c2b521_4dfcbf3f18e172de_b331a16381adc101;
   localparam [CONST_W-1:0] P521_GY_M =
-      576'h1e0_022e452fda163e8d_eccc7aa224abcda2_340bd7de8b939f33_164bf7394caf7a13_2062a85c809fd683_b09a9e3843513961_20445f4a3b4fe8b3_28460e4a5a9e268e;
+      768'h1e0_022e452fda163e8d_eccc7aa224abcda2_340bd7de8b939f33_164bf7394caf7a13_2062a85c809fd683_b09a9e3843513961_20445f4a3b4fe8b3_28460e4a5a9e268e;
 
   // x25519
   localparam [CONST_W-1:0] X25519_P =
-      576'h7fffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffed;
+      768'h7fffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffed;
   localparam [CONST_W-1:0] X25519_N =
-      576'h1000000000000000_0000000000000000_14def9dea2f79cd6_5812631a5cf5d3ed;
-  localparam [CONST_W-1:0] X25519_B_M = 576'h468ba6;
-  localparam [CONST_W-1:0] X25519_GX = 576'h9;
+      768'h1000000000000000_0000000000000000_14def9dea2f79cd6_5812631a5cf5d3ed;
+  localparam [CONST_W-1:0] X25519_B_M = 768'h468ba6;
+  localparam [CONST_W-1:0] X25519_GX = 768'h9;
   localparam [CONST_W-1:0] X25519_PAD =
-      576'hfffffffffffffff_ffffffffffffffff_ffffffffffffffb6_4c66bee483cf65bd_95d9f81c30473796_341a58c2eb9bc1a4_605c15b29c0e9e59_0bf4b83b29b3cec8;
-  localparam [CONST_W-1:0] X25519_R2P = 576'h5a4;
+      768'hfffffffffffffff_ffffffffffffffff_ffffffffffffffb6_4c66bee483cf65bd_95d9f81c30473796_341a58c2eb9bc1a4_605c15b29c0e9e59_0bf4b83b29b3cec8;
+  localparam [CONST_W-1:0] X25519_R2P = 768'h5a4;
   localparam [CONST_W-1:0] X25519_R2N =
-      576'h399411b7c309a3d_ceec73d217f5be65_d00e1ba768859347_a40611e3449c0f01;
-  localparam [CONST_W-1:0] X25519_ONEP = 576'h26;
+      768'h399411b7c309a3d_ceec73d217f5be65_d00e1ba768859347_a40611e3449c0f01;
+  localparam [CONST_W-1:0] X25519_ONEP = 768'h26;
   localparam [CONST_W-1:0] X25519_ONEN =
-      576'hfffffffffffffff_fffffffffffffffe_c6ef5bf4737dcf70_d6ec31748d98951d;
-  localparam [CONST_W-1:0] X25519_WP = 576'h86bca1af286bca1b;
-  localparam [CONST_W-1:0] X25519_WN = 576'hd2b51da312547e1b;
+      768'hfffffffffffffff_fffffffffffffffe_c6ef5bf4737dcf70_d6ec31748d98951d;
+  localparam [CONST_W-1:0] X25519_WP = 768'h86bca1af286bca1b;
+  localparam [CONST_W-1:0] X25519_WN = 768'hd2b51da312547e1b;
   localparam [CONST_W-1:0] X25519_PM2 =
-      576'h7fffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffeb;
-  localparam [CONST_W-1:0] X25519_NM2 =
-      576'h1000000000000000_0000000000000000_14def9dea2f79cd6_5812631a5cf5d3eb;
+      768'h7fffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffeb;
+  localparam [CONST_W-1:0] X25519_FOLD = 768'h0;
   localparam [CONST_W-1:0] X25519_BLIND =
-      576'hfffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffb_64c66bee483cf65c_231138c2de80a413_a110920000d1b1d9_0bf4b83b29b3cec8;
-  localparam [CONST_W-1:0] X25519_GX_M = 576'h156;
-  localparam [CONST_W-1:0] X25519_GY_M = 576'h0;
+      768'hfffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffffb_64c66bee483cf65c_231138c2de80a413_a110920000d1b1d9_0bf4b83b29b3cec8;
+  localparam [CONST_W-1:0] X25519_GX_M = 768'h156;
+  localparam [CONST_W-1:0] X25519_GY_M = 768'h0;
 
   function automatic [CONST_W-1:0] constant_of;
     input [`RPK_CLASS_W-1:0] curve;
@@ -155,7 +158,7 @@ module rpk_ecc_curves (
             `RPK_EK_WP: constant_of = P256_WP;
             `RPK_EK_WN: constant_of = P256_WN;
             `RPK_EK_PM2: constant_of = P256_PM2;
-            `RPK_EK_NM2: constant_of = P256_NM2;
+            `RPK_EK_FOLD: constant_of = P256_FOLD;
             `RPK_EK_BLIND: constant_of = P256_BLIND;
             `RPK_EK_GX_M: constant_of = P256_GX_M;
             `RPK_EK_GY_M: constant_of = P256_GY_M;
@@ -176,7 +179,7 @@ module rpk_ecc_curves (
             `RPK_EK_WP: constant_of = P384_WP;
             `RPK_EK_WN: constant_of = P384_WN;
             `RPK_EK_PM2: constant_of = P384_PM2;
-            `RPK_EK_NM2: constant_of = P384_NM2;
+            `RPK_EK_FOLD: constant_of = P384_FOLD;
             `RPK_EK_BLIND: constant_of = P384_BLIND;
             `RPK_EK_GX_M: constant_of = P384_GX_M;
             `RPK_EK_GY_M: constant_of = P384_GY_M;
@@ -197,7 +200,7 @@ module rpk_ecc_curves (
             `RPK_EK_WP: constant_of = P521_WP;
             `RPK_EK_WN: constant_of = P521_WN;
             `RPK_EK_PM2: constant_of = P521_PM2;
-            `RPK_EK_NM2: constant_of = P521_NM2;
+            `RPK_EK_FOLD: constant_of = P521_FOLD;
             `RPK_EK_BLIND: constant_of = P521_BLIND;
             `RPK_EK_GX_M: constant_of = P521_GX_M;
             `RPK_EK_GY_M: constant_of = P521_GY_M;
@@ -218,7 +221,7 @@ module rpk_ecc_curves (
             `RPK_EK_WP: constant_of = X25519_WP;
             `RPK_EK_WN: constant_of = X25519_WN;
             `RPK_EK_PM2: constant_of = X25519_PM2;
-            `RPK_EK_NM2: constant_of = X25519_NM2;
+            `RPK_EK_FOLD: constant_of = X25519_FOLD;
             `RPK_EK_BLIND: constant_of = X25519_BLIND;
             `RPK_EK_GX_M: constant_of = X25519_GX_M;
             `RPK_EK_GY_M: constant_of = X25519_GY_M;
@@ -230,46 +233,836 @@ module rpk_ecc_curves (
     end
   endfunction
 
+  // rounds of the inversion chains, p - 2 in the low op and n - 2 in the high one;
+  // rounds that are not listed square on both
+  function automatic [CHAIN_W-1:0] chain_of;
+    input [`RPK_CLASS_W-1:0] curve;
+    input [`RPK_ECNT_W-1:0] round;
+    begin
+      case (curve)
+        `RPK_CURVE_P256: begin
+          case (round)
+            10'd000: chain_of = 26'h3502e81;
+            10'd001: chain_of = 26'h279479a;
+            10'd002: chain_of = 26'h29d48ba;
+            10'd003: chain_of = 26'h2bd49ba;
+            10'd004: chain_of = 26'h2dd4aba;
+            10'd005: chain_of = 26'h2fd4bba;
+            10'd006: chain_of = 26'h31d4cba;
+            10'd007: chain_of = 26'h33d4dba;
+            10'd012: chain_of = 26'h00cc036;
+            10'd017: chain_of = 26'h00cc036;
+            10'd022: chain_of = 26'h00cc036;
+            10'd027: chain_of = 26'h00cc036;
+            10'd032: chain_of = 26'h00cc036;
+            10'd037: chain_of = 26'h00cc036;
+            10'd042: chain_of = 26'h00cc036;
+            10'd075: chain_of = 26'h000201a;
+            10'd079: chain_of = 26'h00cc001;
+            10'd084: chain_of = 26'h00cc001;
+            10'd089: chain_of = 26'h00cc001;
+            10'd094: chain_of = 26'h00cc001;
+            10'd099: chain_of = 26'h00cc001;
+            10'd104: chain_of = 26'h00cc001;
+            10'd109: chain_of = 26'h00cc001;
+            10'd114: chain_of = 26'h00cc001;
+            10'd119: chain_of = 26'h00cc001;
+            10'd124: chain_of = 26'h00cc001;
+            10'd129: chain_of = 26'h00cc001;
+            10'd134: chain_of = 26'h00cc001;
+            10'd139: chain_of = 26'h00cc001;
+            10'd144: chain_of = 26'h00cc001;
+            10'd149: chain_of = 26'h00cc001;
+            10'd154: chain_of = 26'h00cc001;
+            10'd159: chain_of = 26'h00bc001;
+            10'd162: chain_of = 26'h009c001;
+            10'd168: chain_of = 26'h00ac001;
+            10'd175: chain_of = 26'h00c4001;
+            10'd176: chain_of = 26'h0002036;
+            10'd180: chain_of = 26'h00cc001;
+            10'd181: chain_of = 26'h0002036;
+            10'd185: chain_of = 26'h00a4001;
+            10'd186: chain_of = 26'h0002036;
+            10'd191: chain_of = 26'h00bc036;
+            10'd196: chain_of = 26'h0002036;
+            10'd197: chain_of = 26'h00c4001;
+            10'd201: chain_of = 26'h0002036;
+            10'd203: chain_of = 26'h00ac001;
+            10'd206: chain_of = 26'h0002036;
+            10'd211: chain_of = 26'h00bc036;
+            10'd214: chain_of = 26'h009c001;
+            10'd216: chain_of = 26'h0002036;
+            10'd221: chain_of = 26'h00cc036;
+            10'd224: chain_of = 26'h0094001;
+            10'd226: chain_of = 26'h0002036;
+            10'd231: chain_of = 26'h0002036;
+            10'd233: chain_of = 26'h00b4001;
+            10'd236: chain_of = 26'h0002036;
+            10'd237: chain_of = 26'h00ac001;
+            10'd241: chain_of = 26'h0002036;
+            10'd243: chain_of = 26'h00ac001;
+            10'd246: chain_of = 26'h0002036;
+            10'd248: chain_of = 26'h00ac001;
+            10'd251: chain_of = 26'h0002036;
+            10'd254: chain_of = 26'h00ac001;
+            10'd256: chain_of = 26'h0002036;
+            10'd260: chain_of = 26'h00a4001;
+            10'd261: chain_of = 26'h0002036;
+            10'd264: chain_of = 26'h009c001;
+            10'd266: chain_of = 26'h0002036;
+            10'd271: chain_of = 26'h0002036;
+            10'd273: chain_of = 26'h00bc001;
+            10'd276: chain_of = 26'h0002036;
+            10'd278: chain_of = 26'h00cc001;
+            10'd281: chain_of = 26'h0002036;
+            10'd284: chain_of = 26'h009c001;
+            10'd286: chain_of = 26'h0002036;
+            10'd290: chain_of = 26'h009c001;
+            10'd291: chain_of = 26'h0002032;
+            10'd292: chain_of = 26'h0002000;
+            10'd293: chain_of = 26'h0002000;
+            10'd294: chain_of = 26'h0002000;
+            10'd295: chain_of = 26'h0002000;
+            10'd296: chain_of = 26'h0002000;
+            10'd297: chain_of = 26'h00b4000;
+            10'd298: chain_of = 26'h0002000;
+            10'd299: chain_of = 26'h0002000;
+            10'd300: chain_of = 26'h0002000;
+            10'd301: chain_of = 26'h0002000;
+            10'd302: chain_of = 26'h00a4000;
+            10'd303: chain_of = 26'h0002000;
+            10'd304: chain_of = 26'h0002000;
+            10'd305: chain_of = 26'h0002000;
+            10'd306: chain_of = 26'h0002000;
+            10'd307: chain_of = 26'h0002000;
+            10'd308: chain_of = 26'h0002000;
+            10'd309: chain_of = 26'h00cc000;
+            default: chain_of = 26'h0002001;
+          endcase
+        end
+        `RPK_CURVE_P384: begin
+          case (round)
+            10'd000: chain_of = 26'h3502e81;
+            10'd001: chain_of = 26'h279479a;
+            10'd002: chain_of = 26'h29d48ba;
+            10'd003: chain_of = 26'h2bd49ba;
+            10'd004: chain_of = 26'h2dd4aba;
+            10'd005: chain_of = 26'h2fd4bba;
+            10'd006: chain_of = 26'h31d4cba;
+            10'd007: chain_of = 26'h33d4dba;
+            10'd012: chain_of = 26'h00cc036;
+            10'd017: chain_of = 26'h00cc036;
+            10'd022: chain_of = 26'h00cc036;
+            10'd027: chain_of = 26'h00cc036;
+            10'd032: chain_of = 26'h00cc036;
+            10'd037: chain_of = 26'h00cc036;
+            10'd042: chain_of = 26'h00cc036;
+            10'd047: chain_of = 26'h00cc036;
+            10'd052: chain_of = 26'h00cc036;
+            10'd057: chain_of = 26'h00cc036;
+            10'd062: chain_of = 26'h00cc036;
+            10'd067: chain_of = 26'h00cc036;
+            10'd072: chain_of = 26'h00cc036;
+            10'd077: chain_of = 26'h00cc036;
+            10'd082: chain_of = 26'h00cc036;
+            10'd087: chain_of = 26'h00cc036;
+            10'd092: chain_of = 26'h00cc036;
+            10'd097: chain_of = 26'h00cc036;
+            10'd102: chain_of = 26'h00cc036;
+            10'd107: chain_of = 26'h00cc036;
+            10'd112: chain_of = 26'h00cc036;
+            10'd117: chain_of = 26'h00cc036;
+            10'd122: chain_of = 26'h00cc036;
+            10'd127: chain_of = 26'h00cc036;
+            10'd132: chain_of = 26'h00cc036;
+            10'd137: chain_of = 26'h00cc036;
+            10'd142: chain_of = 26'h00cc036;
+            10'd147: chain_of = 26'h00cc036;
+            10'd152: chain_of = 26'h00cc036;
+            10'd157: chain_of = 26'h00cc036;
+            10'd162: chain_of = 26'h00cc036;
+            10'd167: chain_of = 26'h00cc036;
+            10'd172: chain_of = 26'h00cc036;
+            10'd177: chain_of = 26'h00cc036;
+            10'd182: chain_of = 26'h00cc036;
+            10'd187: chain_of = 26'h00cc036;
+            10'd192: chain_of = 26'h00cc036;
+            10'd197: chain_of = 26'h00cc036;
+            10'd202: chain_of = 26'h00cc036;
+            10'd207: chain_of = 26'h00cc036;
+            10'd212: chain_of = 26'h00cc036;
+            10'd217: chain_of = 26'h00cc036;
+            10'd222: chain_of = 26'h00cc036;
+            10'd227: chain_of = 26'h00cc036;
+            10'd232: chain_of = 26'h00cc036;
+            10'd237: chain_of = 26'h00cc036;
+            10'd242: chain_of = 26'h00cc036;
+            10'd245: chain_of = 26'h009c001;
+            10'd247: chain_of = 26'h0002036;
+            10'd252: chain_of = 26'h00ac036;
+            10'd256: chain_of = 26'h009c001;
+            10'd257: chain_of = 26'h0002036;
+            10'd262: chain_of = 26'h0002036;
+            10'd264: chain_of = 26'h00c4001;
+            10'd267: chain_of = 26'h0002036;
+            10'd271: chain_of = 26'h00c4001;
+            10'd272: chain_of = 26'h0002036;
+            10'd273: chain_of = 26'h0094001;
+            10'd277: chain_of = 26'h0002036;
+            10'd282: chain_of = 26'h0002036;
+            10'd284: chain_of = 26'h00cc001;
+            10'd287: chain_of = 26'h0002036;
+            10'd288: chain_of = 26'h00a4001;
+            10'd292: chain_of = 26'h0002036;
+            10'd297: chain_of = 26'h00c4036;
+            10'd300: chain_of = 26'h009c001;
+            10'd302: chain_of = 26'h0002036;
+            10'd307: chain_of = 26'h00bc036;
+            10'd312: chain_of = 26'h00ac036;
+            10'd317: chain_of = 26'h0002036;
+            10'd318: chain_of = 26'h00cc001;
+            10'd321: chain_of = 26'h0002026;
+            10'd322: chain_of = 26'h00a4001;
+            10'd326: chain_of = 26'h009c001;
+            10'd327: chain_of = 26'h0002036;
+            10'd332: chain_of = 26'h0002036;
+            10'd337: chain_of = 26'h00c4036;
+            10'd342: chain_of = 26'h0002036;
+            10'd347: chain_of = 26'h00c4036;
+            10'd352: chain_of = 26'h00bc036;
+            10'd357: chain_of = 26'h0002036;
+            10'd359: chain_of = 26'h00b4001;
+            10'd362: chain_of = 26'h0002036;
+            10'd363: chain_of = 26'h0094001;
+            10'd371: chain_of = 26'h00bc001;
+            10'd379: chain_of = 26'h00a4001;
+            10'd385: chain_of = 26'h00ac001;
+            10'd391: chain_of = 26'h00cc001;
+            10'd397: chain_of = 26'h00bc001;
+            10'd402: chain_of = 26'h00bc001;
+            10'd408: chain_of = 26'h00ac001;
+            10'd412: chain_of = 26'h009c001;
+            10'd420: chain_of = 26'h009c001;
+            10'd427: chain_of = 26'h00bc001;
+            10'd431: chain_of = 26'h0002036;
+            10'd432: chain_of = 26'h00a4001;
+            10'd436: chain_of = 26'h009c036;
+            10'd441: chain_of = 26'h009c036;
+            10'd446: chain_of = 26'h009c036;
+            10'd451: chain_of = 26'h0002036;
+            10'd453: chain_of = 26'h00a4001;
+            10'd456: chain_of = 26'h0002036;
+            10'd459: chain_of = 26'h00a4001;
+            10'd461: chain_of = 26'h0002036;
+            10'd466: chain_of = 26'h00bc032;
+            10'd467: chain_of = 26'h0002000;
+            10'd468: chain_of = 26'h0094000;
+            10'd469: chain_of = 26'h0002000;
+            10'd470: chain_of = 26'h0002000;
+            10'd471: chain_of = 26'h0002000;
+            10'd472: chain_of = 26'h0002000;
+            10'd473: chain_of = 26'h0094000;
+            default: chain_of = 26'h0002001;
+          endcase
+        end
+        `RPK_CURVE_P521: begin
+          case (round)
+            10'd000: chain_of = 26'h3502e81;
+            10'd001: chain_of = 26'h279479a;
+            10'd002: chain_of = 26'h29d48ba;
+            10'd003: chain_of = 26'h2bd49ba;
+            10'd004: chain_of = 26'h2dd4aba;
+            10'd005: chain_of = 26'h2fd4bba;
+            10'd006: chain_of = 26'h31d4cba;
+            10'd007: chain_of = 26'h33d4dba;
+            10'd012: chain_of = 26'h00cc036;
+            10'd017: chain_of = 26'h00cc036;
+            10'd022: chain_of = 26'h00cc036;
+            10'd027: chain_of = 26'h00cc036;
+            10'd032: chain_of = 26'h00cc036;
+            10'd037: chain_of = 26'h00cc036;
+            10'd042: chain_of = 26'h00cc036;
+            10'd047: chain_of = 26'h00cc036;
+            10'd052: chain_of = 26'h00cc036;
+            10'd057: chain_of = 26'h00cc036;
+            10'd062: chain_of = 26'h00cc036;
+            10'd067: chain_of = 26'h00cc036;
+            10'd072: chain_of = 26'h00cc036;
+            10'd077: chain_of = 26'h00cc036;
+            10'd082: chain_of = 26'h00cc036;
+            10'd087: chain_of = 26'h00cc036;
+            10'd092: chain_of = 26'h00cc036;
+            10'd097: chain_of = 26'h00cc036;
+            10'd102: chain_of = 26'h00cc036;
+            10'd107: chain_of = 26'h00cc036;
+            10'd112: chain_of = 26'h00cc036;
+            10'd117: chain_of = 26'h00cc036;
+            10'd122: chain_of = 26'h00cc036;
+            10'd127: chain_of = 26'h00cc036;
+            10'd132: chain_of = 26'h00cc036;
+            10'd137: chain_of = 26'h00cc036;
+            10'd142: chain_of = 26'h00cc036;
+            10'd147: chain_of = 26'h00cc036;
+            10'd152: chain_of = 26'h00cc036;
+            10'd157: chain_of = 26'h00cc036;
+            10'd162: chain_of = 26'h00cc036;
+            10'd167: chain_of = 26'h00cc036;
+            10'd172: chain_of = 26'h00cc036;
+            10'd177: chain_of = 26'h00cc036;
+            10'd182: chain_of = 26'h00cc036;
+            10'd187: chain_of = 26'h00cc036;
+            10'd192: chain_of = 26'h00cc036;
+            10'd197: chain_of = 26'h00cc036;
+            10'd202: chain_of = 26'h00cc036;
+            10'd207: chain_of = 26'h00cc036;
+            10'd212: chain_of = 26'h00cc036;
+            10'd217: chain_of = 26'h00cc036;
+            10'd222: chain_of = 26'h00cc036;
+            10'd227: chain_of = 26'h00cc036;
+            10'd232: chain_of = 26'h00cc036;
+            10'd237: chain_of = 26'h00cc036;
+            10'd242: chain_of = 26'h00cc036;
+            10'd247: chain_of = 26'h00cc036;
+            10'd252: chain_of = 26'h00cc036;
+            10'd257: chain_of = 26'h00cc036;
+            10'd262: chain_of = 26'h00cc036;
+            10'd267: chain_of = 26'h00cc036;
+            10'd272: chain_of = 26'h00cc036;
+            10'd277: chain_of = 26'h00cc036;
+            10'd282: chain_of = 26'h00cc036;
+            10'd287: chain_of = 26'h00cc036;
+            10'd292: chain_of = 26'h00cc036;
+            10'd297: chain_of = 26'h00cc036;
+            10'd302: chain_of = 26'h00cc036;
+            10'd307: chain_of = 26'h00cc036;
+            10'd312: chain_of = 26'h00cc036;
+            10'd317: chain_of = 26'h00cc036;
+            10'd322: chain_of = 26'h00cc036;
+            10'd327: chain_of = 26'h00cc036;
+            10'd332: chain_of = 26'h00c4036;
+            10'd337: chain_of = 26'h0002036;
+            10'd338: chain_of = 26'h00a4001;
+            10'd342: chain_of = 26'h0002036;
+            10'd344: chain_of = 26'h009c001;
+            10'd347: chain_of = 26'h0002036;
+            10'd352: chain_of = 26'h0002036;
+            10'd353: chain_of = 26'h00c4001;
+            10'd357: chain_of = 26'h0002036;
+            10'd362: chain_of = 26'h00cc036;
+            10'd367: chain_of = 26'h0002036;
+            10'd371: chain_of = 26'h00ac001;
+            10'd372: chain_of = 26'h0002036;
+            10'd377: chain_of = 26'h00cc036;
+            10'd380: chain_of = 26'h009c001;
+            10'd382: chain_of = 26'h0002036;
+            10'd387: chain_of = 26'h00bc036;
+            10'd391: chain_of = 26'h00ac001;
+            10'd392: chain_of = 26'h0002036;
+            10'd397: chain_of = 26'h0002036;
+            10'd398: chain_of = 26'h00bc001;
+            10'd402: chain_of = 26'h0002036;
+            10'd405: chain_of = 26'h00c4001;
+            10'd407: chain_of = 26'h0002036;
+            10'd411: chain_of = 26'h00c4001;
+            10'd412: chain_of = 26'h0002036;
+            10'd416: chain_of = 26'h00cc001;
+            10'd417: chain_of = 26'h0002036;
+            10'd421: chain_of = 26'h00cc001;
+            10'd422: chain_of = 26'h0002036;
+            10'd426: chain_of = 26'h009c001;
+            10'd427: chain_of = 26'h0002036;
+            10'd432: chain_of = 26'h0002036;
+            10'd437: chain_of = 26'h0002036;
+            10'd439: chain_of = 26'h00a4001;
+            10'd442: chain_of = 26'h0002036;
+            10'd443: chain_of = 26'h0094001;
+            10'd447: chain_of = 26'h0002036;
+            10'd451: chain_of = 26'h00cc001;
+            10'd452: chain_of = 26'h0002036;
+            10'd456: chain_of = 26'h00ac001;
+            10'd457: chain_of = 26'h0002036;
+            10'd462: chain_of = 26'h0002036;
+            10'd465: chain_of = 26'h00b4001;
+            10'd467: chain_of = 26'h0002036;
+            10'd469: chain_of = 26'h00a4001;
+            10'd472: chain_of = 26'h0002036;
+            10'd476: chain_of = 26'h00bc001;
+            10'd477: chain_of = 26'h0002036;
+            10'd480: chain_of = 26'h00a4001;
+            10'd482: chain_of = 26'h0002036;
+            10'd487: chain_of = 26'h0002036;
+            10'd490: chain_of = 26'h00ac001;
+            10'd492: chain_of = 26'h0002036;
+            10'd495: chain_of = 26'h00ac001;
+            10'd497: chain_of = 26'h0002036;
+            10'd501: chain_of = 26'h00c4001;
+            10'd502: chain_of = 26'h0002036;
+            10'd506: chain_of = 26'h00ac001;
+            10'd507: chain_of = 26'h0002036;
+            10'd512: chain_of = 26'h0002036;
+            10'd513: chain_of = 26'h00b4001;
+            10'd517: chain_of = 26'h0002036;
+            10'd518: chain_of = 26'h00bc001;
+            10'd520: chain_of = 26'h0094001;
+            10'd522: chain_of = 26'h0002036;
+            10'd525: chain_of = 26'h0094001;
+            10'd527: chain_of = 26'h0002036;
+            10'd532: chain_of = 26'h0002036;
+            10'd533: chain_of = 26'h00b4001;
+            10'd537: chain_of = 26'h0002036;
+            10'd538: chain_of = 26'h00b4001;
+            10'd541: chain_of = 26'h009c001;
+            10'd542: chain_of = 26'h0002036;
+            10'd546: chain_of = 26'h0094001;
+            10'd547: chain_of = 26'h0002036;
+            10'd552: chain_of = 26'h0002036;
+            10'd554: chain_of = 26'h00cc001;
+            10'd557: chain_of = 26'h0002036;
+            10'd560: chain_of = 26'h00bc001;
+            10'd562: chain_of = 26'h0002036;
+            10'd564: chain_of = 26'h00a4001;
+            10'd567: chain_of = 26'h0002036;
+            10'd569: chain_of = 26'h00ac001;
+            10'd572: chain_of = 26'h0002036;
+            10'd575: chain_of = 26'h00c4001;
+            10'd577: chain_of = 26'h0002036;
+            10'd580: chain_of = 26'h00bc001;
+            10'd582: chain_of = 26'h0002036;
+            10'd584: chain_of = 26'h00ac001;
+            10'd587: chain_of = 26'h0002036;
+            10'd590: chain_of = 26'h00c4001;
+            10'd592: chain_of = 26'h0002036;
+            10'd593: chain_of = 26'h009c001;
+            10'd597: chain_of = 26'h0002036;
+            10'd601: chain_of = 26'h00cc001;
+            10'd602: chain_of = 26'h0002036;
+            10'd607: chain_of = 26'h00b4036;
+            10'd612: chain_of = 26'h0002036;
+            10'd615: chain_of = 26'h00b4001;
+            10'd617: chain_of = 26'h0002036;
+            10'd618: chain_of = 26'h009c001;
+            10'd622: chain_of = 26'h0002036;
+            10'd625: chain_of = 26'h009c001;
+            10'd627: chain_of = 26'h0002036;
+            10'd629: chain_of = 26'h0094001;
+            10'd632: chain_of = 26'h0002036;
+            10'd637: chain_of = 26'h0002036;
+            10'd640: chain_of = 26'h00ac001;
+            10'd641: chain_of = 26'h0000001;
+            10'd642: chain_of = 26'h0000036;
+            10'd643: chain_of = 26'h0000001;
+            10'd644: chain_of = 26'h0000001;
+            10'd645: chain_of = 26'h0000001;
+            10'd646: chain_of = 26'h0000001;
+            10'd647: chain_of = 26'h0000036;
+            10'd648: chain_of = 26'h0000001;
+            10'd649: chain_of = 26'h0000001;
+            10'd650: chain_of = 26'h0000001;
+            10'd651: chain_of = 26'h0000026;
+            10'd652: chain_of = 26'h0000001;
+            10'd653: chain_of = 26'h0000001;
+            10'd654: chain_of = 26'h000001a;
+            default: chain_of = 26'h0002001;
+          endcase
+        end
+        `RPK_CURVE_X25519: begin
+          case (round)
+            10'd000: chain_of = 26'h0000e81;
+            10'd001: chain_of = 26'h000079a;
+            10'd002: chain_of = 26'h00008ba;
+            10'd003: chain_of = 26'h00009ba;
+            10'd004: chain_of = 26'h0000aba;
+            10'd005: chain_of = 26'h0000bba;
+            10'd006: chain_of = 26'h0000cba;
+            10'd007: chain_of = 26'h0000dba;
+            10'd008: chain_of = 26'h0000001;
+            10'd009: chain_of = 26'h0000001;
+            10'd010: chain_of = 26'h0000001;
+            10'd011: chain_of = 26'h0000001;
+            10'd012: chain_of = 26'h0000036;
+            10'd013: chain_of = 26'h0000001;
+            10'd014: chain_of = 26'h0000001;
+            10'd015: chain_of = 26'h0000001;
+            10'd016: chain_of = 26'h0000001;
+            10'd017: chain_of = 26'h0000036;
+            10'd018: chain_of = 26'h0000001;
+            10'd019: chain_of = 26'h0000001;
+            10'd020: chain_of = 26'h0000001;
+            10'd021: chain_of = 26'h0000001;
+            10'd022: chain_of = 26'h0000036;
+            10'd023: chain_of = 26'h0000001;
+            10'd024: chain_of = 26'h0000001;
+            10'd025: chain_of = 26'h0000001;
+            10'd026: chain_of = 26'h0000001;
+            10'd027: chain_of = 26'h0000036;
+            10'd028: chain_of = 26'h0000001;
+            10'd029: chain_of = 26'h0000001;
+            10'd030: chain_of = 26'h0000001;
+            10'd031: chain_of = 26'h0000001;
+            10'd032: chain_of = 26'h0000036;
+            10'd033: chain_of = 26'h0000001;
+            10'd034: chain_of = 26'h0000001;
+            10'd035: chain_of = 26'h0000001;
+            10'd036: chain_of = 26'h0000001;
+            10'd037: chain_of = 26'h0000036;
+            10'd038: chain_of = 26'h0000001;
+            10'd039: chain_of = 26'h0000001;
+            10'd040: chain_of = 26'h0000001;
+            10'd041: chain_of = 26'h0000001;
+            10'd042: chain_of = 26'h0000036;
+            10'd043: chain_of = 26'h0000001;
+            10'd044: chain_of = 26'h0000001;
+            10'd045: chain_of = 26'h0000001;
+            10'd046: chain_of = 26'h0000001;
+            10'd047: chain_of = 26'h0000036;
+            10'd048: chain_of = 26'h0000001;
+            10'd049: chain_of = 26'h0000001;
+            10'd050: chain_of = 26'h0000001;
+            10'd051: chain_of = 26'h0000001;
+            10'd052: chain_of = 26'h0000036;
+            10'd053: chain_of = 26'h0000001;
+            10'd054: chain_of = 26'h0000001;
+            10'd055: chain_of = 26'h0000001;
+            10'd056: chain_of = 26'h0000001;
+            10'd057: chain_of = 26'h0000036;
+            10'd058: chain_of = 26'h0000001;
+            10'd059: chain_of = 26'h0000001;
+            10'd060: chain_of = 26'h0000001;
+            10'd061: chain_of = 26'h0000001;
+            10'd062: chain_of = 26'h0000036;
+            10'd063: chain_of = 26'h0000001;
+            10'd064: chain_of = 26'h0000001;
+            10'd065: chain_of = 26'h0000001;
+            10'd066: chain_of = 26'h0000001;
+            10'd067: chain_of = 26'h0000036;
+            10'd068: chain_of = 26'h0000001;
+            10'd069: chain_of = 26'h0000001;
+            10'd070: chain_of = 26'h0000001;
+            10'd071: chain_of = 26'h0000001;
+            10'd072: chain_of = 26'h0000036;
+            10'd073: chain_of = 26'h0000001;
+            10'd074: chain_of = 26'h0000001;
+            10'd075: chain_of = 26'h0000001;
+            10'd076: chain_of = 26'h0000001;
+            10'd077: chain_of = 26'h0000036;
+            10'd078: chain_of = 26'h0000001;
+            10'd079: chain_of = 26'h0000001;
+            10'd080: chain_of = 26'h0000001;
+            10'd081: chain_of = 26'h0000001;
+            10'd082: chain_of = 26'h0000036;
+            10'd083: chain_of = 26'h0000001;
+            10'd084: chain_of = 26'h0000001;
+            10'd085: chain_of = 26'h0000001;
+            10'd086: chain_of = 26'h0000001;
+            10'd087: chain_of = 26'h0000036;
+            10'd088: chain_of = 26'h0000001;
+            10'd089: chain_of = 26'h0000001;
+            10'd090: chain_of = 26'h0000001;
+            10'd091: chain_of = 26'h0000001;
+            10'd092: chain_of = 26'h0000036;
+            10'd093: chain_of = 26'h0000001;
+            10'd094: chain_of = 26'h0000001;
+            10'd095: chain_of = 26'h0000001;
+            10'd096: chain_of = 26'h0000001;
+            10'd097: chain_of = 26'h0000036;
+            10'd098: chain_of = 26'h0000001;
+            10'd099: chain_of = 26'h0000001;
+            10'd100: chain_of = 26'h0000001;
+            10'd101: chain_of = 26'h0000001;
+            10'd102: chain_of = 26'h0000036;
+            10'd103: chain_of = 26'h0000001;
+            10'd104: chain_of = 26'h0000001;
+            10'd105: chain_of = 26'h0000001;
+            10'd106: chain_of = 26'h0000001;
+            10'd107: chain_of = 26'h0000036;
+            10'd108: chain_of = 26'h0000001;
+            10'd109: chain_of = 26'h0000001;
+            10'd110: chain_of = 26'h0000001;
+            10'd111: chain_of = 26'h0000001;
+            10'd112: chain_of = 26'h0000036;
+            10'd113: chain_of = 26'h0000001;
+            10'd114: chain_of = 26'h0000001;
+            10'd115: chain_of = 26'h0000001;
+            10'd116: chain_of = 26'h0000001;
+            10'd117: chain_of = 26'h0000036;
+            10'd118: chain_of = 26'h0000001;
+            10'd119: chain_of = 26'h0000001;
+            10'd120: chain_of = 26'h0000001;
+            10'd121: chain_of = 26'h0000001;
+            10'd122: chain_of = 26'h0000036;
+            10'd123: chain_of = 26'h0000001;
+            10'd124: chain_of = 26'h0000001;
+            10'd125: chain_of = 26'h0000001;
+            10'd126: chain_of = 26'h0000001;
+            10'd127: chain_of = 26'h0000036;
+            10'd128: chain_of = 26'h0000001;
+            10'd129: chain_of = 26'h0000001;
+            10'd130: chain_of = 26'h0000001;
+            10'd131: chain_of = 26'h0000001;
+            10'd132: chain_of = 26'h0000036;
+            10'd133: chain_of = 26'h0000001;
+            10'd134: chain_of = 26'h0000001;
+            10'd135: chain_of = 26'h0000001;
+            10'd136: chain_of = 26'h0000001;
+            10'd137: chain_of = 26'h0000036;
+            10'd138: chain_of = 26'h0000001;
+            10'd139: chain_of = 26'h0000001;
+            10'd140: chain_of = 26'h0000001;
+            10'd141: chain_of = 26'h0000001;
+            10'd142: chain_of = 26'h0000036;
+            10'd143: chain_of = 26'h0000001;
+            10'd144: chain_of = 26'h0000001;
+            10'd145: chain_of = 26'h0000001;
+            10'd146: chain_of = 26'h0000001;
+            10'd147: chain_of = 26'h0000036;
+            10'd148: chain_of = 26'h0000001;
+            10'd149: chain_of = 26'h0000001;
+            10'd150: chain_of = 26'h0000001;
+            10'd151: chain_of = 26'h0000001;
+            10'd152: chain_of = 26'h0000036;
+            10'd153: chain_of = 26'h0000001;
+            10'd154: chain_of = 26'h0000001;
+            10'd155: chain_of = 26'h0000001;
+            10'd156: chain_of = 26'h0000001;
+            10'd157: chain_of = 26'h0000036;
+            10'd158: chain_of = 26'h0000001;
+            10'd159: chain_of = 26'h0000001;
+            10'd160: chain_of = 26'h0000001;
+            10'd161: chain_of = 26'h0000001;
+            10'd162: chain_of = 26'h0000036;
+            10'd163: chain_of = 26'h0000001;
+            10'd164: chain_of = 26'h0000001;
+            10'd165: chain_of = 26'h0000001;
+            10'd166: chain_of = 26'h0000001;
+            10'd167: chain_of = 26'h0000036;
+            10'd168: chain_of = 26'h0000001;
+            10'd169: chain_of = 26'h0000001;
+            10'd170: chain_of = 26'h0000001;
+            10'd171: chain_of = 26'h0000001;
+            10'd172: chain_of = 26'h0000036;
+            10'd173: chain_of = 26'h0000001;
+            10'd174: chain_of = 26'h0000001;
+            10'd175: chain_of = 26'h0000001;
+            10'd176: chain_of = 26'h0000001;
+            10'd177: chain_of = 26'h0000036;
+            10'd178: chain_of = 26'h0000001;
+            10'd179: chain_of = 26'h0000001;
+            10'd180: chain_of = 26'h0000001;
+            10'd181: chain_of = 26'h0000001;
+            10'd182: chain_of = 26'h0000036;
+            10'd183: chain_of = 26'h0000001;
+            10'd184: chain_of = 26'h0000001;
+            10'd185: chain_of = 26'h0000001;
+            10'd186: chain_of = 26'h0000001;
+            10'd187: chain_of = 26'h0000036;
+            10'd188: chain_of = 26'h0000001;
+            10'd189: chain_of = 26'h0000001;
+            10'd190: chain_of = 26'h0000001;
+            10'd191: chain_of = 26'h0000001;
+            10'd192: chain_of = 26'h0000036;
+            10'd193: chain_of = 26'h0000001;
+            10'd194: chain_of = 26'h0000001;
+            10'd195: chain_of = 26'h0000001;
+            10'd196: chain_of = 26'h0000001;
+            10'd197: chain_of = 26'h0000036;
+            10'd198: chain_of = 26'h0000001;
+            10'd199: chain_of = 26'h0000001;
+            10'd200: chain_of = 26'h0000001;
+            10'd201: chain_of = 26'h0000001;
+            10'd202: chain_of = 26'h0000036;
+            10'd203: chain_of = 26'h0000001;
+            10'd204: chain_of = 26'h0000001;
+            10'd205: chain_of = 26'h0000001;
+            10'd206: chain_of = 26'h0000001;
+            10'd207: chain_of = 26'h0000036;
+            10'd208: chain_of = 26'h0000001;
+            10'd209: chain_of = 26'h0000001;
+            10'd210: chain_of = 26'h0000001;
+            10'd211: chain_of = 26'h0000001;
+            10'd212: chain_of = 26'h0000036;
+            10'd213: chain_of = 26'h0000001;
+            10'd214: chain_of = 26'h0000001;
+            10'd215: chain_of = 26'h0000001;
+            10'd216: chain_of = 26'h0000001;
+            10'd217: chain_of = 26'h0000036;
+            10'd218: chain_of = 26'h0000001;
+            10'd219: chain_of = 26'h0000001;
+            10'd220: chain_of = 26'h0000001;
+            10'd221: chain_of = 26'h0000001;
+            10'd222: chain_of = 26'h0000036;
+            10'd223: chain_of = 26'h0000001;
+            10'd224: chain_of = 26'h0000001;
+            10'd225: chain_of = 26'h0000001;
+            10'd226: chain_of = 26'h0000001;
+            10'd227: chain_of = 26'h0000036;
+            10'd228: chain_of = 26'h0000001;
+            10'd229: chain_of = 26'h0000001;
+            10'd230: chain_of = 26'h0000001;
+            10'd231: chain_of = 26'h0000001;
+            10'd232: chain_of = 26'h0000036;
+            10'd233: chain_of = 26'h0000001;
+            10'd234: chain_of = 26'h0000001;
+            10'd235: chain_of = 26'h0000001;
+            10'd236: chain_of = 26'h0000001;
+            10'd237: chain_of = 26'h0000036;
+            10'd238: chain_of = 26'h0000001;
+            10'd239: chain_of = 26'h0000001;
+            10'd240: chain_of = 26'h0000001;
+            10'd241: chain_of = 26'h0000001;
+            10'd242: chain_of = 26'h0000036;
+            10'd243: chain_of = 26'h0000001;
+            10'd244: chain_of = 26'h0000001;
+            10'd245: chain_of = 26'h0000001;
+            10'd246: chain_of = 26'h0000001;
+            10'd247: chain_of = 26'h0000036;
+            10'd248: chain_of = 26'h0000001;
+            10'd249: chain_of = 26'h0000001;
+            10'd250: chain_of = 26'h0000001;
+            10'd251: chain_of = 26'h0000001;
+            10'd252: chain_of = 26'h0000036;
+            10'd253: chain_of = 26'h0000001;
+            10'd254: chain_of = 26'h0000001;
+            10'd255: chain_of = 26'h0000001;
+            10'd256: chain_of = 26'h0000001;
+            10'd257: chain_of = 26'h0000036;
+            10'd258: chain_of = 26'h0000001;
+            10'd259: chain_of = 26'h0000001;
+            10'd260: chain_of = 26'h0000001;
+            10'd261: chain_of = 26'h0000001;
+            10'd262: chain_of = 26'h0000036;
+            10'd263: chain_of = 26'h0000001;
+            10'd264: chain_of = 26'h0000001;
+            10'd265: chain_of = 26'h0000001;
+            10'd266: chain_of = 26'h0000001;
+            10'd267: chain_of = 26'h0000036;
+            10'd268: chain_of = 26'h0000001;
+            10'd269: chain_of = 26'h0000001;
+            10'd270: chain_of = 26'h0000001;
+            10'd271: chain_of = 26'h0000001;
+            10'd272: chain_of = 26'h0000036;
+            10'd273: chain_of = 26'h0000001;
+            10'd274: chain_of = 26'h0000001;
+            10'd275: chain_of = 26'h0000001;
+            10'd276: chain_of = 26'h0000001;
+            10'd277: chain_of = 26'h0000036;
+            10'd278: chain_of = 26'h0000001;
+            10'd279: chain_of = 26'h0000001;
+            10'd280: chain_of = 26'h0000001;
+            10'd281: chain_of = 26'h0000001;
+            10'd282: chain_of = 26'h0000036;
+            10'd283: chain_of = 26'h0000001;
+            10'd284: chain_of = 26'h0000001;
+            10'd285: chain_of = 26'h0000001;
+            10'd286: chain_of = 26'h0000001;
+            10'd287: chain_of = 26'h0000036;
+            10'd288: chain_of = 26'h0000001;
+            10'd289: chain_of = 26'h0000001;
+            10'd290: chain_of = 26'h0000001;
+            10'd291: chain_of = 26'h0000001;
+            10'd292: chain_of = 26'h0000036;
+            10'd293: chain_of = 26'h0000001;
+            10'd294: chain_of = 26'h0000001;
+            10'd295: chain_of = 26'h0000001;
+            10'd296: chain_of = 26'h0000001;
+            10'd297: chain_of = 26'h0000036;
+            10'd298: chain_of = 26'h0000001;
+            10'd299: chain_of = 26'h0000001;
+            10'd300: chain_of = 26'h0000001;
+            10'd301: chain_of = 26'h0000001;
+            10'd302: chain_of = 26'h0000036;
+            10'd303: chain_of = 26'h0000001;
+            10'd304: chain_of = 26'h0000001;
+            10'd305: chain_of = 26'h0000001;
+            10'd306: chain_of = 26'h0000001;
+            10'd307: chain_of = 26'h0000036;
+            10'd308: chain_of = 26'h0000001;
+            10'd309: chain_of = 26'h0000001;
+            10'd310: chain_of = 26'h0000001;
+            10'd311: chain_of = 26'h0000001;
+            10'd312: chain_of = 26'h0000036;
+            10'd313: chain_of = 26'h0000001;
+            10'd314: chain_of = 26'h0000001;
+            10'd315: chain_of = 26'h0000001;
+            10'd316: chain_of = 26'h0000001;
+            10'd317: chain_of = 26'h0000032;
+            10'd318: chain_of = 26'h0000001;
+            10'd319: chain_of = 26'h0000001;
+            10'd320: chain_of = 26'h0000001;
+            10'd321: chain_of = 26'h000001e;
+            default: chain_of = 26'h0002001;
+          endcase
+        end
+        default: chain_of = {CHAIN_W{1'b0}};
+      endcase
+    end
+  endfunction
+
   reg  [ QUAD_W-1:0] quad_data_reg;
   reg  [ QUAD_W-1:0] quad_data_next;
-  reg  [ WORD_W-1:0] word_data_reg;
-  reg  [ WORD_W-1:0] word_data_next;
+  reg  [CHAIN_W-1:0] chain_data_reg;
+  reg  [  CNT_W-1:0] last_p;
+  reg  [  CNT_W-1:0] last_n;
+  reg  [  CNT_W-1:0] last_pn;
+  reg  [  CNT_W-1:0] last_fold;
 
   wire [CONST_W-1:0] quad_value = constant_of(quad_curve, quad_k);
-  wire [CONST_W-1:0] word_value = constant_of(word_curve, word_k);
 
   // quad select
   always @(*) begin
     case (quad_index)
       2'd0: quad_data_next = quad_value[0*QUAD_W+:QUAD_W];
       2'd1: quad_data_next = quad_value[1*QUAD_W+:QUAD_W];
-      2'd2: quad_data_next = {{PAD_W{1'b0}}, quad_value[CONST_W-1:2*QUAD_W]};
+      2'd2: quad_data_next = quad_value[2*QUAD_W+:QUAD_W];
       default: quad_data_next = {QUAD_W{1'b0}};
     endcase
   end
 
-  // word select
+  // last rounds of the chains and last pass of the nonce fold's loop
   always @(*) begin
-    case (word_index)
-      4'd0: word_data_next = word_value[0*WORD_W+:WORD_W];
-      4'd1: word_data_next = word_value[1*WORD_W+:WORD_W];
-      4'd2: word_data_next = word_value[2*WORD_W+:WORD_W];
-      4'd3: word_data_next = word_value[3*WORD_W+:WORD_W];
-      4'd4: word_data_next = word_value[4*WORD_W+:WORD_W];
-      4'd5: word_data_next = word_value[5*WORD_W+:WORD_W];
-      4'd6: word_data_next = word_value[6*WORD_W+:WORD_W];
-      4'd7: word_data_next = word_value[7*WORD_W+:WORD_W];
-      4'd8: word_data_next = word_value[8*WORD_W+:WORD_W];
-      default: word_data_next = {WORD_W{1'b0}};
+    case (chain_curve)
+      `RPK_CURVE_P256: begin
+        last_p    = 10'd291;
+        last_n    = 10'd309;
+        last_pn   = 10'd309;
+        last_fold = 10'd1;
+      end
+      `RPK_CURVE_P384: begin
+        last_p    = 10'd466;
+        last_n    = 10'd473;
+        last_pn   = 10'd473;
+        last_fold = 10'd0;
+      end
+      `RPK_CURVE_P521: begin
+        last_p    = 10'd654;
+        last_n    = 10'd640;
+        last_pn   = 10'd654;
+        last_fold = 10'd0;
+      end
+      `RPK_CURVE_X25519: begin
+        last_p    = 10'd321;
+        last_n    = 10'd0;
+        last_pn   = 10'd321;
+        last_fold = 10'd0;
+      end
+      default: begin
+        last_p    = {CNT_W{1'b0}};
+        last_n    = {CNT_W{1'b0}};
+        last_pn   = {CNT_W{1'b0}};
+        last_fold = {CNT_W{1'b0}};
+      end
     endcase
   end
 
   always @(posedge clk) begin
-    quad_data_reg <= quad_data_next;
-    word_data_reg <= word_data_next;
+    quad_data_reg  <= quad_data_next;
+    chain_data_reg <= chain_of(chain_curve, chain_round);
   end
 
   assign quad_data = quad_data_reg;
-  assign word_data = word_data_reg;
+  assign chain_data = chain_data_reg;
+  assign chain_last_p = last_p;
+  assign chain_last_n = last_n;
+  assign chain_last_pn = last_pn;
+  assign fold_last = last_fold;
 
 endmodule

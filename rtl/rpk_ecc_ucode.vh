@@ -309,6 +309,17 @@
   localparam [4:0] VXR = 5'd31;
   localparam [4:0] VRC = 5'd26;
 
+  // inversion chains, whose x of the p chain is Z0; second formation of a blinded scalar
+  localparam [4:0] NX = 5'd18;
+  localparam [4:0] KF1 = 5'd29;
+  localparam [4:0] KF2 = 5'd31;
+  localparam [AW-1:0] SCR_K2 = `RPK_LAY_ECC_SCR_K2;
+
+  // nonce fold: F and 2^s, 2^(64m) - (n - 1)
+  localparam [4:0] FC = 5'd20;
+  localparam [4:0] NG = 5'd21;
+  localparam [AW-1:0] SCR_NEG = `RPK_LAY_ECC_SCR_NEG;
+
   // instruction builders
   function [W-1:0] fl;
     input [3:0] unit;
@@ -509,6 +520,16 @@
     begin
       xskip = {W{1'b0}};
       xskip[`RPK_EI_XSKIP] = cond;
+    end
+  endfunction
+
+  // enters the inversion loop over the rounds of the chains named by kind
+  function [W-1:0] chains;
+    input [3:0] kind;
+    begin
+      chains = {W{1'b0}};
+      chains[`RPK_EI_CTL] = `RPK_ECTL_FERMAT;
+      chains[`RPK_EI_K] = kind;
     end
   endfunction
 

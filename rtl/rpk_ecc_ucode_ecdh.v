@@ -72,8 +72,7 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd41: body = ldm(RZ, ENT_Z, LEN_M) | after(W_AL0);
       PC_ECDH + 9'd42: body = ldc(BL, `RPK_EK_BLIND) | length(LEN_BLIND);
       PC_ECDH + 9'd43: body = stm(BL, SCR_BLIND, LEN_BLIND);
-      PC_ECDH + 9'd44:
-      body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K) | after(W_FX | W_AL0);
+      PC_ECDH + 9'd44: body = call(PC_ECDH + 10'd201, PC_ECDH + 10'd206) | after(W_FX | W_AL0);
 
       // start point P = (x z, y z, z) into R0 beside the fixed-length scalar k' + pad, whose
       // bit L stands for the ladder's first step
@@ -258,12 +257,14 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd179:
       body = arith(AL1, LANE_PROBE, LEN_ONE, SCR_K, 11'd0, 11'd0, 11'd0) | probe(`RPK_EPCAP_CMP);
 
-      // Z0^(p-2) on both contexts
-      PC_ECDH + 9'd180: body = load(1'b0, Z0, ST_ALL) | after(W_FL0 | W_MM0);
-      PC_ECDH + 9'd181: body = ctl(`RPK_ECTL_FERMAT) | after(W_FLD);
-      PC_ECDH + 9'd182: body = mul(MM0, 5'd0, 5'd0, 2'b00);
-      PC_ECDH + 9'd183: body = load(1'b0, Z0, ST_Y) | skip(`RPK_ESKIP_EBIT) | after(W_MM0);
-      PC_ECDH + 9'd184: body = mul(MM0, 5'd0, 5'd0, 2'b00) | skip(`RPK_ESKIP_EBIT) | after(W_FLD);
+      // Z0^(p-2) by the p chain on both contexts. A table load waits five cycles after the
+      // product's issue, which the two empty words give.
+      PC_ECDH + 9'd180:
+      body = load(1'b0, Z0, ST_ALL) | chains(`RPK_ECHAIN_P) | after(W_FL0 | W_MM0);
+      PC_ECDH + 9'd181: body = ctl(`RPK_ECTL_NONE);
+      PC_ECDH + 9'd182: body = ctl(`RPK_ECTL_NONE);
+      PC_ECDH + 9'd183: body = load(1'b0, 5'd0, ST_Y) | skip(`RPK_ESKIP_PCHAIN);
+      PC_ECDH + 9'd184: body = mul(MM0, 5'd0, 5'd0, 2'b00) | skip(`RPK_ESKIP_PCHAIN) | after(W_FLD);
       PC_ECDH + 9'd185: body = ctl(`RPK_ECTL_NEXT);
 
       // affine x and y, on-curve check of the result
@@ -284,6 +285,15 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd198: body = mul(MM0, XO, 5'd0, CAP_A) | yone(2'b01) | after(W_FLD);
       PC_ECDH + 9'd199: body = stm(XO, RES, LEN_M) | after(W_MM0);
       PC_ECDH + 9'd200: body = ctl(`RPK_ECTL_END) | after(W_ALL);
+
+      // k' = d + r n twice, compared before the ladder
+      PC_ECDH + 9'd201: body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K);
+      PC_ECDH + 9'd202: body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K2);
+      PC_ECDH + 9'd203: body = ldm(KF1, SCR_K, LEN_BLINDED) | after(W_CONST);
+      PC_ECDH + 9'd204: body = ldm(KF2, SCR_K2, LEN_BLINDED);
+      PC_ECDH + 9'd205:
+      body = fl(FL0, CMP, 5'd0, KF1, KF2) | length(LEN_BLINDED) |
+          check(`RPK_ECHK_NONE, `RPK_ECOND_SAME) | after(W_FX);
       default: body = {W{1'b0}};
     endcase
   end

@@ -66,7 +66,7 @@ module rpk_ecc_ucode_verify (
       PC_VERIFY + 10'd37: body = fl(FL0, ADDI, EV, EH, ET) | after(W_FX);
       PC_VERIFY + 10'd38: body = fl(FL0, SUB, EV, EV, RN) | MODN;
 
-      // w = s^(n-2) on multiplier 1, then u1 = e w and u2 = r w
+      // w = s^(n-2) on multiplier 1 by the n chain, then u1 = e w and u2 = r w
       PC_VERIFY + 10'd39: body = ldc(VR2N, `RPK_EK_R2N);
       PC_VERIFY + 10'd40: body = load(1'b1, RN, ST_N) | after(W_MM1 | W_FX);
       PC_VERIFY + 10'd41:
@@ -74,12 +74,12 @@ module rpk_ecc_ucode_verify (
       PC_VERIFY + 10'd42: body = load(1'b1, VSV, ST_X) | after(W_MM1);
       PC_VERIFY + 10'd43: body = load(1'b1, VR2N, ST_Y);
       PC_VERIFY + 10'd44: body = mul(MM1, VSM, 5'd0, CAP_A) | after(W_FLD);
-      PC_VERIFY + 10'd45: body = load(1'b1, VSM, ST_ALL) | after(W_MM1);
-      PC_VERIFY + 10'd46: body = ctl(`RPK_ECTL_FERMAT) | after(W_FLD);
-      PC_VERIFY + 10'd47: body = mul(MM1, 5'd0, 5'd0, 2'b00);
-      PC_VERIFY + 10'd48: body = load(1'b1, VSM, ST_Y) | xskip(`RPK_EXSKIP_NBIT) | after(W_MM1);
+      PC_VERIFY + 10'd45: body = load(1'b1, VSM, ST_ALL) | chains(`RPK_ECHAIN_N) | after(W_MM1);
+      PC_VERIFY + 10'd46: body = ctl(`RPK_ECTL_NONE);
+      PC_VERIFY + 10'd47: body = ctl(`RPK_ECTL_NONE);
+      PC_VERIFY + 10'd48: body = load(1'b1, 5'd0, ST_Y) | xskip(`RPK_EXSKIP_NCHAIN);
       PC_VERIFY + 10'd49:
-      body = mul(MM1, 5'd0, 5'd0, 2'b00) | xskip(`RPK_EXSKIP_NBIT) | after(W_FLD);
+      body = mul(MM1, 5'd0, 5'd0, 2'b00) | xskip(`RPK_EXSKIP_NCHAIN) | after(W_FLD);
       PC_VERIFY + 10'd50: body = ctl(`RPK_ECTL_NEXT);
       PC_VERIFY + 10'd51: body = load(1'b1, EV, ST_YA) | after(W_MM1 | W_LANES);
       PC_VERIFY + 10'd52: body = load(1'b1, VRV, ST_YB);

@@ -79,8 +79,7 @@ module rpk_ecc_ucode_x25519 (
       PC_X25519 + 9'd48: body = ldm(RZ, ENT_Z, LEN_M) | after(W_AL0);
       PC_X25519 + 9'd49: body = ldc(BL, `RPK_EK_BLIND) | length(LEN_BLIND);
       PC_X25519 + 9'd50: body = stm(BL, SCR_BLIND, LEN_BLIND);
-      PC_X25519 + 9'd51:
-      body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K) | after(W_FX);
+      PC_X25519 + 9'd51: body = call(PC_X25519 + 10'd154, PC_X25519 + 10'd159) | after(W_FX);
 
       // R0 = P = (u z : z) beside the fixed-length scalar, A R mod p = (4 a24 + 2) R mod p
       // for the check, then R0 = 2P and R1 = P by one pass of the step body
@@ -201,12 +200,13 @@ module rpk_ecc_ucode_x25519 (
       PC_X25519 + 9'd140:
       body = fl(FL0, CMP, 5'd0, REL, ZERO) | check(`RPK_ECHK_RESULT, `RPK_ECOND_EQ);
 
-      // Z0^(p-2)
-      PC_X25519 + 9'd141: body = load(1'b0, Z0, ST_ALL) | after(W_MM0);
-      PC_X25519 + 9'd142: body = ctl(`RPK_ECTL_FERMAT) | after(W_FLD);
-      PC_X25519 + 9'd143: body = mul(MM0, 5'd0, 5'd0, 2'b00);
-      PC_X25519 + 9'd144: body = load(1'b0, Z0, ST_Y) | skip(`RPK_ESKIP_EBIT) | after(W_MM0);
-      PC_X25519 + 9'd145: body = mul(MM0, 5'd0, 5'd0, 2'b00) | skip(`RPK_ESKIP_EBIT) | after(W_FLD);
+      // Z0^(p-2) by the p chain, with its table loads five cycles after each product's issue
+      PC_X25519 + 9'd141: body = load(1'b0, Z0, ST_ALL) | chains(`RPK_ECHAIN_P) | after(W_MM0);
+      PC_X25519 + 9'd142: body = ctl(`RPK_ECTL_NONE);
+      PC_X25519 + 9'd143: body = ctl(`RPK_ECTL_NONE);
+      PC_X25519 + 9'd144: body = load(1'b0, 5'd0, ST_Y) | skip(`RPK_ESKIP_PCHAIN);
+      PC_X25519 + 9'd145:
+      body = mul(MM0, 5'd0, 5'd0, 2'b00) | skip(`RPK_ESKIP_PCHAIN) | after(W_FLD);
       PC_X25519 + 9'd146: body = ctl(`RPK_ECTL_NEXT);
 
       // x = X0 / Z0 out of the montgomery domain, never zero
@@ -219,6 +219,15 @@ module rpk_ecc_ucode_x25519 (
           after(W_MM0 | W_FL0);
       PC_X25519 + 9'd152: body = stm(XO, RES, LEN_M);
       PC_X25519 + 9'd153: body = ctl(`RPK_ECTL_END) | after(W_ALL);
+
+      // k' = k + r 8 l l' twice, compared before the ladder
+      PC_X25519 + 9'd154: body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K);
+      PC_X25519 + 9'd155: body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K2);
+      PC_X25519 + 9'd156: body = ldm(KF1, SCR_K, LEN_BLINDED) | after(W_CONST);
+      PC_X25519 + 9'd157: body = ldm(KF2, SCR_K2, LEN_BLINDED);
+      PC_X25519 + 9'd158:
+      body = fl(FL0, CMP, 5'd0, KF1, KF2) | length(LEN_BLINDED) |
+          check(`RPK_ECHK_NONE, `RPK_ECOND_SAME) | after(W_FX);
       default: body = {W{1'b0}};
     endcase
   end

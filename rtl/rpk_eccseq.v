@@ -51,12 +51,15 @@ module rpk_eccseq (
     output wire [ `RPK_FRF_RW-1:0] cap_a,
     output wire [ `RPK_FRF_RW-1:0] cap_b,
     output wire [             1:0] cap_en,
-    // microcode and the word port of the constant table
+    // microcode and the chain port of the constant table
     output wire [  `RPK_EPC_W-1:0] ucode_pc,
     input  wire [     `RPK_EI_W:0] ucode_word,
-    output wire [   `RPK_EK_W-1:0] word_k,
-    output wire [             3:0] word_index,
-    input  wire [ `RPK_WORD_W-1:0] word_data,
+    output wire [ `RPK_ECNT_W-1:0] chain_round,
+    input  wire [  `RPK_ECH_W-1:0] chain_data,
+    input  wire [ `RPK_ECNT_W-1:0] chain_last_p,
+    input  wire [ `RPK_ECNT_W-1:0] chain_last_n,
+    input  wire [ `RPK_ECNT_W-1:0] chain_last_pn,
+    input  wire [ `RPK_ECNT_W-1:0] fold_last,
     output wire                    fault_state,
     output wire                    fault_counter,
     output wire                    fault_parity,
@@ -82,8 +85,8 @@ module rpk_eccseq (
   // units whose next command may issue in the cycle of their done
   localparam [U_W-1:0] FORWARD = 10'b11_1100_0011;
 
-  // per curve: scalar words of the ladder, blinding words, last exponent bit. The
-  // ladder's bit above its top word is always set, and P-384 needs an eighth word for it.
+  // per curve: scalar words of the ladder and blinding words. The ladder's bit above its
+  // top word is always set, and P-384 needs an eighth word for it.
   function [3:0] scalar_words;
     input [`RPK_CLASS_W-1:0] c;
     begin
@@ -108,30 +111,6 @@ module rpk_eccseq (
     end
   endfunction
 
-  function [CNT_W-1:0] fermat_last;
-    input [`RPK_CLASS_W-1:0] c;
-    begin
-      case (c)
-        `RPK_CURVE_P384: fermat_last = 10'd382;
-        `RPK_CURVE_P521: fermat_last = 10'd519;
-        `RPK_CURVE_X25519: fermat_last = 10'd253;
-        default: fermat_last = 10'd254;
-      endcase
-    end
-  endfunction
-
-  // 64 passes per field word
-  function [CNT_W-1:0] fold_last;
-    input [`RPK_CLASS_W-1:0] c;
-    begin
-      case (c)
-        `RPK_CURVE_P384: fold_last = 10'd383;
-        `RPK_CURVE_P521: fold_last = 10'd575;
-        default: fold_last = 10'd255;
-      endcase
-    end
-  endfunction
-
   reg  [     STATE_W-1:0] state_reg;
   reg  [     STATE_W-1:0] state_n_reg;
   reg  [     STATE_W-1:0] state_next;
@@ -148,9 +127,7 @@ module rpk_eccseq (
   reg  [             1:0] blind_q_reg;
   reg  [             1:0] k_q_reg;
   reg  [       CNT_W-1:0] ladder_last_reg;
-  reg  [       CNT_W-1:0] fermat_last_reg;
   reg  [       CNT_W-1:0] shift_last_reg;
-  reg  [       CNT_W-1:0] fold_last_reg;
 
   // a call into another program, left where that program reaches the exit
   reg                     call_reg;
@@ -225,8 +202,14 @@ module rpk_eccseq (
   wire                    jump;
   wire                    boundary;
   wire [             3:0] cur_word;
-  wire                    exp_bit;
   wire                    bits_mismatch;
+  wire                    same_mismatch;
+  wire                    chain_active;
+  wire                    chain_skip;
+  wire [             4:0] chain_load_reg;
+  wire [  `RPK_SEL_W-1:0] chain_load_sel;
+  wire                    chain_capture;
+  wire [             4:0] chain_capture_reg;
   wire                    ladder_t;
   wire                    ladder_f;
   wire [             4:0] kbit_t;
@@ -250,15 +233,25 @@ module rpk_eccseq (
   assign busy_seen = busy_reg & ~(done_now & FORWARD &{U_W{!late}});
   assign ready = !(|(busy_seen & (i_wait | unit_mask)));
 
-  // skips inside loops, by the public loop count or exponent bit
+  // skips inside loops, by the public loop count or the round of an inversion chain
   assign cur_word = len_k_reg - 4'd1 - up_reg[9:6];
-  assign exp_bit = word_data[down_reg[5:0]];
   assign skipped = ((i_skip == `RPK_ESKIP_PREF) && !((up_reg[5:0] == 6'd0) && (cur_word != 4'd0))) ||
                    ((i_skip == `RPK_ESKIP_CMP) &&
                     !((up_reg[5:0] == 6'd1) && (cur_word != len_k_reg - 4'd1))) ||
-                   ((i_skip == `RPK_ESKIP_EBIT) && !exp_bit) ||
-                   ((i_xskip == `RPK_EXSKIP_WEND) && (up_reg[5:0] != 6'd63)) ||
-                   ((i_xskip == `RPK_EXSKIP_NBIT) && !exp_bit);
+                   chain_skip;
+
+  rpk_eccseq_chain u_chain (
+      .i_unit     (i_unit),
+      .i_skip     (i_skip),
+      .i_xskip    (i_xskip),
+      .chain_data (chain_data),
+      .active     (chain_active),
+      .skip       (chain_skip),
+      .load_reg   (chain_load_reg),
+      .load_sel   (chain_load_sel),
+      .capture    (chain_capture),
+      .capture_reg(chain_capture_reg)
+  );
 
   assign fire = running && (skipped || ready) && !end_held;
   assign issue = fire && !skipped && (i_unit < `RPK_EUNITS);
@@ -374,9 +367,7 @@ module rpk_eccseq (
       blind_q_reg     <= 2'd1;
       k_q_reg         <= 2'd2;
       ladder_last_reg <= {CNT_W{1'b0}};
-      fermat_last_reg <= {CNT_W{1'b0}};
       shift_last_reg  <= {CNT_W{1'b0}};
-      fold_last_reg   <= {CNT_W{1'b0}};
     end else if (starting) begin
       len_m_reg <= `RPK_ECC_M(curve);
       len_q_reg <= `RPK_ECC_Q(curve);
@@ -385,9 +376,7 @@ module rpk_eccseq (
       blind_q_reg <= (curve == `RPK_CURVE_P256) ? 2'd1 : (curve == `RPK_CURVE_P521) ? 2'd3 : 2'd2;
       k_q_reg <= ((curve == `RPK_CURVE_P521) || (curve == `RPK_CURVE_X25519)) ? 2'd3 : 2'd2;
       ladder_last_reg <= {scalar_words(curve) - 4'd1, 6'd63};
-      fermat_last_reg <= fermat_last(curve);
       shift_last_reg <= (curve == `RPK_CURVE_P521) ? 10'd56 : 10'd63;
-      fold_last_reg <= fold_last(curve);
     end
   end
 
@@ -395,11 +384,20 @@ module rpk_eccseq (
   wire entering = fire && ((i_ctl == `RPK_ECTL_LADDER) || (i_ctl == `RPK_ECTL_FERMAT) ||
                             (i_ctl == `RPK_ECTL_LOOP));
   reg [CNT_W-1:0] entry_last;
+  reg [CNT_W-1:0] chain_last;
+  always @(*) begin
+    case (i_k)
+      `RPK_ECHAIN_P: chain_last = chain_last_p;
+      `RPK_ECHAIN_N: chain_last = chain_last_n;
+      default: chain_last = chain_last_pn;
+    endcase
+  end
+
   always @(*) begin
     case (i_ctl)
       `RPK_ECTL_LADDER: entry_last = ladder_last_reg;
-      `RPK_ECTL_FERMAT: entry_last = fermat_last_reg;
-      default: entry_last = (i_k == `RPK_ELOOP_FOLD) ? fold_last_reg : shift_last_reg;
+      `RPK_ECTL_FERMAT: entry_last = chain_last;
+      default: entry_last = (i_k == `RPK_ELOOP_FOLD) ? fold_last : shift_last_reg;
     endcase
   end
 
@@ -477,6 +475,9 @@ module rpk_eccseq (
   wire check_ok = (done_cond == `RPK_ECOND_LT) ? frf_flags[`RPK_FFLAG_LT] :
                   (done_cond == `RPK_ECOND_EQ) ? frf_flags[`RPK_FFLAG_EQ] : !frf_flags[`RPK_FFLAG_EQ];
   wire checking = lane_done && (done_chk != `RPK_ECHK_NONE);
+
+  // a compare of two formations of one value must find them equal
+  assign same_mismatch = lane_done && (done_cond == `RPK_ECOND_SAME) && !frf_flags[`RPK_FFLAG_EQ];
 
   // the end waits for a compare that reports in its cycle, so the gate sees its code
   assign end_held = (i_ctl == `RPK_ECTL_END) && checking;
@@ -592,9 +593,9 @@ module rpk_eccseq (
     endcase
   end
 
-  // probe addresses follow the scalar word in use. The ladder's probes run on lane 1
-  // over its scalar words, the nonce reduction's copies on lane 0 over m + 1 words.
-  wire [3:0] offset_words = (i_unit == `RPK_EU_AL1) ? len_k_reg : len_m_reg[3:0] + 4'd1;
+  // probe addresses follow the scalar word in use of the ladder. The nonce fold on the
+  // constant unit takes word m of its m + 1 words through the word address (cmd_n).
+  wire [3:0] offset_words = len_k_reg;
   wire [3:0] offset_word = offset_words - 4'd1 - up_reg[9:6];
 
   reg [AW-1:0] addr_a;
@@ -617,25 +618,30 @@ module rpk_eccseq (
     end else begin
       if (starting) begin
         bad_reg <= 1'b0;
-      end else if (counter_mismatch || bits_mismatch || fault_parity_reg || code_mismatch) begin
+      end else if (counter_mismatch || bits_mismatch || same_mismatch || fault_parity_reg ||
+                   code_mismatch) begin
         bad_reg <= 1'b1;
       end
       fault_state_reg   <= state_mismatch || code_mismatch;
-      fault_counter_reg <= counter_mismatch || bits_mismatch;
+      fault_counter_reg <= counter_mismatch || bits_mismatch || same_mismatch;
       fault_parity_reg  <= running && !(^ir_reg);
     end
   end
+
+  // a chain round captures context A into its table register
+  wire [1:0] product_cap = chain_active ? {1'b0, chain_capture} : i_cap;
 
   // arithmetic command port
   assign cmd_valid = to_port;
   assign cmd_unit = i_unit[`RPK_UNIT_W-1:0];
   assign cmd_op = i_op;
   assign cmd_m = len_words;
-  assign cmd_a = addr_a;
+  assign cmd_a = (i_unit == `RPK_EU_CONST) ? i_a : addr_a;
   assign cmd_b = i_b;
-  assign cmd_n = i_n;
+  assign cmd_n = ((i_unit == `RPK_EU_CONST) && (i_off == `RPK_EOFF_TOP)) ?
+      i_n + {4'd0, len_m_reg} : i_n;
   assign cmd_d = i_d;
-  assign cmd_sel = product ? {{(`RPK_SEL_W - 1) {1'b0}}, i_cap != 2'b00} : i_sel;
+  assign cmd_sel = product ? {{(`RPK_SEL_W - 1) {1'b0}}, product_cap != 2'b00} : i_sel;
   assign cmd_swap_t = swap_t;
   assign cmd_swap_f = swap_f;
   assign cmd_yone = i_yone;
@@ -650,25 +656,23 @@ module rpk_eccseq (
   assign frf_m = len_words[3:0];
   assign frf_modn = i_modn;
   assign frf_d = i_d[`RPK_FRF_RW-1:0];
-  assign frf_a = i_a[`RPK_FRF_RW-1:0];
+  assign frf_a = chain_active ? chain_load_reg : i_a[`RPK_FRF_RW-1:0];
   assign frf_b = i_b[`RPK_FRF_RW-1:0];
   assign frf_k = i_k;
   assign frf_addr = i_n;
   assign frf_mm = i_mm;
-  assign frf_sel = i_sel;
+  assign frf_sel = chain_active ? chain_load_sel : i_sel;
   assign frf_swap_t = swap_t;
   assign frf_swap_f = swap_f;
 
-  assign cap_valid = to_port && product && (i_cap != 2'b00);
+  assign cap_valid = to_port && product && (product_cap != 2'b00);
   assign cap_mm = i_unit[0];
-  assign cap_a = i_d[`RPK_FRF_RW-1:0];
+  assign cap_a = chain_active ? chain_capture_reg : i_d[`RPK_FRF_RW-1:0];
   assign cap_b = i_b[`RPK_FRF_RW-1:0];
-  assign cap_en = i_cap;
+  assign cap_en = product_cap;
 
-  // exponent bits of the inversion
-  // the bits of n - 2 for an instruction that skips on them, read a cycle ahead
-  assign word_k = (ucode_word[`RPK_EI_XSKIP] == `RPK_EXSKIP_NBIT) ? `RPK_EK_NM2 : `RPK_EK_PM2;
-  assign word_index = down_reg[9:6];
+  // the chain round that the loop counter holds from the next cycle
+  assign chain_round = up_next;
 
   assign done = (state_reg == S_FINISH);
   assign ladder_step = fire && loop_ladder_reg && (pc_reg == loop_pc_reg);

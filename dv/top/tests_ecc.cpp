@@ -1348,14 +1348,18 @@ bool read_upsets(const std::string& path, std::vector<Upset>* upsets, std::strin
   return true;
 }
 
-// one flip into a P-256 ECDH job at a cycle counted from the sequencer's start
+// one flip into a P-256 ECDH job, or an X25519 job for an x25519_ row, at a cycle counted from the
+// sequencer's start
 void upset_round(Bench& b, const Upset& upset) {
   begin(b);
   b.check_spans = true;
   b.alarm_expected = upset.code == kFault;
-  Point q = random_point(b, 1);
-  Bytes d = random_scalar(b, 1);
-  EccJob job = place_ecdh(b, 0, 1, q, d, 0, upset.code, "upset " + upset.name);
+  const bool x25519 = upset.name.rfind("x25519_", 0) == 0;
+  const uint8_t opcode = x25519 ? kOpX25519 : kOpEcdh;
+  const uint8_t curve = x25519 ? curve::kCurve25519 : curve::kP256;
+  EccJob job = x25519 ? place_x25519(b, 0, random_u(b), random_bytes(b, 32), 0, upset.code, "upset " + upset.name)
+                      : place_ecdh(b, 0, 1, random_point(b, 1), random_scalar(b, 1), 0, upset.code,
+                                   "upset " + upset.name);
   b.doorbell(0, 1);
   b.wait_until([&] { return job.job->fetched; }, 2000);
   if (!b.check(job.job->fetched, "line %u: the job was not fetched", upset.line)) return;
@@ -1368,7 +1372,7 @@ void upset_round(Bench& b, const Upset& upset) {
   if (!b.check(target.resolve(upset.path), "line %u: '%s' does not resolve in the built model", upset.line,
                upset.path.c_str()))
     return;
-  uint64_t at = job.job->t0 + timing::ecc_fill(kOpEcdh, 1) + 1 + upset.offset;
+  uint64_t at = job.job->t0 + timing::ecc_fill(opcode, curve) + 1 + upset.offset;
   if (!b.check(at >= b.cycle(), "line %u: cycle offset %llu lies before the present cycle", upset.line,
                (unsigned long long)upset.offset))
     return;
@@ -1382,7 +1386,7 @@ void upset_round(Bench& b, const Upset& upset) {
 
   Signal alarm, cause;
   b.check(alarm.resolve("alarm") && cause.resolve("alarm_cause"), "alarm pins do not resolve");
-  b.wait_jobs(ecc_timeout(kOpEcdh, 1));
+  b.wait_jobs(ecc_timeout(opcode, curve));
   expect(b, job);
   if (upset.code == kFault) {
     b.check(alarm.low_bits() == 1, "line %u: no alarm after the flip", upset.line);

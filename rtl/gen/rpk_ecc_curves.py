@@ -11,7 +11,7 @@ import sys
 WORD_W = 64
 QUAD_WORDS = 4
 QUADS = 3
-TABLE_WORDS = 9
+TABLE_WORDS = 12
 COLUMNS = 100
 
 # field words per curve, and the curve codes of RPK_CURVE_*
@@ -41,7 +41,7 @@ INDEX_NAMES = [
     "WP",
     "WN",
     "PM2",
-    "NM2",
+    "FOLD",
     "BLIND",
     "GX_M",
     "GY_M",
@@ -153,6 +153,8 @@ def curve_constants(curve):
         if value >= r:
             fail("%s of curve %d does not fit its words" % (name, curve))
 
+    fold = nonce_fold(n, words) if curve in NIST else 0
+
     values = {
         "P": p,
         "N": n,
@@ -166,7 +168,7 @@ def curve_constants(curve):
         "WP": -pow(p, -1, 1 << WORD_W) & mask,
         "WN": -pow(n, -1, 1 << WORD_W) & mask,
         "PM2": p - 2,
-        "NM2": n - 2,
+        "FOLD": fold,
         "BLIND": blind,
         "GX_M": gx * r % p,
         "GY_M": gy * r % p,
@@ -175,6 +177,167 @@ def curve_constants(curve):
         if value >> (WORD_W * TABLE_WORDS):
             fail("%s of curve %d is wider than the table" % (name, curve))
     return values
+
+
+def nonce_fold(n, words):
+    """F = 2^(64m) mod (n - 1) in the low m words and 2^s in word m.
+
+    The nonce reduction folds the top word of c with F until c fits m words, takes
+    q = floor(c / 2^b) for the b-bit n - 1 as the top word of c 2^s with s = 64m - b,
+    subtracts q (n - 1) and ends with one subtraction of n - 1 when it fits.
+    """
+    modulus = n - 1
+    r = 1 << (WORD_W * words)
+    fold = r % modulus
+    shift = WORD_W * words - modulus.bit_length()
+    if fold.bit_length() > WORD_W * words or shift >= WORD_W:
+        fail("the fold constant does not fit its words")
+    return fold | (1 << shift) << (WORD_W * words)
+
+
+def fold_passes(n, words):
+    """Passes of the fold that bring every c of m + 1 words below 2^(64m)."""
+    modulus = n - 1
+    r = 1 << (WORD_W * words)
+    fold = r % modulus
+    bound = (r << WORD_W) - 1
+    passes = 0
+    while bound >= r:
+        # lo + hi F is largest with lo = r - 1 below the top hi, or at the top hi itself
+        top = bound // r
+        bound = max(r - 1 + (top - 1) * fold, bound - top * r + top * fold)
+        passes += 1
+        if passes > 8:
+            fail("the fold does not converge")
+    if passes < 2:
+        fail("the nonce fold runs at least twice")
+
+    # q = floor(c / 2^b), c - q (n - 1) < 2^b + q (2^b - n + 1), then one subtraction
+    b = modulus.bit_length()
+    top = bound >> b
+    rest = min(bound, (1 << b) - 1)
+    if rest + top * ((1 << b) - modulus) >= 2 * modulus:
+        fail("one subtraction does not finish the nonce reduction")
+    return passes
+
+
+# inversion chains: modes of a round, and the file registers of the two tables (x, the
+# odd powers x^3 .. x^(2^w - 1), then x^2), as the microcode reserves them
+CHAIN_IDLE = 0
+CHAIN_SQUARE = 1
+CHAIN_MUL = 2
+CHAIN_START = 3
+CHAIN_REGS = {"p": list(range(6, 15)), "n": list(range(18, 27))}
+CHAIN_WINDOWS = (3, 4)
+CHAIN_OP_W = 13
+CAPTURE_EXTRA = 3
+PRODUCT_CYCLES = 34
+
+
+def window_chain(exponent, window, regs):
+    """Rounds (mode, source, capture, destination) that raise x in regs[0] to exponent."""
+    bits = bin(exponent)[2:]
+    digits = []
+    zeros = 0
+    index = 0
+    while index < len(bits):
+        if bits[index] == "0":
+            zeros += 1
+            index += 1
+            continue
+        end = min(index + window, len(bits))
+        while bits[end - 1] == "0":
+            end -= 1
+        digits.append((zeros + end - index, int(bits[index:end], 2)))
+        zeros = 0
+        index = end
+    trailing = zeros
+
+    top = max(digit for _, digit in digits)
+    odd = (top + 1) // 2
+    if odd + 1 > len(regs):
+        return None
+    square = regs[-1]
+
+    def slot(digit):
+        return regs[(digit - 1) // 2]
+
+    rounds = [(CHAIN_SQUARE, 0, 1, square)]
+    held = 2
+    for power in range(1, odd):
+        source = regs[0] if power == 1 else square
+        rounds.append((CHAIN_MUL, source, 1, regs[power]))
+        held = 2 * power + 1
+
+    # the first window starts the main part, by a restart when the product holds another power
+    first = digits[0][1]
+    restarted = held != first
+    squares = [count for count, _ in digits[1:]] + [trailing]
+    for number, count in enumerate(squares):
+        for step in range(count):
+            if restarted and number == 0 and step == 0:
+                rounds.append((CHAIN_START, slot(first), 0, 0))
+            else:
+                rounds.append((CHAIN_SQUARE, 0, 0, 0))
+        if number + 1 < len(digits):
+            rounds.append((CHAIN_MUL, slot(digits[number + 1][1]), 0, 0))
+    return rounds
+
+
+def chain_exponent(rounds, regs):
+    """Exponent that the rounds leave in the product, and a hazard found on the way."""
+    table = {regs[0]: 1}
+    power = 1
+    captured = None
+    for mode, source, capture, target in rounds:
+        if mode in (CHAIN_MUL, CHAIN_START):
+            # a loaded register must be written two rounds before its load
+            if source == captured or source not in table:
+                return None
+        if mode == CHAIN_SQUARE:
+            power *= 2
+        elif mode == CHAIN_MUL:
+            power += table[source]
+        elif mode == CHAIN_START:
+            power = 2 * table[source]
+        captured = target if capture else None
+        if capture:
+            table[target] = power
+    return power
+
+
+def inversion_chain(exponent, regs):
+    best = None
+    for window in CHAIN_WINDOWS:
+        rounds = window_chain(exponent, window, regs)
+        if rounds is None:
+            continue
+        if chain_exponent(rounds, regs) != exponent:
+            fail("the chain of window %d does not give its exponent" % window)
+        cost = len(rounds) * PRODUCT_CYCLES + CAPTURE_EXTRA * sum(r[2] for r in rounds)
+        if best is None or cost < best[0]:
+            best = (cost, rounds)
+    if best is None:
+        fail("no inversion chain fits its registers")
+    return best[1]
+
+
+def chain_rounds(curve):
+    values = curve_constants(curve)
+    chains = {"p": inversion_chain(values["P"] - 2, CHAIN_REGS["p"])}
+    if curve in NIST:
+        chains["n"] = inversion_chain(values["N"] - 2, CHAIN_REGS["n"])
+    return chains
+
+
+def chain_word(chains, number):
+    word = 0
+    for shift, name in ((0, "p"), (CHAIN_OP_W, "n")):
+        rounds = chains.get(name, [])
+        mode, source, capture, target = rounds[number] if number < len(rounds) else (0, 0, 0, 0)
+        op = mode | source << 2 | capture << 7 | target << 8
+        word |= op << shift
+    return word
 
 
 def hex_literal(value):
@@ -199,10 +362,13 @@ def render():
         ("input", "wire", "quad_k", "`RPK_EK_W-1:0"),
         ("input", "wire", "quad_index", "1:0"),
         ("output", "wire", "quad_data", "`RPK_WIDE_W-1:0"),
-        ("input", "wire", "word_curve", "`RPK_CLASS_W-1:0"),
-        ("input", "wire", "word_k", "`RPK_EK_W-1:0"),
-        ("input", "wire", "word_index", "3:0"),
-        ("output", "wire", "word_data", "`RPK_WORD_W-1:0"),
+        ("input", "wire", "chain_curve", "`RPK_CLASS_W-1:0"),
+        ("input", "wire", "chain_round", "`RPK_ECNT_W-1:0"),
+        ("output", "wire", "chain_data", "`RPK_ECH_W-1:0"),
+        ("output", "wire", "chain_last_p", "`RPK_ECNT_W-1:0"),
+        ("output", "wire", "chain_last_n", "`RPK_ECNT_W-1:0"),
+        ("output", "wire", "chain_last_pn", "`RPK_ECNT_W-1:0"),
+        ("output", "wire", "fold_last", "`RPK_ECNT_W-1:0"),
     ]
     range_w = max(len(rng) for _, _, _, rng in ports if rng)
     for number, (direction, kind, name, rng) in enumerate(ports):
@@ -214,7 +380,8 @@ def render():
     out("  localparam WORD_W = `RPK_WORD_W;")
     out("  localparam QUAD_W = `RPK_WIDE_W;")
     out("  localparam CONST_W = %d * WORD_W;" % TABLE_WORDS)
-    out("  localparam PAD_W = %d * QUAD_W - CONST_W;" % QUADS)
+    out("  localparam CHAIN_W = `RPK_ECH_W;")
+    out("  localparam CNT_W = `RPK_ECNT_W;")
     out("")
 
     for curve in sorted(CURVE_WORDS):
@@ -249,44 +416,84 @@ def render():
     out("  endfunction")
     out("")
 
+    out("  // rounds of the inversion chains, p - 2 in the low op and n - 2 in the high one;")
+    out("  // rounds that are not listed square on both")
+    out("  function automatic [CHAIN_W-1:0] chain_of;")
+    out("    input [`RPK_CLASS_W-1:0] curve;")
+    out("    input [`RPK_ECNT_W-1:0] round;")
+    out("    begin")
+    out("      case (curve)")
+    lasts = {}
+    for curve in sorted(CURVE_WORDS):
+        chains = chain_rounds(curve)
+        length = max(len(rounds) for rounds in chains.values())
+        squares = chain_word({"p": [(CHAIN_SQUARE, 0, 0, 0)], "n": [(CHAIN_SQUARE, 0, 0, 0)]}, 0)
+        out("        %s: begin" % CURVE_MACROS[curve])
+        out("          case (round)")
+        for number in range(length):
+            word = chain_word(chains, number)
+            if word != squares:
+                out("            10'd%03d: chain_of = %d'h%07x;" % (number, 2 * CHAIN_OP_W, word))
+        out("            default: chain_of = %d'h%07x;" % (2 * CHAIN_OP_W, squares))
+        out("          endcase")
+        out("        end")
+        values = curve_constants(curve)
+        last_p = len(chains["p"]) - 1
+        last_n = len(chains["n"]) - 1 if "n" in chains else 0
+        passes = fold_passes(values["N"], CURVE_WORDS[curve]) if curve in NIST else 2
+        # the first fold runs ahead of the loop
+        lasts[curve] = (last_p, last_n, max(last_p, last_n), passes - 2)
+    out("        default: chain_of = {CHAIN_W{1'b0}};")
+    out("      endcase")
+    out("    end")
+    out("  endfunction")
+    out("")
+
     out("  reg  [ QUAD_W-1:0] quad_data_reg;")
     out("  reg  [ QUAD_W-1:0] quad_data_next;")
-    out("  reg  [ WORD_W-1:0] word_data_reg;")
-    out("  reg  [ WORD_W-1:0] word_data_next;")
+    out("  reg  [CHAIN_W-1:0] chain_data_reg;")
+    out("  reg  [  CNT_W-1:0] last_p;")
+    out("  reg  [  CNT_W-1:0] last_n;")
+    out("  reg  [  CNT_W-1:0] last_pn;")
+    out("  reg  [  CNT_W-1:0] last_fold;")
     out("")
     out("  wire [CONST_W-1:0] quad_value = constant_of(quad_curve, quad_k);")
-    out("  wire [CONST_W-1:0] word_value = constant_of(word_curve, word_k);")
     out("")
     out("  // quad select")
     out("  always @(*) begin")
     out("    case (quad_index)")
     for quad in range(QUADS):
-        low = quad * QUAD_WORDS
-        if low + QUAD_WORDS <= TABLE_WORDS:
-            out("      2'd%d: quad_data_next = quad_value[%d*QUAD_W+:QUAD_W];" % (quad, quad))
-        else:
-            out("      2'd%d: quad_data_next = {{PAD_W{1'b0}}, quad_value[CONST_W-1:%d*QUAD_W]};"
-                % (quad, quad))
+        out("      2'd%d: quad_data_next = quad_value[%d*QUAD_W+:QUAD_W];" % (quad, quad))
     out("      default: quad_data_next = {QUAD_W{1'b0}};")
     out("    endcase")
     out("  end")
     out("")
-    out("  // word select")
+    out("  // last rounds of the chains and last pass of the nonce fold's loop")
     out("  always @(*) begin")
-    out("    case (word_index)")
-    for word in range(TABLE_WORDS):
-        out("      4'd%d: word_data_next = word_value[%d*WORD_W+:WORD_W];" % (word, word))
-    out("      default: word_data_next = {WORD_W{1'b0}};")
+    out("    case (chain_curve)")
+    for curve in sorted(CURVE_WORDS):
+        out("      %s: begin" % CURVE_MACROS[curve])
+        for name, value in zip(("last_p", "last_n", "last_pn", "last_fold"), lasts[curve]):
+            out("        %s = 10'd%d;" % (name.ljust(9), value))
+        out("      end")
+    out("      default: begin")
+    for name in ("last_p", "last_n", "last_pn", "last_fold"):
+        out("        %s = {CNT_W{1'b0}};" % name.ljust(9))
+    out("      end")
     out("    endcase")
     out("  end")
     out("")
     out("  always @(posedge clk) begin")
-    out("    quad_data_reg <= quad_data_next;")
-    out("    word_data_reg <= word_data_next;")
+    out("    quad_data_reg  <= quad_data_next;")
+    out("    chain_data_reg <= chain_of(chain_curve, chain_round);")
     out("  end")
     out("")
     out("  assign quad_data = quad_data_reg;")
-    out("  assign word_data = word_data_reg;")
+    out("  assign chain_data = chain_data_reg;")
+    out("  assign chain_last_p = last_p;")
+    out("  assign chain_last_n = last_n;")
+    out("  assign chain_last_pn = last_pn;")
+    out("  assign fold_last = last_fold;")
     out("")
     out("endmodule")
     return lines

@@ -3,9 +3,11 @@
 #include <openssl/ec.h>
 #include <openssl/obj_mac.h>
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <map>
 #include <memory>
 #include <random>
 #include <vector>
@@ -15,7 +17,7 @@
 
 namespace {
 
-constexpr int kTableWords = 9;
+constexpr int kTableWords = 12;
 constexpr int kQuadWords = 4;
 constexpr int kConstants = 16;
 
@@ -33,7 +35,7 @@ enum Index {
   kWP,
   kWN,
   kPM2,
-  kNM2,
+  kFold,
   kBlind,
   kGXM,
   kGYM
@@ -41,7 +43,7 @@ enum Index {
 
 const char* const kIndexNames[kConstants] = {"P",    "N",    "B_M", "GX", "PAD", "R2P",
                                              "R2N",  "ONEP", "ONEN", "WP", "WN", "PM2",
-                                             "NM2",  "BLIND", "GX_M", "GY_M"};
+                                             "FOLD", "BLIND", "GX_M", "GY_M"};
 
 using Words = std::array<uint64_t, 16>;
 
@@ -57,7 +59,7 @@ Words words_of(const BIGNUM* value) {
   Words words{};
   int bytes = BN_num_bytes(value);
   if (bytes > kTableWords * 8) {
-    std::printf("FAIL an expected constant is wider than nine words\n");
+    std::printf("FAIL an expected constant is wider than twelve words\n");
     std::exit(1);
   }
   std::vector<unsigned char> le(kTableWords * 8, 0);
@@ -107,8 +109,6 @@ void fill_common(std::array<Words, kConstants>& out, const BIGNUM* p, const BIGN
 
   must(BN_sub(value.v, p, two.v), "p - 2");
   out[kPM2] = words_of(value.v);
-  must(BN_sub(value.v, n, two.v), "n - 2");
-  out[kNM2] = words_of(value.v);
   out[kP] = words_of(p);
   out[kN] = words_of(n);
 }
@@ -149,6 +149,17 @@ void fill_nist(std::array<Words, kConstants>& out, int nid, int m, int ladder_wo
   out[kGXM] = montgomery(gx.v, p.v, m, ctx);
   out[kGYM] = montgomery(gy.v, p.v, m, ctx);
   out[kBlind] = words_of(n);
+
+  // 2^(64m) mod (n - 1), and 2^s in word m for the s that brings the top bit of n - 1 to
+  // bit 64m - 1
+  Bn nm1, rem, fold;
+  must(BN_copy(nm1.v, n) != nullptr, "n");
+  must(BN_sub_word(nm1.v, 1), "n - 1");
+  BN_zero(fold.v);
+  must(BN_set_bit(fold.v, 64 * m), "2^(64m)");
+  must(BN_nnmod(rem.v, fold.v, nm1.v, ctx), "2^(64m) mod (n - 1)");
+  must(BN_set_bit(rem.v, 64 * m + (64 * m - BN_num_bits(nm1.v))), "2^s");
+  out[kFold] = words_of(rem.v);
   EC_GROUP_free(group);
 }
 
@@ -233,25 +244,19 @@ const Words& lookup(const Expected& e, int curve, int k) {
   return e.table[curve][k];
 }
 
-void drive(Bench& tb, int qc, int qk, int qi, int wc, int wk, int wi) {
+void drive(Bench& tb, int qc, int qk, int qi) {
   tb.dut->quad_curve = qc;
   tb.dut->quad_k = qk;
   tb.dut->quad_index = qi;
-  tb.dut->word_curve = wc;
-  tb.dut->word_k = wk;
-  tb.dut->word_index = wi;
 }
 
-void compare(Bench& tb, const Expected& e, int qc, int qk, int qi, int wc, int wk, int wi) {
+void compare(Bench& tb, const Expected& e, int qc, int qk, int qi) {
   const Words& quad = lookup(e, qc, qk);
   for (int w = 0; w < kQuadWords; w++) {
     int at = qi * kQuadWords + w;
     uint64_t want = at < kTableWords ? quad[at] : 0;
     tb.check(tb.quad_word(w) == want, "quad", qc, qk, qi, w, tb.quad_word(w), want);
   }
-  const Words& word = lookup(e, wc, wk);
-  uint64_t want = wi < kTableWords ? word[wi] : 0;
-  tb.check(tb.dut->word_data == want, "word", wc, wk, wi, 0, tb.dut->word_data, want);
 }
 
 // every curve code 0 to 5 and two far codes, every constant and index
@@ -259,40 +264,262 @@ void test_sweep(Bench& tb, const Expected& e) {
   const int curves[] = {0, 1, 2, 3, 4, 5, 0x81, 0xff};
   for (int curve : curves)
     for (int k = 0; k < kConstants; k++)
-      for (int qi = 0; qi < 4; qi++)
-        for (int wi = 0; wi < 16; wi++) {
-          // the word port reads a different constant so that the ports show no crosstalk
-          int wk = (k + 5) % kConstants;
-          drive(tb, curve, k, qi, curve, wk, wi);
-          tb.tick();
-          compare(tb, e, curve, k, qi, curve, wk, wi);
-        }
+      for (int qi = 0; qi < 4; qi++) {
+        drive(tb, curve, k, qi);
+        tb.tick();
+        compare(tb, e, curve, k, qi);
+      }
 }
 
 // data follows the address by exactly one edge and holds without one
 void test_timing(Bench& tb, const Expected& e) {
-  drive(tb, 1, kP, 0, 3, kN, 8);
+  drive(tb, 1, kP, 0);
   tb.tick();
-  compare(tb, e, 1, kP, 0, 3, kN, 8);
-  drive(tb, 3, kPad, 2, 2, kGX, 5);
+  compare(tb, e, 1, kP, 0);
+  drive(tb, 3, kPad, 2);
   tb.dut->clk = 0;
   tb.dut->eval();
-  compare(tb, e, 1, kP, 0, 3, kN, 8);
+  compare(tb, e, 1, kP, 0);
   tb.dut->clk = 1;
   tb.dut->eval();
-  compare(tb, e, 3, kPad, 2, 2, kGX, 5);
+  compare(tb, e, 3, kPad, 2);
 }
 
-// random addresses on both ports every cycle
+// random addresses every cycle
 void test_random(Bench& tb, const Expected& e) {
   for (int n = 0; n < 4000; n++) {
-    int qc = static_cast<int>(tb.rng() % 6), wc = static_cast<int>(tb.rng() % 6);
-    int qk = static_cast<int>(tb.rng() % kConstants), wk = static_cast<int>(tb.rng() % kConstants);
-    int qi = static_cast<int>(tb.rng() % 4), wi = static_cast<int>(tb.rng() % 16);
-    drive(tb, qc, qk, qi, wc, wk, wi);
+    int qc = static_cast<int>(tb.rng() % 6);
+    int qk = static_cast<int>(tb.rng() % kConstants);
+    int qi = static_cast<int>(tb.rng() % 4);
+    drive(tb, qc, qk, qi);
     tb.tick();
-    compare(tb, e, qc, qk, qi, wc, wk, wi);
+    compare(tb, e, qc, qk, qi);
   }
+}
+
+// a round of the chain port: p in the low 13 bits, n above
+constexpr int kOpBits = 13;
+constexpr int kRounds = 1024;
+enum Mode { kIdle = 0, kSquare, kMul, kStart };
+
+struct ChainOp {
+  int mode, source, capture, target;
+};
+
+ChainOp op_of(uint32_t word, int chain) {
+  uint32_t op = (word >> (chain * kOpBits)) & ((1u << kOpBits) - 1);
+  return {static_cast<int>(op & 3), static_cast<int>((op >> 2) & 31), static_cast<int>((op >> 7) & 1),
+          static_cast<int>((op >> 8) & 31)};
+}
+
+BIGNUM* word_bn(uint64_t v) {
+  BIGNUM* b = BN_new();
+  must(BN_set_word(b, v), "set word");
+  return b;
+}
+
+// runs each chain of a curve on exponents: the product starts at x (exponent 1 in the
+// chain's first table register), a square doubles it, a product adds a table entry, a
+// restart doubles a table entry, and a capture writes the product's exponent to a table
+// register. A loaded register must have been written at least two rounds before.
+int check_chains(Bench& tb, int curve, const BIGNUM* p, const BIGNUM* n, BN_CTX* ctx) {
+  const int first_reg[2] = {6, 18};
+  const char* names[2] = {"p", "n"};
+  int bad = 0;
+  tb.dut->chain_curve = curve;
+  tb.dut->eval();
+  int last[2] = {static_cast<int>(tb.dut->chain_last_p), static_cast<int>(tb.dut->chain_last_n)};
+  int last_pn = static_cast<int>(tb.dut->chain_last_pn);
+  const bool has_n = curve != 4;
+  ++tb.checks;
+  if (last_pn != std::max(last[0], has_n ? last[1] : 0)) {
+    std::printf("FAIL curve %d: last round of both chains %d, of p %d, of n %d\n", curve, last_pn,
+                last[0], last[1]);
+    ++bad;
+  }
+
+  std::vector<uint32_t> words(kRounds);
+  for (int r = 0; r < kRounds; r++) {
+    tb.dut->chain_round = r;
+    tb.tick();
+    words[r] = tb.dut->chain_data;
+  }
+
+  for (int chain = 0; chain < 2; chain++) {
+    // Curve25519 has no inversion modulo l
+    if (chain == 1 && !has_n) {
+      ++tb.checks;
+      if (last[1] != 0) {
+        std::printf("FAIL curve 4 gives an n chain of %d rounds\n", last[1] + 1);
+        ++bad;
+      }
+      continue;
+    }
+    const BIGNUM* modulus = chain ? n : p;
+    Bn want, power;
+    must(BN_copy(want.v, modulus) != nullptr, "modulus");
+    must(BN_sub_word(want.v, 2), "modulus - 2");
+    must(BN_one(power.v), "1");
+    std::map<int, BIGNUM*> table;
+    table[first_reg[chain]] = word_bn(1);
+    int captured = -1;
+    int hazards = 0, ranges = 0, idle = 0;
+    for (int r = 0; r <= last[chain]; r++) {
+      ChainOp op = op_of(words[r], chain);
+      if (op.mode == kIdle) ++idle;
+      if (op.mode == kMul || op.mode == kStart) {
+        if (op.source == captured || table.find(op.source) == table.end()) {
+          ++hazards;
+          continue;
+        }
+      }
+      if (op.mode == kSquare) must(BN_lshift1(power.v, power.v), "square");
+      if (op.mode == kMul) must(BN_add(power.v, power.v, table[op.source]), "multiply");
+      if (op.mode == kStart) must(BN_lshift1(power.v, table[op.source]), "restart");
+      captured = op.capture ? op.target : -1;
+      if (op.capture) {
+        if (op.target < first_reg[chain] || op.target > first_reg[chain] + 8) ++ranges;
+        if (table.count(op.target)) BN_free(table[op.target]);
+        table[op.target] = BN_dup(power.v);
+      }
+    }
+    // the chain is idle in the rounds that the longer chain adds
+    int after = 0;
+    for (int r = last[chain] + 1; r <= last_pn; r++)
+      if (op_of(words[r], chain).mode != kIdle) ++after;
+    tb.checks += 4;
+    if (BN_cmp(power.v, want.v) != 0) {
+      char* got = BN_bn2hex(power.v);
+      std::printf("FAIL curve %d chain %s gives the exponent %s\n", curve, names[chain], got);
+      OPENSSL_free(got);
+      ++bad;
+    }
+    if (hazards || ranges || idle || after) {
+      std::printf("FAIL curve %d chain %s: %d loads too early, %d captures outside the table, "
+                  "%d idle rounds inside, %d rounds after the last\n",
+                  curve, names[chain], hazards, ranges, idle, after);
+      ++bad;
+    }
+    for (auto& kv : table) BN_free(kv.second);
+    std::printf("curve %d chain %s: %d rounds\n", curve, names[chain], last[chain] + 1);
+  }
+  (void)ctx;
+  return bad;
+}
+
+// data of the chain port follows its round by one edge
+int check_chain_timing(Bench& tb) {
+  tb.dut->chain_curve = 1;
+  tb.dut->chain_round = 0;
+  tb.tick();
+  uint32_t first = tb.dut->chain_data;
+  tb.dut->chain_round = 300;
+  tb.tick();
+  uint32_t later = tb.dut->chain_data;
+  tb.dut->chain_round = 0;
+  tb.dut->clk = 0;
+  tb.dut->eval();
+  tb.checks += 2;
+  int bad = tb.dut->chain_data != later;
+  tb.dut->clk = 1;
+  tb.dut->eval();
+  bad += tb.dut->chain_data != first;
+  if (bad) std::printf("FAIL the chain port does not follow its round by one edge\n");
+  return bad;
+}
+
+// the nonce reduction as the sequencer runs it, on the table's FOLD words and fold count,
+// against c mod (n - 1)
+int check_fold(Bench& tb, int curve, int m, const BIGNUM* n, BN_CTX* ctx) {
+  tb.dut->chain_curve = curve;
+  tb.dut->eval();
+  // the first fold runs ahead of the loop
+  int passes = static_cast<int>(tb.dut->fold_last) + 2;
+  Words fold_words{};
+  for (int qi = 0; qi < 3; qi++) {
+    drive(tb, curve, kFold, qi);
+    tb.tick();
+    for (int w = 0; w < kQuadWords; w++) fold_words[qi * kQuadWords + w] = tb.quad_word(w);
+  }
+  Bn f, shift, nm1, neg, r, r1, c, v, hi, t, q, want, tmp;
+  BN_zero(f.v);
+  for (int w = m - 1; w >= 0; w--) {
+    must(BN_lshift(f.v, f.v, 64), "shift");
+    must(BN_add_word(f.v, fold_words[w]), "word");
+  }
+  must(BN_set_word(shift.v, fold_words[m]), "2^s");
+  must(BN_copy(nm1.v, n) != nullptr, "n");
+  must(BN_sub_word(nm1.v, 1), "n - 1");
+  BN_zero(r.v);
+  must(BN_set_bit(r.v, 64 * m), "R");
+  BN_zero(r1.v);
+  must(BN_set_bit(r1.v, 64 * (m + 1)), "R 2^64");
+  must(BN_sub(neg.v, r.v, nm1.v), "R - (n - 1)");
+
+  // edge values of c, then random ones
+  std::vector<BIGNUM*> cases;
+  auto add = [&](const BIGNUM* value) { cases.push_back(BN_dup(value)); };
+  BN_zero(tmp.v);
+  add(tmp.v);
+  must(BN_sub(tmp.v, nm1.v, BN_value_one()), "n - 2");
+  add(tmp.v);
+  add(nm1.v);
+  must(BN_lshift1(tmp.v, nm1.v), "2 (n - 1)");
+  add(tmp.v);
+  must(BN_sub(tmp.v, r1.v, BN_value_one()), "all ones");
+  add(tmp.v);
+  must(BN_sub(tmp.v, r.v, BN_value_one()), "2^(64m) - 1");
+  add(tmp.v);
+  Bn top;
+  must(BN_div(top.v, nullptr, r1.v, nm1.v, ctx), "largest multiple");
+  must(BN_mul(tmp.v, top.v, nm1.v, ctx), "k (n - 1)");
+  add(tmp.v);
+  must(BN_sub(tmp.v, tmp.v, BN_value_one()), "k (n - 1) - 1");
+  add(tmp.v);
+  for (int i = 0; i < 2000; i++) {
+    must(BN_rand_range(tmp.v, r1.v), "random c");
+    if (i % 4 == 1) must(BN_set_bit(tmp.v, 64 * (m + 1) - 1), "top bit");
+    if (i % 4 == 2) {
+      // all ones in the top word, and ones from the top of word m - 1 downwards
+      for (int b = 64 * m; b < 64 * (m + 1); b++) must(BN_set_bit(tmp.v, b), "top word");
+      for (int b = 64 * m - 1; b >= 64 * m - (i % 200); b--) must(BN_set_bit(tmp.v, b), "ones");
+    }
+    add(tmp.v);
+  }
+
+  int bad = 0;
+  for (BIGNUM* value : cases) {
+    must(BN_copy(v.v, value) != nullptr, "c");
+    bool fits = true;
+    for (int pass = 0; pass < passes; pass++) {
+      must(BN_rshift(hi.v, v.v, 64 * m), "top word");
+      BN_mask_bits(v.v, 64 * m);
+      must(BN_mul(t.v, hi.v, f.v, ctx), "hi F");
+      must(BN_add(v.v, v.v, t.v), "fold");
+      if (BN_num_bits(hi.v) > 64 || BN_cmp(v.v, r1.v) >= 0) fits = false;
+    }
+    // the quotient step reads m words of c
+    if (BN_cmp(v.v, r.v) >= 0) fits = false;
+    must(BN_mul(t.v, v.v, shift.v, ctx), "c 2^s");
+    must(BN_rshift(q.v, t.v, 64 * m), "q");
+    must(BN_mul(t.v, q.v, nm1.v, ctx), "q (n - 1)");
+    must(BN_sub(v.v, v.v, t.v), "c - q (n - 1)");
+    if (BN_is_negative(v.v) || BN_cmp(v.v, r.v) >= 0) fits = false;
+    if (BN_cmp(v.v, nm1.v) >= 0) must(BN_sub(v.v, v.v, nm1.v), "subtraction");
+    must(BN_nnmod(want.v, value, nm1.v, ctx), "c mod (n - 1)");
+    ++tb.checks;
+    if (!fits || BN_cmp(v.v, want.v) != 0) {
+      if (bad++ < 5) {
+        char* text = BN_bn2hex(value);
+        std::printf("FAIL curve %d: the nonce reduction of c = %s is wrong\n", curve, text);
+        OPENSSL_free(text);
+      }
+    }
+    BN_free(value);
+  }
+  (void)neg;
+  std::printf("curve %d nonce fold: %d passes, %zu values of c\n", curve, passes, cases.size());
+  return bad;
 }
 
 }  // namespace
@@ -307,15 +534,39 @@ int main(int argc, char** argv) {
   fill_nist(e.table[2], NID_secp384r1, 6, 8, ctx);
   fill_nist(e.table[3], NID_secp521r1, 9, 10, ctx);
   int model_failures = fill_x25519(e.table[4], ctx);
-  BN_CTX_free(ctx);
 
   Bench tb;
   test_timing(tb, e);
   test_sweep(tb, e);
   test_random(tb, e);
+
+  // inversion chains and the nonce fold of every curve
+  int chain_failures = check_chain_timing(tb);
+  const int nids[4] = {NID_X9_62_prime256v1, NID_secp384r1, NID_secp521r1, 0};
+  const int words[4] = {4, 6, 9, 4};
+  for (int curve = 1; curve <= 4; curve++) {
+    Bn p, n;
+    BIGNUM* n_ptr = n.v;
+    if (curve < 4) {
+      EC_GROUP* group = EC_GROUP_new_by_curve_name(nids[curve - 1]);
+      must(group != nullptr, "EC_GROUP_new_by_curve_name");
+      must(EC_GROUP_get_curve(group, p.v, nullptr, nullptr, ctx), "EC_GROUP_get_curve");
+      must(BN_copy(n.v, EC_GROUP_get0_order(group)) != nullptr, "order");
+      EC_GROUP_free(group);
+    } else {
+      BN_zero(p.v);
+      must(BN_set_bit(p.v, 255), "2^255");
+      must(BN_sub_word(p.v, 19), "p");
+      must(BN_dec2bn(&n_ptr, "27742317777372353535851937790883648493") != 0, "l low");
+      must(BN_set_bit(n.v, 252), "l");
+    }
+    chain_failures += check_chains(tb, curve, p.v, n.v, ctx);
+    if (curve < 4) chain_failures += check_fold(tb, curve, words[curve - 1], n.v, ctx);
+  }
+  BN_CTX_free(ctx);
   tb.dut->final();
 
-  int failures = tb.failures + model_failures;
+  int failures = tb.failures + model_failures + chain_failures;
   std::printf("%s: %d checks, %d failures\n", failures ? "FAILED" : "PASSED", tb.checks, failures);
   return failures ? 1 : 0;
 }

@@ -184,6 +184,8 @@ struct Outcome {
   std::vector<uint64_t> ent;
   uint32_t faults = 0;
   std::vector<long> marks;
+  // first cycle at which the sequencer's program counter held each word, or -1
+  std::vector<long> pc_first;
   std::vector<std::pair<int, uint64_t>> writes;
   // a hash of every quad of the result streams, with its cycle
   std::vector<std::pair<uint32_t, uint64_t>> quads;
@@ -287,6 +289,7 @@ class Bench {
     ent_log_.clear();
     faults_ = 0;
     marks_.clear();
+    pc_first_.assign(1 << 10, -1);
     writes_.clear();
     quads_.clear();
     trace_ = trace;
@@ -326,6 +329,7 @@ class Bench {
     o.faults = faults_;
     o.ent = ent_log_;
     o.marks = marks_;
+    o.pc_first = pc_first_;
     o.writes = writes_;
     o.quads = quads_;
     return o;
@@ -449,6 +453,7 @@ class Bench {
     if (top_->mem_en && top_->mem_we && !top_->key_mem_active) writes_.push_back({top_->mem_addr, top_->mem_wdata});
     const uint32_t offset = static_cast<uint32_t>(cycle_ - start_cycle_);
     if (top_->step_mark) marks_.push_back(offset);
+    if (pc_first_[top_->seq_pc] < 0) pc_first_[top_->seq_pc] = offset;
     for (int mm = 0; mm < 2; ++mm) {
       if (!((top_->fr_res_valid >> mm) & 1)) continue;
       uint64_t h = 1469598103934665603ULL + mm;
@@ -499,6 +504,7 @@ class Bench {
   std::vector<uint64_t> ent_log_;
   uint32_t faults_ = 0;
   std::vector<long> marks_;
+  std::vector<long> pc_first_ = std::vector<long>(1 << 10, -1);
   std::vector<std::pair<int, uint64_t>> writes_;
   std::vector<std::pair<uint32_t, uint64_t>> quads_;
   std::vector<Event>* trace_ = nullptr;
@@ -591,6 +597,9 @@ bool signVerifies(const Job& j, const Words& res, BN_CTX* c) {
   return ok;
 }
 
+// microcode words whose first cycle in each job is printed (+pcs=a,b,...), for the phase figures
+std::vector<int> phase_pcs;
+
 struct Runner {
   Bench& bench;
   Checker& check;
@@ -660,6 +669,9 @@ struct Runner {
 
     printf("%-34s %-10s %6s %8ld cycles  err %-12s gate %02x\n", j.name.c_str(), curveName(j.curve),
            j.slot ? "slot" : "inline", o.cycles, o.finished ? errName(o.err) : "-", o.gate);
+    for (int pc : phase_pcs)
+      if (pc >= 0 && pc < static_cast<int>(o.pc_first.size()))
+        printf("  first cycle at word %d: %ld\n", pc, o.pc_first[pc]);
     fflush(stdout);
     check.expect(o.finished, j, fmt("no done within %ld cycles", limit));
     if (!o.finished) {
@@ -1015,6 +1027,13 @@ std::vector<Job> signJobs(const NistCurve& k, int randoms, bool directed, std::m
   const Words wrap = wordsFromBn(nm1.get(), k.m + 1);
   std::copy(wrap.begin(), wrap.end(), jw.ent_words.begin() + k.m + 1);
   jobs.push_back(jw);
+  Job jd = j;
+  jd.name = tag + "c = 2(n-1) wraps to k = 1";
+  Bn twice = bnDup(nm1.get());
+  BN_lshift1(twice.get(), twice.get());
+  const Words wrap2 = wordsFromBn(twice.get(), k.m + 1);
+  std::copy(wrap2.begin(), wrap2.end(), jd.ent_words.begin() + k.m + 1);
+  jobs.push_back(jd);
 
   // s = 0: a chosen nonce and e = -r d mod n
   Bn kn = randomScalar(k, rng, c);
@@ -1394,6 +1413,14 @@ int main(int argc, char** argv) {
     if (!strcmp(argv[i], "+nonoise")) no_noise = true;
     if (!strcmp(argv[i], "+steps")) steps = true;
     if (!strcmp(argv[i], "+nozeroize")) zeroize_checks = false;
+    if (!strncmp(argv[i], "+pcs=", 5))
+      for (const char* at = argv[i] + 5; *at;) {
+        char* end = nullptr;
+        const long pc = strtol(at, &end, 0);
+        if (end == at) break;
+        phase_pcs.push_back(static_cast<int>(pc));
+        at = *end == ',' ? end + 1 : end;
+      }
   }
   printf("seed %u\n", seed);
   std::mt19937_64 rng(seed);

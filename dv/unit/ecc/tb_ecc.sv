@@ -43,6 +43,7 @@ module tb_ecc (
     output logic                     ecc_zeroize_busy,
     output logic                     arith_zeroize_busy,
     output logic                     step_mark,
+    output logic [   `RPK_EPC_W-1:0] seq_pc,
     output logic                     frf_zero,
     output logic                     seq_zero,
     output logic [              1:0] zero_flags_named,
@@ -333,6 +334,13 @@ module tb_ecc (
     else if (mem_en && mem_we && mem_addr > `RPK_LAY_ECC_LAST && high_writes != 16'hffff)
       high_writes <= high_writes + 16'd1;
   end
+
+  // program counter of the sequencer, for the phase figures
+`ifdef ECC_PC_MARK
+  assign seq_pc = `ECC_PC_MARK;
+`else
+  assign seq_pc = '0;
+`endif
 
   // ladder step mark, once the sequencer names one
 `ifdef ECC_STEP_MARK

@@ -13,9 +13,12 @@ ECC_STEP_MARK ?= u_ecc.u_seq.ladder_step
 # flags that every data register of the file and of the sequencer is zero
 ECC_FRF_ZERO  ?= u_ecc.u_frf.u_ecc_frf_chk.data_zero
 ECC_SEQ_ZERO  ?= u_ecc.u_seq.u_bits.u_bits_chk.seq_data_zero
+# the sequencer's program counter, for the phase figures of +pcs=
+ECC_PC_MARK   ?= u_ecc.u_seq.pc_reg
 ECC_DEFINES  := $(if $(ECC_STEP_MARK),+define+ECC_STEP_MARK=$(ECC_STEP_MARK)) \
                 $(if $(ECC_FRF_ZERO),+define+ECC_FRF_ZERO=$(ECC_FRF_ZERO)) \
-                $(if $(ECC_SEQ_ZERO),+define+ECC_SEQ_ZERO=$(ECC_SEQ_ZERO))
+                $(if $(ECC_SEQ_ZERO),+define+ECC_SEQ_ZERO=$(ECC_SEQ_ZERO)) \
+                $(if $(ECC_PC_MARK),+define+ECC_PC_MARK=$(ECC_PC_MARK))
 ECC_SOURCES  := -f rtl/rpk_arith.f -f rtl/rpk_common.f -f rtl/macros.f $(ECC_FILES)
 ECC_OUT      := $(ECC_BUILD)/rtl
 ECC_BIN      := $(ECC_OUT)/Vtb_ecc

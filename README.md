@@ -64,26 +64,29 @@ and P-521, and X25519, with the key store and the fault monitor.
   curve constants.
 - ECDH on P-256, P-384 and P-521 with range and on-curve checks of the peer
   point, the scalar range check, the scalar blinded as d + r n with 64 fresh
-  bits, a random projective Z, a regular Montgomery ladder on projective
-  points with the complete formulas for a = -3 over a scalar whose top set
-  bit is at a fixed position, started from (P, 2P), Fermat inversion and the
-  on-curve check of the result.
+  bits and formed twice, a random projective Z, a regular Montgomery ladder
+  on projective points with the complete formulas for a = -3 over a scalar
+  whose top set bit is at a fixed position, started from (P, 2P), Fermat
+  inversion by a fixed chain of the curve table and the on-curve check of
+  the result.
 - X25519 with RFC 7748 clamping and little-endian fields, the scalar blinded
-  by 8 r l l' so that twist and low-order inputs keep the RFC 7748 result, a
-  random Z, the x-only ladder over a scalar of fixed length from (P, 2P), the
-  differential-addition relation check of the final pair and the all-zero
-  check.
+  by 8 r l l' so that twist and low-order inputs keep the RFC 7748 result and
+  formed twice, a random Z, the x-only ladder over a scalar of fixed length
+  from (P, 2P), the differential-addition relation check of the final pair
+  and the all-zero check.
 - ECDSA signing with a slot or inline key: the nonce from 64 extra DRBG bits
-  reduced modulo n - 1, k G on the hardened ECDH ladder, k^-1 by Fermat
-  beside the inversion of Z, the checks that k G lies on the curve, before
-  and after the conversions that form r, and that s k = e + r d mod n with
-  k, d and e read again from the operand memory, and
-  BAD_NONCE for r or s of zero in the same cycles.
+  reduced modulo n - 1 by word folds on the constant unit, k + r n formed
+  twice, k G on the hardened ECDH ladder, k^-1 by a fixed chain beside the
+  inversion of Z, the checks that k G lies on the curve, before and after the
+  conversions that form r, and that s k = e + r d mod n with k, d and e read
+  again from the operand memory, and BAD_NONCE for r or s of zero in the same
+  cycles.
 - ECDSA verification with range and on-curve checks of r, s and Q, u1 G +
   u2 Q on a fixed schedule with the complete formulas, and the completion
   code as its only output.
-- Consumed exponent bits compared with a second read from SECDED storage, up
-  and down loop counters, complemented state registers.
+- Consumed exponent bits compared with a second read from SECDED storage,
+  blinded ECC scalars formed twice and compared, up and down loop counters,
+  complemented state registers.
 - Key store of eight write-only slots in SECDED macros, with load
   generations, a lock from key copy to job end, atomic pair write-back and
   zeroization by command, abort, alarm and reset. A slot's zeroization gives
@@ -304,17 +307,22 @@ are in the known issues, so `make coverage` fails and is listed in
 Each line names a feature not yet built, a missed figure or a failing test
 (`dv/known_failures.txt` lists the failing test targets, which still run).
 
-- A P-256 ECDSA signature takes 147,226 cycles against the requirement of
+- A P-256 ECDSA signature takes more cycles than the requirement of
   90,000 (`make ecdsa-cycles`, which fails on this line). Of the sequencer's
-  146,945 cycles the start point, the pass that forms 2P and the ladder take
-  about 124,300, the inversions about 16,300, the reduction of the nonce
-  modulo n - 1 on the operand-memory lanes about 5,000, the digest shift
-  about 450 and the second on-curve check of k G about 140. A ladder step at
-  the plan's 215 cycles would still leave about 92,000; an addition chain for
-  the inversions and a word-folding nonce reduction would also be needed.
-  None of the three is built yet, so this is the best figure. The
-  fixed-length scalar with the (P, 2P) start costs 381 cycles and the second
-  check of k G 142. No check or blinding was weakened to save cycles.
+  136,443 cycles the start point, the pass that forms 2P and the ladder take
+  about 124,300, the shared inversion loop 10,578, the nonce from the first
+  fold to the conversion of Z 343, the digest shift about 450 and the rest
+  about 770. The inversions by the chains of the curve table and the word
+  folds of the nonce are built. A ladder step at the plan's 215 cycles would
+  bring the span to about 81,700. No check or blinding was weakened to save
+  cycles.
+- Every blinded scalar is formed twice on the same word multiply-accumulate
+  with the same inputs. An upset of one formation is caught, but a fault that
+  gives the same wrong words both times is not. The two formations and their
+  compare add 72 cycles ahead of the P-256 ECDH ladder.
+- An upset of the nonce fold itself goes unseen. It gives another nonce,
+  which the sign checks accept because s is formed and checked with the
+  nonce as stored, or one that fails those checks.
 - Fault detection reaches 87.4% of the upsets that change the result against
   the requirement's 99.5% (`make faults`, seed 1, 1,693 of the 5,000 upsets;
   the run was stopped there, about a third of the five CPU-hours the full
