@@ -211,7 +211,9 @@ test-top-ecc-scan                   Six jobs on two rings with slot and
                                     reads throughout
 test-top-ecc-upsets                 One flip per line of
                                     ``dv/tests/cases/ecc_upsets.txt`` in a
-                                    P-256 ladder
+                                    P-256 ECDH or an X25519 job: the ladder,
+                                    and the word multiply-accumulate during
+                                    each formation of the blinded scalar
 test-top-ecc-trace                  P-256 ECDH with d = 1, n - 1 and a
                                     random d, X25519 with k = 0 and all ones
                                     before clamping and a random k: the same
@@ -247,8 +249,9 @@ rails carry the scalar bits by design and are left out of the comparison.
 list gives a name, a register path below ``rpk_top``, a bit, a cycle offset
 from the sequencer's start (t0 + T_FILL + 1) and the expected code, and may
 add the expected alarm cause, in a column of its own or as "cause 0xNN" in
-the description. A round runs one P-256 ECDH job, inverts the bit
-in that cycle and checks the code and zeros at DST. A FAULT line must raise
+the description. A round runs one P-256 ECDH job, or an X25519 job for a line
+whose name starts with ``x25519_``, inverts the bit in that cycle and checks
+the code and zeros at DST. A FAULT line must raise
 the alarm, with its cause when one is listed, and any other line must not.
 Until the list exists the test fails and says so.
 

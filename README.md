@@ -203,28 +203,40 @@ pair: the fault monitor's registers and their complements, the release gate
 pairs, the swap rails and the two multipliers' write-back registers, which
 carry the duplicated blinding products.
 
-ECC spans with one job in flight (`make ecc-cycles`, equal to the model's
-prediction for every input) and the sequencer's own figures (`make
-ecc-step`):
+The ECC sequencer's figures (`make ecc-step`):
 
-| Job | Span | T_SEQ | Ladder steps | Cycles a step |
-|---|---|---|---|---|
-| ECDH P-256 | 138,308 | 138,027 | 320 | 387 |
-| ECDH P-384 | 309,546 | 309,257 | 512 | 534 |
-| ECDH P-521 | 530,461 | 530,156 | 640 | 712 |
-| X25519 | 108,705 | 108,428 | 576 | 156 |
-
-The plan's P-256 ladder step is 215 cycles; the measured step is 387.
-
-ECDSA spans (`make ecdsa-cycles`, also printed by `make ecc-cycles`):
-
-| Opcode | P-256 | P-384 | P-521 |
+| Job | T_SEQ | Ladder steps | Cycles a step |
 |---|---|---|---|
-| ECDSA_SIGN | 147,226 | 322,168 | 551,982 |
-| ECDSA_VERIFY | 278,504 | 618,163 | 1,052,639 |
+| ECDH P-256 | 134,809 | 320 | 387 |
+| ECDH P-384 | 297,249 | 512 | 534 |
+| ECDH P-521 | 502,134 | 640 | 712 |
+| X25519 | 101,775 | 576 | 156 |
+| ECDSA_SIGN P-256 | 136,443 | 320 | 387 |
+| ECDSA_SIGN P-384 | 298,895 | 512 | 534 |
+| ECDSA_SIGN P-521 | 503,804 | 640 | 712 |
+| ECDSA_VERIFY P-256 | 270,777 | 640 | 387 |
+| ECDSA_VERIFY P-384 | 595,544 | 1,024 | 534 |
+| ECDSA_VERIFY P-521 | 1,004,106 | 1,280 | 712 |
 
-A P-256 signature takes 147,226 cycles against the requirement of at most
-90,000, which is missed (see the known issues).
+The plan's P-256 ladder step is 215 cycles; the measured step is 387. The
+spans of `make ecc-cycles` and `make ecdsa-cycles` add the fill, the
+validator's cycle and the drain of the specification's formula to these
+T_SEQ figures. Neither target has been run on this tree yet, so no span is
+given here.
+
+The inversion loops and the nonce (`make ecc-step` with the unit bench's
+`+pcs` print, see [doc/microarchitecture.rst](doc/microarchitecture.rst)):
+
+| Curve | Z0^(p-2) | Sign, p and n side by side | Verify, s^(n-2) |
+|---|---|---|---|
+| P-256 | 9,928 | 10,578 | 10,572 |
+| P-384 | 22,414 | 22,809 | 22,802 |
+| P-521 | 44,534 | 44,615 | 43,656 |
+| Curve25519 | 10,944 | | |
+
+Both P-256 inversions meet the plan's 11,000 cycles. The P-256 nonce, from
+the fold of c to the conversion of Z, with both formations of k + r n, takes
+343 cycles against the plan's 1,000.
 
 Formal proofs (`make formal`, SymbiYosys, about two CPU-minutes), each
 described in [doc/test_plan.rst](doc/test_plan.rst):
@@ -357,8 +369,8 @@ Each line names a feature not yet built, a missed figure or a failing test
   smaller reorders were worse and reverted). Each multiplier runs seven
   products of at least 37 cycles, the microcode does not yet load the next
   product's operands while a product runs, and in-order issue lets a wait
-  on a file lane hold up the loads behind it. ECDH on P-256 therefore takes
-  138,308 cycles.
+  on a file lane hold up the loads behind it. The sequencer therefore takes
+  134,809 cycles for ECDH on P-256 (`make ecc-step`).
 - The field register file is flops with a write port per writer and a read
   port per reader, so no access waits on another. It is not banked as the
   plan has it.
