@@ -1486,7 +1486,7 @@ compare, the load of Z and its product. The reduction alone took 5,041
 cycles before.
 
 The requirement of at most 90,000 cycles for a P-256 signature at the top
-level is not met (``make ecdsa-cycles``). Of the
+level is not met. ``make ecdsa-cycles`` measures 136,724 cycles. Of the
 sequencer's 136,443 cycles, the start point, the pass that forms 2P and the
 ladder take about 124,300, the shared inversion loop 10,578, the nonce as
 above 343 and the digest shift 448, and the rest, the second on-curve check

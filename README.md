@@ -218,11 +218,19 @@ The ECC sequencer's figures (`make ecc-step`):
 | ECDSA_VERIFY P-384 | 595,544 | 1,024 | 534 |
 | ECDSA_VERIFY P-521 | 1,004,106 | 1,280 | 712 |
 
-The plan's P-256 ladder step is 215 cycles; the measured step is 387. The
-spans of `make ecc-cycles` and `make ecdsa-cycles` add the fill, the
-validator's cycle and the drain of the specification's formula to these
-T_SEQ figures. Neither target has been run on this tree yet, so no span is
-given here.
+The plan's P-256 ladder step is 215 cycles; the measured step is 387.
+
+ECDSA spans (`make ecdsa-cycles`, each equal to the model's prediction):
+
+| Opcode | P-256 | P-384 | P-521 |
+|---|---|---|---|
+| ECDSA_SIGN | 136,724 | 299,184 | 504,109 |
+| ECDSA_VERIFY | 271,062 | 595,839 | 1,004,421 |
+
+A P-256 signature takes 136,724 cycles against the requirement of at most
+90,000, which is missed (see the known issues). The ECDH and X25519 spans
+of `make ecc-cycles` have not been measured on this tree, so none is given
+here.
 
 The inversion loops and the nonce (`make ecc-step` with the unit bench's
 `+pcs` print, see [doc/microarchitecture.rst](doc/microarchitecture.rst)):
@@ -319,7 +327,7 @@ are in the known issues, so `make coverage` fails and is listed in
 Each line names a feature not yet built, a missed figure or a failing test
 (`dv/known_failures.txt` lists the failing test targets, which still run).
 
-- A P-256 ECDSA signature takes more cycles than the requirement of
+- A P-256 ECDSA signature takes 136,724 cycles against the requirement of
   90,000 (`make ecdsa-cycles`, which fails on this line). Of the sequencer's
   136,443 cycles the start point, the pass that forms 2P and the ladder take
   about 124,300, the shared inversion loop 10,578, the nonce from the first
