@@ -450,7 +450,9 @@ ladder's scalar has its top set bit at bit L for every d and r, with L = 320,
 512, 640 and 576 bits on P-256, P-384, P-521 and Curve25519. The ladder starts
 from the pair (P, 2P) that this bit gives and runs over the L bits below it.
 The start point gets a random projective coordinate Z from the next m entropy
-words, so every step works on randomized values.
+words, so every step works on randomized values. Every blinded scalar, that of
+ECDSA_SIGN's nonce included, is formed twice and the two are compared word by
+word before the ladder starts. A difference is a fault of cause COUNTER.
 
 Z is taken as drawn and is not forced to be nonzero. When the m words are 0
 modulo p, which happens with probability 2^-255 on P-256, 2^-383 on P-384,
@@ -833,10 +835,10 @@ which is fixed per opcode and curve:
 =============== ======== ======== ========= ==========
 Opcode          P-256    P-384    P-521     Curve25519
 =============== ======== ======== ========= ==========
-ECDH            138,027  309,257  530,156   .
-X25519          .        .        .         108,428
-ECDSA_SIGN      146,945  321,879  551,677   .
-ECDSA_VERIFY    278,219  617,868  1,052,324 .
+ECDH            134,809  297,249  502,134   .
+X25519          .        .        .         101,775
+ECDSA_SIGN      136,443  298,895  503,804   .
+ECDSA_VERIFY    270,777  595,544  1,004,106 .
 =============== ======== ======== ========= ==========
 
 The figures were measured by ``make ecc-step``. ECDH and X25519 jobs reserve
@@ -957,7 +959,7 @@ Code   Cause    Fault
                 counters of the AXI4 master and the command counters of the
                 fill and the drain, the exponent bits consumed by a ladder
                 differ from a second read of the exponent, or the two
-                formations of a blinded exponent differ
+                formations of a blinded exponent or scalar differ
 0x03   SWAP     The two rails of a swap mask disagree
 0x04   ECC      Uncorrectable SECDED error, also of a word that an internal
                 read finds at another place than it addressed
