@@ -75,7 +75,7 @@ test:
 # merges and reports the data of the last test run, and runs nothing itself
 coverage:
 	@mkdir -p $(COVERAGE_DIR)
-	@set -o pipefail; python3 dv/coverage/report.py --root $(ROOT) --data $(COVERAGE_DIR)/data \
+	@set -o pipefail; python3 dv/coverage/report.py --root $(ROOT) --build $(BUILD) --data $(COVERAGE_DIR)/data \
 	  --out $(COVERAGE_DIR) $(COVERAGE_TESTS) | tee $(COVERAGE_DIR)/summary.txt
 
 # the proofs come with dv/formal/formal.mk, and without it the check fails

@@ -78,11 +78,35 @@ def parse_user_points(path):
     return points
 
 
+def compiled_sources(build, root):
+    """sources read by the coverage builds, from the simulator's file lists"""
+    sources = set()
+    for entry in sorted(os.listdir(build)) if os.path.isdir(build) else []:
+        # the mutant copies are built without coverage and hold trees of their own
+        if entry == "mutants":
+            continue
+        pattern = os.path.join(build, entry, "**", "*__verFiles.dat")
+        for listing in glob.glob(pattern, recursive=True):
+            with open(listing) as lines:
+                text = lines.read().split("\n")
+            command = next((line for line in text if line.startswith("C ")), "")
+            if "--coverage-line" not in command:
+                continue
+            for line in text:
+                if not line.startswith("S "):
+                    continue
+                name = line.rsplit('"', 2)[-2]
+                full = name if os.path.isabs(name) else os.path.join(root, name)
+                sources.add(os.path.relpath(full, root))
+    return sources
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--root", required=True)
+    parser.add_argument("--build", required=True)
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
     root = args.root
@@ -162,14 +186,22 @@ def main():
             if count == 0:
                 holes[unit].append(f"{relative}:{line} branch {branch}")
 
-    # a shipped file that no test model holds would drop out of the figures
+    # a shipped file that no coverage model compiles would drop out of the figures;
+    # one that is compiled but holds continuous assignments alone has no line point
     seen_files = set()
     for path in parse_info(info):
         seen_files.add(os.path.relpath(os.path.join(root, path), root))
+    compiled = compiled_sources(args.build, root)
+    if not compiled:
+        failures.append(f"no coverage model build found under {args.build}")
     for path in sorted(glob.glob(os.path.join(root, "rtl", "*.v"))):
         relative = os.path.relpath(path, root)
-        if relative not in seen_files:
-            failures.append(f"{relative} has no coverage points in any test model")
+        if relative in seen_files:
+            continue
+        if relative in compiled:
+            print(f"NO-POINTS {relative} (compiled by a coverage model, holds no line point)")
+        else:
+            failures.append(f"{relative} is compiled by no coverage model")
 
     for index, (file, pattern, _, _) in enumerate(exclusions):
         if used[index] == 0:
