@@ -5,7 +5,7 @@ TOP_CASES   += keys-load keys-zeroize keys-reload-queued keys-load-bound keys-cr
 # a second build of the top whose registers the harness can write, for fault injection
 TOP_FAULT_DIR    := $(BUILD)/top-fault
 TOP_FAULT_BIN    := $(TOP_FAULT_DIR)/Vrpk_top
-TOP_FAULT_CASES  := keys-fault keys-fault-drain keys-zeroize-shared
+TOP_FAULT_CASES  := keys-fault keys-fault-drain keys-zeroize-shared drain-integrity
 TOP_FAULT_LISTS  := +fault-points=$(ROOT)/dv/tests/cases/fault_points.txt \
                     +zeroize-probes=$(ROOT)/dv/tests/cases/zeroize_probes.txt
 

@@ -1163,6 +1163,21 @@ void ecdsa_random(Bench& b) {
   final_checks(b);
 }
 
+// one P-256 signature alone against the requirement's target
+void ecdsa_sign_target(Bench& b) {
+  Nonces nonces(b);
+  begin(b, nonces);
+  constexpr uint64_t kSignTarget = 90000;
+  EcdsaJob job = place_sign(b, 0, 1, random_bytes(b, field(1)), random_scalar(b, 1), false, 0, kOk, "sign P-256");
+  run_alone(b, nonces, job);
+  uint64_t span = job.job->done ? job.job->span : 0;
+  b.info("P-256 ECDSA_SIGN span %llu, target at most %llu", (unsigned long long)span,
+         (unsigned long long)kSignTarget);
+  b.check(job.job->code == kOk && span <= kSignTarget,
+          "P-256 ECDSA_SIGN span %llu (%s) against the target of at most %llu cycles", (unsigned long long)span,
+          code_name(job.job->code), (unsigned long long)kSignTarget);
+}
+
 // sign and verify per curve, measured span beside the model, and the P-256 signature against its target
 void ecdsa_cycles(Bench& b) {
   Nonces nonces(b);
@@ -1370,6 +1385,7 @@ const std::vector<TestCase>& ecdsa_test_cases() {
       {"ecdsa-scan", nullptr, ecdsa_scan},
       {"ecdsa-random", nullptr, ecdsa_random},
       {"ecdsa-cycles", nullptr, ecdsa_cycles},
+      {"ecdsa-sign-target", nullptr, ecdsa_sign_target},
 #ifdef RPK_FAULT_BUILD
       {"ecdsa-upsets-sign", nullptr, [](Bench& b) { ecdsa_upsets(b, kOpEcdsaSign); }},
       {"ecdsa-upsets-verify", nullptr, [](Bench& b) { ecdsa_upsets(b, kOpEcdsaVerify); }},

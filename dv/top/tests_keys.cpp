@@ -1043,6 +1043,57 @@ void keys_zeroize_shared(Bench& b) {
   check_slots(b, model, "after the jobs beside the zeroize");
 }
 
+// a result word that fails its SECDED check on the way to the bus: one bit of each entry of the write beat
+// buffer is flipped after the first result beat, and the job ends with INTEGRITY, zeros over its destination and
+// no alarm; the next job passes
+void drain_integrity(Bench& b) {
+  SlotModel model;
+  restart(b, model);
+  constexpr unsigned kBeatEntries = 4;
+  std::vector<Signal> entries(kBeatEntries);
+  for (unsigned i = 0; i < kBeatEntries; i++) {
+    std::string name = "u_dma.u_wr.u_data.u_beat_fifo.gen_flops.mem_reg[" + std::to_string(i) + "]";
+    if (!b.check(entries[i].resolve(name), "'%s' does not resolve in the built model", name.c_str())) return;
+  }
+
+  RsaJob running = place_rsa(b, 0, 4, random_rsa(b.rng(), 4));
+  Job* job = running.job;
+  uint64_t first_beat = 0;
+  bool flipped = false;
+  // the destination is written again with zeros, so the bench sees each beat once
+  WriteBeatHook watch(b, [&](uint64_t cycle, uint64_t addr, const uint8_t* data, uint16_t) {
+    if (!job->pred.dst.holds_beat(addr)) return;
+    if (!first_beat) first_beat = cycle;
+    if (!flipped) return;
+    bool clear = std::all_of(data, data + kBeatBytes, [](uint8_t byte) { return byte == 0; });
+    auto it = job->dst_count.find(addr);
+    if (clear && it != job->dst_count.end() && it->second > 0) it->second--;
+  });
+  b.doorbell(0, 1);
+  b.wait_until([&] { return first_beat != 0; }, rsa_timeout(4, 1));
+  if (!b.check(first_beat != 0, "the job never drained")) return;
+
+  std::string error;
+  for (Signal& entry : entries)
+    if (!b.check(entry.flip({0}, &error), "%s", error.c_str())) return;
+  flipped = true;
+  b.info("flipped bit 0 of the %u write beat entries at cycle %llu, %llu cycles after the first result beat",
+         kBeatEntries, (unsigned long long)b.cycle(), (unsigned long long)(b.cycle() - first_beat));
+  job->pred.code = kIntegrity;
+  b.check_spans = false;
+  b.wait_jobs(rsa_timeout(4, 1));
+  b.check(job->done && job->code == kIntegrity, "job posted %s, INTEGRITY expected",
+          job->done ? code_name(job->code) : "nothing");
+  b.check(b.get(job->pred.dst.addr, job->pred.dst.bytes) == zeros(job->pred.dst.bytes),
+          "destination not zeros after INTEGRITY");
+  b.expect_read(reg::kAlarm, 0, "ALARM after INTEGRITY");
+
+  b.check_spans = true;
+  RsaJob next = place_rsa(b, 0, 4, random_rsa(b.rng(), 4));
+  run(b, 0, 1, rsa_timeout(4, 1));
+  b.check(next.job->code == kOk, "job after INTEGRITY posted %s", code_name(next.job->code));
+}
+
 bool read_lists(Bench& b, std::vector<FaultPoint>* points, std::vector<ZeroizeProbe>* probes) {
   std::string error;
   bool read = read_fault_points(plusarg("fault-points=", "dv/tests/cases/fault_points.txt"), points, &error);
@@ -1084,6 +1135,7 @@ const std::vector<TestCase>& key_test_cases() {
       {"keys-fault", nullptr, keys_fault},
       {"keys-fault-drain", nullptr, keys_fault_drain},
       {"keys-zeroize-shared", nullptr, keys_zeroize_shared},
+      {"drain-integrity", nullptr, drain_integrity},
 #endif
   };
   return cases;

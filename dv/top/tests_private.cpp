@@ -818,6 +818,79 @@ void private_entropy(Bench& b) {
   final_checks(b);
 }
 
+// two equal consecutive DRBG words while a job waits for its words fail it with ENTROPY_FAIL and zeros, the
+// pair stays, and a retry succeeds; the pair is sent within a job's words for RSA_PRIVATE_CRT, and as the
+// last word of the job before and the first word of its own for DH_MODEXP, which takes one word
+void private_entropy_fail(Bench& b) {
+  begin(b);
+  b.check_spans = false;
+
+  // the DRBG stays silent between the words sent here, and the last one sent may come again
+  auto send = [&b](unsigned count, bool keep_last) {
+    size_t before = b.entropy().delivered.size();
+    b.entropy().stall = 0;
+    for (unsigned i = 0; i < count; i++) {
+      b.entropy().repeat = keep_last && i + 1 == count ? 1.0 : 0;
+      b.wait_until([&] { return b.entropy().delivered.size() > before + i; }, 200);
+    }
+    b.entropy().stall = 1.0;
+    b.entropy().repeat = 0;
+    return b.check(b.entropy().delivered.size() == before + count, "the DRBG sent %zu of %u words",
+                   b.entropy().delivered.size() - before, count);
+  };
+  // the job's words are reserved at T_FILL, and it waits half the stall bound for them
+  auto start_waiting = [&b](const PrivateJob& job, uint8_t opcode) {
+    b.doorbell(0, 1);
+    b.wait_until([&] { return job.job->fetched; }, 2000);
+    uint64_t moment = job.job->t0 + timing::private_fill(opcode, job.cls) + kEntropyStallBound / 2;
+    b.check(moment > b.cycle(), "the job was fetched after its reservation");
+    if (moment > b.cycle()) b.tick(unsigned(moment - b.cycle()));
+    b.check(!job.job->done, "the job ended before the DRBG sent a word");
+  };
+  const std::vector<uint64_t>& words = b.entropy().delivered;
+
+  CrtKey key = make_crt_key(b.rng(), 1);
+  std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+  std::vector<uint8_t> message = random_below_bytes(b, key.n);
+  b.model.entropy_code = kEntropyFail;
+  PrivateJob failed = place_private(b, 0, kOpRsaPrivateCrt, 1, message, crt_block(key, pair));
+  start_waiting(failed, kOpRsaPrivateCrt);
+  if (send(1, true) && send(1, false))
+    b.check(words[words.size() - 2] == words.back(), "the DRBG did not repeat its word");
+  b.wait_jobs(private_timeout(1, 1));
+  expect_outcome(b, failed, kEntropyFail, {}, pair, key.n, "RSA_PRIVATE_CRT fed two equal words");
+
+  b.model.entropy_code = kOk;
+  PrivateJob retry = place_private_at(b, 0, kOpRsaPrivateCrt, 1, failed.src0, failed.keyptr, failed.dst, {}, {});
+  start_waiting(retry, kOpRsaPrivateCrt);
+  send(2, true);
+  b.wait_jobs(private_timeout(1, 1));
+  expect_outcome(b, retry, kOk, crt_expected(key, message), pair, key.n, "retry after ENTROPY_FAIL");
+
+  DhKey dh = make_dh_key(b.rng(), 1);
+  if (b.check(!dh.prime.empty(), "no class 1 DH prime")) {
+    std::vector<uint8_t> dh_old = dh_pair_random(b.rng(), dh);
+    std::vector<uint8_t> base = random_below_bytes(b, dh.prime);
+    b.model.entropy_code = kEntropyFail;
+    PrivateJob dh_failed = place_private(b, 0, kOpDhModexp, 1, base, dh_block(dh, dh_old));
+    start_waiting(dh_failed, kOpDhModexp);
+    if (send(1, false)) b.check(words[words.size() - 2] == words.back(), "the DRBG did not repeat its word");
+    b.wait_jobs(private_timeout(1, 1));
+    expect_outcome(b, dh_failed, kEntropyFail, {}, dh_old, dh.prime, "DH_MODEXP fed the word before again");
+
+    b.model.entropy_code = kOk;
+    b.entropy().stall = 0;
+    b.check_spans = true;
+    PrivateJob dh_retry =
+        place_private_at(b, 0, kOpDhModexp, 1, dh_failed.src0, dh_failed.keyptr, dh_failed.dst, {}, {});
+    run(b, 0, 1, private_timeout(1, 1));
+    expect_outcome(b, dh_retry, kOk, dh_expected(dh, base), dh_old, dh.prime, "DH retry after ENTROPY_FAIL");
+  }
+  b.check(b.entropy_buffer().flushes() == 2, "the entropy buffer was flushed %llu times, two expected",
+          (unsigned long long)b.entropy_buffer().flushes());
+  final_checks(b);
+}
+
 // ring abort, engine abort and reset while a private job runs its sequencer
 void private_aborts(Bench& b) {
   unsigned cls = 2;
@@ -1071,6 +1144,22 @@ void private_random(Bench& b) {
   final_checks(b);
 }
 
+// one RSA-2048 CRT job alone against the requirement's target
+void crt_target(Bench& b) {
+  begin(b);
+  CrtKey key = make_crt_key(b.rng(), 4);
+  std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+  std::vector<uint8_t> message = random_below_bytes(b, key.n);
+  PrivateJob job = place_private(b, 0, kOpRsaPrivateCrt, 4, message, crt_block(key, pair));
+  run(b, 0, 1, private_timeout(4, 1));
+  expect_outcome(b, job, kOk, crt_expected(key, message), pair, key.n, "RSA-2048 CRT");
+  uint64_t span = job.job->done ? job.job->span : 0;
+  b.info("RSA-2048 CRT span %llu, target at most %llu", (unsigned long long)span, (unsigned long long)kCrtTarget);
+  b.check(job.job->done && span <= kCrtTarget, "RSA-2048 CRT span %llu above the target of %llu cycles",
+          (unsigned long long)span, (unsigned long long)kCrtTarget);
+  final_checks(b);
+}
+
 // measured span per class at the ports
 void cycles(Bench& b, uint8_t opcode) {
   begin(b);
@@ -1119,9 +1208,11 @@ const std::vector<TestCase>& private_test_cases() {
       {"dh-malformed", nullptr, dh_malformed},
       {"private-retry", nullptr, private_retry},
       {"private-entropy", [](BenchOptions& options) { options.entropy_stall = 1.0; }, private_entropy},
+      {"private-entropy-fail", [](BenchOptions& options) { options.entropy_stall = 1.0; }, private_entropy_fail},
       {"private-aborts", nullptr, private_aborts},
       {"private-scan", nullptr, private_scan},
       {"private-random", nullptr, private_random},
+      {"crt-target", nullptr, crt_target},
       {"rsa-crt-cycles", nullptr, [](Bench& b) { cycles(b, kOpRsaPrivateCrt); }},
       {"dh-cycles", nullptr, [](Bench& b) { cycles(b, kOpDhModexp); }},
   };
