@@ -15,9 +15,11 @@ BUILDS     := rpk_top rpk_mm rpk_modarith
 MACRO_MODELS := $(RTL)/macros/fakeram7_2048x39.v
 LINT_EXTRA_rpk_top := $(MACRO_MODELS)
 
+# the compiler's optimization level of the test models; the mutant copies build at -O1
+SIM_OPT    ?= -O2
 VFLAGS     := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
               -x-assign unique -x-initial unique -I$(RTL) -O2 \
-              -CFLAGS "-O2 -std=c++17" -LDFLAGS "-lcrypto"
+              -CFLAGS "$(SIM_OPT) -std=c++17" -LDFLAGS "-lcrypto"
 
 # every test model counts line, branch and cover-point coverage, and each run
 # writes its own data under build/coverage; COVERAGE= builds the models without
@@ -37,6 +39,8 @@ export OBJCACHE OBJCACHE_DIR OBJCACHE_ROOT
 
 UNIT_TESTS :=
 TOP_TESTS  :=
+# long runs outside make ci, run by make test-long
+LONG_TESTS :=
 FIGURES    :=
 MUTANT_TESTS := mutants
 # binaries that several test targets share, built once before they run
@@ -51,7 +55,7 @@ include $(wildcard tools/*.mk)
 COVERAGE_NONE  += test-top-selftest check-curves
 COVERAGE_TESTS  = $(filter-out $(COVERAGE_NONE),$(UNIT_TESTS) $(TOP_TESTS))
 
-.PHONY: all ci lint test elab coverage formal figures clean test-prereqs $(addprefix lint-,$(BUILDS))
+.PHONY: all ci lint test test-long elab coverage formal figures clean test-prereqs $(addprefix lint-,$(BUILDS))
 
 all: lint test elab
 
@@ -71,6 +75,9 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 test:
 	@bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+
+test-long:
+	@bash dv/run_tests.sh $(LONG_TESTS)
 
 # merges and reports the data of the last test run, and runs nothing itself
 coverage:

@@ -4,6 +4,7 @@ TOP_CASES   += ecc-model ecc-ecdh ecc-x25519 ecc-reject ecc-reject-wide ecc-span
 
 # random queued runs take minutes, so they stay out of the test list
 ECC_RANDOM_SEEDS := 1 2
+LONG_TESTS       += $(addprefix test-top-ecc-random-,$(ECC_RANDOM_SEEDS))
 ECC_FIGURES      := ecc-cycles
 FIGURES          += $(ECC_FIGURES)
 

@@ -4,8 +4,13 @@ TOP_CASES   += ecdsa-model ecdsa-sign ecdsa-sign-p521 ecdsa-verify ecdsa-verify-
                ecdsa-verify-p521 ecdsa-edges ecdsa-edges-p521 ecdsa-nonce ecdsa-spans ecdsa-entropy ecdsa-bus \
                ecdsa-aborts ecdsa-scan
 
+TOP_CASES   += ecdsa-sign-target
+# P-521 at the top level takes minutes, so it runs with the long runs, outside make ci
+TOP_LONG    += ecdsa-sign-p521 ecdsa-verify-p521 ecdsa-edges-p521
+
 # queued random runs take minutes, so they stay out of the test list
 ECDSA_RANDOM_SEEDS := 1 2
+LONG_TESTS         += $(addprefix test-top-ecdsa-random-,$(ECDSA_RANDOM_SEEDS))
 FIGURES            += ecdsa-cycles
 
 # directed upsets of the ecdsa_ rows of the ECC upset list, on the fault-injection build of dv/top/keys.mk; this

@@ -11,10 +11,9 @@ FAULTS_HARNESS  := dv/top/faults.cpp dv/top/bench.cpp dv/top/jobs.cpp dv/top/axi
 FAULTS_SIMFLAGS ?= $(filter-out --assert,$(VFLAGS)) --top-module rpk_top --vpi -CFLAGS -I$(ROOT)/dv/top \
                    -CFLAGS -I$(ROOT)/dv/model
 
-TEST_PREREQS += $(FAULTS_BIN)
-TOP_TESTS    += test-top-faults-short
-# the campaign's build has no coverage, so its short run leaves no data
-COVERAGE_NONE += test-top-faults-short
+# the short run of the campaign's machinery stays outside make ci with the campaign, since
+# the campaign's build serves them alone
+LONG_TESTS   += test-top-faults-short
 
 .PHONY: faults test-top-faults-short
 

@@ -18,7 +18,12 @@ TOP_CASES    := rsa-classes rsa-chosen rsa-malformed decoder bus-errors desc-bus
                 overlap-windows wrr-partial wrr-midrun engine-abort-reenable errcnt-clear chained-overlap \
                 entropy-scan back-to-back reset-midjob \
                 chained latency ring-abort engine-abort reset registers ports
-TOP_MIX_SEEDS := 1 2 3 4
+TOP_MIX_SEEDS := 1 2
+# cases of TOP_CASES that run with the long runs, outside make ci
+TOP_LONG     :=
+# more seeds of the random mix, outside make ci
+TOP_MIX_LONG_SEEDS := 3 4
+LONG_TESTS   += $(addprefix test-top-random-mix-,$(TOP_MIX_LONG_SEEDS))
 
 # private-operation and key-store cases keep their own lists
 -include dv/top/private.mk
@@ -29,11 +34,13 @@ TOP_MIX_SEEDS := 1 2 3 4
 -include dv/top/faults.mk
 
 TEST_PREREQS += $(TOP_BIN) $(TOP_DIR)/selftest
-TOP_TESTS    += test-top-selftest $(addprefix test-top-,$(TOP_CASES)) \
+TOP_TESTS    += test-top-selftest $(addprefix test-top-,$(filter-out $(TOP_LONG),$(TOP_CASES))) \
                 $(addprefix test-top-random-mix-,$(TOP_MIX_SEEDS))
+LONG_TESTS   += $(addprefix test-top-,$(TOP_LONG))
 FIGURES      += rsa-public-cycles
 
-.PHONY: test-top-selftest $(addprefix test-top-,$(TOP_CASES)) $(addprefix test-top-random-mix-,$(TOP_MIX_SEEDS)) \
+.PHONY: test-top-selftest $(addprefix test-top-,$(TOP_CASES)) \
+        $(addprefix test-top-random-mix-,$(TOP_MIX_SEEDS) $(TOP_MIX_LONG_SEEDS)) \
         rsa-public-cycles
 
 $(TOP_BIN): $(COVER_DEPS) $(TOP_HARNESS) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKERS) rtl/rpk_defs.vh rtl/rpk_top.f rtl/macros.f
@@ -54,7 +61,7 @@ test-top-selftest: $(TOP_DIR)/selftest
 $(addprefix test-top-,$(TOP_CASES)): test-top-%: $(TOP_BIN)
 	$(TOP_BIN) +test=$* $(TOP_RUNFLAGS)
 
-$(addprefix test-top-random-mix-,$(TOP_MIX_SEEDS)): test-top-random-mix-%: $(TOP_BIN)
+$(addprefix test-top-random-mix-,$(TOP_MIX_SEEDS) $(TOP_MIX_LONG_SEEDS)): test-top-random-mix-%: $(TOP_BIN)
 	$(TOP_BIN) +test=random-mix +verilator+rand+reset+2 +verilator+seed+$* +seed=$*
 
 rsa-public-cycles: $(TOP_BIN)

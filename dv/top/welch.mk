@@ -12,9 +12,9 @@ WELCH_OFF_DIR := $(BUILD)/welch-negative
 WELCH_OFF_BIN := $(WELCH_OFF_DIR)/Vrpk_top
 WELCH_OFF_JOBS ?= $(WELCH_JOBS)
 
-# the short run checks the machinery in make test, the campaigns stay outside it
-TEST_PREREQS += $(WELCH_BIN)
-TOP_TESTS    += test-top-welch-short
+# the campaigns and the short run of their machinery stay outside make ci, since the
+# campaign's build serves them alone
+LONG_TESTS   += test-top-welch-short
 
 .PHONY: welch welch-negative test-top-welch-short
 

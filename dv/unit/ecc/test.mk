@@ -1,4 +1,5 @@
 UNIT_TESTS += test-ecc test-ecc-wide test-ecdsa test-ecdsa-verify
+LONG_TESTS += test-ecc-long test-ecdsa-long
 FIGURES    += ecc-step
 
 ECC_DIR      := dv/unit/ecc

@@ -1,4 +1,5 @@
 UNIT_TESTS += test-expseq
+LONG_TESTS += test-expseq-class2 test-expseq-long test-expseq-dh-long
 
 EXPSEQ_DIR      := dv/unit/expseq
 EXPSEQ_BUILD    := $(BUILD)/expseq

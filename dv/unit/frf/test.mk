@@ -1,4 +1,5 @@
 UNIT_TESTS += test-frf
+LONG_TESTS += test-frf-long
 
 FRF_DIR   := dv/unit/frf
 FRF_BUILD := $(BUILD)/frf
