@@ -6,7 +6,8 @@
 # others have ended. Each target's runs write their coverage data into a
 # folder of its own. A target listed in dv/known_failures.txt may fail
 # without failing the run; it is still run and reported. Each target's wall
-# and CPU seconds go into build/logs/TARGET.rc.
+# and CPU seconds go into build/logs/TARGET.rc, and those of the shared
+# binaries into build/logs/prereqs.cpu.
 # usage: run_tests.sh [--early TARGET]... [--late TARGET]... TARGET...
 set -u
 cd "$(dirname "$0")/.."
@@ -67,7 +68,11 @@ fi
 
 if [ -n "$queue" ]; then
   # shared binaries; a failure here shows again in each target that needs them
-  make --no-print-directory -k -j "$jobs" test-prereqs >"$logs/prereqs.log" 2>&1
+  /usr/bin/time -f "%e %U %S" -o "$logs/prereqs.cpu" \
+    make --no-print-directory -k -j "$jobs" test-prereqs >"$logs/prereqs.log" 2>&1
+  read -r wall user system _ < <(tail -n 1 "$logs/prereqs.cpu")
+  echo "shared test models built in ${wall%.*} s with $(awk -v u="${user:-0}" -v s="${system:-0}" \
+    'BEGIN {printf "%d", u + s}') s of CPU"
   xargs -P "$jobs" -I{} bash -c 'run_one {}' <<<"$queue"
 fi
 [ -n "$early_pid" ] && wait "$early_pid"
@@ -76,9 +81,11 @@ for target in "${late[@]}"; do run_one "$target"; done
 passed=0
 failed=0
 known=0
+total_cpu=0
 for target in "${early[@]}" "${targets[@]}" "${late[@]}"; do
   log=$logs/$target.log
   read -r rc seconds cpu <"$logs/$target.rc" 2>/dev/null || { rc=1; seconds=0; cpu=0; }
+  total_cpu=$((total_cpu + ${cpu:-0}))
   if [ "$rc" -eq 0 ]; then
     echo "PASS $target (${seconds} s, ${cpu:-0} s of CPU)"
     passed=$((passed + 1))
@@ -92,6 +99,7 @@ for target in "${early[@]}" "${targets[@]}" "${late[@]}"; do
     failed=$((failed + 1))
   fi
 done
+echo "$total_cpu s of CPU in the targets, shared test models not counted"
 echo "$known known failures"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
