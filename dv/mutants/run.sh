@@ -6,8 +6,10 @@
 # design there, and is reported EQUIVALENT only when that proof passes.
 # usage: run.sh [ID...]   (default: every row)
 # A test whose make target only groups other test targets is run one of them
-# at a time, the one named for the mutant in first.tsv ahead of the rest, and
-# stops at the first that fails, which is when the group would fail too.
+# at a time, and stops at the first that fails, which is when the group would
+# fail too. A shorter test named for the mutant in first.tsv runs ahead of the
+# row's test, and the row's test runs only when that one passes. The copies
+# are built at -O1.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$(pwd)
@@ -90,7 +92,7 @@ run_one() {
   steps=$(awk -F'\t' -v t="$test" '$1 == t {print $2}' "$groups")
   [ -n "$steps" ] || steps=$test
   hint=$(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$first")
-  if [ -n "$hint" ] && [[ " $steps " == *" $hint "* ]]; then
+  if [ -n "$hint" ]; then
     steps="$hint $(tr ' ' '\n' <<<"$steps" | grep -vx "$hint" | tr '\n' ' ')"
   fi
 
@@ -106,7 +108,7 @@ run_one() {
     fi
     echo "== $step" >>"$copy/log"
     OBJCACHE_ROOT=$copy timeout "$left" make --no-print-directory -C "$copy" "$step" BUILD="$copy/build" \
-      JOBS="$build_jobs" COVERAGE= >"$copy/step.log" 2>&1
+      JOBS="$build_jobs" COVERAGE= SIM_OPT=-O1 >"$copy/step.log" 2>&1
     rc=$?
     cat "$copy/step.log" >>"$copy/log"
     if [ $rc -eq 124 ]; then
