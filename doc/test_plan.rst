@@ -115,7 +115,10 @@ test-top-private-decode             KEYPTR window, alignment and 2^48 checks
                                     class
 test-top-crt-classes, -large        Classes 1 to 6 and 7 to 8, pairs
                                     refreshed from job to job, equal spans
-                                    per class
+                                    per class (``-large`` outside ``make
+                                    test``)
+test-top-crt-target                 One RSA-2048 CRT job alone, its span
+                                    against the required 180,000 cycles
 test-top-crt-chosen                 Messages -1, R^-1, all ones and near zero
                                     in the Montgomery domain, chosen A_M, zero
                                     runs in d_p, d_q and the message, p < q,
@@ -123,12 +126,18 @@ test-top-crt-chosen                 Messages -1, R^-1, all ones and near zero
 test-top-crt-malformed              Every public code and the order, secret
                                     checks and an inconsistent pair giving
                                     CHECK_FAILED, all with a valid job's span
-test-top-dh-classes, -5              Classes 1 to 4 and 5
+test-top-dh-classes, -5             Classes 1 to 4 and 5 (``-5`` outside
+                                    ``make test``)
 test-top-dh-malformed               Public codes, secret checks, the pair
                                     half updated by a cut-short write
 test-top-private-retry              READ_BUS on the message, key and pair,
                                     the old pair kept, a retry refreshing it
 test-top-private-entropy            ENTROPY_STALL from a silent DRBG, then
+                                    retries
+test-top-private-entropy-fail       ENTROPY_FAIL from two equal consecutive
+                                    DRBG words while a job waits for its
+                                    words, for RSA_PRIVATE_CRT and
+                                    DH_MODEXP, zeros and the pair kept, then
                                     retries
 test-top-private-aborts             Ring abort, engine abort and reset during
                                     the sequencer, first-cycle access
@@ -294,7 +303,10 @@ test-top-ecdsa-model                Model against ``ECDSA_do_verify``,
                                     entropy terms, no design
 test-top-ecdsa-sign                 P-256 (two each) and P-384 with random
                                     digests and d, inline and slot keys
-test-top-ecdsa-sign-p521            The same on P-521, one each
+test-top-ecdsa-sign-p521            The same on P-521, one each, outside
+                                    ``make test``
+test-top-ecdsa-sign-target          One P-256 signature alone, its span
+                                    against the required 90,000 cycles
 test-top-ecdsa-verify               P-256: two OpenSSL signatures (OK), a
                                     flipped bit in r, s, the digest and its
                                     low 7 bits (BAD_SIGNATURE), in y of Q
@@ -309,13 +321,14 @@ test-top-ecdsa-verify-p384          P-384: OK, flipped bits in the digest
                                     cases
 test-top-ecdsa-verify-p521          P-521: OK, a flipped bit in the digest
                                     and one among its low 7 bits (OK, below
-                                    e)
+                                    e), outside ``make test``
 test-top-ecdsa-edges                P-256 digests of 0, n - 1, n and all
                                     ones, d of 0, n and all ones
                                     (BAD_SCALAR), d of 1 and n - 1
 test-top-ecdsa-edges-p521           P-521 digest fields of all ones (above n
                                     in their top 521 bits), of n and with
-                                    the low 7 bits set, d = n (BAD_SCALAR)
+                                    the low 7 bits set, d = n (BAD_SCALAR),
+                                    outside ``make test``
 test-top-ecdsa-nonce                s = 0 from a digest of -r d mod n for the
                                     nonce of the next words (BAD_NONCE with
                                     zeros and the span), then a retry that
@@ -443,6 +456,10 @@ keys-zeroize-shared SLOT_ZEROIZE of slot 1, written again every 300 cycles,
                     3 copy their keys and write back their pairs: every job
                     passes with the OpenSSL signature, each slot's pair select
                     moves once per job, and the sweeps gave way at least once
+drain-integrity     Bit 0 of every entry of the write beat buffer flipped
+                    after the first result beat of an RSA_PUBLIC job of class
+                    4: INTEGRITY, zeros over the destination, no alarm, and
+                    the next job passes
 =================== ==========================================================
 
 The blinding pair of a slot is read from the key store's RAM model after
@@ -461,7 +478,8 @@ where its register is in use (a key store word before the key copy reads it,
 a write burst's gate or keep rail while its beats are written, a busy bit
 while the multiplier runs a ladder), so that each cause is raised by the
 check that guards it. ``keys-zeroize-shared`` runs on the same build, because
-it reads the key store's pair select bits. A round then checks:
+it reads the key store's pair select bits, and so does ``drain-integrity``,
+which flips the write beat buffer. A round then checks:
 
 * the alarm rises within 2,100 cycles of the flip, with the listed cause on
   ``alarm_cause``, in ALARM and in STATUS, and holds until reset,
