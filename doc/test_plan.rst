@@ -9,10 +9,12 @@ Every expected arithmetic value comes from OpenSSL's libcrypto or from the
 transaction-level model, and every run starts from random register state on a
 fixed seed with the bound SystemVerilog checkers compiled in.
 
-``make test`` runs every target below, ``make ci`` adds lint, elaboration,
-the proofs, the mutants and the coverage report, and
+``make test`` runs every target below that is not marked as outside it,
+``make test-long`` runs those, and ``make ci`` adds lint, elaboration, the
+proofs, the mutants and the coverage report to ``make test``.
 ``dv/known_failures.txt`` lists the targets that are known to fail. Each of
-them is explained in the README's known issues.
+them is explained in the README's known issues, and the README gives the CPU
+budget of ``make ci`` and what each long run checks.
 
 Unit testbenches
 ----------------
@@ -875,7 +877,13 @@ target is 90% of lines and 90% of branches. Branches are the branch points
 of Verilator's lcov output, the two arms of every ``if`` and ``?:``, and the
 arms of every ``case``. ``dv/coverage/units.tsv`` assigns each RTL file to
 its unit. ``make coverage`` fails when a test target left no data, when the
-total misses the target, and when a cover point is missed.
+total misses the target, when a cover point is missed, and when a shipped
+file is compiled by no coverage model. The compiled files are read from the
+simulator's file list of each coverage build (``V*__verFiles.dat``). A file
+that is compiled but holds continuous assignments alone has no line point,
+and the report names it on a ``NO-POINTS`` line (``rpk_cmd_mux.v``,
+``rpk_dma_window.v``, ``rpk_mm_rows.v``, ``rpk_mm_tiles.v`` and
+``rpk_mul16.v``).
 
 Exclusions sit in ``dv/coverage/exclusions.tsv`` alone, one source line
 each with its reason, and an exclusion that matches no coverage point fails
