@@ -103,35 +103,96 @@ make ci
 ```
 
 runs lint (Verilator `-Wall` and slang on each shipped build), elaboration
-through the synthesizer's lint, the formal proofs of `dv/formal`, every unit
-and top-level test, several at a time, the RTL mutants of
+through the synthesizer's lint, the formal proofs of `dv/formal`, the unit
+and top-level tests of `make test`, several at a time, the RTL mutants of
 `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the
 tree) and the coverage report, and ends with a `N passed, N failed` line.
 `make lint`, `make test`, `make elab`, `make formal`, `make mutants` and
-`make coverage` run the parts, and `make figures` prints the measured
-figures. Tool-specific commands live in [tools/](tools/README.rst).
+`make coverage` run the parts, `make test-long` runs the long runs listed
+below, and `make figures` prints the measured figures. Tool-specific commands
+live in [tools/](tools/README.rst).
 
 Every Verilator test model is built once with coverage, and each test run
 writes its own coverage data under `build/coverage/data`. `make coverage`
 runs no test: it merges the data of the last `make test` or `make ci`,
 prints line and branch coverage of the shipped RTL per unit and in total and
 each cover point of `dv/coverage` as hit or missed, and fails when a test
-left no data, a cover point is missed or the total is below 90% of lines or
-branches. `COVERAGE=` builds the models without coverage.
+left no data, a cover point is missed, a shipped file is compiled by no
+coverage model or the total is below 90% of lines or branches. A file that a
+coverage model compiles but that holds continuous assignments alone has no
+line point, and the report names it as such. `COVERAGE=` builds the models
+without coverage.
 
-Longer runs sit outside `make ci`: `make test-ecc-long` (every ECC case of
-the unit bench on every curve, about 15 minutes), `make test-frf-long`,
-`make test-top-ecc-random-1` and `-2` (random ECC jobs in queues), `make
-test-top-ecdsa-random-1` and `-2` (random ECDSA jobs in queues), `make
-test-expseq-class2` (the sequencer's private cases at class 2), `make test-expseq-long` and `make
-test-expseq-dh-long` (the sequencer at classes 3 to 8), `make
-test-top-dh-classes-large` (DH at classes 6 to 8), `make
-test-top-private-random-1` to `-4` (random private jobs in queues), `make
-welch` and `make welch-negative` (the fixed-versus-random leakage campaign on
-the design and on a copy without blinding, six processes, about half an hour
-each), `make faults` (5,000 single-bit upsets during private operations, see
-[doc/test_plan.rst](doc/test_plan.rst)) and the longer top-level run on the
-team simulator named in
+`make test` measures the requirements' two cycle targets at the ports:
+`test-top-crt-target` runs one RSA-2048 CRT job against 180,000 cycles and
+`test-top-ecdsa-sign-target` one P-256 signature against 90,000 cycles.
+
+### CPU budget
+
+`make ci` must stay near 180 CPU-minutes, so that a two-core machine
+finishes it within the 120 minutes that CI allows, and near 30 minutes on
+eight cores. `dv/run_tests.sh` writes each target's wall and CPU seconds to
+`build/logs/TARGET.rc`, and those of the shared test models, built before
+the tests start, to `build/logs/prereqs.cpu`, and it ends with the CPU
+seconds of all targets.
+
+The figures below were measured on this eight-core machine while other
+builds kept it loaded (a load average near 30), so the wall times are long
+and the CPU times may be high. No full run of `make ci` has been made since
+the changes, so the total after them is not measured.
+
+| Part of `make ci` | CPU time | Wall time | Measured by |
+|---|---|---|---|
+| All of `make ci` before these changes | 335 CPU-minutes of user time | 51 minutes | `.ci/run` |
+| Top-level coverage model, `build/top` | 11.7 CPU-minutes (701 s) | 8.6 minutes at `JOBS=3` | `make build/top/Vrpk_top` |
+| Fault-injection coverage model, `build/top-fault` | 21.2 CPU-minutes (1,272 s) | 46.6 minutes at `JOBS=2` | `make build/top-fault/Vrpk_top` |
+| `test-top-rsa-classes`, 443,167 cycles on `build/top` | 69 s | 6.4 minutes | the target's command |
+| `test-top-private-entropy-fail`, 108,436 cycles on `build/top-fault` | 47 s | 2.4 minutes | the target's command |
+| `test-top-drain-integrity`, 33,428 cycles on `build/top-fault` | 15 s | 0.9 minutes | the target's command |
+| M33's eqy proof in `make mutants` | 36 s | 3.6 minutes | `dv/mutants/run.sh M33` |
+
+A model with every signal public took 1.8 times the CPU time of the plain
+model to build and simulates about a third as many cycles per CPU-second
+(2,200 against 6,400 in the runs above), so the tests that need no VPI stay
+on `build/top`.
+
+The top-level tests share one coverage model, `build/top`, and the tests
+that write registers through VPI share a second one, `build/top-fault`,
+whose signals are all public. The campaigns'
+own builds of the top (`build/welch`, `build/faults`) are no longer built by
+`make ci`. The mutant copies are built without coverage
+and at -O1, and a mutant named in `dv/mutants/first.tsv` runs that shorter
+test ahead of its row's test.
+
+### Runs outside make ci
+
+`make test-long` runs these targets, which check what follows and no
+longer run in `make ci`:
+
+| Target | What it runs | Checked in `make ci` by |
+|---|---|---|
+| `test-top-crt-classes-large` | RSA_PRIVATE_CRT at classes 7 and 8 | nothing at these classes |
+| `test-top-dh-classes-5` | DH_MODEXP at class 5 | `test-top-dh-classes` at classes 1 to 4 |
+| `test-top-ecdsa-sign-p521` | ECDSA_SIGN on P-521 at the top level | `test-ecdsa` (P-521 signatures in the ECC unit bench) |
+| `test-top-ecdsa-verify-p521`, `test-top-ecdsa-edges-p521` | ECDSA_VERIFY and edge digests on P-521 at the top level | nothing on P-521 |
+| `test-top-random-mix-3`, `-4` | the random mix on seeds 3 and 4 | seeds 1 and 2 |
+| `test-top-welch-short` | 40 jobs through the leakage campaign's probe and analysis, on the campaign's build | nothing; it checks the campaign's machinery |
+| `test-top-faults-short` | a short fault campaign on its own build | nothing; it checks the campaign's machinery |
+
+It also runs the long runs that were already outside `make ci`:
+`test-ecc-long` (every ECC case of the unit bench on every curve, about 15
+minutes), `test-ecdsa-long`, `test-frf-long`, `test-expseq-class2` (the
+sequencer's private cases at class 2), `test-expseq-long` and
+`test-expseq-dh-long` (the sequencer at classes 3 to 8),
+`test-top-dh-classes-large` (DH at classes 6 to 8),
+`test-top-private-random-1` to `-4`, `test-top-ecc-random-1` and `-2` and
+`test-top-ecdsa-random-1` and `-2` (random jobs in queues).
+
+The campaigns have targets of their own: `make welch` and `make
+welch-negative` (the fixed-versus-random leakage campaign on the design and
+on a copy without blinding, six processes, about half an hour each), `make
+faults` (5,000 single-bit upsets, see [doc/test_plan.rst](doc/test_plan.rst))
+and the longer top-level run on the team simulator named in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -305,7 +366,9 @@ Each line names a feature not yet built, a missed figure or a failing test
 (`dv/known_failures.txt` lists the failing test targets, which still run).
 
 - A P-256 ECDSA signature takes 147,226 cycles against the requirement of
-  90,000 (`make ecdsa-cycles`, which fails on this line). Of the sequencer's
+  90,000 (`make ecdsa-cycles`, which fails on this line, as does
+  `test-top-ecdsa-sign-target` in `make test`, which is listed in
+  `dv/known_failures.txt`). Of the sequencer's
   146,945 cycles the start point, the pass that forms 2P and the ladder take
   about 124,300, the inversions about 16,300, the reduction of the nonce
   modulo n - 1 on the operand-memory lanes about 5,000, the digest shift
@@ -436,22 +499,21 @@ Each line names a feature not yet built, a missed figure or a failing test
   counters of the fill and drain are voted in the same way but not upset at
   the top level.
 - Place and route and equivalence checking have not been run.
-- `make coverage` fails, for two reasons. The cover points
-  `c_code_integrity` (a job that ends with INTEGRITY) and
-  `c_code_entropy_fail` (a job that ends with ENTROPY_FAIL) are reached by
-  no top-level test of `make test`. And the report refuses five shipped
-  files that hold no Verilator line point in any test model
-  (`rpk_cmd_mux.v`, `rpk_dma_window.v`, `rpk_mm_rows.v`, `rpk_mm_tiles.v`
-  and `rpk_mul16.v`, which are continuous assignments only), a check meant
-  for files that no model compiles. The line and branch totals are above
-  the 90% target.
-- `make ci` took 51 minutes on eight cores in its last run here (`.ci/run`
-  with an empty HOME), with 335 CPU-minutes of user time, against the aim of thirty minutes and
-  about 180 CPU-minutes. The coverage builds of the top-level models, the
-  campaign builds of the Welch and fault tests and the mutant builds all
-  start at once, and the tests wait for the slowest build. A two-core
-  machine is not measured; at this CPU time it would take well over two
-  hours.
+- `make coverage` is still listed in `dv/known_failures.txt`. Its two
+  failures of the last full run are addressed: `test-top-private-entropy-fail`
+  ends jobs with ENTROPY_FAIL and `test-top-drain-integrity` one with
+  INTEGRITY, which reach `c_code_entropy_fail` and `c_code_integrity`, and
+  the report names the five shipped files that are compiled but hold no
+  Verilator line point (`rpk_cmd_mux.v`, `rpk_dma_window.v`,
+  `rpk_mm_rows.v`, `rpk_mm_tiles.v` and `rpk_mul16.v`, continuous
+  assignments only) on `NO-POINTS` lines instead of failing on them. No full
+  `make test` has run since, so the report has not been seen to pass.
+- `make ci` took 51 minutes on eight cores in its last full run here
+  (`.ci/run` with an empty HOME), with 335 CPU-minutes of user time, against
+  the aim of thirty minutes and about 180 CPU-minutes. The changes of the
+  CPU budget above have not been measured in a full run of `make ci`, so
+  it is not shown that the aim is met, nor that a two-core machine finishes
+  within 120 minutes.
 - M18 (the sequencer's true-rail exponent bits reset to ones) is waived in
   `dv/mutants/waivers.txt`. ABC leaves its proof from a common reset
   undecided (276 and 396 seconds in two interrupted `make mutants` runs), and
