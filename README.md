@@ -149,6 +149,8 @@ the changes, so the total after them is not measured.
 | `test-top-rsa-classes`, 443,167 cycles on `build/top` | 69 s | 6.4 minutes | the target's command |
 | `test-top-private-entropy-fail`, 108,436 cycles on `build/top-fault` | 47 s | 2.4 minutes | the target's command |
 | `test-top-drain-integrity`, 33,428 cycles on `build/top-fault` | 15 s | 0.9 minutes | the target's command |
+| `test-top-crt-target`, 179,012 cycles on `build/top-fault` | 76 s | 4.2 minutes | the target's command |
+| `test-top-ecdsa-sign-target`, 149,353 cycles on `build/top-fault` | 66 s | 3.3 minutes | the target's command |
 | M33's eqy proof in `make mutants` | 36 s | 3.6 minutes | `dv/mutants/run.sh M33` |
 
 A model with every signal public took 1.8 times the CPU time of the plain
@@ -214,7 +216,8 @@ formula, and are the same for every input of their class, valid or rejected.
 | 8 | 4,096 | 59,149 | 1,183,357 |
 
 The RSA-2048 CRT private operation, with blinding and checks, takes 176,749
-cycles against the requirement of at most 180,000.
+cycles against the requirement of at most 180,000 (`make rsa-crt-cycles`,
+and `test-top-crt-target` in `make test`).
 
 DH_MODEXP (`make dh-cycles`): 37,564, 160,172, 492,768, 1,125,396,
 2,156,360, 3,683,964, 5,806,512 and 8,622,308 cycles for classes 1 to 8,
