@@ -958,44 +958,64 @@ Mutants
 ``dv/mutants/draw.sh`` from a fixed seed, with the test that must catch each.
 These are deliberate test bugs. ``dv/mutants/run.sh`` applies each to a copy
 of the committed tree and runs its test there. A test target that only groups
-other tests (``test-top-core``) is run one member at a time, the member named
-for the mutant in ``dv/mutants/first.tsv`` first, and it stops at the first
-member that fails. The copies of one run share compiled objects whose compile
+other tests (``test-top-core``) is run one member at a time, and it stops at
+the first member that fails. A shorter test named for the mutant in
+``dv/mutants/first.tsv`` runs first, and the row's test runs only when that
+one passes. The copies of one run share compiled objects whose compile
 command and preprocessed source are unchanged. A build error or a time-out is
 reported as such and never counts as a kill. The copies are built without
-coverage. A mutant with a folder under ``dv/mutants/proofs/`` is first proved
-equivalent to the committed design there by ``prove.sh``: both copies leave
-one common reset cycle with equal state, take the same inputs, and must give
-equal outputs in every later cycle, an unbounded proof with Yosys and ABC.
+coverage and at -O1.
 
-=== ============== ==========================================================
-Row Unit           Why the mutant is equivalent
-=== ============== ==========================================================
-M04 modarith       The constant unit's A address is loaded at every accepted
-                   command and read only while a command runs
-M06 opmem          The scrub address is loaded with zero whenever a scrub
-                   starts and used only while one runs
-M09 entropy        The stall timer is cleared with the reservation, read only
-                   while one is held, and loaded with one by every reservation
-M18 sequencer      The true-rail exponent bits are loaded at every start, and
-                   the ladder is reached only through a start
-M33 keystore       The wider zero padding of ``job_l`` is truncated to its
-                   width on assignment
-=== ============== ==========================================================
+A mutant with a folder under ``dv/mutants/proofs/`` is first proved
+equivalent to the committed design there by ``prove.sh``. Where the folder
+holds ``ID.eqy``, eqy proves it, with the scripts of that file reading the
+unit from both trees. Only eqy's own PASS counts; a failed, undecided or
+timed-out run is no proof. A
+folder with a ``config`` and no ``ID.eqy`` is still proved by ``miter.sh``:
+both copies leave one common reset cycle with equal state, take the same
+inputs, and must give equal outputs in every later cycle, an unbounded proof
+with Yosys and ABC.
+
+=== ============== ============================================ ===========
+Row Unit           Why the mutant is equivalent                 Proof
+=== ============== ============================================ ===========
+M04 modarith       The constant unit's A address is loaded at   miter
+                   every accepted command and read only while a
+                   command runs
+M06 opmem          The scrub address is loaded with zero        miter
+                   whenever a scrub starts and used only while
+                   one runs
+M09 entropy        The stall timer is cleared with the          miter
+                   reservation, read only while one is held,
+                   and loaded with one by every reservation
+M18 sequencer      The true-rail exponent bits are loaded at    waived
+                   every start, and the ladder is reached only
+                   through a start
+M33 keystore       The wider zero padding of ``job_l`` is       eqy
+                   truncated to its width on assignment
+=== ============== ============================================ ===========
+
+M33 differs from the design in no gate once Yosys has read it, and eqy
+proves every partition of the key store combinationally, with the key
+store's field and memory units as black boxes whose inputs it compares.
 
 M18's proof is left undecided by ABC since the sequencer gained its private
 programs, and its row is waived in ``dv/mutants/waivers.txt`` with that
-reason.
+reason. An eqy run that folded the sequencer's state and step registers into
+the partition of ``cmd_swap_t`` got from pdr a trace in which the mutant's
+copy of the folded registers differs from the design's, which no run of the
+design gives, so that partition is not proved either.
 
-The equivalence checkers that the requirements name, eqy and mcy, do not
-prove these rows yet. eqy starts its sequential checks from arbitrary
-register values, which the four reset-value mutants do not survive. A run
-that gave both copies the state after one reset cycle as initial values and
-hid the mutated register, so that eqy kept it inside its partitions under
-sby's pdr engine, proved most partitions of M09 but had not finished M06, M09
-or M18 after 5 to 15 minutes each, and eqy stops with a segmentation fault while
-it partitions the key store of M33, in four formulations. The README lists
-this under its known issues.
+M04, M06 and M09 are still proved by ``miter.sh``, not by eqy. eqy matches
+registers by name and proves each partition from matched values, so a
+register whose reset value differs must be left unmatched, and the registers
+that guard its use must sit in its partition. Runs in that form gave every
+register its value after one reset cycle as its initial value. For M09, with
+the timer and the reservation flag in the partition of the stall output,
+pdr was still adding frames past the 250th after two minutes, and the run
+was stopped without a verdict. In M06 and M09 the mutated register is a
+counter that its flag keeps equal in the two copies only while the flag is
+set.
 
 M17 was equivalent until the validator gained its one-cycle ECC program,
 which reports the modulus flag without running the modulus check. Its proof

@@ -144,8 +144,8 @@ the changes, so the total after them is not measured.
 | Part of `make ci` | CPU time | Wall time | Measured by |
 |---|---|---|---|
 | All of `make ci` before these changes | 335 CPU-minutes of user time | 51 minutes | `.ci/run` |
-| Top-level coverage model, `build/top` | 11.7 CPU-minutes (701 s) | 8.6 minutes at `JOBS=3` | `make build/top/Vrpk_top` |
-| Fault-injection coverage model, `build/top-fault` | 21.2 CPU-minutes (1,272 s) | 46.6 minutes at `JOBS=2` | `make build/top-fault/Vrpk_top` |
+| Top-level coverage model, `build/top` | 11.7 CPU-minutes (701 s) | 8.6 minutes at `JOBS=3` | the rule of `$(TOP_BIN)` in `dv/top/test.mk` |
+| Fault-injection coverage model, `build/top-fault` | 21.2 CPU-minutes (1,272 s) | 46.6 minutes at `JOBS=2` | the rule of `$(TOP_FAULT_BIN)` in `dv/top/keys.mk` |
 | `test-top-rsa-classes`, 443,167 cycles on `build/top` | 69 s | 6.4 minutes | the target's command |
 | `test-top-private-entropy-fail`, 108,436 cycles on `build/top-fault` | 47 s | 2.4 minutes | the target's command |
 | `test-top-drain-integrity`, 33,428 cycles on `build/top-fault` | 15 s | 0.9 minutes | the target's command |
@@ -518,17 +518,21 @@ Each line names a feature not yet built, a missed figure or a failing test
   it is not shown that the aim is met, nor that a two-core machine finishes
   within 120 minutes.
 - M18 (the sequencer's true-rail exponent bits reset to ones) is waived in
-  `dv/mutants/waivers.txt`. ABC leaves its proof from a common reset
-  undecided (276 and 396 seconds in two interrupted `make mutants` runs), and
-  `test-expseq` passes with the mutant, as it must if the mutant is
-  equivalent. In those runs M06, M09 and M33 were proved, and M04 had not
-  finished when the runs were stopped.
-- The five equivalent mutants (M04, M06, M09, M18 and M33) are proved by
-  Yosys and ABC from a common reset, not by eqy or mcy as the requirements
-  name. eqy starts from arbitrary register values; with the reset state given
-  as initial values and the mutated register hidden it had not finished M06,
-  M09 or M18 after 5 to 15 minutes each, and it stops with a segmentation
-  fault while it partitions the key store of M33.
+  `dv/mutants/waivers.txt`. ABC leaves its miter proof from a common reset
+  undecided (276 and 396 seconds in two interrupted `make mutants` runs),
+  and `test-expseq` passes with the mutant, as it must if the mutant is
+  equivalent. eqy has not proved it either: with the sequencer's state and
+  step registers folded into the partition of `cmd_swap_t`, sby's pdr
+  returned a trace in which the mutant's copy of those folded registers
+  took values the design's copy did not, so the trace is not one of the
+  design and the partition is left unproved.
+- Of the five equivalent mutants only M33 is proved by eqy, as the
+  requirements name (`dv/mutants/proofs/M33/M33.eqy`, 36 CPU-seconds in
+  `make mutants`). M04, M06 and M09 are still proved by the Yosys and ABC
+  miter of `dv/mutants/proofs/miter.sh` from a common reset. eqy's runs of
+  M09, with the timer and the reservation flag left in the partition of the
+  stall output, were still adding pdr frames past the 250th after two
+  minutes and were stopped without a verdict. mcy has not been tried.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (679) are above 600 lines
   in total, with fewer than 600 lines of logic each.
