@@ -160,11 +160,17 @@ on `build/top`.
 
 The top-level tests share one coverage model, `build/top`, and the tests
 that write registers through VPI share a second one, `build/top-fault`,
-whose signals are all public. The campaigns'
-own builds of the top (`build/welch`, `build/faults`) are no longer built by
-`make ci`. The mutant copies are built without coverage
-and at -O1, and a mutant named in `dv/mutants/first.tsv` runs that shorter
-test ahead of its row's test.
+whose signals are all public. The campaigns' own builds of the top
+(`build/welch`, `build/faults`) are no longer built by `make ci`. The mutant
+copies are built without coverage and at -O1, and a mutant named in
+`dv/mutants/first.tsv` runs that shorter test ahead of its row's test.
+
+Per group, only the builds of the two top-level models, the top-level tests
+above and M33's proof were measured in this round. The unit benches and
+their tests, the other top-level tests, the flat fault model of
+`test-topfault`, the team simulator's build, the other mutants, the formal
+proofs and the coverage report were not measured separately, and the share
+of each in the 335 CPU-minutes of the last full run was not recorded.
 
 ### Runs outside make ci
 
@@ -178,8 +184,8 @@ longer run in `make ci`:
 | `test-top-ecdsa-sign-p521` | ECDSA_SIGN on P-521 at the top level | `test-ecdsa` (P-521 signatures in the ECC unit bench) |
 | `test-top-ecdsa-verify-p521`, `test-top-ecdsa-edges-p521` | ECDSA_VERIFY and edge digests on P-521 at the top level | nothing on P-521 |
 | `test-top-random-mix-3`, `-4` | the random mix on seeds 3 and 4 | seeds 1 and 2 |
-| `test-top-welch-short` | 40 jobs through the leakage campaign's probe and analysis, on the campaign's build | nothing; it checks the campaign's machinery |
-| `test-top-faults-short` | a short fault campaign on its own build | nothing; it checks the campaign's machinery |
+| `test-top-welch-short` | 40 jobs through the leakage campaign's probe and analysis, on the campaign's build | nothing, as it checks the campaign's machinery |
+| `test-top-faults-short` | a short fault campaign on its own build | nothing, as it checks the campaign's machinery |
 
 It also runs the long runs that were already outside `make ci`:
 `test-ecc-long` (every ECC case of the unit bench on every curve, about 15
