@@ -819,8 +819,7 @@ void private_entropy(Bench& b) {
 }
 
 // two equal consecutive DRBG words while a job waits for its words fail it with ENTROPY_FAIL and zeros, the
-// pair stays, and a retry succeeds; the pair is sent within a job's words for RSA_PRIVATE_CRT, and as the
-// last word of the job before and the first word of its own for DH_MODEXP, which takes one word
+// pair stays, and a retry succeeds
 void private_entropy_fail(Bench& b) {
   begin(b);
   b.check_spans = false;
@@ -871,6 +870,7 @@ void private_entropy_fail(Bench& b) {
   if (b.check(!dh.prime.empty(), "no class 1 DH prime")) {
     std::vector<uint8_t> dh_old = dh_pair_random(b.rng(), dh);
     std::vector<uint8_t> base = random_below_bytes(b, dh.prime);
+    // DH_MODEXP takes one word, so the word equal to its first is the last word of the retry before it
     b.model.entropy_code = kEntropyFail;
     PrivateJob dh_failed = place_private(b, 0, kOpDhModexp, 1, base, dh_block(dh, dh_old));
     start_waiting(dh_failed, kOpDhModexp);
