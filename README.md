@@ -367,8 +367,9 @@ Verilator counts a line point per block and a branch point per arm of an
 `if`, `?:` or `case`, so these are block figures, not statement figures. No
 point is excluded. 67 of the 69 cover points were hit in that run. The two
 missed ones, `c_code_integrity` and `c_code_entropy_fail`, were hit since by
-`test-top-drain-integrity` and `test-top-private-entropy-fail` (`make
-coverage` over the data of those two runs alone), but no full run has been
+`test-top-drain-integrity` and `test-top-private-entropy-fail`
+(`dv/coverage/report.py` over the data of those two runs alone), but no full
+run has been
 made since, so `make coverage` stays listed in `dv/known_failures.txt`.
 
 ## Known issues
