@@ -700,9 +700,10 @@ B5   MM1 unblinds with R mod N in place of B_M'
 Results, spans and checks stay right on the copy, so only the blinding
 differs. The target passes when the largest ``|t|`` reaches 4.5.
 
-``test-top-welch-short``, part of ``make test``, runs 40 jobs of the same
-campaign in one process and applies every check of the analysis, but does not
-judge ``|t|``.
+``test-top-welch-short``, part of ``make test-long``, runs 40 jobs of the
+same campaign in one process and applies every check of the analysis, but
+does not judge ``|t|``. It needs the campaign's own build, so it stays
+outside ``make ci`` with the campaign.
 
 The figures below come from seed 1 with 2,000 jobs in six processes. The two
 campaigns took 28 and 26 minutes of wall time on the shared machine. An
@@ -827,8 +828,8 @@ merges the lists, prints every miss and the totals by unit and by job, and
 fails when an upset is missing from the lists or the figure is below the
 target. ``make faults FAULTS_SEED=N`` runs another seed.
 
-``test-top-faults-short`` in ``make test`` checks the machinery in about ten
-seconds: 20 upsets on RSA_PRIVATE_CRT class 1, a flip of bit 0 of the
+``test-top-faults-short`` in ``make test-long``, which needs the campaign's
+own build, checks the machinery in about ten seconds: 20 upsets on RSA_PRIVATE_CRT class 1, a flip of bit 0 of the
 exponentiation sequencer's state register in the middle of the job, which
 must not come out unchanged, and the verdicts of made-up outcomes (a changed
 result byte with OK, zeros with CHECK_FAILED, FAULT with the result left, a
