@@ -151,6 +151,7 @@ the changes, so the total after them is not measured.
 | `test-top-drain-integrity`, 33,428 cycles on `build/top-fault` | 15 s | 0.9 minutes | the target's command |
 | `test-top-crt-target`, 179,012 cycles on `build/top-fault` | 76 s | 4.2 minutes | the target's command |
 | `test-top-ecdsa-sign-target`, 149,353 cycles on `build/top-fault` | 66 s | 3.3 minutes | the target's command |
+| `test-expseq`, the sequencer bench built at `JOBS=1` and run | 9.6 CPU-minutes (574 s) | 28 minutes | `make test-expseq` |
 | M33's eqy proof in `make mutants` | 36 s | 3.6 minutes | `dv/mutants/run.sh M33` |
 
 A model with every signal public took 1.8 times the CPU time of the plain
@@ -166,8 +167,8 @@ copies are built without coverage and at -O1, and a mutant named in
 `dv/mutants/first.tsv` runs that shorter test ahead of its row's test.
 
 Per group, only the builds of the two top-level models, the top-level tests
-above and M33's proof were measured in this round. The unit benches and
-their tests, the other top-level tests, the flat fault model of
+above, `test-expseq` and M33's proof were measured in this round. The other
+unit benches and their tests, the other top-level tests, the flat fault model of
 `test-topfault`, the team simulator's build, the other mutants, the formal
 proofs and the coverage report were not measured separately, and the share
 of each in the 335 CPU-minutes of the last full run was not recorded.
