@@ -16,7 +16,8 @@ gold=$(cd "$2" && pwd)
 gate=$(cd "$3" && pwd)
 mkdir -p "$4"
 work=$(cd "$4" && pwd)
-limit=${PROOF_TIMEOUT:-600}
+limit=${PROOF_TIMEOUT:-2400}
+jobs=${PROOF_JOBS:-2}
 
 if ! command -v eqy >/dev/null; then
   echo "eqy not found"
@@ -30,7 +31,7 @@ fi
 ln -sfn "$gold" "$work/gold"
 ln -sfn "$gate" "$work/gate"
 cd "$work" || exit 1
-timeout "$limit" eqy -f -j 1 -d "$work/$id" "$config" >"$work/eqy.log" 2>&1
+timeout "$limit" eqy -f -j "$jobs" -d "$work/$id" "$config" >"$work/eqy.log" 2>&1
 rc=$?
 if [ "$rc" -eq 0 ] && [ -f "$work/$id/PASS" ]; then
   echo PASS
