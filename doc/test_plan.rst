@@ -980,7 +980,7 @@ with Yosys and ABC.
 === ============== ============================================ ===========
 Row Unit           Why the mutant is equivalent                 Proof
 === ============== ============================================ ===========
-M04 modarith       The constant unit's A address is loaded at   miter
+M04 modarith       The constant unit's A address is loaded at   eqy
                    every accepted command and read only while a
                    command runs
 M06 opmem          The scrub address is loaded with zero        miter
@@ -1007,11 +1007,18 @@ the partition of ``cmd_swap_t`` got from pdr a trace in which the mutant's
 copy of the folded registers differs from the design's, which no run of the
 design gives, so that partition is not proved either.
 
-M04, M06 and M09 are still proved by ``miter.sh``, not by eqy. eqy matches
-registers by name and proves each partition from matched values, so a
-register whose reset value differs must be left unmatched, and the registers
-that guard its use must sit in its partition. Runs in that form gave every
-register its value after one reset cycle as its initial value. For M09, with
+eqy matches registers by name and proves each partition from matched
+values, so a register whose reset value differs must be left unmatched, and
+the registers that guard its use must sit in its partition. M04's proof
+reads the constant unit, gives every register its value after one reset
+cycle as its initial value, and leaves the A address, the read address
+formed from it, the phase register and the signals decoded from the phase
+unmatched. Each partition that reads them then holds both copies of that
+logic, and the sby strategy proves it from the reset state with ABC's pdr,
+among them the partition of the port address. A proof of the constant unit
+holds for the modular arithmetic unit, which instantiates it.
+
+M06 and M09 are still proved by ``miter.sh``, not by eqy. For M09, with
 the timer and the reservation flag in the partition of the stall output,
 pdr was still adding frames past the 250th after two minutes, and the run
 was stopped without a verdict. In M06 and M09 the mutated register is a

@@ -153,6 +153,8 @@ the changes, so the total after them is not measured.
 | `test-top-ecdsa-sign-target`, 149,353 cycles on `build/top-fault` | 66 s | 3.3 minutes | the target's command |
 | `test-expseq`, the sequencer bench built at `JOBS=1` and run | 9.6 CPU-minutes (574 s) | 28 minutes | `make test-expseq` |
 | M33's eqy proof in `make mutants` | 36 s | 3.6 minutes | `dv/mutants/run.sh M33` |
+| M04's eqy proof, two partitions at a time | 27.4 CPU-minutes (1,644 s) | 37 minutes | `eqy -j 2` on `M04.eqy`, by hand |
+| M09's miter proof in `make mutants` | 122 s | 5.8 minutes | `dv/mutants/run.sh M09` |
 
 A model with every signal public took 1.8 times the CPU time of the plain
 model to build and simulates about a third as many cycles per CPU-second
@@ -167,7 +169,8 @@ copies are built without coverage and at -O1, and a mutant named in
 `dv/mutants/first.tsv` runs that shorter test ahead of its row's test.
 
 Per group, only the builds of the two top-level models, the top-level tests
-above, `test-expseq` and M33's proof were measured in this round. The other
+above, `test-expseq` and the proofs of M04, M09 and M33 were measured in
+this round. The other
 unit benches and their tests, the other top-level tests, the flat fault model of
 `test-topfault`, the team simulator's build, the other mutants, the formal
 proofs and the coverage report were not measured separately, and the share
@@ -536,13 +539,19 @@ Each line names a feature not yet built, a missed figure or a failing test
   returned a trace in which the mutant's copy of those folded registers
   took values the design's copy did not, so the trace is not one of the
   design and the partition is left unproved.
-- Of the five equivalent mutants only M33 is proved by eqy, as the
-  requirements name (`dv/mutants/proofs/M33/M33.eqy`, 36 CPU-seconds in
-  `make mutants`). M04, M06 and M09 are still proved by the Yosys and ABC
-  miter of `dv/mutants/proofs/miter.sh` from a common reset. eqy's runs of
-  M09, with the timer and the reservation flag left in the partition of the
-  stall output, were still adding pdr frames past the 250th after two
-  minutes and were stopped without a verdict. mcy has not been tried.
+- Of the five equivalent mutants M04 and M33 are proved by eqy, as the
+  requirements name (`dv/mutants/proofs/M04/M04.eqy` and `M33/M33.eqy`).
+  M06 and M09 are still proved by the Yosys and ABC miter of
+  `dv/mutants/proofs/miter.sh` from a common reset (M09 in 122 CPU-seconds
+  by `dv/mutants/run.sh M09`). eqy's runs of M09, with the timer and the
+  reservation flag left in the partition of the stall output, were still
+  adding pdr frames past the 250th after two minutes and were stopped
+  without a verdict. mcy has not been tried. M04's eqy proof took 27.4
+  CPU-minutes (1,644 s, 37 minutes of wall time at two partitions at a time
+  on the loaded machine, run by hand with the configuration of
+  `M04.eqy`), against about 700 CPU-seconds for its former miter, so it
+  adds about 16 CPU-minutes to `make mutants`; it has not yet run inside
+  `dv/mutants/run.sh`.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (679) are above 600 lines
   in total, with fewer than 600 lines of logic each.
