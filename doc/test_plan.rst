@@ -970,12 +970,11 @@ coverage and at -O1.
 A mutant with a folder under ``dv/mutants/proofs/`` is first proved
 equivalent to the committed design there by ``prove.sh``. Where the folder
 holds ``ID.eqy``, eqy proves it, with the scripts of that file reading the
-unit from both trees. Only eqy's own PASS counts; a failed, undecided or
-timed-out run is no proof. A
-folder with a ``config`` and no ``ID.eqy`` is still proved by ``miter.sh``:
-both copies leave one common reset cycle with equal state, take the same
-inputs, and must give equal outputs in every later cycle, an unbounded proof
-with Yosys and ABC.
+unit from both trees. Only eqy's own PASS counts, and a failed, undecided
+or timed-out run is no proof. A folder with a ``config`` and no ``ID.eqy``
+is still proved by ``miter.sh``. There both copies leave one common reset
+cycle with equal state, take the same inputs, and must give equal outputs in
+every later cycle, an unbounded proof with Yosys and ABC.
 
 === ============== ============================================ ===========
 Row Unit           Why the mutant is equivalent                 Proof
