@@ -530,6 +530,10 @@ Each line names a feature not yet built, a missed figure or a failing test
   CPU budget above have not been measured in a full run of `make ci`, so
   it is not shown that the aim is met, nor that a two-core machine finishes
   within 120 minutes.
+- `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY
+  and the edge digests on P-521 at the top level, or the short runs of the
+  leakage and fault campaigns, and nothing shorter in it checks them. They
+  run in `make test-long` (see "Runs outside make ci").
 - M18 (the sequencer's true-rail exponent bits reset to ones) is waived in
   `dv/mutants/waivers.txt`. ABC leaves its miter proof from a common reset
   undecided (276 and 396 seconds in two interrupted `make mutants` runs),
