@@ -169,12 +169,12 @@ copies are built without coverage and at -O1, and a mutant named in
 `dv/mutants/first.tsv` runs that shorter test ahead of its row's test.
 
 Per group, only the builds of the two top-level models, the top-level tests
-above, `test-expseq` and the proofs of M04, M09 and M33 were measured in
-this round. The other
-unit benches and their tests, the other top-level tests, the flat fault model of
-`test-topfault`, the team simulator's build, the other mutants, the formal
-proofs and the coverage report were not measured separately, and the share
-of each in the 335 CPU-minutes of the last full run was not recorded.
+above, `test-expseq` and the proofs of M04, M09 and M33 were measured after
+the changes. The other unit benches and their tests, the other top-level
+tests, the flat fault model of `test-topfault`, the team simulator's build,
+the other mutants, the formal proofs and the coverage report were not
+measured separately, and the share of each in the 335 CPU-minutes of the
+last full run was not recorded.
 
 ### Runs outside make ci
 
