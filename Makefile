@@ -15,7 +15,7 @@ BUILDS     := rpk_top rpk_mm rpk_modarith
 MACRO_MODELS := $(RTL)/macros/fakeram7_2048x39.v
 LINT_EXTRA_rpk_top := $(MACRO_MODELS)
 
-# the compiler's optimization level of the test models; the mutant copies build at -O1
+# compiler optimization of the test models, -O1 in the mutant copies
 SIM_OPT    ?= -O2
 VFLAGS     := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
               -x-assign unique -x-initial unique -I$(RTL) -O2 \
