@@ -153,7 +153,7 @@ the changes, so the total after them is not measured.
 | `test-top-ecdsa-sign-target`, 149,353 cycles on `build/top-fault` | 66 s | 3.3 minutes | the target's command |
 | `test-expseq`, the sequencer bench built at `JOBS=1` and run | 9.6 CPU-minutes (574 s) | 28 minutes | `make test-expseq` |
 | M33's eqy proof in `make mutants` | 36 s | 3.6 minutes | `dv/mutants/run.sh M33` |
-| M04's eqy proof, two partitions at a time | 27.4 CPU-minutes (1,644 s) | 37 minutes | `eqy -j 2` on `M04.eqy`, by hand |
+| M04's eqy proof in `make mutants`, two partitions at a time | 21.5 CPU-minutes (1,291 s) | 14.5 minutes | `dv/mutants/run.sh M04` |
 | M09's miter proof in `make mutants` | 122 s | 5.8 minutes | `dv/mutants/run.sh M09` |
 
 A model with every signal public took 1.8 times the CPU time of the plain
@@ -550,12 +550,10 @@ Each line names a feature not yet built, a missed figure or a failing test
   by `dv/mutants/run.sh M09`). eqy's runs of M09, with the timer and the
   reservation flag left in the partition of the stall output, were still
   adding pdr frames past the 250th after two minutes and were stopped
-  without a verdict. mcy has not been tried. M04's eqy proof took 27.4
-  CPU-minutes (1,644 s, 37 minutes of wall time at two partitions at a time
-  on the loaded machine, run by hand with the configuration of
-  `M04.eqy`), against about 700 CPU-seconds for its former miter, so it
-  adds about 16 CPU-minutes to `make mutants`; it has not yet run inside
-  `dv/mutants/run.sh`.
+  without a verdict. mcy has not been tried. M04's eqy proof took 21.5
+  CPU-minutes (1,291 s, 14.5 minutes of wall time at two partitions at a
+  time) in `dv/mutants/run.sh M04`, against about 700 CPU-seconds for its
+  former miter, so it adds about 10 CPU-minutes to `make mutants`.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (679) are above 600 lines
   in total, with fewer than 600 lines of logic each.
