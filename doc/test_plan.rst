@@ -9,10 +9,12 @@ Every expected arithmetic value comes from OpenSSL's libcrypto or from the
 transaction-level model, and every run starts from random register state on a
 fixed seed with the bound SystemVerilog checkers compiled in.
 
-``make test`` runs every target below, ``make ci`` adds lint, elaboration,
-the proofs, the mutants and the coverage report, and
+``make test`` runs every target below that is not marked as outside it,
+``make test-long`` runs those, and ``make ci`` adds lint, elaboration, the
+proofs, the mutants and the coverage report to ``make test``.
 ``dv/known_failures.txt`` lists the targets that are known to fail. Each of
-them is explained in the README's known issues.
+them is explained in the README's known issues, and the README gives the CPU
+budget of ``make ci`` and what each long run checks.
 
 Unit testbenches
 ----------------
@@ -128,7 +130,10 @@ test-top-private-decode             KEYPTR window, alignment and 2^48 checks
                                     class
 test-top-crt-classes, -large        Classes 1 to 6 and 7 to 8, pairs
                                     refreshed from job to job, equal spans
-                                    per class
+                                    per class (``-large`` outside ``make
+                                    test``)
+test-top-crt-target                 One RSA-2048 CRT job alone, its span
+                                    against the required 180,000 cycles
 test-top-crt-chosen                 Messages -1, R^-1, all ones and near zero
                                     in the Montgomery domain, chosen A_M, zero
                                     runs in d_p, d_q and the message, p < q,
@@ -136,12 +141,18 @@ test-top-crt-chosen                 Messages -1, R^-1, all ones and near zero
 test-top-crt-malformed              Every public code and the order, secret
                                     checks and an inconsistent pair giving
                                     CHECK_FAILED, all with a valid job's span
-test-top-dh-classes, -5              Classes 1 to 4 and 5
+test-top-dh-classes, -5             Classes 1 to 4 and 5 (``-5`` outside
+                                    ``make test``)
 test-top-dh-malformed               Public codes, secret checks, the pair
                                     half updated by a cut-short write
 test-top-private-retry              READ_BUS on the message, key and pair,
                                     the old pair kept, a retry refreshing it
 test-top-private-entropy            ENTROPY_STALL from a silent DRBG, then
+                                    retries
+test-top-private-entropy-fail       ENTROPY_FAIL from two equal consecutive
+                                    DRBG words while a job waits for its
+                                    words, for RSA_PRIVATE_CRT and
+                                    DH_MODEXP, zeros and the pair kept, then
                                     retries
 test-top-private-aborts             Ring abort, engine abort and reset during
                                     the sequencer, first-cycle access
@@ -310,7 +321,10 @@ test-top-ecdsa-model                Model against ``ECDSA_do_verify``,
                                     entropy terms, no design
 test-top-ecdsa-sign                 P-256 (two each) and P-384 with random
                                     digests and d, inline and slot keys
-test-top-ecdsa-sign-p521            The same on P-521, one each
+test-top-ecdsa-sign-p521            The same on P-521, one each, outside
+                                    ``make test``
+test-top-ecdsa-sign-target          One P-256 signature alone, its span
+                                    against the required 90,000 cycles
 test-top-ecdsa-verify               P-256: two OpenSSL signatures (OK), a
                                     flipped bit in r, s, the digest and its
                                     low 7 bits (BAD_SIGNATURE), in y of Q
@@ -325,13 +339,14 @@ test-top-ecdsa-verify-p384          P-384: OK, flipped bits in the digest
                                     cases
 test-top-ecdsa-verify-p521          P-521: OK, a flipped bit in the digest
                                     and one among its low 7 bits (OK, below
-                                    e)
+                                    e), outside ``make test``
 test-top-ecdsa-edges                P-256 digests of 0, n - 1, n and all
                                     ones, d of 0, n and all ones
                                     (BAD_SCALAR), d of 1 and n - 1
 test-top-ecdsa-edges-p521           P-521 digest fields of all ones (above n
                                     in their top 521 bits), of n and with
-                                    the low 7 bits set, d = n (BAD_SCALAR)
+                                    the low 7 bits set, d = n (BAD_SCALAR),
+                                    outside ``make test``
 test-top-ecdsa-nonce                s = 0 from a digest of -r d mod n for the
                                     nonce of the next words (BAD_NONCE with
                                     zeros and the span), then a retry that
@@ -476,6 +491,10 @@ keys-zeroize-shared SLOT_ZEROIZE of slot 1, written again every 300 cycles,
                     3 copy their keys and write back their pairs: every job
                     passes with the OpenSSL signature, each slot's pair select
                     moves once per job, and the sweeps gave way at least once
+drain-integrity     Bit 0 of every entry of the write beat buffer flipped
+                    after the first result beat of an RSA_PUBLIC job of class
+                    4: INTEGRITY, zeros over the destination, no alarm, and
+                    the next job passes
 =================== ==========================================================
 
 The blinding pair of a slot is read from the key store's RAM model after
@@ -494,7 +513,8 @@ where its register is in use (a key store word before the key copy reads it,
 a write burst's gate or keep rail while its beats are written, a busy bit
 while the multiplier runs a ladder), so that each cause is raised by the
 check that guards it. ``keys-zeroize-shared`` runs on the same build, because
-it reads the key store's pair select bits. A round then checks:
+it reads the key store's pair select bits, and so does ``drain-integrity``,
+which flips the write beat buffer. A round then checks:
 
 * the alarm rises within 2,100 cycles of the flip, with the listed cause on
   ``alarm_cause``, in ALARM and in STATUS, and holds until reset,
@@ -726,9 +746,10 @@ B5   MM1 unblinds with R mod N in place of B_M'
 Results, spans and checks stay right on the copy, so only the blinding
 differs. The target passes when the largest ``|t|`` reaches 4.5.
 
-``test-top-welch-short``, part of ``make test``, runs 40 jobs of the same
-campaign in one process and applies every check of the analysis, but does not
-judge ``|t|``.
+``test-top-welch-short``, part of ``make test-long``, runs 40 jobs of the
+same campaign in one process and applies every check of the analysis, but
+does not judge ``|t|``. It needs the campaign's own build, so it stays
+outside ``make ci`` with the campaign.
 
 The figures below come from seed 1 with 2,000 jobs in six processes. The two
 campaigns took 28 and 26 minutes of wall time on the shared machine. An
@@ -853,8 +874,8 @@ merges the lists, prints every miss and the totals by unit and by job, and
 fails when an upset is missing from the lists or the figure is below the
 target. ``make faults FAULTS_SEED=N`` runs another seed.
 
-``test-top-faults-short`` in ``make test`` checks the machinery in about ten
-seconds: 20 upsets on RSA_PRIVATE_CRT class 1, a flip of bit 0 of the
+``test-top-faults-short`` in ``make test-long``, which needs the campaign's
+own build, checks the machinery in about ten seconds: 20 upsets on RSA_PRIVATE_CRT class 1, a flip of bit 0 of the
 exponentiation sequencer's state register in the middle of the job, which
 must not come out unchanged, and the verdicts of made-up outcomes (a changed
 result byte with OK, zeros with CHECK_FAILED, FAULT with the result left, a
@@ -903,7 +924,13 @@ target is 90% of lines and 90% of branches. Branches are the branch points
 of Verilator's lcov output, the two arms of every ``if`` and ``?:``, and the
 arms of every ``case``. ``dv/coverage/units.tsv`` assigns each RTL file to
 its unit. ``make coverage`` fails when a test target left no data, when the
-total misses the target, and when a cover point is missed.
+total misses the target, when a cover point is missed, and when a shipped
+file is compiled by no coverage model. The compiled files are read from the
+simulator's file list of each coverage build (``V*__verFiles.dat``). A file
+that is compiled but holds continuous assignments alone has no line point,
+and the report names it on a ``NO-POINTS`` line (``rpk_cmd_mux.v``,
+``rpk_dma_window.v``, ``rpk_mm_rows.v``, ``rpk_mm_tiles.v`` and
+``rpk_mul16.v``).
 
 Exclusions sit in ``dv/coverage/exclusions.tsv`` alone, one source line
 each with its reason, and an exclusion that matches no coverage point fails
@@ -978,44 +1005,70 @@ Mutants
 ``dv/mutants/draw.sh`` from a fixed seed, with the test that must catch each.
 These are deliberate test bugs. ``dv/mutants/run.sh`` applies each to a copy
 of the committed tree and runs its test there. A test target that only groups
-other tests (``test-top-core``) is run one member at a time, the member named
-for the mutant in ``dv/mutants/first.tsv`` first, and it stops at the first
-member that fails. The copies of one run share compiled objects whose compile
+other tests (``test-top-core``) is run one member at a time, and it stops at
+the first member that fails. A shorter test named for the mutant in
+``dv/mutants/first.tsv`` runs first, and the row's test runs only when that
+one passes. The copies of one run share compiled objects whose compile
 command and preprocessed source are unchanged. A build error or a time-out is
 reported as such and never counts as a kill. The copies are built without
-coverage. A mutant with a folder under ``dv/mutants/proofs/`` is first proved
-equivalent to the committed design there by ``prove.sh``: both copies leave
-one common reset cycle with equal state, take the same inputs, and must give
-equal outputs in every later cycle, an unbounded proof with Yosys and ABC.
+coverage and at -O1.
 
-=== ============== ==========================================================
-Row Unit           Why the mutant is equivalent
-=== ============== ==========================================================
-M04 modarith       The constant unit's A address is loaded at every accepted
-                   command and read only while a command runs
-M06 opmem          The scrub address is loaded with zero whenever a scrub
-                   starts and used only while one runs
-M09 entropy        The stall timer is cleared with the reservation, read only
-                   while one is held, and loaded with one by every reservation
-M18 sequencer      The true-rail exponent bits are loaded at every start, and
-                   the ladder is reached only through a start
-M33 keystore       The wider zero padding of ``job_l`` is truncated to its
-                   width on assignment
-=== ============== ==========================================================
+A mutant with a folder under ``dv/mutants/proofs/`` is first proved
+equivalent to the committed design there by ``prove.sh``. Where the folder
+holds ``ID.eqy``, eqy proves it, with the scripts of that file reading the
+unit from both trees. Only eqy's own PASS counts, and a failed, undecided
+or timed-out run is no proof. A folder with a ``config`` and no ``ID.eqy``
+is still proved by ``miter.sh``. There both copies leave one common reset
+cycle with equal state, take the same inputs, and must give equal outputs in
+every later cycle, an unbounded proof with Yosys and ABC.
+
+=== ============== ============================================ ===========
+Row Unit           Why the mutant is equivalent                 Proof
+=== ============== ============================================ ===========
+M04 modarith       The constant unit's A address is loaded at   eqy
+                   every accepted command and read only while a
+                   command runs
+M06 opmem          The scrub address is loaded with zero        miter
+                   whenever a scrub starts and used only while
+                   one runs
+M09 entropy        The stall timer is cleared with the          miter
+                   reservation, read only while one is held,
+                   and loaded with one by every reservation
+M18 sequencer      The true-rail exponent bits are loaded at    waived
+                   every start, and the ladder is reached only
+                   through a start
+M33 keystore       The wider zero padding of ``job_l`` is       eqy
+                   truncated to its width on assignment
+=== ============== ============================================ ===========
+
+M33 differs from the design in no gate once Yosys has read it, and eqy
+proves every partition of the key store combinationally, with the key
+store's field and memory units as black boxes whose inputs it compares.
 
 M18's proof is left undecided by ABC since the sequencer gained its private
 programs, and its row is waived in ``dv/mutants/waivers.txt`` with that
-reason.
+reason. An eqy run that folded the sequencer's state and step registers into
+the partition of ``cmd_swap_t`` got from pdr a trace in which the mutant's
+copy of the folded registers differs from the design's, which no run of the
+design gives, so that partition is not proved either.
 
-The equivalence checkers that the requirements name, eqy and mcy, do not
-prove these rows yet. eqy starts its sequential checks from arbitrary
-register values, which the four reset-value mutants do not survive. A run
-that gave both copies the state after one reset cycle as initial values and
-hid the mutated register, so that eqy kept it inside its partitions under
-sby's pdr engine, proved most partitions of M09 but had not finished M06, M09
-or M18 after 5 to 15 minutes each, and eqy stops with a segmentation fault while
-it partitions the key store of M33, in four formulations. The README lists
-this under its known issues.
+eqy matches registers by name and proves each partition from matched
+values, so a register whose reset value differs must be left unmatched, and
+the registers that guard its use must sit in its partition. M04's proof
+reads the constant unit, gives every register its value after one reset
+cycle as its initial value, and leaves the A address, the read address
+formed from it, the phase register and the signals decoded from the phase
+unmatched. Each partition that reads them then holds both copies of that
+logic, and the sby strategy proves it from the reset state with ABC's pdr,
+among them the partition of the port address. A proof of the constant unit
+holds for the modular arithmetic unit, which instantiates it.
+
+M06 and M09 are still proved by ``miter.sh``, not by eqy. For M09, with
+the timer and the reservation flag in the partition of the stall output,
+pdr was still adding frames past the 250th after two minutes, and the run
+was stopped without a verdict. In M06 and M09 the mutated register is a
+counter that its flag keeps equal in the two copies only while the flag is
+set.
 
 M17 was equivalent until the validator gained its one-cycle ECC program,
 which reports the modulus flag without running the modulus check. Its proof

@@ -114,21 +114,25 @@ make ci
 ```
 
 runs lint (Verilator `-Wall` and slang on each shipped build), elaboration
-through the synthesizer's lint, the formal proofs of `dv/formal`, every unit
-and top-level test, several at a time, the RTL mutants of
+through the synthesizer's lint, the formal proofs of `dv/formal`, the unit
+and top-level tests of `make test`, several at a time, the RTL mutants of
 `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the
 tree) and the coverage report, and ends with a `N passed, N failed` line.
 `make lint`, `make test`, `make elab`, `make formal`, `make mutants` and
-`make coverage` run the parts, and `make figures` prints the measured
-figures. Tool-specific commands live in [tools/](tools/README.rst).
+`make coverage` run the parts, `make test-long` runs the long runs listed
+below, and `make figures` prints the measured figures. Tool-specific commands
+live in [tools/](tools/README.rst).
 
 Every Verilator test model is built once with coverage, and each test run
 writes its own coverage data under `build/coverage/data`. `make coverage`
 runs no test: it merges the data of the last `make test` or `make ci`,
 prints line and branch coverage of the shipped RTL per unit and in total and
 each cover point of `dv/coverage` as hit or missed, and fails when a test
-left no data, a cover point is missed or the total is below 90% of lines or
-branches. `COVERAGE=` builds the models without coverage.
+left no data, a cover point is missed, a shipped file is compiled by no
+coverage model or the total is below 90% of lines or branches. A file that a
+coverage model compiles but that holds continuous assignments alone has no
+line point, and the report names it as such. `COVERAGE=` builds the models
+without coverage.
 
 Layouts, equivalence checks and gate-level tests also sit outside `make ci`.
 `make pnr` lays out a lane of the multiplier, the key store, the
@@ -151,19 +155,88 @@ pnr-rpk_top` then lays out the rest of the instance with both multipliers as
 hard macros and the RAM macros at full size. Neither has yet run to its end
 (see the known issues).
 
-Longer runs sit outside `make ci`: `make test-ecc-long` (every ECC case of
-the unit bench on every curve, about 15 minutes), `make test-frf-long`,
-`make test-top-ecc-random-1` and `-2` (random ECC jobs in queues), `make
-test-top-ecdsa-random-1` and `-2` (random ECDSA jobs in queues), `make
-test-expseq-class2` (the sequencer's private cases at class 2), `make test-expseq-long` and `make
-test-expseq-dh-long` (the sequencer at classes 3 to 8), `make
-test-top-dh-classes-large` (DH at classes 6 to 8), `make
-test-top-private-random-1` to `-4` (random private jobs in queues), `make
-welch` and `make welch-negative` (the fixed-versus-random leakage campaign on
-the design and on a copy without blinding, six processes, about half an hour
-each), `make faults` (5,000 single-bit upsets during private operations, see
-[doc/test_plan.rst](doc/test_plan.rst)) and the longer top-level run on the
-team simulator named in
+`make test` measures the requirements' two cycle targets at the ports:
+`test-top-crt-target` runs one RSA-2048 CRT job against 180,000 cycles and
+`test-top-ecdsa-sign-target` one P-256 signature against 90,000 cycles.
+
+### CPU budget
+
+`make ci` must stay near 180 CPU-minutes, so that a two-core machine
+finishes it within the 120 minutes that CI allows, and near 30 minutes on
+eight cores. `dv/run_tests.sh` writes each target's wall and CPU seconds to
+`build/logs/TARGET.rc`, and those of the shared test models, built before
+the tests start, to `build/logs/prereqs.cpu`, and it ends with the CPU
+seconds of all targets.
+
+The figures below were measured on this eight-core machine while other
+builds kept it loaded (a load average near 30), so the wall times are long
+and the CPU times may be high. No full run of `make ci` has been made since
+the changes, so the total after them is not measured.
+
+| Part of `make ci` | CPU time | Wall time | Measured by |
+|---|---|---|---|
+| All of `make ci` before these changes | 335 CPU-minutes of user time | 51 minutes | `.ci/run` |
+| Top-level coverage model, `build/top` | 11.7 CPU-minutes (701 s) | 8.6 minutes at `JOBS=3` | the rule of `$(TOP_BIN)` in `dv/top/test.mk` |
+| Fault-injection coverage model, `build/top-fault` | 21.2 CPU-minutes (1,272 s) | 46.6 minutes at `JOBS=2` | the rule of `$(TOP_FAULT_BIN)` in `dv/top/keys.mk` |
+| `test-top-rsa-classes`, 443,167 cycles on `build/top` | 69 s | 6.4 minutes | the target's command |
+| `test-top-private-entropy-fail`, 108,436 cycles on `build/top-fault` | 47 s | 2.4 minutes | the target's command |
+| `test-top-drain-integrity`, 33,428 cycles on `build/top-fault` | 15 s | 0.9 minutes | the target's command |
+| `test-top-crt-target`, 179,012 cycles on `build/top-fault` | 76 s | 4.2 minutes | the target's command |
+| `test-top-ecdsa-sign-target`, 149,353 cycles on `build/top-fault` | 66 s | 3.3 minutes | the target's command |
+| `test-expseq`, the sequencer bench built at `JOBS=1` and run | 9.6 CPU-minutes (574 s) | 28 minutes | `make test-expseq` |
+| M33's eqy proof in `make mutants` | 36 s | 3.6 minutes | `dv/mutants/run.sh M33` |
+| M04's eqy proof in `make mutants`, two partitions at a time | 21.5 CPU-minutes (1,291 s) | 14.5 minutes | `dv/mutants/run.sh M04` |
+| M09's miter proof in `make mutants` | 122 s | 5.8 minutes | `dv/mutants/run.sh M09` |
+
+A model with every signal public took 1.8 times the CPU time of the plain
+model to build and simulates about a third as many cycles per CPU-second
+(2,200 against 6,400 in the runs above), so the tests that need no VPI stay
+on `build/top`.
+
+The top-level tests share one coverage model, `build/top`, and the tests
+that write registers through VPI share a second one, `build/top-fault`,
+whose signals are all public. The campaigns' own builds of the top
+(`build/welch`, `build/faults`) are no longer built by `make ci`. The mutant
+copies are built without coverage and at -O1, and a mutant named in
+`dv/mutants/first.tsv` runs that shorter test ahead of its row's test.
+
+Per group, only the builds of the two top-level models, the top-level tests
+above, `test-expseq` and the proofs of M04, M09 and M33 were measured after
+the changes. The other unit benches and their tests, the other top-level
+tests, the flat fault model of `test-topfault`, the team simulator's build,
+the other mutants, the formal proofs and the coverage report were not
+measured separately, and the share of each in the 335 CPU-minutes of the
+last full run was not recorded.
+
+### Runs outside make ci
+
+`make test-long` runs these targets, which check what follows and no
+longer run in `make ci`:
+
+| Target | What it runs | Checked in `make ci` by |
+|---|---|---|
+| `test-top-crt-classes-large` | RSA_PRIVATE_CRT at classes 7 and 8 | nothing at these classes |
+| `test-top-dh-classes-5` | DH_MODEXP at class 5 | `test-top-dh-classes` at classes 1 to 4 |
+| `test-top-ecdsa-sign-p521` | ECDSA_SIGN on P-521 at the top level | `test-ecdsa` (P-521 signatures in the ECC unit bench) |
+| `test-top-ecdsa-verify-p521`, `test-top-ecdsa-edges-p521` | ECDSA_VERIFY and edge digests on P-521 at the top level | nothing on P-521 |
+| `test-top-random-mix-3`, `-4` | the random mix on seeds 3 and 4 | seeds 1 and 2 |
+| `test-top-welch-short` | 40 jobs through the leakage campaign's probe and analysis, on the campaign's build | nothing, as it checks the campaign's machinery |
+| `test-top-faults-short` | a short fault campaign on its own build | nothing, as it checks the campaign's machinery |
+
+It also runs the long runs that were already outside `make ci`:
+`test-ecc-long` (every ECC case of the unit bench on every curve, about 15
+minutes), `test-ecdsa-long`, `test-frf-long`, `test-expseq-class2` (the
+sequencer's private cases at class 2), `test-expseq-long` and
+`test-expseq-dh-long` (the sequencer at classes 3 to 8),
+`test-top-dh-classes-large` (DH at classes 6 to 8),
+`test-top-private-random-1` to `-4`, `test-top-ecc-random-1` and `-2` and
+`test-top-ecdsa-random-1` and `-2` (random jobs in queues).
+
+The campaigns have targets of their own: `make welch` and `make
+welch-negative` (the fixed-versus-random leakage campaign on the design and
+on a copy without blinding, six processes, about half an hour each), `make
+faults` (5,000 single-bit upsets, see [doc/test_plan.rst](doc/test_plan.rst))
+and the longer top-level run on the team simulator named in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -185,7 +258,8 @@ formula, and are the same for every input of their class, valid or rejected.
 | 8 | 4,096 | 59,149 | 1,183,723 |
 
 The RSA-2048 CRT private operation, with blinding and checks, takes 176,955
-cycles against the requirement of at most 180,000. Of these, 206 go to the
+cycles against the requirement of at most 180,000 (`make rsa-crt-cycles`,
+and `test-top-crt-target` in `make test`). Of these, 206 go to the
 second formation of d_p' and d_q' and its compare, which run after the first
 and do not overlap other work.
 
@@ -415,9 +489,12 @@ the discard of an unmet entropy reservation):
 
 Verilator counts a line point per block and a branch point per arm of an
 `if`, `?:` or `case`, so these are block figures, not statement figures. No
-point is excluded. 67 of the 69 cover points were hit; the two missed ones
-are in the known issues, so `make coverage` fails and is listed in
-`dv/known_failures.txt`.
+point is excluded. 67 of the 69 cover points were hit in that run. The two
+missed ones, `c_code_integrity` and `c_code_entropy_fail`, were hit since by
+`test-top-drain-integrity` and `test-top-private-entropy-fail`
+(`dv/coverage/report.py` over the data of those two runs alone), but no full
+run has been
+made since, so `make coverage` stays listed in `dv/known_failures.txt`.
 
 ## Known issues
 
@@ -425,7 +502,9 @@ Each line names a feature not yet built, a missed figure or a failing test
 (`dv/known_failures.txt` lists the failing test targets, which still run).
 
 - A P-256 ECDSA signature takes 136,724 cycles against the requirement of
-  90,000 (`make ecdsa-cycles`, which fails on this line). Of the sequencer's
+  90,000 (`make ecdsa-cycles`, which fails on this line, as does
+  `test-top-ecdsa-sign-target` in `make test`, which is listed in
+  `dv/known_failures.txt`). Of the sequencer's
   136,443 cycles the start point, the pass that forms 2P and the ladder take
   about 124,300, the shared inversion loop 10,578, the nonce from the first
   fold to the conversion of Z 343, the digest shift about 450 and the rest
@@ -687,18 +766,45 @@ Each line names a feature not yet built, a missed figure or a failing test
   start at once, and the tests wait for the slowest build. A two-core
   machine is not measured; at this CPU time it would take well over two
   hours.
+- `make coverage` is still listed in `dv/known_failures.txt`. Its two
+  failures of the last full run are addressed: `test-top-private-entropy-fail`
+  ends jobs with ENTROPY_FAIL and `test-top-drain-integrity` one with
+  INTEGRITY, which reach `c_code_entropy_fail` and `c_code_integrity`, and
+  the report names the five shipped files that are compiled but hold no
+  Verilator line point (`rpk_cmd_mux.v`, `rpk_dma_window.v`,
+  `rpk_mm_rows.v`, `rpk_mm_tiles.v` and `rpk_mul16.v`, continuous
+  assignments only) on `NO-POINTS` lines instead of failing on them. No full
+  `make test` has run since, so the report has not been seen to pass.
+- `make ci` took 51 minutes on eight cores in its last full run here
+  (`.ci/run` with an empty HOME), with 335 CPU-minutes of user time, against
+  the aim of thirty minutes and about 180 CPU-minutes. The changes of the
+  CPU budget above have not been measured in a full run of `make ci`, so
+  it is not shown that the aim is met, nor that a two-core machine finishes
+  within 120 minutes.
+- `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY
+  and the edge digests on P-521 at the top level, or the short runs of the
+  leakage and fault campaigns, and nothing shorter in it checks them. They
+  run in `make test-long` (see "Runs outside make ci").
 - M18 (the sequencer's true-rail exponent bits reset to ones) is waived in
-  `dv/mutants/waivers.txt`. ABC leaves its proof from a common reset
-  undecided (276 and 396 seconds in two interrupted `make mutants` runs), and
-  `test-expseq` passes with the mutant, as it must if the mutant is
-  equivalent. In those runs M06, M09 and M33 were proved, and M04 had not
-  finished when the runs were stopped.
-- The five equivalent mutants (M04, M06, M09, M18 and M33) are proved by
-  Yosys and ABC from a common reset, not by eqy or mcy as the requirements
-  name. eqy starts from arbitrary register values; with the reset state given
-  as initial values and the mutated register hidden it had not finished M06,
-  M09 or M18 after 5 to 15 minutes each, and it stops with a segmentation
-  fault while it partitions the key store of M33.
+  `dv/mutants/waivers.txt`. ABC leaves its miter proof from a common reset
+  undecided (276 and 396 seconds in two interrupted `make mutants` runs),
+  and `test-expseq` passes with the mutant, as it must if the mutant is
+  equivalent. eqy has not proved it either: with the sequencer's state and
+  step registers folded into the partition of `cmd_swap_t`, sby's pdr
+  returned a trace in which the mutant's copy of those folded registers
+  took values the design's copy did not, so the trace is not one of the
+  design and the partition is left unproved.
+- Of the five equivalent mutants M04 and M33 are proved by eqy, as the
+  requirements name (`dv/mutants/proofs/M04/M04.eqy` and `M33/M33.eqy`).
+  M06 and M09 are still proved by the Yosys and ABC miter of
+  `dv/mutants/proofs/miter.sh` from a common reset (M09 in 122 CPU-seconds
+  by `dv/mutants/run.sh M09`). eqy's runs of M09, with the timer and the
+  reservation flag left in the partition of the stall output, were still
+  adding pdr frames past the 250th after two minutes and were stopped
+  without a verdict. mcy has not been tried. M04's eqy proof took 21.5
+  CPU-minutes (1,291 s, 14.5 minutes of wall time at two partitions at a
+  time) in `dv/mutants/run.sh M04`, against about 700 CPU-seconds for its
+  former miter, so it adds about 10 CPU-minutes to `make mutants`.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (679) are above 600 lines
   in total, with fewer than 600 lines of logic each.
