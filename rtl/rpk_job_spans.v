@@ -11,16 +11,16 @@ module rpk_job_spans (
   localparam CLASSES = 8;
 
   // T_SEQ of the ECC sequencer, as the specification's table gives it
-  localparam [W-1:0] T_SEQ_ECDH_P256 = 24'd138027;
-  localparam [W-1:0] T_SEQ_ECDH_P384 = 24'd309257;
-  localparam [W-1:0] T_SEQ_ECDH_P521 = 24'd530156;
-  localparam [W-1:0] T_SEQ_X25519 = 24'd108428;
-  localparam [W-1:0] T_SEQ_SIGN_P256 = 24'd146945;
-  localparam [W-1:0] T_SEQ_SIGN_P384 = 24'd321879;
-  localparam [W-1:0] T_SEQ_SIGN_P521 = 24'd551677;
-  localparam [W-1:0] T_SEQ_VERIFY_P256 = 24'd278219;
-  localparam [W-1:0] T_SEQ_VERIFY_P384 = 24'd617868;
-  localparam [W-1:0] T_SEQ_VERIFY_P521 = 24'd1052324;
+  localparam [W-1:0] T_SEQ_ECDH_P256 = 24'd134809;
+  localparam [W-1:0] T_SEQ_ECDH_P384 = 24'd297249;
+  localparam [W-1:0] T_SEQ_ECDH_P521 = 24'd502134;
+  localparam [W-1:0] T_SEQ_X25519 = 24'd101775;
+  localparam [W-1:0] T_SEQ_SIGN_P256 = 24'd136443;
+  localparam [W-1:0] T_SEQ_SIGN_P384 = 24'd298895;
+  localparam [W-1:0] T_SEQ_SIGN_P521 = 24'd503804;
+  localparam [W-1:0] T_SEQ_VERIFY_P256 = 24'd270777;
+  localparam [W-1:0] T_SEQ_VERIFY_P384 = 24'd595544;
+  localparam [W-1:0] T_SEQ_VERIFY_P521 = 24'd1004106;
   localparam [W-1:0] T_VAL_ECC = 24'd1;
 
   // command latencies
