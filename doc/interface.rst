@@ -814,10 +814,10 @@ which is fixed per opcode and curve:
 =============== ======== ======== ========= ==========
 Opcode          P-256    P-384    P-521     Curve25519
 =============== ======== ======== ========= ==========
-ECDH            138,027  309,257  530,156   .
+ECDH            106,247  245,644  441,697   .
 X25519          .        .        .         108,428
-ECDSA_SIGN      146,945  321,879  551,677   .
-ECDSA_VERIFY    278,219  617,868  1,052,324 .
+ECDSA_SIGN      115,165  258,266  463,218   .
+ECDSA_VERIFY    214,560  490,518  875,268   .
 =============== ======== ======== ========= ==========
 
 The figures were measured by ``make ecc-step``. ECDH and X25519 jobs reserve

@@ -1149,7 +1149,11 @@ parity bit. The instruction builders and the register names are shared through
 
 The multipliers and the four file units may take their next command in the
 cycle of their done. The lanes, the constant unit and the key store are
-idle from the cycle after their done. An instruction whose swap bit or
+idle from the cycle after their done. A LOAD into a multiplier also waits
+until four cycles after that multiplier's last product issue, because the
+multiplier takes no quad in the issue cycle of a product and the four cycles
+after it, so the loads of the next product can follow a product closely in
+the program. An instruction whose swap bit or
 immediate comes from a check result waits for the cycle after the done of the
 compare, so it sees the updated code. The program itself keeps the operand
 memory port to one user at a time, by waiting for every unit that could be
@@ -1344,28 +1348,57 @@ and at the second step of the next word the spent word is probed again and
 compared, which raises ``fault_counter`` on a difference. ``ladder_step``
 pulses when the first instruction of a step issues.
 
-The ECDH step runs the addition (Algorithm 4 of Renes, Costello and Batina)
-and the doubling (their Algorithm 6) as 14 products of two contexts in seven
-rounds per multiplier. Each product is preceded by one LOAD per distinct
-register, two cycles each for P-256. MM1 starts each round a little ahead of
-MM0.
+The ECDH step runs the addition R1 = R0 + R1 (Algorithm 4 of Renes, Costello
+and Batina) and the doubling R0 = 2 R0 (their Algorithm 6) as 27 products,
+seven products of two contexts on each multiplier, where the last product of
+MM1 computes one context only. The factors of two and three of the formulas
+are moved into the additions. The doubling forms b (2 X0 Z0), X3 X0 Y0 and
+Y0 Z0 Z3 and doubles the difference of the last two afterwards, and its Z3
+is eight times Y0 Y0 Y0 Z0. The addition's t3 t0 reads only first products.
 
-===== ================================== ==================================
-Round MM0 contexts A, B                  MM1 contexts A, B
-===== ================================== ==================================
-1     X0 X1, Y0 Y1                       X0 X0, Y0 Y0
-2     Z0 Z1, (X0 + Y0)(X1 + Y1)          Z0 Z0, X0 Y0
-3     b t2 of the addition, b t2 of the  X0 Z0, Y0 Z0
-      doubling
-4     t3 t0, 2 Y0 Z0 Y0 Y0               (Y0 + Z0)(Y1 + Z1), (X0 + Z0)(X1 + Z1)
-5     X3 Y3, X3 t3 of the doubling       b Y3 of the addition, b Z3 of the
-                                         doubling
-6     t4 Z3 of the addition              X3 Z3, t3 X3 of the addition
-7     t4 Y3, t0 Y3 of the addition       t0 Z3, 2 Y0 Z0 Z3 of the doubling
-===== ================================== ==================================
+The program issues in order, one instruction a cycle, and its order comes
+from the issue rules. A multiplier's next product is loaded into its operand
+copies while the current one runs, and the addition chains run on both lanes
+between the products. The first products read X and Z only, so the step
+begins with the swaps of X and Z, and the swap of Y with the shift of the
+scalar bit follows their loads. The products of a P-256 step issue in these
+cycles, counted from the step's first instruction (``make ecc-step``, which
+prints them for the middle step of each ladder):
 
-The additions of both formulas share the two file lanes. The step of X25519
-follows RFC 7748, section 5, with R1 started as (u Z : Z):
+===== ===== ==================================== ====================================
+Cycle Unit  Context A                            Context B
+===== ===== ==================================== ====================================
+11    MM0   Z0 Z1 (t2 of the addition)           Z0 Z0
+18    MM1   X0 X1                                X0 Z0
+48    MM0   X0 X0                                (X0 + Z0)(X1 + Z1)
+55    MM1   b t2 of the addition                 b Z0 Z0
+86    MM0   Y0 Y1                                Y0 Y0
+94    MM1   b (2 X0 Z0)                          b Y3 of the addition
+123   MM0   X0 Y0                                Y0 Z0
+131   MM1   (X0 + Y0)(X1 + Y1)                   (Y0 + Z0)(Y1 + Z1)
+164   MM0   X3 Y3 of the doubling                X3 Z3 of the addition
+168   MM1   Y0 Y0 Y0 Z0                          X3 X0 Y0 of the doubling
+201   MM0   t3 X3 of the addition                t4 Z3 of the addition
+205   MM1   t0 Z3 of the doubling                Y0 Z0 Z3
+238   MM0   t3 t0 of the addition                t4 Y3 of the addition
+242   MM1   t0 Y3 of the addition                not captured
+===== ===== ==================================== ====================================
+
+The step takes 288 cycles on P-256 (``make ecc-step``), against the plan's
+215. Every product moves its results to the file, and a product that moves
+its result reports done ``RPK_T_MM_MOVE(4)`` = 37 cycles after its issue, with
+one move per multiplier at a time. Seven such products keep a multiplier
+busy for 259 cycles of the step. The other 29 cycles are the turn between
+steps. The final additions of a step wait for its last products, the next
+step begins only after them, and its first products wait for the swaps of X
+and Z and for their loads. A P-256 step of 215 cycles would need a
+multiplier to start a product whose result moves every 24 cycles or so, as
+MUL_OUT products do, and the move rule of the multipliers does not allow
+that. The longest chain of the step, three dependent products with additions
+and loads between them, is shorter than seven products and does not bound it.
+
+The step of X25519 follows RFC 7748, section 5, with R1 started as
+(u Z : Z):
 
 ===== ================================= ===================================
 Round MM0 contexts A, B                 MM1 contexts A, B
@@ -1380,37 +1413,35 @@ Measured with ``make ecc-step``:
 ============ ========= ============ ==========
 Curve        T_SEQ     Ladder steps Step
 ============ ========= ============ ==========
-P-256        138,027   320          387
-P-384        309,257   512          534
-P-521        530,156   640          712
+P-256        106,247   320          288
+P-384        245,644   512          410
+P-521        441,697   640          574
 Curve25519   108,428   576          156
 ============ ========= ============ ==========
 
-The plan's figure of 215 cycles for the P-256 step is not met. Each
-multiplier runs seven products of at least 37 cycles (``RPK_T_MM_MOVE(4)``)
-with their loads, and the in-order issue lets a wait on a lane delay the
-loads behind it.
+The X25519 step is bound by its chain of three dependent products with an
+addition and loads between each.
 
 The ECDSA spans, measured with ``make ecc-step``:
 
 ============ ========== ============ ============
 Curve        Sign T_SEQ Verify T_SEQ Ladder steps
 ============ ========== ============ ============
-P-256        146,945    278,219      320, 640
-P-384        321,879    617,868      512, 1,024
-P-521        551,677    1,052,324    640, 1,280
+P-256        115,165    214,560      320, 640
+P-384        258,266    490,518      512, 1,024
+P-521        463,218    875,268      640, 1,280
 ============ ========== ============ ============
 
 The requirement of at most 90,000 cycles for a P-256 signature at the top
-level is not met. ``make ecdsa-cycles`` measures 147,226 cycles. Of the
-sequencer's 146,945 cycles, the start point, the pass that forms 2P and the
-ladder take about 124,300, the shared inversion loop 16,279, the reduction of
+level is not met. ``make ecdsa-cycles`` measures 115,446 cycles. Of the
+sequencer's 115,165 cycles, the start point, the pass that forms 2P and the
+ladder take about 92,500, the shared inversion loop 16,279, the reduction of
 c modulo n - 1 5,041, the digest shift 448, the second on-curve check of k G
-about 140 and the rest about 700. These parts come from a cycle trace of the
-previous schedule, taken in the unit bench with a temporary print of the
-sequencer's loop and call instructions, with the measured changes added. A
-ladder step at the plan's 215 cycles alone would still leave a span of about
-92,000 cycles. Closing the gap also needs a shorter inversion (an addition
-chain for p - 2 and n - 2 instead of one multiply per set bit) and a
-reduction of c that folds whole words with CONST_WMAC instead of doubling bit
-by bit. Neither is built yet.
+about 140 and the rest about 700. The parts other than the ladder come from
+a cycle trace of an earlier schedule, taken in the unit bench with a
+temporary print of the sequencer's loop and call instructions, and the
+ladder's part is the earlier one less the measured change of T_SEQ. Closing
+the gap needs a shorter inversion (an addition chain for p - 2 and n - 2
+instead of one multiply per set bit), a reduction of c that folds whole words
+with CONST_WMAC instead of doubling bit by bit, and a shorter ladder step.
+Neither of the first two is built yet.

@@ -91,7 +91,7 @@ module rpk_ecc_ucode_ecdh (
 
       // R1 = (0 : z : 0). One pass of the step body without its swaps and probes leaves
       // 2P in R0 and P in R1, and the ladder enters as after a set bit above the scalar.
-      // The pass keeps the swap of Z, whose bits are still clear from the job start or
+      // The pass keeps the swap of Y, whose bits are still clear from the job start or
       // from the last shift of the previous ladder, so it swaps nothing.
       PC_ECDH + 9'd56: body = fl(FL1, COPY, Y1, Z0, 5'd0);
       PC_ECDH + 9'd57: body = fl(FL0, COPY, X1, ZERO, 5'd0);
@@ -102,153 +102,155 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd60: body = call(PC_ECDH + 10'd66, PC_ECDH + 10'd175) | after(W_MM1 | W_LANES);
       PC_ECDH + 9'd61: body = ctl(`RPK_ECTL_LADDER) | after(W_AL1 | W_MMS | W_LANES);
 
-      // ladder step: swap, then R1 = R0 + R1 on MM0 and R0 = 2 R0 on MM1, each
-      // multiplier taking the other's products where its own wait on the lanes
-      PC_ECDH + 9'd62: body = fl(FL0, CSWAP, 5'd0, X0, X1) | swap(`RPK_ESW_LADDER);
-      PC_ECDH + 9'd63: body = fl(FL1, CSWAP, 5'd0, Y0, Y1) | swap(`RPK_ESW_LADDER);
+      // ladder step: R1 = R0 + R1 and R0 = 2 R0 on both multipliers. The first
+      // products read X and Z only, so the swap of Y and the shift follow their loads.
+      PC_ECDH + 9'd62: body = fl(FL0, CSWAP, 5'd0, X0, X1) | swap(`RPK_ESW_LADDER) | after(W_FL1);
+      PC_ECDH + 9'd63: body = fl(FL1, CSWAP, 5'd0, Z0, Z1) | swap(`RPK_ESW_LADDER);
       PC_ECDH + 9'd64:
       body = arith(AL1, LANE_PROBE, LEN_ONE, SCR_K, 11'd0, 11'd0, 11'd0) | offset(`RPK_EOFF_NEXT) |
           skip(`RPK_ESKIP_PREF) | probe(`RPK_EPCAP_NEXT);
       PC_ECDH + 9'd65:
       body = arith(AL1, LANE_PROBE, LEN_ONE, SCR_K, 11'd0, 11'd0, 11'd0) | offset(`RPK_EOFF_PREV) |
           skip(`RPK_ESKIP_CMP) | probe(`RPK_EPCAP_CMP);
+      PC_ECDH + 9'd66: body = load(1'b0, Z0, ST_XA | ST_XB | ST_YB) | after(W_FL1);
+      PC_ECDH + 9'd67: body = fl(FL0, ADD, AS5, X0, Z0) | after(W_FL1);
+      PC_ECDH + 9'd68: body = load(1'b0, Z1, ST_YA) | after(W_FL1);
+      PC_ECDH + 9'd69: body = fl(FL1, ADD, AS6, X1, Z1);
 
-      // X0 X0, Y0 Y0 and X0 X1, Y0 Y1
-      PC_ECDH + 9'd66: body = load(1'b1, X0, ST_A) | after(W_FL0 | W_MM1);
-      PC_ECDH + 9'd67: body = load(1'b1, Y0, ST_B) | after(W_FL1);
-      PC_ECDH + 9'd68: body = mul(MM1, DT0, DT1, CAP_AB) | after(W_FLD);
-      PC_ECDH + 9'd69: body = fl(FL0, CSWAP, 5'd0, Z0, Z1) | swap(`RPK_ESW_LADDER) | SHIFT;
-      PC_ECDH + 9'd70: body = load(1'b0, X0, ST_XA) | after(W_MM0);
-      PC_ECDH + 9'd71: body = load(1'b0, X1, ST_YA);
-      PC_ECDH + 9'd72: body = load(1'b0, Y0, ST_XB);
-      PC_ECDH + 9'd73: body = load(1'b0, Y1, ST_YB);
-      PC_ECDH + 9'd74: body = mul(MM0, AT0, AT1, CAP_AB) | after(W_FLD);
-      PC_ECDH + 9'd75: body = fl(FL1, ADD, S1, X0, Y0);
-      PC_ECDH + 9'd76: body = fl(FL0, ADD, S2, X1, Y1);
-      PC_ECDH + 9'd77: body = fl(FL1, ADD, S3, Y0, Z0);
-      PC_ECDH + 9'd78: body = fl(FL0, ADD, S4, Y1, Z1);
-      PC_ECDH + 9'd79: body = fl(FL1, ADD, S5, X0, Z0);
-      PC_ECDH + 9'd80: body = fl(FL0, ADD, S6, X1, Z1);
+      // Z0 Z1 and Z0 Z0
+      PC_ECDH + 9'd70: body = mul(MM0, AZZ, DZZ, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd71: body = load(1'b1, X0, ST_X);
+      PC_ECDH + 9'd72: body = load(1'b1, X1, ST_YA);
+      PC_ECDH + 9'd73: body = fl(FL0, CSWAP, 5'd0, Y0, Y1) | swap(`RPK_ESW_LADDER) | SHIFT;
+      PC_ECDH + 9'd74: body = load(1'b1, Z0, ST_YB);
 
-      // Z0 Z0, X0 Y0 and Z0 Z1, S1 S2
-      PC_ECDH + 9'd81: body = load(1'b1, Z0, ST_A) | after(W_MM1);
-      PC_ECDH + 9'd82: body = load(1'b1, X0, ST_XB);
-      PC_ECDH + 9'd83: body = load(1'b1, Y0, ST_YB);
-      PC_ECDH + 9'd84: body = mul(MM1, DT2, DT3, CAP_AB) | after(W_FLD);
-      PC_ECDH + 9'd85: body = load(1'b0, Z0, ST_XA) | after(W_MM0 | W_LANES);
-      PC_ECDH + 9'd86: body = load(1'b0, Z1, ST_YA);
-      PC_ECDH + 9'd87: body = load(1'b0, S1, ST_XB);
-      PC_ECDH + 9'd88: body = load(1'b0, S2, ST_YB);
-      PC_ECDH + 9'd89: body = mul(MM0, AT2, AT3, CAP_AB) | after(W_FLD);
+      // X0 X1 and X0 Z0
+      PC_ECDH + 9'd75: body = mul(MM1, AXX, DXZ, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd76: body = load(1'b0, X0, ST_A);
+      PC_ECDH + 9'd77: body = load(1'b0, AS5, ST_XB);
+      PC_ECDH + 9'd78: body = fl(FL1, ADD, AS1, X0, Y0) | after(W_FL0);
+      PC_ECDH + 9'd79: body = load(1'b0, AS6, ST_YB);
+      PC_ECDH + 9'd80: body = fl(FL0, ADD, AS2, X1, Y1);
+      PC_ECDH + 9'd81: body = load(1'b1, RB, ST_X);
+      PC_ECDH + 9'd82: body = fl(FL1, ADD, AS3, Y0, Z0);
+      PC_ECDH + 9'd83: body = fl(FL0, ADD, AS4, Y1, Z1);
 
-      // X0 Z0, Y0 Z0 and b t2 of both formulas
-      PC_ECDH + 9'd90:  body = load(1'b1, X0, ST_XA) | after(W_MM1);
-      PC_ECDH + 9'd91:  body = load(1'b1, Y0, ST_XB);
-      PC_ECDH + 9'd92:  body = load(1'b1, Z0, ST_Y);
-      PC_ECDH + 9'd93:  body = mul(MM1, DZ3, DYZ, CAP_AB) | after(W_FLD);
-      PC_ECDH + 9'd94:  body = fl(FL0, ADD, DT3, DT3, DT3);
-      PC_ECDH + 9'd95:  body = fl(FL1, ADD, DT2T, DT2, DT2);
-      PC_ECDH + 9'd96:  body = fl(FL1, ADD, DT2T, DT2T, DT2);
-      PC_ECDH + 9'd97:  body = fl(FL0, ADD, DT0T, DT0, DT0);
-      PC_ECDH + 9'd98:  body = fl(FL0, ADD, DT0T, DT0T, DT0);
-      PC_ECDH + 9'd99:  body = load(1'b0, RB, ST_X) | after(W_MM0);
-      PC_ECDH + 9'd100: body = load(1'b0, AT2, ST_YA);
-      PC_ECDH + 9'd101: body = load(1'b0, DT2, ST_YB);
-      PC_ECDH + 9'd102: body = mul(MM0, AZ3, DY3, CAP_AB) | after(W_FLD);
-      PC_ECDH + 9'd103: body = fl(FL1, ADD, AU, AT0, AT1);
-      PC_ECDH + 9'd104: body = fl(FL1, SUB, AT3, AT3, AU);
-      PC_ECDH + 9'd105: body = fl(FL0, ADD, AV, AT1, AT2);
-      PC_ECDH + 9'd106: body = fl(FL0, ADD, AW3, AT0, AT2);
-      PC_ECDH + 9'd107: body = fl(FL1, ADD, AT2T, AT2, AT2);
-      PC_ECDH + 9'd108: body = fl(FL1, ADD, AT2T, AT2T, AT2);
-      PC_ECDH + 9'd109: body = fl(FL0, ADD, T0P, AT0, AT0);
-      PC_ECDH + 9'd110: body = fl(FL0, ADD, T0P, T0P, AT0);
-      PC_ECDH + 9'd111: body = fl(FL0, SUB, T0P, T0P, AT2T) | after(W_FL1);
+      // X0 X0 and (X0 + Z0)(X1 + Z1)
+      PC_ECDH + 9'd84: body = mul(MM0, DXX, AXZ, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd85: body = load(1'b1, AZZ, ST_YA);
+      PC_ECDH + 9'd86: body = fl(FL1, ADD, DZ2, DZZ, DZZ);
+      PC_ECDH + 9'd87: body = load(1'b1, DZZ, ST_YB);
+      PC_ECDH + 9'd88: body = fl(FL0, ADD, AZ2, AZZ, AZZ);
+      PC_ECDH + 9'd89: body = load(1'b0, Y0, ST_XA | ST_XB | ST_YB);
 
-      // S3 S4, S5 S6 and t3 t0, 2 Y0 Z0 Y0 Y0
-      PC_ECDH + 9'd112: body = fl(FL1, ADD, DZ3, DZ3, DZ3) | after(W_MM1);
-      PC_ECDH + 9'd113: body = fl(FL1, ADD, DYZ, DYZ, DYZ);
-      PC_ECDH + 9'd114: body = load(1'b1, S3, ST_XA);
-      PC_ECDH + 9'd115: body = load(1'b1, S4, ST_YA);
-      PC_ECDH + 9'd116: body = load(1'b1, S5, ST_XB);
-      PC_ECDH + 9'd117: body = load(1'b1, S6, ST_YB);
-      PC_ECDH + 9'd118: body = mul(MM1, AT4, AX3, CAP_AB) | after(W_FLD);
-      PC_ECDH + 9'd119: body = load(1'b0, AT3, ST_XA) | after(W_MM0 | W_LANES);
-      PC_ECDH + 9'd120: body = load(1'b0, T0P, ST_YA);
-      PC_ECDH + 9'd121: body = load(1'b0, DYZ, ST_XB);
-      PC_ECDH + 9'd122: body = load(1'b0, DT1, ST_YB);
-      PC_ECDH + 9'd123: body = mul(MM0, P42, P32, CAP_AB) | after(W_FLD);
+      // b t2 of both formulas
+      PC_ECDH + 9'd90:  body = mul(MM1, ABZ, DBZ, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd91:  body = fl(FL1, ADD, AXZS, AXX, AZZ);
+      PC_ECDH + 9'd92:  body = load(1'b0, Y1, ST_YA);
+      PC_ECDH + 9'd93:  body = fl(FL0, ADD, DXZ2, DXZ, DXZ);
+      PC_ECDH + 9'd94:  body = load(1'b1, RB, ST_X);
+      PC_ECDH + 9'd95:  body = fl(FL1, ADD, DZ3T, DZ2, DZZ);
+      PC_ECDH + 9'd96:  body = load(1'b1, DXZ2, ST_YA) | after(W_FL0);
+      PC_ECDH + 9'd97:  body = fl(FL0, ADD, AZ3T, AZ2, AZZ);
+      PC_ECDH + 9'd98:  body = fl(FL1, SUB, AT0D, AXX, AZZ);
+      PC_ECDH + 9'd99:  body = fl(FL0, ADD, AY3C, AZ3T, AXX);
+      PC_ECDH + 9'd100: body = fl(FL1, ADD, AT0E, AT0D, AT0D);
+      PC_ECDH + 9'd101: body = fl(FL0, ADD, AT0, AT0E, AT0D) | after(W_FL1);
+      PC_ECDH + 9'd102: body = fl(FL1, SUB, AY3, AXZ, AXZS) | after(W_MM0);
 
-      // X3 and Y3 of the doubling
-      PC_ECDH + 9'd124: body = fl(FL0, SUB, DY3, DY3, DZ3);
-      PC_ECDH + 9'd125: body = fl(FL0, ADD, DX3, DY3, DY3);
-      PC_ECDH + 9'd126: body = fl(FL0, ADD, DY3, DX3, DY3);
-      PC_ECDH + 9'd127: body = fl(FL0, SUB, DX3, DT1, DY3);
-      PC_ECDH + 9'd128: body = fl(FL1, ADD, DYN, DT1, DY3) | after(W_FL0);
+      // Y0 Y1 and Y0 Y0
+      PC_ECDH + 9'd103: body = mul(MM0, AYY, DYY, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd104: body = fl(FL0, ADD, DZ3C, DZ3T, DXX);
+      PC_ECDH + 9'd105: body = load(1'b0, X0, ST_XA);
+      PC_ECDH + 9'd106: body = fl(FL1, SUB, DT0D, DXX, DZZ);
+      PC_ECDH + 9'd107: body = load(1'b1, AY3, ST_YB);
+      PC_ECDH + 9'd108: body = fl(FL0, SUB, AX3, AY3, ABZ) | after(W_MM1);
 
-      // b Y3 of the addition and b Z3 of the doubling
-      PC_ECDH + 9'd129: body = fl(FL1, SUB, AY3, AX3, AW3) | after(W_MM1);
-      PC_ECDH + 9'd130: body = fl(FL0, SUB, AT4, AT4, AV);
-      PC_ECDH + 9'd131: body = load(1'b1, RB, ST_X);
-      PC_ECDH + 9'd132: body = load(1'b1, DZ3, ST_YB);
-      PC_ECDH + 9'd133: body = load(1'b1, AY3, ST_YA) | after(W_FL1);
-      PC_ECDH + 9'd134: body = mul(MM1, AY3B, DZ3B, CAP_AB) | after(W_FLD | W_LANES);
+      // b 2 X0 Z0, and b Y3 of the addition
+      PC_ECDH + 9'd109: body = mul(MM1, DBX, ABY, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd110: body = load(1'b0, Y0, ST_Y);
+      PC_ECDH + 9'd111: body = load(1'b0, Z0, ST_XB);
+      PC_ECDH + 9'd112: body = fl(FL1, SUB, DY3, DBZ, DXZ2);
+      PC_ECDH + 9'd113: body = load(1'b1, AS1, ST_XA);
+      PC_ECDH + 9'd114: body = fl(FL0, ADD, AX3D, AX3, AX3);
+      PC_ECDH + 9'd115: body = load(1'b1, AS2, ST_YA);
+      PC_ECDH + 9'd116: body = load(1'b1, AS3, ST_XB);
+      PC_ECDH + 9'd117: body = fl(FL1, ADD, DY3D, DY3, DY3);
+      PC_ECDH + 9'd118: body = load(1'b1, AS4, ST_YB);
+      PC_ECDH + 9'd119: body = fl(FL0, ADD, AX3T, AX3D, AX3);
+      PC_ECDH + 9'd120: body = fl(FL1, ADD, DY3T, DY3D, DY3);
+      PC_ECDH + 9'd121: body = fl(FL0, ADD, DT0E, DT0D, DT0D);
+      PC_ECDH + 9'd122: body = fl(FL1, ADD, DT0, DT0E, DT0D) | after(W_FL0);
 
-      // X3 and Z3 of the addition
-      PC_ECDH + 9'd135: body = fl(FL0, SUB, AXX, AY3, AZ3);
-      PC_ECDH + 9'd136: body = fl(FL0, ADD, AU6, AXX, AXX);
-      PC_ECDH + 9'd137: body = fl(FL0, ADD, AXX, AXX, AU6);
-      PC_ECDH + 9'd138: body = fl(FL0, SUB, AZF, AT1, AXX);
-      PC_ECDH + 9'd139: body = fl(FL1, ADD, AXF, AT1, AXX) | after(W_FL0);
+      // X0 Y0 and Y0 Z0
+      PC_ECDH + 9'd123: body = mul(MM0, DXY, DYZ, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd124: body = fl(FL0, ADD, AX3F, AYY, AX3T);
+      PC_ECDH + 9'd125: body = fl(FL1, SUB, AZ3F, AYY, AX3T);
+      PC_ECDH + 9'd126: body = fl(FL0, SUB, DX3, DYY, DY3T);
 
-      // X3 Y3, X3 t3 of the doubling
-      PC_ECDH + 9'd140: body = load(1'b0, DX3, ST_X) | after(W_MM0);
-      PC_ECDH + 9'd141: body = load(1'b0, DYN, ST_YA);
-      PC_ECDH + 9'd142: body = load(1'b0, DT3, ST_YB);
-      PC_ECDH + 9'd143: body = mul(MM0, P14, P15, CAP_AB) | after(W_FLD);
-      PC_ECDH + 9'd144: body = fl(FL0, ADD, Z0, P32, P32);
-      PC_ECDH + 9'd145: body = fl(FL0, ADD, Z0, Z0, Z0);
+      // (X0 + Y0)(X1 + Y1) and (Y0 + Z0)(Y1 + Z1)
+      PC_ECDH + 9'd127: body = mul(MM1, AXY, AYZ, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd128: body = fl(FL1, ADD, DY3F, DYY, DY3T);
+      PC_ECDH + 9'd129: body = load(1'b0, AX3F, ST_XB);
+      PC_ECDH + 9'd130: body = load(1'b0, AZ3F, ST_YB);
+      PC_ECDH + 9'd131: body = fl(FL0, SUB, DZ3, DBX, DZ3C);
+      PC_ECDH + 9'd132: body = load(1'b0, DX3, ST_XA);
+      PC_ECDH + 9'd133: body = fl(FL1, ADD, AXYS, AXX, AYY);
+      PC_ECDH + 9'd134: body = load(1'b0, DY3F, ST_YA);
+      PC_ECDH + 9'd135: body = load(1'b1, DYY, ST_XA);
+      PC_ECDH + 9'd136: body = fl(FL0, ADD, AYZS, AYY, AZZ);
+      PC_ECDH + 9'd137: body = load(1'b1, DX3, ST_XB);
+      PC_ECDH + 9'd138: body = fl(FL1, ADD, DZ3D, DZ3, DZ3);
+      PC_ECDH + 9'd139: body = fl(FL0, SUB, AY3B, ABY, AY3C);
+      PC_ECDH + 9'd140: body = fl(FL1, ADD, DZ3F, DZ3D, DZ3);
+      PC_ECDH + 9'd141: body = fl(FL0, ADD, AY3D, AY3B, AY3B);
+      PC_ECDH + 9'd142: body = load(1'b1, DYZ, ST_YA) | after(W_MM0);
+      PC_ECDH + 9'd143: body = fl(FL1, ADD, AY3F, AY3D, AY3B) | after(W_FL0);
+      PC_ECDH + 9'd144: body = load(1'b1, DXY, ST_YB) | after(W_MM0);
 
-      // X3 Z3, t3 X3 of the addition
-      PC_ECDH + 9'd146: body = load(1'b1, AXF, ST_XA | ST_YB) | after(W_MM1 | W_LANES);
-      PC_ECDH + 9'd147: body = load(1'b1, AZF, ST_YA);
-      PC_ECDH + 9'd148: body = load(1'b1, AT3, ST_XB);
-      PC_ECDH + 9'd149: body = mul(MM1, P37, P39, CAP_AB) | after(W_FLD);
+      // X3 Y3 of the doubling, X3 Z3 of the addition
+      PC_ECDH + 9'd145: body = mul(MM0, DYP, AYP, CAP_AB) | after(W_FLD);
 
-      // Y3 of the addition, Z3 and t0 of the doubling
-      PC_ECDH + 9'd150: body = fl(FL0, SUB, AY3B, AY3B, AT2T);
-      PC_ECDH + 9'd151: body = fl(FL1, SUB, DZC, DZ3B, DT2T);
-      PC_ECDH + 9'd152: body = fl(FL0, SUB, AY3B, AY3B, AT0);
-      PC_ECDH + 9'd153: body = fl(FL1, SUB, DZC, DZC, DT0);
-      PC_ECDH + 9'd154: body = fl(FL0, ADD, AU7, AY3B, AY3B);
-      PC_ECDH + 9'd155: body = fl(FL1, ADD, DU5, DZC, DZC);
-      PC_ECDH + 9'd156: body = fl(FL0, ADD, AY3B, AU7, AY3B);
-      PC_ECDH + 9'd157: body = fl(FL1, ADD, DZC, DZC, DU5);
-      PC_ECDH + 9'd158: body = fl(FL1, SUB, DT0T, DT0T, DT2T);
+      // Y0 Y0 Y0 Z0 and X3 X0 Y0 of the doubling
+      PC_ECDH + 9'd146: body = mul(MM1, DZP, DXP, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd147: body = fl(FL0, SUB, AT3, AXY, AXYS);
+      PC_ECDH + 9'd148: body = fl(FL1, SUB, AT4, AYZ, AYZS);
+      PC_ECDH + 9'd149: body = load(1'b0, AX3F, ST_YA);
+      PC_ECDH + 9'd150: body = load(1'b0, AZ3F, ST_YB);
+      PC_ECDH + 9'd151: body = load(1'b0, AT3, ST_XA) | after(W_FL0);
+      PC_ECDH + 9'd152: body = load(1'b0, AT4, ST_XB) | after(W_FL1);
+      PC_ECDH + 9'd153: body = load(1'b1, DT0, ST_XA);
+      PC_ECDH + 9'd154: body = load(1'b1, DZ3F, ST_Y);
+      PC_ECDH + 9'd155: body = load(1'b1, DYZ, ST_XB);
 
-      // t4 Z3 of the addition
-      PC_ECDH + 9'd159: body = load(1'b0, AT4, ST_XA) | after(W_MM0);
-      PC_ECDH + 9'd160: body = load(1'b0, AZF, ST_YA);
-      PC_ECDH + 9'd161: body = mul(MM0, P41, 5'd0, CAP_A) | after(W_FLD);
+      // t3 X3 and t4 Z3 of the addition
+      PC_ECDH + 9'd156: body = mul(MM0, AXP, AZP, CAP_AB) | after(W_FLD);
 
-      // t0 Z3, 2 Y0 Z0 Z3 of the doubling
-      PC_ECDH + 9'd162: body = load(1'b1, DZC, ST_Y) | after(W_MM1 | W_LANES);
-      PC_ECDH + 9'd163: body = load(1'b1, DT0T, ST_XA);
-      PC_ECDH + 9'd164: body = load(1'b1, DYZ, ST_XB);
-      PC_ECDH + 9'd165: body = mul(MM1, P26, P30, CAP_AB) | after(W_FLD);
+      // t0 Z3 and Y0 Z0 Z3 of the doubling
+      PC_ECDH + 9'd157: body = mul(MM1, DYT, DXT, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd158: body = load(1'b0, AT3, ST_XA) | after(W_FL0);
+      PC_ECDH + 9'd159: body = fl(FL0, ADD, DZS, DZP, DZP);
+      PC_ECDH + 9'd160: body = load(1'b0, AT0, ST_YA);
+      PC_ECDH + 9'd161: body = load(1'b0, AT4, ST_XB) | after(W_FL1);
+      PC_ECDH + 9'd162: body = load(1'b0, AY3F, ST_YB);
+      PC_ECDH + 9'd163: body = fl(FL1, ADD, DZS2, DZS, DZS) | after(W_FL0);
+      PC_ECDH + 9'd164: body = load(1'b1, AT0, ST_X);
+      PC_ECDH + 9'd165: body = load(1'b1, AY3F, ST_Y);
+      PC_ECDH + 9'd166: body = fl(FL0, ADD, Z0, DZS2, DZS2) | after(W_FL1);
 
-      // t4 Y3, t0 Y3 of the addition
-      PC_ECDH + 9'd166: body = fl(FL0, ADD, Z1, P41, P42) | after(W_MM0);
-      PC_ECDH + 9'd167: body = load(1'b0, AY3B, ST_Y);
-      PC_ECDH + 9'd168: body = load(1'b0, AT4, ST_XA);
-      PC_ECDH + 9'd169: body = load(1'b0, T0P, ST_XB);
-      PC_ECDH + 9'd170: body = mul(MM0, P35, P36, CAP_AB) | after(W_FLD);
+      // t3 t0 and t4 Y3 of the addition
+      PC_ECDH + 9'd167: body = mul(MM0, AZT, AXT, CAP_AB) | after(W_FLD);
+
+      // t0 Y3 of the addition
+      PC_ECDH + 9'd168: body = mul(MM1, AYT, 5'd0, CAP_A) | after(W_FLD);
 
       // new R0 and R1
-      PC_ECDH + 9'd171: body = fl(FL0, ADD, Y0, P14, P26) | after(W_MM1);
-      PC_ECDH + 9'd172: body = fl(FL1, SUB, X0, P15, P30);
-      PC_ECDH + 9'd173: body = fl(FL0, ADD, Y1, P37, P36) | after(W_MM0);
-      PC_ECDH + 9'd174: body = fl(FL1, SUB, X1, P39, P35);
+      PC_ECDH + 9'd169: body = fl(FL1, SUB, DXS, DXP, DXT);
+      PC_ECDH + 9'd170: body = fl(FL0, ADD, Y0, DYP, DYT);
+      PC_ECDH + 9'd171: body = fl(FL1, ADD, X0, DXS, DXS);
+      PC_ECDH + 9'd172: body = fl(FL0, ADD, Z1, AZP, AZT) | after(W_MM0);
+      PC_ECDH + 9'd173: body = fl(FL1, SUB, X1, AXP, AXT) | after(W_MM0);
+      PC_ECDH + 9'd174: body = fl(FL0, ADD, Y1, AYP, AYT) | after(W_MM1);
       PC_ECDH + 9'd175: body = ctl(`RPK_ECTL_NEXT) | after(W_LANES);
 
       // last swap and second read of the low scalar word

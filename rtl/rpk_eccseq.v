@@ -82,6 +82,10 @@ module rpk_eccseq (
   // units whose next command may issue in the cycle of their done
   localparam [U_W-1:0] FORWARD = 10'b11_1100_0011;
 
+  // a multiplier takes no quad in the issue cycle of a product and the four
+  // cycles after it, so a LOAD into it issues four cycles after the product
+  localparam [2:0] QUAD_GAP = 3'd4;
+
   // per curve: scalar words of the ladder, blinding words, last exponent bit. The
   // ladder's bit above its top word is always set, and P-384 needs an eighth word for it.
   function [3:0] scalar_words;
@@ -170,6 +174,8 @@ module rpk_eccseq (
   reg  [       CNT_W-1:0] down_next;
 
   reg  [         U_W-1:0] busy_reg;
+  reg  [             2:0] since_mm0_reg;
+  reg  [             2:0] since_mm1_reg;
   reg  [             1:0] lane_chk_reg                    [0:1];
   reg  [             1:0] lane_cond_reg                   [0:1];
   reg  [`RPK_EPCAP_W-1:0] probe_reg;
@@ -248,7 +254,9 @@ module rpk_eccseq (
   assign late = (i_swap == `RPK_ESW_POINT) || (i_swap == `RPK_ESW_REJECT) ||
                 (i_swap == `RPK_ESW_SCALAR) || (i_imm == `RPK_EIMM_POINT);
   assign busy_seen = busy_reg & ~(done_now & FORWARD &{U_W{!late}});
-  assign ready = !(|(busy_seen & (i_wait | unit_mask)));
+  wire [2:0] since_load = i_mm ? since_mm1_reg : since_mm0_reg;
+  wire quad_wait = (i_unit == `RPK_EU_FLD) && (since_load < QUAD_GAP);
+  assign ready = !(|(busy_seen & (i_wait | unit_mask))) && !quad_wait;
 
   // skips inside loops, by the public loop count or exponent bit
   assign cur_word = len_k_reg - 4'd1 - up_reg[9:6];
@@ -444,6 +452,25 @@ module rpk_eccseq (
       busy_reg <= {U_W{1'b0}};
     end else begin
       busy_reg <= (busy_reg & ~done_now) | ({U_W{issue}} & unit_mask);
+    end
+  end
+
+  // cycles since the last product issue of each multiplier
+  always @(posedge clk) begin
+    if (!rst_n || !running) begin
+      since_mm0_reg <= QUAD_GAP;
+      since_mm1_reg <= QUAD_GAP;
+    end else begin
+      if (to_port && product && (i_unit == `RPK_EU_MM0)) begin
+        since_mm0_reg <= 3'd1;
+      end else if (since_mm0_reg < QUAD_GAP) begin
+        since_mm0_reg <= since_mm0_reg + 3'd1;
+      end
+      if (to_port && product && (i_unit == `RPK_EU_MM1)) begin
+        since_mm1_reg <= 3'd1;
+      end else if (since_mm1_reg < QUAD_GAP) begin
+        since_mm1_reg <= since_mm1_reg + 3'd1;
+      end
     end
   end
 

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -37,6 +38,7 @@ constexpr uint8_t kOpSign = 0x10;
 constexpr uint8_t kOpVerify = 0x11;
 constexpr uint8_t kOpEcdh = 0x12;
 constexpr uint8_t kOpX25519 = 0x13;
+constexpr uint8_t kMmMul = 2;
 constexpr uint8_t kErrOk = 0x00;
 constexpr uint8_t kErrBadPoint = 0x0b;
 constexpr uint8_t kErrBadScalar = 0x0c;
@@ -184,6 +186,8 @@ struct Outcome {
   std::vector<uint64_t> ent;
   uint32_t faults = 0;
   std::vector<long> marks;
+  // products issued: cycle, multiplier and the registers that capture contexts A and B
+  std::vector<std::array<long, 4>> products;
   std::vector<std::pair<int, uint64_t>> writes;
   // a hash of every quad of the result streams, with its cycle
   std::vector<std::pair<uint32_t, uint64_t>> quads;
@@ -287,6 +291,7 @@ class Bench {
     ent_log_.clear();
     faults_ = 0;
     marks_.clear();
+    products_.clear();
     writes_.clear();
     quads_.clear();
     trace_ = trace;
@@ -326,6 +331,7 @@ class Bench {
     o.faults = faults_;
     o.ent = ent_log_;
     o.marks = marks_;
+    o.products = products_;
     o.writes = writes_;
     o.quads = quads_;
     return o;
@@ -449,6 +455,8 @@ class Bench {
     if (top_->mem_en && top_->mem_we && !top_->key_mem_active) writes_.push_back({top_->mem_addr, top_->mem_wdata});
     const uint32_t offset = static_cast<uint32_t>(cycle_ - start_cycle_);
     if (top_->step_mark) marks_.push_back(offset);
+    if (top_->cmd_valid && top_->cmd_unit <= 1 && top_->cmd_op == kMmMul)
+      products_.push_back({static_cast<long>(offset), top_->cmd_unit, top_->cmd_d, top_->cmd_b});
     for (int mm = 0; mm < 2; ++mm) {
       if (!((top_->fr_res_valid >> mm) & 1)) continue;
       uint64_t h = 1469598103934665603ULL + mm;
@@ -499,6 +507,7 @@ class Bench {
   std::vector<uint64_t> ent_log_;
   uint32_t faults_ = 0;
   std::vector<long> marks_;
+  std::vector<std::array<long, 4>> products_;
   std::vector<std::pair<int, uint64_t>> writes_;
   std::vector<std::pair<uint32_t, uint64_t>> quads_;
   std::vector<Event>* trace_ = nullptr;
@@ -600,6 +609,8 @@ struct Runner {
   std::map<std::pair<int, int>, Reference> refs;
   std::map<std::pair<int, int>, std::vector<long>> steps;
   std::map<std::pair<int, int>, long> first_mark, last_mark, mark_count;
+  // the products of the middle ladder step, from its mark
+  std::map<std::pair<int, int>, std::vector<std::array<long, 4>>> schedule;
 
   Outcome last;
 
@@ -791,6 +802,12 @@ struct Runner {
       first_mark[key] = o.marks.front();
       last_mark[key] = o.marks.back();
       mark_count[key] = static_cast<long>(o.marks.size());
+    }
+    if (o.marks.size() > 2 && !schedule.count(key)) {
+      const size_t mid = o.marks.size() / 2;
+      std::vector<std::array<long, 4>>& s = schedule[key];
+      for (const auto& p : o.products)
+        if (p[0] >= o.marks[mid] && p[0] < o.marks[mid + 1]) s.push_back({p[0] - o.marks[mid], p[1], p[2], p[3]});
     }
   }
 };
@@ -1698,6 +1715,12 @@ int main(int argc, char** argv) {
       for (const auto& h : hist) printf("  %ld cycles x %ld", h.first, h.second);
       printf(", %ld marks from cycle %ld to %ld\n", runner.mark_count[kv.first], runner.first_mark[kv.first],
              runner.last_mark[kv.first]);
+    }
+    printf("\nproducts of the middle ladder step: cycle from its mark, multiplier, registers of contexts A and B\n");
+    for (const auto& kv : runner.schedule) {
+      printf("  %-7s %-10s", opName(static_cast<uint8_t>(kv.first.first)), curveName(kv.first.second));
+      for (const auto& p : kv.second) printf(" %ld:MM%ld(%ld,%ld)", p[0], p[1], p[2], p[3]);
+      printf("\n");
     }
     if (!any) {
       Job s;

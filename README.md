@@ -206,21 +206,21 @@ ecc-step`):
 
 | Job | Span | T_SEQ | Ladder steps | Cycles a step |
 |---|---|---|---|---|
-| ECDH P-256 | 138,308 | 138,027 | 320 | 387 |
-| ECDH P-384 | 309,546 | 309,257 | 512 | 534 |
-| ECDH P-521 | 530,461 | 530,156 | 640 | 712 |
+| ECDH P-256 | 106,528 | 106,247 | 320 | 288 |
+| ECDH P-384 | 245,933 | 245,644 | 512 | 410 |
+| ECDH P-521 | 442,002 | 441,697 | 640 | 574 |
 | X25519 | 108,705 | 108,428 | 576 | 156 |
 
-The plan's P-256 ladder step is 215 cycles; the measured step is 387.
+The plan's P-256 ladder step is 215 cycles; the measured step is 288.
 
 ECDSA spans (`make ecdsa-cycles`, also printed by `make ecc-cycles`):
 
 | Opcode | P-256 | P-384 | P-521 |
 |---|---|---|---|
-| ECDSA_SIGN | 147,226 | 322,168 | 551,982 |
-| ECDSA_VERIFY | 278,504 | 618,163 | 1,052,639 |
+| ECDSA_SIGN | 115,446 | 258,555 | 463,523 |
+| ECDSA_VERIFY | 214,845 | 490,813 | 875,583 |
 
-A P-256 signature takes 147,226 cycles against the requirement of at most
+A P-256 signature takes 115,446 cycles against the requirement of at most
 90,000, which is missed (see the known issues).
 
 Formal proofs (`make formal`, SymbiYosys, about two CPU-minutes), each
@@ -304,17 +304,17 @@ are in the known issues, so `make coverage` fails and is listed in
 Each line names a feature not yet built, a missed figure or a failing test
 (`dv/known_failures.txt` lists the failing test targets, which still run).
 
-- A P-256 ECDSA signature takes 147,226 cycles against the requirement of
+- A P-256 ECDSA signature takes 115,446 cycles against the requirement of
   90,000 (`make ecdsa-cycles`, which fails on this line). Of the sequencer's
-  146,945 cycles the start point, the pass that forms 2P and the ladder take
-  about 124,300, the inversions about 16,300, the reduction of the nonce
+  115,165 cycles the start point, the pass that forms 2P and the ladder take
+  about 92,500, the inversions about 16,300, the reduction of the nonce
   modulo n - 1 on the operand-memory lanes about 5,000, the digest shift
-  about 450 and the second on-curve check of k G about 140. A ladder step at
-  the plan's 215 cycles would still leave about 92,000; an addition chain for
-  the inversions and a word-folding nonce reduction would also be needed.
-  None of the three is built yet, so this is the best figure. The
-  fixed-length scalar with the (P, 2P) start costs 381 cycles and the second
-  check of k G 142. No check or blinding was weakened to save cycles.
+  about 450 and the second on-curve check of k G about 140. An addition
+  chain for the inversions and a word-folding nonce reduction are not built
+  yet, and the ladder step is above the plan's figure (next item). The
+  fixed-length scalar with the (P, 2P) start costs one pass of the step body
+  and the second check of k G 142 cycles. No check or blinding was weakened
+  to save cycles.
 - Fault detection reaches 87.4% of the upsets that change the result against
   the requirement's 99.5% (`make faults`, seed 1, 1,693 of the 5,000 upsets;
   the run was stopped there, about a third of the five CPU-hours the full
@@ -344,13 +344,23 @@ Each line names a feature not yet built, a missed figure or a failing test
   hand missed 400 MHz on the path from the microcode ROM to its parity
   check. In `make synth` of the whole instance no ECC path is among the 400
   latest endpoints of the path report, all of which lie in the multipliers.
-- The P-256 ladder step takes 387 cycles against the plan's 215 (`make
-  ecc-step`; the first schedule measured 426, a reschedule gave 387, and two
-  smaller reorders were worse and reverted). Each multiplier runs seven
-  products of at least 37 cycles, the microcode does not yet load the next
-  product's operands while a product runs, and in-order issue lets a wait
-  on a file lane hold up the loads behind it. ECDH on P-256 therefore takes
-  138,308 cycles.
+- The P-256 ladder step takes 288 cycles against the plan's 215 (`make
+  ecc-step`). Every product of the step moves its result to the field
+  register file, and such a product reports done 37 cycles after its issue
+  (`RPK_T_MM_MOVE(4)`) with one move per multiplier at a time, so the seven
+  products a multiplier runs in a step take 259 cycles whatever the order.
+  The other 29 cycles are the turn between steps, where the final additions,
+  the swaps of X and Z and the first loads run while the multipliers wait.
+  Two schedules were tried against the 215 cycles. The one built orders the
+  in-order program so that the next product's operands are loaded into the
+  operand copies while a product runs (288 cycles, from 387). The other runs
+  the addition's first products on the pair before its swap, since they do
+  not depend on it. It was measured only in a cycle model of the issue
+  rules, at 288 and 308 cycles for two orders, and was not built. Reaching
+  215 cycles needs the multipliers to start a product whose result moves
+  about every 24 cycles, as MUL_OUT products do, which the arithmetic
+  complex does not offer. ECDH on P-256 therefore takes 106,528 cycles. The
+  X25519 step, bound by its chain of three dependent products, takes 156.
 - The field register file is flops with a write port per writer and a read
   port per reader, so no access waits on another. It is not banked as the
   plan has it.
