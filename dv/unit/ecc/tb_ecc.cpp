@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -37,6 +38,7 @@ constexpr uint8_t kOpSign = 0x10;
 constexpr uint8_t kOpVerify = 0x11;
 constexpr uint8_t kOpEcdh = 0x12;
 constexpr uint8_t kOpX25519 = 0x13;
+constexpr uint8_t kMmMul = 2;
 constexpr uint8_t kErrOk = 0x00;
 constexpr uint8_t kErrBadPoint = 0x0b;
 constexpr uint8_t kErrBadScalar = 0x0c;
@@ -186,6 +188,8 @@ struct Outcome {
   std::vector<long> marks;
   // first cycle at which the sequencer's program counter held each word, or -1
   std::vector<long> pc_first;
+  // products issued: cycle, multiplier and the registers that capture contexts A and B
+  std::vector<std::array<long, 4>> products;
   std::vector<std::pair<int, uint64_t>> writes;
   // a hash of every quad of the result streams, with its cycle
   std::vector<std::pair<uint32_t, uint64_t>> quads;
@@ -290,6 +294,7 @@ class Bench {
     faults_ = 0;
     marks_.clear();
     pc_first_.assign(1 << 10, -1);
+    products_.clear();
     writes_.clear();
     quads_.clear();
     trace_ = trace;
@@ -330,6 +335,7 @@ class Bench {
     o.ent = ent_log_;
     o.marks = marks_;
     o.pc_first = pc_first_;
+    o.products = products_;
     o.writes = writes_;
     o.quads = quads_;
     return o;
@@ -454,6 +460,8 @@ class Bench {
     const uint32_t offset = static_cast<uint32_t>(cycle_ - start_cycle_);
     if (top_->step_mark) marks_.push_back(offset);
     if (pc_first_[top_->seq_pc] < 0) pc_first_[top_->seq_pc] = offset;
+    if (top_->cmd_valid && top_->cmd_unit <= 1 && top_->cmd_op == kMmMul)
+      products_.push_back({static_cast<long>(offset), top_->cmd_unit, top_->cmd_d, top_->cmd_b});
     for (int mm = 0; mm < 2; ++mm) {
       if (!((top_->fr_res_valid >> mm) & 1)) continue;
       uint64_t h = 1469598103934665603ULL + mm;
@@ -505,6 +513,7 @@ class Bench {
   uint32_t faults_ = 0;
   std::vector<long> marks_;
   std::vector<long> pc_first_ = std::vector<long>(1 << 10, -1);
+  std::vector<std::array<long, 4>> products_;
   std::vector<std::pair<int, uint64_t>> writes_;
   std::vector<std::pair<uint32_t, uint64_t>> quads_;
   std::vector<Event>* trace_ = nullptr;
@@ -609,6 +618,8 @@ struct Runner {
   std::map<std::pair<int, int>, Reference> refs;
   std::map<std::pair<int, int>, std::vector<long>> steps;
   std::map<std::pair<int, int>, long> first_mark, last_mark, mark_count;
+  // the products of the middle ladder step, from its mark
+  std::map<std::pair<int, int>, std::vector<std::array<long, 4>>> schedule;
 
   Outcome last;
 
@@ -803,6 +814,12 @@ struct Runner {
       first_mark[key] = o.marks.front();
       last_mark[key] = o.marks.back();
       mark_count[key] = static_cast<long>(o.marks.size());
+    }
+    if (o.marks.size() > 2 && !schedule.count(key)) {
+      const size_t mid = o.marks.size() / 2;
+      std::vector<std::array<long, 4>>& s = schedule[key];
+      for (const auto& p : o.products)
+        if (p[0] >= o.marks[mid] && p[0] < o.marks[mid + 1]) s.push_back({p[0] - o.marks[mid], p[1], p[2], p[3]});
     }
   }
 };
@@ -1725,6 +1742,12 @@ int main(int argc, char** argv) {
       for (const auto& h : hist) printf("  %ld cycles x %ld", h.first, h.second);
       printf(", %ld marks from cycle %ld to %ld\n", runner.mark_count[kv.first], runner.first_mark[kv.first],
              runner.last_mark[kv.first]);
+    }
+    printf("\nproducts of the middle ladder step: cycle from its mark, multiplier, registers of contexts A and B\n");
+    for (const auto& kv : runner.schedule) {
+      printf("  %-7s %-10s", opName(static_cast<uint8_t>(kv.first.first)), curveName(kv.first.second));
+      for (const auto& p : kv.second) printf(" %ld:MM%ld(%ld,%ld)", p[0], p[1], p[2], p[3]);
+      printf("\n");
     }
     if (!any) {
       Job s;

@@ -387,8 +387,14 @@ The ECC sequencer's figures (`make ecc-step`):
 | ECDSA_VERIFY P-256 | 270,777 | 640 | 387 |
 | ECDSA_VERIFY P-384 | 595,544 | 1,024 | 534 |
 | ECDSA_VERIFY P-521 | 1,004,106 | 1,280 | 712 |
+| Job | Span | T_SEQ | Ladder steps | Cycles a step |
+|---|---|---|---|---|
+| ECDH P-256 | 106,528 | 106,247 | 320 | 288 |
+| ECDH P-384 | 245,933 | 245,644 | 512 | 410 |
+| ECDH P-521 | 442,002 | 441,697 | 640 | 574 |
+| X25519 | 108,705 | 108,428 | 576 | 156 |
 
-The plan's P-256 ladder step is 215 cycles; the measured step is 387.
+The plan's P-256 ladder step is 215 cycles; the measured step is 288.
 
 ECDSA spans (`make ecdsa-cycles`, each equal to the model's prediction):
 
@@ -398,9 +404,7 @@ ECDSA spans (`make ecdsa-cycles`, each equal to the model's prediction):
 | ECDSA_VERIFY | 271,062 | 595,839 | 1,004,421 |
 
 A P-256 signature takes 136,724 cycles against the requirement of at most
-90,000, which is missed (see the known issues). The ECDH and X25519 spans
-of `make ecc-cycles` have not been measured on this tree, so none is given
-here.
+90,000, which is missed (see the known issues).
 
 The inversion loops and the nonce (`make ecc-step` with the unit bench's
 `+pcs` print, see [doc/microarchitecture.rst](doc/microarchitecture.rst)):
@@ -612,13 +616,23 @@ Each line names a feature not yet built, a missed figure or a failing test
   `u_seq.ir_reg`. It now meets the clock by 298.3 ps with the synthesis
   derate, and the ECC RTL is unchanged. No run of this target without the
   derate has been made, so its margin without it is not known.
-- The P-256 ladder step takes 387 cycles against the plan's 215 (`make
-  ecc-step`; the first schedule measured 426, a reschedule gave 387, and two
-  smaller reorders were worse and reverted). Each multiplier runs seven
-  products of at least 37 cycles, the microcode does not yet load the next
-  product's operands while a product runs, and in-order issue lets a wait
-  on a file lane hold up the loads behind it. The sequencer therefore takes
-  134,809 cycles for ECDH on P-256 (`make ecc-step`).
+- The P-256 ladder step takes 288 cycles against the plan's 215 (`make
+  ecc-step`). Every product of the step moves its result to the field
+  register file, and such a product reports done 37 cycles after its issue
+  (`RPK_T_MM_MOVE(4)`) with one move per multiplier at a time, so the seven
+  products a multiplier runs in a step take 259 cycles whatever the order.
+  The other 29 cycles are the turn between steps, where the final additions,
+  the swaps of X and Z and the first loads run while the multipliers wait.
+  Two schedules were tried against the 215 cycles. The one built orders the
+  in-order program so that the next product's operands are loaded into the
+  operand copies while a product runs (288 cycles, from 387). The other runs
+  the addition's first products on the pair before its swap, since they do
+  not depend on it. It was measured only in a cycle model of the issue
+  rules, at 288 and 308 cycles for two orders, and was not built. Reaching
+  215 cycles needs the multipliers to start a product whose result moves
+  about every 24 cycles, as MUL_OUT products do, which the arithmetic
+  complex does not offer. ECDH on P-256 therefore takes 106,528 cycles. The
+  X25519 step, bound by its chain of three dependent products, takes 156.
 - The field register file is flops with a write port per writer and a read
   port per reader, so no access waits on another. It is not banked as the
   plan has it.
