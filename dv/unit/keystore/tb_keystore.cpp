@@ -1013,6 +1013,35 @@ void test_ecc(Bench& tb) {
   tb.check_status("status after the ecc tests");
 }
 
+// copies whose last read is the last cycle of the sweep's allowance are unaffected,
+// though the ram is held from the next cycle, before the last copy ends
+void test_copy_ends_allowance(Bench& tb) {
+  std::printf("copy ending on the sweep's allowance\n");
+  tb.load_key(2, rsa(tb, 7));
+  tb.load_key(3, rsa(tb, 8));
+  tb.wait_idle();
+  tb.zeroize_slot(1);
+  // one KEY_SEC of class 7 and four KEY_PUB of class 8 read 252 + 4 * 65 words
+  int words = 36 * 7;
+  ks::Job j = tb.job(2);
+  tb.command(ks::kOpSec, true, j);
+  tb.pulse_job_end();
+  j = tb.job(3);
+  bool held_in_tail = false;
+  for (int n = 0; n < 4; ++n) {
+    bool last = n == 3;
+    tb.command(ks::kOpPub, true, j, kScratch, -1, false, [&](int, bool done) {
+      if (last && done) held_in_tail = tb.root->rpk_keystore__DOT__ram_held & 1;
+    });
+    words += 8 * 8 + 1;
+  }
+  tb.check(words == kYield, "the copies use the whole allowance", words, kYield);
+  tb.check(held_in_tail, "ram held before the last copy ends");
+  tb.wait_idle();
+  tb.check(tb.slot_clear(1), "zeroized slot is zero");
+  tb.check_status("status after the copies on the allowance");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1033,6 +1062,7 @@ int main(int argc, char** argv) {
   test_lock_shown(tb);
   test_faults(tb);
   test_ecc(tb);
+  test_copy_ends_allowance(tb);
   tb.dut->final();
   std::printf("%s: %d checks, %d failures\n", tb.failures ? "FAILED" : "PASSED", tb.checks,
               tb.failures);
