@@ -67,7 +67,8 @@ test-keystore      Loads of every type and class, refused loads, slot and
                    engine zeroize within their bounds, key commands, pair
                    commit and drop, the lock, copies and write-backs of slots
                    0, 2 and 3 beside a zeroize of slot 1, whose sweep gives
-                   way to them, SECDED and state faults
+                   way to them, copies whose last read ends the sweep's
+                   allowance, SECDED and state faults
 test-topfault      State pairs flipped in the validator, the sequencers and
                    the descriptor fetch, each ending with FAULT, zeros and
                    the STATE alarm, with the top checker holding the
