@@ -843,8 +843,10 @@ The read address follows its command by two cycles. Each job holds one of
 the two operand banks from the start of its fill until the last write
 response of its result and pair area, or until it ends unstarted after a
 ring abort. A job that writes no result (ECDSA_VERIFY) holds it until its
-drain starts, just after its release decision. The bank is then cleared. The clear starts three cycles after that response, or
-in the cycle after the other bank's clear ends if that is later. It clears
+drain starts, in the cycle after its release decision. The bank is then
+cleared. The clear starts three cycles after that response, or two cycles
+after the release decision of a job that writes no result. It starts in the
+cycle after the other bank's clear ends if that is later. It clears
 the words that the job's operand layout can have written, one word a cycle,
 and lasts 386 cycles for RSA_PUBLIC and the ECC opcodes (words 0 to 383) and 2,050 cycles for
 RSA_PRIVATE_CRT and DH_MODEXP (words 0 to 2047). The bank is free in the

@@ -731,20 +731,21 @@ void Bench::take_bank(Job* job, uint64_t cycle) {
         (unsigned long long)cycle, exact ? "" : "no earlier than ", (unsigned long long)(command + 2));
 }
 
-void Bench::release_bank(Job* job, uint64_t cycle) {
+void Bench::release_bank(Job* job, uint64_t cycle, uint64_t clear_after) {
   job->result_resp = cycle;
   if (job->bank < 0 || bank_owner_[job->bank] != job) return;
   // the clear length of a private layout is not specified, so later fills are only bounded
   if (!job->pred.bank_clear) banks_known_ = false;
   uint64_t clear = job->pred.bank_clear ? job->pred.bank_clear : kBankClearCycles;
-  uint64_t start = std::max(cycle + 3, clear_end_ + 1);
+  uint64_t start = std::max(cycle + clear_after, clear_end_ + 1);
   clear_end_ = start + clear - 1;
   bank_free_[job->bank] = clear_end_ + 1;
   bank_owner_[job->bank] = nullptr;
   bank_loose_[job->bank] = job->pred.writes.empty();
 }
 
-// a job that writes no result (ECDSA_VERIFY) holds its bank until its drain starts, at its release decision
+// a job that writes no result (ECDSA_VERIFY) holds its bank until its drain starts, in the cycle after its
+// release decision, and its clear starts two cycles after the decision
 void Bench::release_silent(uint64_t cycle) {
   for (int b = 0; b < 2; b++) {
     Job* owner = bank_owner_[b];
@@ -757,7 +758,7 @@ void Bench::release_silent(uint64_t cycle) {
       if (!owner->first && !(ahead && ahead->done)) continue;
       release = queued_start(owner) + owner->pred.val + owner->pred.seq;
     }
-    if (release <= cycle) release_bank(owner, release);
+    if (release <= cycle) release_bank(owner, release, 2);
   }
 }
 

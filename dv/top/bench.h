@@ -320,7 +320,7 @@ class Bench {
   bool bank_loose_[2] = {false, false};
   void release_silent(uint64_t cycle);
   void take_bank(Job* job, uint64_t cycle);
-  void release_bank(Job* job, uint64_t cycle);
+  void release_bank(Job* job, uint64_t cycle, uint64_t clear_after = 3);
 };
 
 }  // namespace rpk
