@@ -396,19 +396,24 @@ the Montgomery domain of the modulus with R = 2^(512L) (A_M = A R mod N). The
 pair area is an output of every job that reads it. On success it receives the
 refreshed pair (A^2, B^2), or (r^2, r^-2x) for DH, in the Montgomery domain.
 The engine writes the pair after the write response of the destination. When
-the job fails for any reason, a failed write of the destination included, it
-receives the same beats with every strobe clear, so memory keeps the input
-pair. The pair area is never written with zeros. The controls that decide
+the job fails before its pair goes out, a failed write of the destination
+included, the pair area receives the same beats with every strobe clear, so
+memory keeps the input pair. The pair area is never written with zeros. The controls that decide
 this on each write beat travel as complementary pairs: the keep bit of the
 pair from the job controller on, and the flush of an abort or alarm and the
 integrity mark of the result from the last register before the write data
 to the write response. A pair that is not complementary raises the alarm and
 keeps memory, so no single upset of them writes zeros or an unchecked result
-over a pair area or a destination. Because a pair written by two bursts can be left half updated
-when the second burst is cut short by an alarm, every DH job also checks its
-pair as r^x' * (r^-x) = 1 for its blinded exponent x' before release, and
-fails with CHECK_FAILED otherwise. Every RSA_PRIVATE_CRT job checks its input
-pair as A B^e = 1 mod N before release and fails with CHECK_FAILED otherwise.
+over a pair area or a destination. A write error on the pair area itself
+comes back after the pair's beats have gone out with their strobes, so
+memory holds the refreshed pair except in the failed burst, and the job
+posts WRITE_BUS. A pair area whose write is cut short by a fault, an abort or
+a write error is therefore left partly old and partly new. Every DH job
+checks its pair as r^x' * (r^-x) = 1 for its blinded exponent x' before
+release, and every RSA_PRIVATE_CRT job checks its input pair as A B^e = 1
+mod N before release. A job whose check fails posts CHECK_FAILED and writes
+zeros over its destination, so the next job that reads such a pair area
+never gives a wrong result.
 
 ECDH and X25519
 ~~~~~~~~~~~~~~~

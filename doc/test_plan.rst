@@ -129,6 +129,9 @@ test-top-dh-malformed               Public codes, secret checks, the pair
                                     half updated by a cut-short write
 test-top-private-retry              READ_BUS on the message, key and pair,
                                     the old pair kept, a retry refreshing it
+test-top-private-pair-cut           SLVERR on the last pair burst of an
+                                    RSA_PRIVATE_CRT job, then CHECK_FAILED
+                                    and zeros from the next job on that key
 test-top-private-entropy            ENTROPY_STALL from a silent DRBG, then
                                     retries
 test-top-private-aborts             Ring abort, engine abort and reset during

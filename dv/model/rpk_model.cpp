@@ -738,6 +738,8 @@ JobPrediction Model::predict(uint64_t desc_addr, const Window& window, const Spa
 
   if (d.opcode == kOpRsaPrivateCrt || d.opcode == kOpDhModexp) {
     predict_private(d, memory, read_error, write_error, &p);
+    // an error on the pair area itself comes back after its beats went out with their strobes
+    if (p.code == kWriteBus && p.pair_present && !faults.write_error(p.dst)) p.pair_written = true;
     return p;
   }
   if (d.opcode == kOpEcdsaSign || d.opcode == kOpEcdsaVerify) {

@@ -807,7 +807,7 @@ void Bench::complete(unsigned r, uint32_t k, Job* job, const uint8_t* data, uint
     entropy_buffer_.take(job->entropy_pending);
     job->entropy_pending = 0;
     // an aborted job leaves what memory now holds; later predictions of a chain on its pair are off as well
-    if (!job->pred.early && record.code != kOk && job->pred.code == kOk)
+    if (!job->pred.early && record.code != kOk && (job->pred.code == kOk || job->pred.code == kWriteBus))
       for (const Field& field : job->pred.writes) sync_reference(field);
   }
 
@@ -931,7 +931,7 @@ void Bench::check_job(Job* job) {
 // the pair area: the refreshed pair with full strobes on success, the same beats with no strobes otherwise
 void Bench::check_pair(Job* job) {
   const JobPrediction& p = job->pred;
-  bool success = job->code == kOk;
+  bool success = job->code == kOk || (job->code == kWriteBus && p.pair_written);
   unsigned wrong = 0, miscounted = 0;
   for (uint64_t beat = p.pair.addr; beat < p.pair.end(); beat += kBeatBytes) {
     auto it = job->dst_count.find(beat);

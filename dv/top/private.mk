@@ -1,5 +1,5 @@
 TOP_CASES += private-model private-decode crt-classes crt-classes-large crt-chosen crt-malformed dh-classes dh-classes-5 \
-             dh-malformed private-retry private-entropy private-aborts private-scan
+             dh-malformed private-retry private-pair-cut private-entropy private-aborts private-scan
 
 # DH at classes 6 to 8 and the random runs take minutes, so they stay out of the test list
 PRIVATE_LONG := dh-classes-large

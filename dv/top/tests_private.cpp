@@ -774,6 +774,35 @@ void private_retry(Bench& b) {
   final_checks(b);
 }
 
+// a pair area cut short by a write error on its last burst is half refreshed, and the next job on it fails its
+// pair check
+void private_pair_cut(Bench& b) {
+  begin(b);
+  b.set_irq_enable(0, reg::kIrqDone | reg::kIrqError);
+  AxiMemory& mem = b.memory();
+  unsigned cls = 3;
+  CrtKey key = make_crt_key(b.rng(), cls);
+  std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+  std::vector<uint8_t> message = random_below_bytes(b, key.n);
+  PrivateJob cut = place_private(b, 0, kOpRsaPrivateCrt, cls, message, crt_block(key, pair), kFlagKeyInline | kFlagIrq);
+  uint64_t addr = cut.pair.end() - kBeatBytes;
+  mem.faults.write[addr] = kRespSlvErr;
+  run(b, 0, 1, private_timeout(cls, 1));
+  mem.faults.write.erase(addr);
+  b.check(cut.job->done && cut.job->code == kWriteBus, "SLVERR on the last pair beat posted %s, expected WRITE_BUS",
+          cut.job->done ? code_name(cut.job->code) : "nothing");
+  std::vector<uint8_t> half = b.get(cut.pair.addr, cut.pair.bytes);
+  std::vector<uint8_t> fresh = refreshed(pair, key.n);
+  b.check(half != pair && half != fresh && std::equal(half.begin(), half.begin() + kBeatBytes, fresh.begin()),
+          "pair area after the cut is not half refreshed");
+
+  PrivateJob next = place_private_at(b, 0, kOpRsaPrivateCrt, cls, b.alloc(0, 64 * cls), cut.keyptr,
+                                     b.alloc(0, 64 * cls), random_below_bytes(b, key.n), {}, kFlagKeyInline | kFlagIrq);
+  run(b, 0, 1, private_timeout(cls, 1));
+  expect_outcome(b, next, kCheckFailed, {}, half, key.n, "job on a half refreshed pair");
+  final_checks(b);
+}
+
 // a starved DRBG fails the job with ENTROPY_STALL and zeros, the pair stays, and a retry succeeds
 void private_entropy(Bench& b) {
   begin(b);
@@ -1118,6 +1147,7 @@ const std::vector<TestCase>& private_test_cases() {
       {"dh-classes-large", nullptr, [](Bench& b) { dh_classes(b, 6, 8); }},
       {"dh-malformed", nullptr, dh_malformed},
       {"private-retry", nullptr, private_retry},
+      {"private-pair-cut", nullptr, private_pair_cut},
       {"private-entropy", [](BenchOptions& options) { options.entropy_stall = 1.0; }, private_entropy},
       {"private-aborts", nullptr, private_aborts},
       {"private-scan", nullptr, private_scan},
