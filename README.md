@@ -390,8 +390,10 @@ Each line names a feature not yet built, a missed figure or a failing test
   other slots for at most 512 cycles until the RAM is idle again, which one
   job's key commands (481 words at most) do not reach. SLOT_ZEROIZE requests
   of one RAM written back to back over several jobs can spend it, and then a
-  copy fails with KEY_SLOT and a write-back is dropped as before. A load
-  header that waits holds the key port for every slot.
+  copy fails with KEY_SLOT and a write-back is dropped as before. The job
+  whose write-back is dropped still releases its result, and its slot keeps
+  the old pair for the next job. A load header that waits holds the key port
+  for every slot.
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS
   or INTEGRITY of the destination is known, so a slot pair can advance where
   an inline pair would stay.
