@@ -330,10 +330,6 @@ Each line names a feature not yet built, a missed figure or a failing test
     gives carry valid SECDED bits.
   - Bit 2 of `u_expseq.u_run.busy_reg` at t0 + 9,273 leaves the job without
     a completion, a hang that nothing detects.
-- `make test-top-ecdsa-random-1` (outside `make ci`) fails on three fills
-  that start one cycle before the bench's bound for a bank freed by an
-  ECDSA_VERIFY job, whose exact release cycle the specification does not
-  give. Codes, results and spans are right.
 - An ECDSA_SIGN job that ends with ENTROPY_STALL leaves its reserved but
   untaken words to the next job, so a retry may use words that the stalled
   job already took in part; the specification does not say which.
