@@ -398,19 +398,24 @@ the Montgomery domain of the modulus with R = 2^(512L) (A_M = A R mod N). The
 pair area is an output of every job that reads it. On success it receives the
 refreshed pair (A^2, B^2), or (r^2, r^-2x) for DH, in the Montgomery domain.
 The engine writes the pair after the write response of the destination. When
-the job fails for any reason, a failed write of the destination included, it
-receives the same beats with every strobe clear, so memory keeps the input
-pair. The pair area is never written with zeros. The controls that decide
+the job fails before its pair goes out, a failed write of the destination
+included, the pair area receives the same beats with every strobe clear, so
+memory keeps the input pair. The pair area is never written with zeros. The controls that decide
 this on each write beat travel as complementary pairs: the keep bit of the
 pair from the job controller on, and the flush of an abort or alarm and the
 integrity mark of the result from the last register before the write data
 to the write response. A pair that is not complementary raises the alarm and
 keeps memory, so no single upset of them writes zeros or an unchecked result
-over a pair area or a destination. Because a pair written by two bursts can be left half updated
-when the second burst is cut short by an alarm, every DH job also checks its
-pair as r^x' * (r^-x) = 1 for its blinded exponent x' before release, and
-fails with CHECK_FAILED otherwise. Every RSA_PRIVATE_CRT job checks its input
-pair as A B^e = 1 mod N before release and fails with CHECK_FAILED otherwise.
+over a pair area or a destination. A write error on the pair area itself
+comes back after the pair's beats have gone out with their strobes, so
+memory holds the refreshed pair except in the failed burst, and the job
+posts WRITE_BUS. A pair area whose write is cut short by a fault, an abort or
+a write error is therefore left partly old and partly new. Every DH job
+checks its pair as r^x' * (r^-x) = 1 for its blinded exponent x' before
+release, and every RSA_PRIVATE_CRT job checks its input pair as A B^e = 1
+mod N before release. A job whose check fails posts CHECK_FAILED and writes
+zeros over its destination, so the next job that reads such a pair area
+never gives a wrong result.
 A DH job also fails with CHECK_FAILED when the two registers of its ladder
 do not end with R1 = R0 b', where b' = g r' mod P is the base blinded with
 the refreshed r', or when the result unblinded on one multiplier differs
@@ -864,8 +869,10 @@ The read address follows its command by two cycles. Each job holds one of
 the two operand banks from the start of its fill until the last write
 response of its result and pair area, or until it ends unstarted after a
 ring abort. A job that writes no result (ECDSA_VERIFY) holds it until its
-drain starts, just after its release decision. The bank is then cleared. The clear starts three cycles after that response, or
-in the cycle after the other bank's clear ends if that is later. It clears
+drain starts, in the cycle after its release decision. The bank is then
+cleared. The clear starts three cycles after that response, or two cycles
+after the release decision of a job that writes no result. It starts in the
+cycle after the other bank's clear ends if that is later. It clears
 the words that the job's operand layout can have written, one word a cycle,
 and lasts 386 cycles for RSA_PUBLIC and the ECC opcodes (words 0 to 383) and 2,050 cycles for
 RSA_PRIVATE_CRT and DH_MODEXP (words 0 to 2047). The bank is free in the

@@ -75,7 +75,8 @@ test-keystore      Loads of every type and class, refused loads, slot and
                    engine zeroize within their bounds, key commands, pair
                    commit and drop, the lock, copies and write-backs of slots
                    0, 2 and 3 beside a zeroize of slot 1, whose sweep gives
-                   way to them, SECDED and state faults
+                   way to them, copies whose last read ends the sweep's
+                   allowance, SECDED and state faults
 test-topfault      State pairs flipped in the validator, the sequencers and
                    the descriptor fetch, each ending with FAULT, zeros and
                    the STATE alarm, with the top checker holding the
@@ -147,6 +148,9 @@ test-top-dh-malformed               Public codes, secret checks, the pair
                                     half updated by a cut-short write
 test-top-private-retry              READ_BUS on the message, key and pair,
                                     the old pair kept, a retry refreshing it
+test-top-private-pair-cut           SLVERR on the last pair burst of an
+                                    RSA_PRIVATE_CRT job, then CHECK_FAILED
+                                    and zeros from the next job on that key
 test-top-private-entropy            ENTROPY_STALL from a silent DRBG, then
                                     retries
 test-top-private-entropy-fail       ENTROPY_FAIL from two equal consecutive
