@@ -603,10 +603,6 @@ Each line names a feature not yet built, a missed figure or a failing test
   lowers the count holds the last beats of a burst back, so the write
   channel waits for them and the job never completes; nothing in this
   release detects that hang, and no test upsets the count that way.
-- `make test-top-ecdsa-random-1` (outside `make ci`) fails on three fills
-  that start one cycle before the bench's bound for a bank freed by an
-  ECDSA_VERIFY job, whose exact release cycle the specification does not
-  give. Codes, results and spans are right.
 - BAD_NONCE is tested only with s = 0; an r of 0 cannot be constructed.
 - The verify case with x(R) at or above n runs on P-256 and P-384 only. It
   exists on P-521 too, where n is below p, but is not run there for time.
