@@ -835,10 +835,10 @@ which is fixed per opcode and curve:
 =============== ======== ======== ========= ==========
 Opcode          P-256    P-384    P-521     Curve25519
 =============== ======== ======== ========= ==========
-ECDH            134,809  297,249  502,134   .
+ECDH            103,029  233,636  413,675   .
 X25519          .        .        .         101,775
-ECDSA_SIGN      136,443  298,895  503,804   .
-ECDSA_VERIFY    270,777  595,544  1,004,106 .
+ECDSA_SIGN      104,663  235,282  415,345   .
+ECDSA_VERIFY    207,118  468,194  827,050   .
 =============== ======== ======== ========= ==========
 
 The figures were measured by ``make ecc-step``. ECDH and X25519 jobs reserve

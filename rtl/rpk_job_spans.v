@@ -11,16 +11,16 @@ module rpk_job_spans (
   localparam CLASSES = 8;
 
   // T_SEQ of the ECC sequencer, as the specification's table gives it
-  localparam [W-1:0] T_SEQ_ECDH_P256 = 24'd134809;
-  localparam [W-1:0] T_SEQ_ECDH_P384 = 24'd297249;
-  localparam [W-1:0] T_SEQ_ECDH_P521 = 24'd502134;
+  localparam [W-1:0] T_SEQ_ECDH_P256 = 24'd103029;
+  localparam [W-1:0] T_SEQ_ECDH_P384 = 24'd233636;
+  localparam [W-1:0] T_SEQ_ECDH_P521 = 24'd413675;
   localparam [W-1:0] T_SEQ_X25519 = 24'd101775;
-  localparam [W-1:0] T_SEQ_SIGN_P256 = 24'd136443;
-  localparam [W-1:0] T_SEQ_SIGN_P384 = 24'd298895;
-  localparam [W-1:0] T_SEQ_SIGN_P521 = 24'd503804;
-  localparam [W-1:0] T_SEQ_VERIFY_P256 = 24'd270777;
-  localparam [W-1:0] T_SEQ_VERIFY_P384 = 24'd595544;
-  localparam [W-1:0] T_SEQ_VERIFY_P521 = 24'd1004106;
+  localparam [W-1:0] T_SEQ_SIGN_P256 = 24'd104663;
+  localparam [W-1:0] T_SEQ_SIGN_P384 = 24'd235282;
+  localparam [W-1:0] T_SEQ_SIGN_P521 = 24'd415345;
+  localparam [W-1:0] T_SEQ_VERIFY_P256 = 24'd207118;
+  localparam [W-1:0] T_SEQ_VERIFY_P384 = 24'd468194;
+  localparam [W-1:0] T_SEQ_VERIFY_P521 = 24'd827050;
   localparam [W-1:0] T_VAL_ECC = 24'd1;
 
   // command latencies
