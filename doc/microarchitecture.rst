@@ -1608,23 +1608,23 @@ Measured with ``make ecc-step``:
 ============ ========= ============ ==========
 Curve        T_SEQ     Ladder steps Step
 ============ ========= ============ ==========
-P-256        134,809   320          387
-P-384        297,249   512          534
-P-521        502,134   640          712
+P-256        103,029   320          288
+P-384        233,636   512          410
+P-521        413,675   640          574
 Curve25519   101,775   576          156
 ============ ========= ============ ==========
 
 The X25519 step is bound by its chain of three dependent products with an
 addition and loads between each.
 
-The ECDSA spans, measured with ``make ecc-step``:
+The ECDSA sequencer schedules, measured with ``make ecc-step``:
 
 ============ ========== ============ ============
 Curve        Sign T_SEQ Verify T_SEQ Ladder steps
 ============ ========== ============ ============
-P-256        136,443    270,777      320, 640
-P-384        298,895    595,544      512, 1,024
-P-521        503,804    1,004,106    640, 1,280
+P-256        104,663    207,118      320, 640
+P-384        235,282    468,194      512, 1,024
+P-521        415,345    827,050      640, 1,280
 ============ ========== ============ ============
 
 The inversion loops, from the instruction that enters the loop to the first
@@ -1637,7 +1637,7 @@ by ECDSA_VERIFY on P-384 and P-521 and in X25519 on Curve25519.
 ============ ============= ============= ================
 Curve        Z0^(p-2)      Sign, p and n Verify, s^(n-2)
 ============ ============= ============= ================
-P-256        9,928         10,578        10,572
+P-256        9,928         10,579        10,572
 P-384        22,414        22,809        22,802
 P-521        44,534        44,615        43,656
 Curve25519   10,944        .             .
@@ -1650,13 +1650,12 @@ The nonce of a P-256 signature, from the first instruction of the fold
 (cycle 570 of the job) to the done of the product that takes Z into the
 Montgomery domain (cycle 913), takes 343 cycles: three folds, the quotient
 step and the subtraction, k + 1, both formations of k + r n and their
-compare, the load of Z and its product. The reduction alone took 5,041
-cycles before.
+compare, the load of Z and its product.
 
 The requirement of at most 90,000 cycles for a P-256 signature at the top
-level is not met. ``make ecdsa-cycles`` measures 136,724 cycles. Of the
-sequencer's 136,443 cycles, the start point, the pass that forms 2P and the
-ladder take about 124,300, the shared inversion loop 10,578, the nonce as
-above 343 and the digest shift 448, and the rest, the second on-curve check
-of k G included, about 770. A ladder step at the plan's 215 cycles would
-bring the span to about 81,700 cycles.
+level is not met. ``make ecdsa-cycles`` measures 104,944 cycles. Of the
+sequencer's 104,663 cycles (``make ecc-step``), the start point, the pass
+that forms 2P and the ladder take 92,535, the shared inversion loop 10,579,
+the nonce as above 343, the digest shift 448 and the rest, the second
+on-curve check of k G included, 758. A ladder step at the plan's 215 cycles
+would bring the span to about 81,600 cycles.

@@ -373,45 +373,33 @@ output is known in every cycle but `m_axi_wlast`, which stays unknown in all
 2,200, so the test fails (see the known issues). The RTL now gives
 `m_axi_wlast` only with `m_axi_wvalid`, and the test has not been run again.
 
-The ECC sequencer's figures (`make ecc-step`):
+ECC spans with one job in flight (`make ecc-cycles`, each equal to the
+model's prediction) and the sequencer's own figures (`make ecc-step`):
 
-| Job | T_SEQ | Ladder steps | Cycles a step |
-|---|---|---|---|
-| ECDH P-256 | 134,809 | 320 | 387 |
-| ECDH P-384 | 297,249 | 512 | 534 |
-| ECDH P-521 | 502,134 | 640 | 712 |
-| X25519 | 101,775 | 576 | 156 |
-| ECDSA_SIGN P-256 | 136,443 | 320 | 387 |
-| ECDSA_SIGN P-384 | 298,895 | 512 | 534 |
-| ECDSA_SIGN P-521 | 503,804 | 640 | 712 |
-| ECDSA_VERIFY P-256 | 270,777 | 640 | 387 |
-| ECDSA_VERIFY P-384 | 595,544 | 1,024 | 534 |
-| ECDSA_VERIFY P-521 | 1,004,106 | 1,280 | 712 |
 | Job | Span | T_SEQ | Ladder steps | Cycles a step |
 |---|---|---|---|---|
-| ECDH P-256 | 106,528 | 106,247 | 320 | 288 |
-| ECDH P-384 | 245,933 | 245,644 | 512 | 410 |
-| ECDH P-521 | 442,002 | 441,697 | 640 | 574 |
-| X25519 | 108,705 | 108,428 | 576 | 156 |
+| ECDH P-256 | 103,310 | 103,029 | 320 | 288 |
+| ECDH P-384 | 233,925 | 233,636 | 512 | 410 |
+| ECDH P-521 | 413,980 | 413,675 | 640 | 574 |
+| X25519 | 102,052 | 101,775 | 576 | 156 |
+| ECDSA_SIGN P-256 | 104,944 | 104,663 | 320 | 288 |
+| ECDSA_SIGN P-384 | 235,571 | 235,282 | 512 | 410 |
+| ECDSA_SIGN P-521 | 415,650 | 415,345 | 640 | 574 |
+| ECDSA_VERIFY P-256 | 207,403 | 207,118 | 640 | 288 |
+| ECDSA_VERIFY P-384 | 468,489 | 468,194 | 1,024 | 410 |
+| ECDSA_VERIFY P-521 | 827,365 | 827,050 | 1,280 | 574 |
 
-The plan's P-256 ladder step is 215 cycles; the measured step is 288.
-
-ECDSA spans (`make ecdsa-cycles`, each equal to the model's prediction):
-
-| Opcode | P-256 | P-384 | P-521 |
-|---|---|---|---|
-| ECDSA_SIGN | 136,724 | 299,184 | 504,109 |
-| ECDSA_VERIFY | 271,062 | 595,839 | 1,004,421 |
-
-A P-256 signature takes 136,724 cycles against the requirement of at most
-90,000, which is missed (see the known issues).
+The ECDSA spans are those of `make ecdsa-cycles`. The plan's P-256 ladder
+step is 215 cycles; the measured step is 288. A P-256 signature takes
+104,944 cycles against the requirement of at most 90,000, which is missed
+(see the known issues).
 
 The inversion loops and the nonce (`make ecc-step` with the unit bench's
 `+pcs` print, see [doc/microarchitecture.rst](doc/microarchitecture.rst)):
 
 | Curve | Z0^(p-2) | Sign, p and n side by side | Verify, s^(n-2) |
 |---|---|---|---|
-| P-256 | 9,928 | 10,578 | 10,572 |
+| P-256 | 9,928 | 10,579 | 10,572 |
 | P-384 | 22,414 | 22,809 | 22,802 |
 | P-521 | 44,534 | 44,615 | 43,656 |
 | Curve25519 | 10,944 | | |
@@ -505,17 +493,15 @@ made since, so `make coverage` stays listed in `dv/known_failures.txt`.
 Each line names a feature not yet built, a missed figure or a failing test
 (`dv/known_failures.txt` lists the failing test targets, which still run).
 
-- A P-256 ECDSA signature takes 136,724 cycles against the requirement of
+- A P-256 ECDSA signature takes 104,944 cycles against the requirement of
   90,000 (`make ecdsa-cycles`, which fails on this line, as does
   `test-top-ecdsa-sign-target` in `make test`, which is listed in
-  `dv/known_failures.txt`). Of the sequencer's
-  136,443 cycles the start point, the pass that forms 2P and the ladder take
-  about 124,300, the shared inversion loop 10,578, the nonce from the first
-  fold to the conversion of Z 343, the digest shift about 450 and the rest
-  about 770. The inversions by the chains of the curve table and the word
-  folds of the nonce are built. A ladder step at the plan's 215 cycles would
-  bring the span to about 81,700. No check or blinding was weakened to save
-  cycles.
+  `dv/known_failures.txt`). Of the sequencer's 104,663 cycles (`make
+  ecc-step`), the start point, the pass that forms 2P and the ladder take
+  92,535, the shared inversion loop 10,579, the nonce from the first fold to
+  the conversion of Z 343, the digest shift 448 and the rest 758. A ladder
+  step at the plan's 215 cycles would bring the span to about 81,600. No
+  check or blinding was weakened to save cycles.
 - Every blinded scalar is formed twice on the same word multiply-accumulate
   with the same inputs. An upset of one formation is caught, but a fault that
   gives the same wrong words both times is not. The two formations and their
@@ -631,8 +617,9 @@ Each line names a feature not yet built, a missed figure or a failing test
   rules, at 288 and 308 cycles for two orders, and was not built. Reaching
   215 cycles needs the multipliers to start a product whose result moves
   about every 24 cycles, as MUL_OUT products do, which the arithmetic
-  complex does not offer. ECDH on P-256 therefore takes 106,528 cycles. The
-  X25519 step, bound by its chain of three dependent products, takes 156.
+  complex does not offer. ECDH on P-256 therefore takes 103,310 cycles (`make
+  ecc-cycles`). The X25519 step, bound by its chain of three dependent
+  products, takes 156.
 - The field register file is flops with a write port per writer and a read
   port per reader, so no access waits on another. It is not banked as the
   plan has it.
