@@ -221,8 +221,21 @@ unit it needs is not built.
        word before the ladder starts. A difference is a COUNTER fault.
      - ``test-expseq`` (a word of d_p' or x' changed between the two
        formations), ``test-top-private-upsets-blinding`` (the carry of the
-       word multiply-accumulate flipped in each of the six formations). The
-       ECC scalars are outside these tests
+       word multiply-accumulate flipped in each of the six formations).
+       The ECC scalars d + r n, k + 8 r l l' and the nonce's k + r n are
+       formed twice as well: ``test-top-ecc-upsets`` and
+       ``test-top-ecdsa-upsets-sign`` flip the same carry word in each
+       formation and expect FAULT with cause COUNTER
+   * - DR-19
+     - Medium
+     - A fault, an abort or a bus error during an inline key's pair-area
+       beats leaves the area half old and half new.
+     - The specification states that such an area is left mixed and that the
+       next job reading it fails its pair check (A B^e = 1 mod N, or
+       r^x' r^-x = 1 for DH) with CHECK_FAILED and zeros over its
+       destination, so it never gives a wrong result.
+     - ``test-top-private-pair-cut`` (SLVERR on the last pair beat of an
+       RSA_PRIVATE_CRT job, then a second job on the half-written key)
    * - DH check
      - High
      - The first fault campaign found upsets of multiplier 0 during the DH
