@@ -161,52 +161,28 @@ hard macros and the RAM macros at full size. Neither has yet run to its end
 
 ### CPU budget
 
-`make ci` must stay near 180 CPU-minutes, so that a two-core machine
+`make ci` should stay near 180 CPU-minutes, so that a two-core machine
 finishes it within the 120 minutes that CI allows, and near 30 minutes on
 eight cores. `dv/run_tests.sh` writes each target's wall and CPU seconds to
-`build/logs/TARGET.rc`, and those of the shared test models, built before
-the tests start, to `build/logs/prereqs.cpu`, and it ends with the CPU
-seconds of all targets.
+`build/logs/TARGET.rc`, those of the shared test models to
+`build/logs/prereqs.cpu`, and ends with the CPU seconds of all targets. The
+last run of `.ci/run` here, on eight cores:
 
-The figures below were measured on this eight-core machine while other
-builds kept it loaded (a load average near 30), so the wall times are long
-and the CPU times may be high. No full run of `make ci` has been made since
-the changes, so the total after them is not measured.
+| Part of `make ci` | CPU-minutes | Wall |
+|---|---|---|
+| Shared test models (the two top-level coverage models and the unit benches) | 87 | 25 minutes |
+| `make mutants` | 97 | 27 minutes, beside the models |
+| Unit and top-level tests, lint, elaboration, formal and coverage | 176 | 25 minutes |
+| All of `.ci/run` (user time) | 355 | 49.6 minutes |
 
-| Part of `make ci` | CPU time | Wall time | Measured by |
-|---|---|---|---|
-| All of `make ci` before these changes | 335 CPU-minutes of user time | 51 minutes | `.ci/run` |
-| Top-level coverage model, `build/top` | 11.7 CPU-minutes (701 s) | 8.6 minutes at `JOBS=3` | the rule of `$(TOP_BIN)` in `dv/top/test.mk` |
-| Fault-injection coverage model, `build/top-fault` | 21.2 CPU-minutes (1,272 s) | 46.6 minutes at `JOBS=2` | the rule of `$(TOP_FAULT_BIN)` in `dv/top/keys.mk` |
-| `test-top-rsa-classes`, 443,167 cycles on `build/top` | 69 s | 6.4 minutes | the target's command |
-| `test-top-private-entropy-fail`, 108,436 cycles on `build/top-fault` | 47 s | 2.4 minutes | the target's command |
-| `test-top-drain-integrity`, 33,428 cycles on `build/top-fault` | 15 s | 0.9 minutes | the target's command |
-| `test-top-crt-target`, 179,012 cycles on `build/top-fault` | 76 s | 4.2 minutes | the target's command |
-| `test-top-ecdsa-sign-target`, 149,353 cycles on `build/top-fault` | 66 s | 3.3 minutes | the target's command |
-| `test-expseq`, the sequencer bench built at `JOBS=1` and run | 9.6 CPU-minutes (574 s) | 28 minutes | `make test-expseq` |
-| M33's eqy proof in `make mutants` | 36 s | 3.6 minutes | `dv/mutants/run.sh M33` |
-| M04's eqy proof in `make mutants`, two partitions at a time | 21.5 CPU-minutes (1,291 s) | 14.5 minutes | `dv/mutants/run.sh M04` |
-| M09's miter proof in `make mutants` | 122 s | 5.8 minutes | `dv/mutants/run.sh M09` |
-
-A model with every signal public took 1.8 times the CPU time of the plain
-model to build and simulates about a third as many cycles per CPU-second
-(2,200 against 6,400 in the runs above), so the tests that need no VPI stay
-on `build/top`.
-
-The top-level tests share one coverage model, `build/top`, and the tests
-that write registers through VPI share a second one, `build/top-fault`,
-whose signals are all public. The campaigns' own builds of the top
-(`build/welch`, `build/faults`) are no longer built by `make ci`. The mutant
-copies are built without coverage and at -O1, and a mutant named in
-`dv/mutants/first.tsv` runs that shorter test ahead of its row's test.
-
-Per group, only the builds of the two top-level models, the top-level tests
-above, `test-expseq` and the proofs of M04, M09 and M33 were measured after
-the changes. The other unit benches and their tests, the other top-level
-tests, the flat fault model of `test-topfault`, the team simulator's build,
-the other mutants, the formal proofs and the coverage report were not
-measured separately, and the share of each in the 335 CPU-minutes of the
-last full run was not recorded.
+The parts count user and system time, the total user time alone. The aim is
+missed (see the known issues). The top-level tests share one
+coverage model, `build/top`, and the tests that write registers through VPI
+share a second one, `build/top-fault`, whose signals are all public. The
+campaigns' own builds of the top (`build/welch`, `build/faults`) are not
+built by `make ci`. The mutant copies are built without coverage and at -O1,
+and a mutant named in `dv/mutants/first.tsv` runs that shorter test ahead of
+its row's test.
 
 ### Runs outside make ci
 
@@ -456,37 +432,32 @@ Every miss is in a DH_MODEXP job (see the known issues).
 | ECDH P-521 | 50 | 47 | 3 | 0 |
 
 Coverage of the shipped RTL over the tests of `make test`, each run on its
-coverage build (`make coverage` at the end of a `make ci` run on a tree that
-differs from this one in the drain's rewrite condition, the lists of tests
-without coverage data, the span watchdog with its tests and cover point, and
-the discard of an unmet entropy reservation):
+coverage build (`make coverage` at the end of the last `make ci` run):
 
 | Unit | Lines | Branches |
 |---|---|---|
 | common | 109 of 110 (99.1%) | 92 of 94 (97.9%) |
-| dma | 468 of 469 (99.8%) | 582 of 583 (99.8%) |
-| ecc | 1,383 of 1,387 (99.7%) | 1,500 of 1,504 (99.7%) |
+| dma | 498 of 499 (99.8%) | 633 of 634 (99.8%) |
+| ecc | 2,188 of 2,192 (99.8%) | 2,315 of 2,319 (99.8%) |
 | entropy | 29 of 29 (100%) | 36 of 36 (100%) |
-| faultmon | 54 of 54 (100%) | 60 of 60 (100%) |
-| jobpath | 793 of 801 (99.0%) | 547 of 557 (98.2%) |
+| faultmon | 56 of 56 (100%) | 62 of 62 (100%) |
+| jobpath | 897 of 987 (90.9%) | 658 of 752 (87.5%) |
 | keystore | 367 of 368 (99.7%) | 439 of 442 (99.3%) |
 | modarith | 461 of 461 (100%) | 576 of 576 (100%) |
-| multiplier | 595 of 613 (97.1%) | 749 of 769 (97.4%) |
-| opmem | 97 of 97 (100%) | 113 of 114 (99.1%) |
+| multiplier | 607 of 625 (97.1%) | 761 of 781 (97.4%) |
+| opmem | 110 of 110 (100%) | 127 of 127 (100%) |
 | regs | 251 of 251 (100%) | 294 of 294 (100%) |
 | scheduler | 20 of 20 (100%) | 24 of 24 (100%) |
-| sequencer | 865 of 876 (98.7%) | 1,010 of 1,022 (98.8%) |
+| sequencer | 887 of 897 (98.9%) | 1,032 of 1,043 (98.9%) |
 | top | 10 of 10 (100%) | 4 of 4 (100%) |
-| total | 5,502 of 5,546 (99.2%) | 6,026 of 6,079 (99.1%) |
+| total | 6,490 of 6,615 (98.1%) | 7,053 of 7,188 (98.1%) |
 
 Verilator counts a line point per block and a branch point per arm of an
 `if`, `?:` or `case`, so these are block figures, not statement figures. No
-point is excluded. 67 of the 69 cover points were hit in that run. The two
-missed ones, `c_code_integrity` and `c_code_entropy_fail`, were hit since by
-`test-top-drain-integrity` and `test-top-private-entropy-fail`
-(`dv/coverage/report.py` over the data of those two runs alone), but no full
-run has been
-made since, so `make coverage` stays listed in `dv/known_failures.txt`.
+point is excluded, and all 70 cover points were hit. Five shipped files hold
+continuous assignments alone and so no line point (`rpk_cmd_mux.v`,
+`rpk_dma_window.v`, `rpk_mm_rows.v`, `rpk_mm_tiles.v` and `rpk_mul16.v`).
+The job path's branch figure is below 90% on its own, the total is above.
 
 ## Known issues
 
@@ -698,7 +669,9 @@ Each line names a feature not yet built, a missed figure or a failing test
   The other DMA counters (beats and bursts of the command being split, write
   address credits and responses, read bursts received) and the response
   counters of the fill and drain are voted in the same way but not upset at
-  the top level.
+  the top level. The upsets of `dv/tests/cases/place_points.txt` (`make
+  test-top-keys-fault-place`) run with the bound checkers off from the flip,
+  because they break the invariants that the checkers hold.
 - The whole multiplier (`make pnr-rpk_mm`, 422,162 cells) was not laid out.
   Its run was stopped in global placement after 34 minutes on four cores,
   with the machine's load near 30, since at that pace routing would not have
@@ -738,48 +711,20 @@ Each line names a feature not yet built, a missed figure or a failing test
   internal signals, so they do not run on a netlist either. Both cases pass
   on the RTL model of the top-level harness (`+test=crt-class-1` and
   `+test=ecc-ecdh-p256`, seed 1); neither is in `make test`.
-  the top level. The upsets of `dv/tests/cases/place_points.txt` (`make
-  test-top-keys-fault-place`) run with the bound checkers off from the flip,
-  because they break the invariants that the checkers hold.
 - The synthesis figures above were measured before the place fold was added
   to the operand memory and the DMA's last register, and `make synth` has
   not been run since. The fold adds XOR levels to the write path of each
   bank, from the port addresses to the fold registers, and from the place
   queue to the last register's fold registers; none of them is registered
   further.
-- `make coverage` fails, for two reasons. The cover points
-  `c_code_integrity` (a job that ends with INTEGRITY) and
-  `c_code_entropy_fail` (a job that ends with ENTROPY_FAIL) are reached by
-  no top-level test of `make test`. `test-top-keys-fault-place`, added
-  since, ends jobs with INTEGRITY, but the coverage report has not been run
-  again. And the report refuses five shipped
-  files that hold no Verilator line point in any test model
-  (`rpk_cmd_mux.v`, `rpk_dma_window.v`, `rpk_mm_rows.v`, `rpk_mm_tiles.v`
-  and `rpk_mul16.v`, which are continuous assignments only), a check meant
-  for files that no model compiles. The line and branch totals are above
-  the 90% target.
-- `make ci` took 51 minutes on eight cores in its last run here (`.ci/run`
-  with an empty HOME), with 335 CPU-minutes of user time, against the aim of thirty minutes and
-  about 180 CPU-minutes. The coverage builds of the top-level models, the
-  campaign builds of the Welch and fault tests and the mutant builds all
-  start at once, and the tests wait for the slowest build. A two-core
-  machine is not measured; at this CPU time it would take well over two
-  hours.
-- `make coverage` is still listed in `dv/known_failures.txt`. Its two
-  failures of the last full run are addressed: `test-top-private-entropy-fail`
-  ends jobs with ENTROPY_FAIL and `test-top-drain-integrity` one with
-  INTEGRITY, which reach `c_code_entropy_fail` and `c_code_integrity`, and
-  the report names the five shipped files that are compiled but hold no
-  Verilator line point (`rpk_cmd_mux.v`, `rpk_dma_window.v`,
-  `rpk_mm_rows.v`, `rpk_mm_tiles.v` and `rpk_mul16.v`, continuous
-  assignments only) on `NO-POINTS` lines instead of failing on them. No full
-  `make test` has run since, so the report has not been seen to pass.
-- `make ci` took 51 minutes on eight cores in its last full run here
-  (`.ci/run` with an empty HOME), with 335 CPU-minutes of user time, against
-  the aim of thirty minutes and about 180 CPU-minutes. The changes of the
-  CPU budget above have not been measured in a full run of `make ci`, so
-  it is not shown that the aim is met, nor that a two-core machine finishes
-  within 120 minutes.
+- `make ci` misses its CPU aim. Its last run here (`.ci/run` on a clean
+  clone with an empty HOME, eight cores) took 49.6 minutes and 355
+  CPU-minutes of user time, against the aim of thirty minutes and about 180
+  CPU-minutes: 87 for the shared test models, 97 for the mutants and the rest
+  for the tests. A two-core machine is not measured; at this CPU time it
+  would need about three hours, beyond CI's 120 minutes. The shared models
+  wait on one large C++ file of the coverage build, so the tests start after
+  25 minutes.
 - `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY
   and the edge digests on P-521 at the top level, or the short runs of the
   leakage and fault campaigns, and nothing shorter in it checks them. They
