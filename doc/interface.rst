@@ -606,11 +606,15 @@ write-backs of the group's slots that are not being zeroized, for up to 512
 cycles (``RPK_KS_YIELD``) from the first request until no zeroization of the
 group is pending. Within that allowance such a copy or write-back is
 unaffected by the zeroization. Beyond it, until the group's zeroizations end,
-a key copy of any slot of the group fails with KEY_SLOT and a pair write-back
-into the group is dropped. One RSA_PRIVATE_CRT job of class 8 copies and
-writes back 481 words, and a job's key copy follows the end of the job
-before it, so the allowance is reached only when SLOT_ZEROIZE requests of the
-group follow each other without a pause over several jobs.
+a key copy of any slot of the group fails with KEY_SLOT, and so does a job
+whose pair write-back into a slot of the group that is not being zeroized
+cannot be taken. Such a job runs its full schedule, writes zeros over its
+destination and posts KEY_SLOT, and its slot keeps the pair it had, so a
+released result always leaves its slot with the refreshed pair. One
+RSA_PRIVATE_CRT job of class 8 copies and writes back 481 words, and a job's
+key copy follows the end of the job before it, so the allowance is reached
+only when SLOT_ZEROIZE requests of the group follow each other without a
+pause over several jobs.
 
 Error codes
 -----------
