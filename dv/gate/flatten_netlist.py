@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+"""usage: flatten_netlist.py NETLIST OUT LIBERTY... [--keep MODULE...]"""
+
+import gzip
+import re
+import sys
+
+TOKEN = re.compile(r"[A-Za-z_][A-Za-z0-9_]*|[01]|[!*+^&|()']|\s+")
+INSTANCE = re.compile(r"^\s*(\S+)\s+(\\\S+ |\S+)\s*\(\s*$")
+CONNECTION = re.compile(r"\.(\w+)\s*\((.*)\)\s*,?\s*$")
+EMPTY_CELLS = re.compile(r"^(TAPCELL|FILLER|DECAP)")
+
+
+def open_text(path):
+    return gzip.open(path, "rt") if path.endswith(".gz") else open(path)
+
+
+def read_liberty(path, cells):
+    depth = 0
+    cell = None
+    pin = None
+    group = None
+    for line in open_text(path):
+        text = line.strip()
+        match = re.match(r"(\w+)\s*\(([^)]*)\)\s*\{", text)
+        if match:
+            kind, name = match.group(1), match.group(2).strip().strip('"')
+            if kind == "cell" and depth == 1:
+                cell = cells.setdefault(name, {"pins": {}, "ff": None, "latch": False})
+            elif cell is not None and depth == 2:
+                if kind == "pin":
+                    pin = cell["pins"].setdefault(name, {})
+                elif kind == "ff":
+                    states = [state.strip() for state in name.split(",")]
+                    cell["ff"] = {"states": states}
+                    group = "ff"
+                elif kind == "latch":
+                    cell["latch"] = True
+            depth += 1
+            continue
+        if text.endswith("{"):
+            depth += 1
+            continue
+        if text.startswith("}"):
+            depth -= 1
+            if depth == 2:
+                pin = None
+                group = None
+            if depth == 1:
+                cell = None
+            continue
+        match = re.match(r"(\w+)\s*:\s*\"?([^\";]*)\"?\s*;", text)
+        if not match or cell is None or depth != 3:
+            continue
+        key, value = match.group(1), match.group(2).strip()
+        if pin is not None and key in ("direction", "function"):
+            pin[key] = value
+        elif group == "ff" and key in ("clocked_on", "next_state", "clear", "preset"):
+            cell["ff"][key] = value
+
+
+def expression(function, connections, cell):
+    parts = []
+    for token in TOKEN.findall(function):
+        if token.isspace():
+            continue
+        if token == "!":
+            parts.append("~")
+        elif token in ("*", "&"):
+            parts.append(" & ")
+        elif token in ("+", "|"):
+            parts.append(" | ")
+        elif token == "^":
+            parts.append(" ^ ")
+        elif token in ("(", ")"):
+            parts.append(token)
+        elif token in ("0", "1"):
+            parts.append("1'b" + token)
+        elif token == "'":
+            raise SystemExit(f"{cell}: postfix negation in '{function}' is not handled")
+        elif token in connections:
+            parts.append("(" + connections[token] + ")")
+        else:
+            raise SystemExit(f"{cell}: pin {token} of '{function}' is not connected")
+    return "".join(parts)
+
+
+def escaped(name):
+    return "\\" + name.lstrip("\\").rstrip() + " "
+
+
+def rewrite(cell_type, instance, connections, cells, out, counts):
+    cell = cells[cell_type]
+    if cell["latch"]:
+        raise SystemExit(f"{instance}: latch {cell_type} is not handled")
+    flop = cell["ff"]
+    names = {}
+    if flop:
+        if "clear" in flop or "preset" in flop:
+            raise SystemExit(f"{instance}: {cell_type} has a clear or preset, which is not handled")
+        state = escaped(instance.lstrip("\\").rstrip() + "/state")
+        names[flop["states"][0]] = state
+        if len(flop["states"]) > 1:
+            names[flop["states"][1]] = "~" + state
+        clock = expression(flop["clocked_on"], connections, instance)
+        data = expression(flop["next_state"], connections, instance)
+        out.write(f"  reg {state};\n  always @(posedge {clock}) {state} <= {data};\n")
+        counts["flops"] += 1
+    for pin_name, pin in cell["pins"].items():
+        if pin.get("direction") != "output" or pin_name not in connections:
+            continue
+        function = pin.get("function")
+        if function is None:
+            raise SystemExit(f"{instance}: output {pin_name} of {cell_type} has no function")
+        if function in names:
+            value = names[function]
+        elif function.startswith("!") and function[1:] in names:
+            value = "~" + names[function[1:]]
+        else:
+            value = expression(function, connections, instance)
+        out.write(f"  assign {connections[pin_name]} = {value};\n")
+    counts["cells"] += 1
+
+
+def main():
+    args = sys.argv[1:]
+    keep = set()
+    if "--keep" in args:
+        index = args.index("--keep")
+        keep = set(args[index + 1:])
+        args = args[:index]
+    if len(args) < 3:
+        raise SystemExit(__doc__)
+    netlist, output, libraries = args[0], args[1], args[2:]
+    cells = {}
+    for path in libraries:
+        read_liberty(path, cells)
+    counts = {"cells": 0, "flops": 0, "kept": 0, "dropped": 0}
+
+    # A cell outside the Liberty files is copied only when --keep names it (the
+    # RAM macros). Latches, flops with a clear or preset and unknown cells stop
+    # the run, so that no cell is simulated by a guess.
+
+    with open(netlist) as source, open(output, "w") as out:
+        statement = None
+        for line in source:
+            if statement is None:
+                match = INSTANCE.match(line)
+                if match and match.group(1) not in ("module", "input", "output", "wire", "assign", "inout"):
+                    statement = [match.group(1), match.group(2), [], [line]]
+                else:
+                    out.write(line)
+                continue
+            statement[3].append(line)
+            if line.strip() != ");":
+                match = CONNECTION.search(line.strip())
+                if not match:
+                    raise SystemExit(f"unparsed line in {statement[1]}: {line.rstrip()}")
+                statement[2].append((match.group(1), match.group(2).strip()))
+                continue
+            cell_type, instance, pins, lines = statement
+            statement = None
+            connections = {pin: value for pin, value in pins if value}
+            if EMPTY_CELLS.match(cell_type):
+                counts["dropped"] += 1
+            elif cell_type in cells:
+                rewrite(cell_type, instance, connections, cells, out, counts)
+            elif cell_type in keep:
+                out.writelines(lines)
+                counts["kept"] += 1
+            else:
+                raise SystemExit(f"{instance}: no Liberty function or model for cell {cell_type}")
+        if statement is not None:
+            raise SystemExit(f"netlist ends inside instance {statement[1]}")
+
+    print(f"{counts['cells']} cells written as functions, {counts['flops']} of them flip-flops, "
+          f"{counts['kept']} macros kept, {counts['dropped']} empty cells dropped")
+
+
+if __name__ == "__main__":
+    main()
