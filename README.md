@@ -276,13 +276,15 @@ clock in the constraints is unchanged.
 | Target | Unit | Cells | Registers | Area (um^2) | Worst slack | Worst path of the report |
 |---|---|---|---|---|---|---|
 | `make synth-mm` | Multiplier | 444,324 | 76,861 | 65,265 | +2.5 ps | quotient datapath, `quot_x_reg` into `u_quot.xy0_reg` |
-| `make synth-ecc` | ECC complex | 292,490 | 34,887 | 41,561 | +298.3 ps | input `unit_done` through the fetch and the microcode ROM into the parity bit of `u_seq.ir_reg` |
-| `make synth` | Whole instance | 1,378,960 | 232,781 | 228,735 | +8.3 ps | MM0's accumulator, `pipe_ctx[4]` into `acc_carry_reg` |
+| `make synth-ecc` | ECC complex | 294,548 | 34,852 | 41,661 | +264.0 ps | input `unit_done` through the fetch and the microcode ROM into the parity bit of `u_seq.ir_reg` |
+| `make synth` | Whole instance | 1,383,909 | 233,123 | 229,080 | +61.5 ps | MM0's quotient datapath, `quot_x_reg` into `u_quot.xy0_reg` |
 
 The estimate of the layout, with the derate, meets the clock with 10 ps to
-spare for `make synth-mm`, 84 ps for `make synth-ecc` and 6 ps for `make
-synth`. The ECC complex alone is timed with its ports at the constraints'
-input and output delays of 500 ps.
+spare for `make synth-mm`, 54 ps for `make synth-ecc` and 0 ps for `make
+synth`. The figures were measured on the RTL with the span watchdog and the
+place fold. None of the 20 worst endpoints of `make synth` lies in the span
+watchdog, the place fold or the DMA. The ECC complex alone is timed with its
+ports at the constraints' input and output delays of 500 ps.
 
 Before the lane operand copies and the derate, `make synth-mm` gave 422,162
 cells and 62,944 um^2 with a worst slack of -193.0 ps (`u_quot.w_carry_reg`
@@ -299,8 +301,8 @@ pair: the fault monitor's registers and their complements, the release gate
 pairs, the span watchdog's phase and its complement, the swap rails, the two
 multipliers' write-back registers, which carry the duplicated blinding
 products, and the four copies of each multiplier's X and T lane operands.
-`make synth-mm` checks the lane operand copies. The figures of `make synth`
-above were measured before the span watchdog was added.
+`make synth-mm` checks the lane operand copies. The last runs found every
+copy, 21 pairs in `make synth` and 4 in `make synth-mm`.
 
 Layouts at 400 MHz (2,500 ps) with the slow (WC) and fast (BC) corners
 (`make pnr`, four cores). Cells are the standard cells after layout, taps
@@ -343,11 +345,11 @@ check fails:
 | `rpk_mm` unit by unit, each synthesized alone: `rpk_mm_ctrl` (2,367 cells), `rpk_mm_store` (16,757), `rpk_mm_lane` (9,266), `rpk_mm_accum` (35,528), `rpk_mm_quot` (52,276), `rpk_mm_fin` (72,558), and the top with these six as boxes (63,360) | `make equiv-units-rpk_mm` | all seven proved |
 
 Gate-level reset (`make test-gate-reset`): the netlist of `make synth`
-(1,333,179 cells) started from unknown values in four states, held in reset
-for 16 cycles with idle inputs, and checked for 2,200 cycles. Every control
-output is known in every cycle but `m_axi_wlast`, which stays unknown in all
-2,200, so the test fails (see the known issues). The RTL now gives
-`m_axi_wlast` only with `m_axi_wvalid`, and the test has not been run again.
+(1,383,909 cells) starts from unknown values in four states, is held in
+reset for 16 cycles with idle inputs, and is checked for 2,200 cycles. It
+passes, with every control output known in every cycle and the alarm low, in
+30 s and 2.1 GB. Run by hand with the reset never asserted, the same test
+fails with every control output unknown.
 
 ECC spans with one job in flight (`make ecc-cycles`, each equal to the
 model's prediction) and the sequencer's own figures (`make ecc-step`):
@@ -566,9 +568,9 @@ Each line names a feature not yet built, a missed figure or a failing test
 - `make synth-ecc` synthesizes the ECC complex alone. Its worst path is the
   one from the microcode ROM to its parity check that a run by hand had seen
   miss, from the input `unit_done` through the fetch into the parity bit of
-  `u_seq.ir_reg`. It now meets the clock by 298.3 ps with the synthesis
-  derate, and the ECC RTL is unchanged. No run of this target without the
-  derate has been made, so its margin without it is not known.
+  `u_seq.ir_reg`. It meets the clock by 264.0 ps with the synthesis derate on
+  the current RTL. No run of this target without the derate has been made, so
+  its margin without it is not known.
 - The P-256 ladder step takes 288 cycles against the plan's 215 (`make
   ecc-step`). Every product of the step moves its result to the field
   register file, and such a product reports done 37 cycles after its issue
@@ -603,15 +605,16 @@ Each line names a feature not yet built, a missed figure or a failing test
 - The path report meets 400 MHz only with the synthesis derate of 15% on the
   layout estimate (`tools/synth.tcl`). Without it, the multiplier alone still
   missed by 146.6 ps after the lane operand copies (`make synth-mm`), and with
-  a derate of a tenth the whole instance missed by 84.1 ps (`make synth`).
-  The margins are small: 2.5 ps for `make synth-mm` and 8.3 ps for `make
-  synth`. The synthesizer's choices move from run to run, so a small change
-  elsewhere can take either below zero. The quotient datapath's carry word,
-  the constant unit's word multiply and the lane's 128-bit product add are
-  unchanged. None of them is among the 20 worst endpoints of the last `make
-  synth`, and the worst of `make synth-mm` lies on the quotient's own copy of
-  X. The lane operand copies cost about 21,000 cells and 2,300 um^2 a
-  multiplier, because each copy gets its own select of the X or T word.
+  a derate of a tenth the whole instance missed by 84.1 ps (`make synth`). The
+  margins are small: 2.5 ps for `make synth-mm` and 61.5 ps for `make synth`.
+  The synthesizer's choices move from run to run, so a small change elsewhere
+  can take either below zero. The quotient datapath's carry word, the constant
+  unit's word multiply and the lane's 128-bit product add are unchanged. The
+  worst path of both targets lies on the quotient's own copy of X
+  (`quot_x_reg` into `u_quot.xy0_reg`), and the constant unit's word multiply
+  is fourth in `make synth` at +72.3 ps. The lane operand copies cost about
+  21,000 cells and 2,300 um^2 a multiplier, because each copy gets its own
+  select of the X or T word.
 - The m=4 dependent product takes 34 cycles against the plan's 30 or less
   (`make mm-figures`). The product latency, which fixes it, is unchanged: its
   first quotient needs word 0 of the previous result, which is final only a
@@ -640,9 +643,10 @@ Each line names a feature not yet built, a missed figure or a failing test
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a
   write beat already presented on the bus within it.
 - Synthesis keeps both copies of every listed register pair (`make synth`),
-  but reports that some kept copies, the fault monitor's complemented cause
-  and the multipliers' swap rails, still share gates before their inputs, so
-  one upset there can reach both copies.
+  but reports that the fault monitor's complemented cause and two more kept
+  copies share gates before their inputs, and that its search for shared
+  gates was cut short for the multipliers' swap rails and seven more, so one
+  upset there can reach both copies.
 - The operand-memory port of the arithmetic unit is not proved to serve one
   client a cycle. The sequencers' programs overlap some memory commands with
   the product phase of a multiplier by its fixed latency instead of a wait,
@@ -697,26 +701,22 @@ Each line names a feature not yet built, a missed figure or a failing test
   at 4.5 GB, which the checker started again. The units are proved one
   by one instead (`make equiv-units-rpk_mm`), each synthesized alone, not in
   the netlist that synthesis of the whole multiplier writes.
-- `make test-gate-reset` failed: `m_axi_wlast` of the netlist stayed unknown
-  after reset. It was `w_last_reg` of `rpk_dma_wr_data`, a payload register
-  that no reset sets, loaded with the first write beat. The output is now
-  `m_axi_wvalid` and `w_last_reg` together, so it is low while no beat is
-  valid, but synthesis and the reset test have not been run on that RTL.
 - The top-level cases on the netlist (`make test-gate-crt-class-1` and `make
-  test-gate-ecc-ecdh-p256`, three RSA_PRIVATE_CRT jobs at class 1 and one
-  ECDH job on P-256) have not run. Their build of the whole netlist by the
-  simulator's Verilator-compatible front end was stopped at 8.4 GB and
-  growing after seven minutes, on a machine of 24 GiB shared with other
-  jobs. The unit harnesses of the multiplier and the key store read
-  internal signals, so they do not run on a netlist either. Both cases pass
-  on the RTL model of the top-level harness (`+test=crt-class-1` and
-  `+test=ecc-ecdh-p256`, seed 1); neither is in `make test`.
-- The synthesis figures above were measured before the place fold was added
-  to the operand memory and the DMA's last register, and `make synth` has
-  not been run since. The fold adds XOR levels to the write path of each
-  bank, from the port addresses to the fold registers, and from the place
-  queue to the last register's fold registers; none of them is registered
-  further.
+  test-gate-ecc-ecdh-p256`, three RSA_PRIVATE_CRT jobs at class 1 and one ECDH
+  job on P-256) have not run, because their build does not fit in the 8 GB
+  that a shared machine of 24 GiB gives it. With the cells as instances of the
+  kit's models, the simulator's Verilator-compatible front end was stopped at
+  8.4 GB after seven minutes. With the netlist rewritten into the cells'
+  Liberty functions (`dv/gate/flatten_netlist.py`), it reached the harness
+  compile in under a minute but went on growing while it built its model, and
+  was stopped at 7.1 GB of its own (`/usr/bin/time -v`) and at 8.0 GB for the
+  whole build within two minutes. Generating the model alone reached 8.0 GB,
+  and 8.5 GB at `-O0`. The runs are listed in
+  [tools/README.rst](tools/README.rst). The unit harnesses of the multiplier
+  and the key store read internal signals, so they do not run on a netlist
+  either. Both cases pass on the RTL model of the top-level harness
+  (`+test=crt-class-1` and `+test=ecc-ecdh-p256`, seed 1); neither is in `make
+  test`.
 - `make ci` misses its CPU aim. Its last run here (`.ci/run` on a clean
   clone with an empty HOME, eight cores) took 49.6 minutes and 355
   CPU-minutes of user time, against the aim of thirty minutes and about 180
