@@ -8,9 +8,9 @@ GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_TESTS   := crt-class-1 ecc-ecdh-p256
 GATE_JOBS    ?= 1
 
-.PHONY: test-gate test-gate-reset $(addprefix test-gate-,$(GATE_TESTS))
+.PHONY: test-gate test-gate-reset test-gate-cells $(addprefix test-gate-,$(GATE_TESTS))
 
-test-gate: test-gate-reset $(addprefix test-gate-,$(GATE_TESTS))
+test-gate: test-gate-reset test-gate-cells $(addprefix test-gate-,$(GATE_TESTS))
 
 # four states from unknown values, the cells' timing checks off
 test-gate-reset:
@@ -30,6 +30,16 @@ GATE_LIBS    := $(foreach name,AO INVBUF OA SIMPLE,$(wildcard $(GATE_LIB_DIR)/as
                 $(wildcard $(GATE_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
 GATE_FLAT    := $(GATE_BUILD)/rpk_top_flat.v
 GATE_BIN     := $(GATE_BUILD)/Vrpk_top
+
+# each cell type of the netlist, rewritten, against the kit's model
+test-gate-cells:
+	@mkdir -p $(GATE_BUILD)
+	@test -f $(GATE_NETLIST) || { echo "FAIL: no netlist $(GATE_NETLIST); run make synth"; exit 1; }
+	python3 dv/gate/cell_check.py $(GATE_NETLIST) $(GATE_BUILD)/tb_cells.sv $(GATE_LIBS)
+	set -o pipefail; $(POPPY) sim --threads 1 -nospecify --timescale 1ns/1ps --top tb_cells --seed 1 \
+	  $(GATE_BUILD)/tb_cells.sv $(wildcard $(GATE_CELLS)/asap7sc7p5t_*_RVT_*.v) $(GATE_CELLS)/empty.v \
+	  2>&1 | tee $(GATE_BUILD)/cells.log
+	@grep -q '^PASS' $(GATE_BUILD)/cells.log || { echo "FAIL: the cell check ended without its result"; exit 1; }
 
 $(GATE_FLAT): $(GATE_NETLIST) dv/gate/flatten_netlist.py
 	@mkdir -p $(GATE_BUILD)
