@@ -147,7 +147,8 @@ violation, an unrouted net, a slew, capacitance or fan-out violation, or on
 negative setup or hold slack at either corner. `make equiv` proves each
 routed netlist equal to its RTL, and an undecided proof fails. `make test-
 gate` runs the gate-level tests of the netlist of `make synth`: the reset
-from unknown values in four states, and two cases of the top-level harness,
+from unknown values in four states, the check of its cells as the top-level
+cases simulate them, and two cases of the top-level harness,
 three RSA_PRIVATE_CRT jobs at class 1 and one ECDH job on P-256. The
 multiplier and the other units are laid out apart: `make pnr-rpk_mm` lays
 out the whole multiplier and writes its abstract and timing model, and `make
@@ -350,6 +351,13 @@ reset for 16 cycles with idle inputs, and is checked for 2,200 cycles. It
 passes, with every control output known in every cycle and the alarm low, in
 30 s and 2.1 GB. Run by hand with the reset never asserted, the same test
 fails with every control output unknown.
+
+The top-level cases run on the netlist rewritten with each cell as the
+function of its Liberty entry (`dv/gate/flatten_netlist.py`). `make
+test-gate-cells` compares that rewrite with the kit's model for each of the
+90 cell types of the netlist of `make synth`, over every input value of a
+combinational cell and 64 clocks of random data for a flip-flop (2,714
+vectors), and passes.
 
 ECC spans with one job in flight (`make ecc-cycles`, each equal to the
 model's prediction) and the sequencer's own figures (`make ecc-step`):
