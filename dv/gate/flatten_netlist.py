@@ -89,7 +89,7 @@ def escaped(name):
     return "\\" + name.lstrip("\\").rstrip() + " "
 
 
-def rewrite(cell_type, instance, connections, cells, out, counts):
+def rewrite(cell_type, instance, connections, cells, out, counts, updates):
     cell = cells[cell_type]
     if cell["latch"]:
         raise SystemExit(f"{instance}: latch {cell_type} is not handled")
@@ -104,7 +104,8 @@ def rewrite(cell_type, instance, connections, cells, out, counts):
             names[flop["states"][1]] = "~" + state
         clock = expression(flop["clocked_on"], connections, instance)
         data = expression(flop["next_state"], connections, instance)
-        out.write(f"  reg {state};\n  always @(posedge {clock}) {state} <= {data};\n")
+        out.write(f"  reg {state};\n")
+        updates.setdefault(clock, []).append(f"    {state} <= {data};\n")
         counts["flops"] += 1
     for pin_name, pin in cell["pins"].items():
         if pin.get("direction") != "output" or pin_name not in connections:
@@ -141,6 +142,9 @@ def main():
     # RAM macros). Latches, flops with a clear or preset and unknown cells stop
     # the run, so that no cell is simulated by a guess.
 
+    # The flip-flops of a clock share one always block, written at the end of
+    # the module, since a process for each costs the simulator's build memory.
+    updates = {}
     with open(netlist) as source, open(output, "w") as out:
         statement = None
         for line in source:
@@ -149,6 +153,12 @@ def main():
                 if match and match.group(1) not in ("module", "input", "output", "wire", "assign", "inout"):
                     statement = [match.group(1), match.group(2), [], [line]]
                 else:
+                    if line.strip() == "endmodule":
+                        for clock, lines in updates.items():
+                            out.write(f"  always @(posedge {clock}) begin\n")
+                            out.writelines(lines)
+                            out.write("  end\n")
+                        updates = {}
                     out.write(line)
                 continue
             statement[3].append(line)
@@ -164,7 +174,7 @@ def main():
             if EMPTY_CELLS.match(cell_type):
                 counts["dropped"] += 1
             elif cell_type in cells:
-                rewrite(cell_type, instance, connections, cells, out, counts)
+                rewrite(cell_type, instance, connections, cells, out, counts, updates)
             elif cell_type in keep:
                 out.writelines(lines)
                 counts["kept"] += 1
@@ -172,6 +182,8 @@ def main():
                 raise SystemExit(f"{instance}: no Liberty function or model for cell {cell_type}")
         if statement is not None:
             raise SystemExit(f"netlist ends inside instance {statement[1]}")
+        if updates:
+            raise SystemExit("netlist ends without endmodule")
 
     print(f"{counts['cells']} cells written as functions, {counts['flops']} of them flip-flops, "
           f"{counts['kept']} macros kept, {counts['dropped']} empty cells dropped")
