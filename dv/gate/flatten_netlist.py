@@ -9,6 +9,8 @@ TOKEN = re.compile(r"[A-Za-z_][A-Za-z0-9_]*|[01]|[!*+^&|()']|\s+")
 INSTANCE = re.compile(r"^\s*(\S+)\s+(\\\S+ |\S+)\s*\(\s*$")
 CONNECTION = re.compile(r"\.(\w+)\s*\((.*)\)\s*,?\s*$")
 EMPTY_CELLS = re.compile(r"^(TAPCELL|FILLER|DECAP)")
+INTERNAL_NET = re.compile(r"_[0-9]+_")
+WIRE = re.compile(r"^\s*wire\s+(\S+)\s*;\s*$")
 
 
 def open_text(path):
@@ -123,6 +125,69 @@ def rewrite(cell_type, instance, connections, cells, out, counts, updates):
     counts["cells"] += 1
 
 
+def statements(netlist):
+    statement = None
+    with open(netlist) as source:
+        for line in source:
+            if statement is None:
+                match = INSTANCE.match(line)
+                if match and match.group(1) not in ("module", "input", "output", "wire", "assign", "inout"):
+                    statement = [match.group(1), match.group(2), [], [line]]
+                else:
+                    yield None, None, None, [line]
+                continue
+            statement[3].append(line)
+            if line.strip() != ");":
+                match = CONNECTION.search(line.strip())
+                if not match:
+                    raise SystemExit(f"unparsed line in {statement[1]}: {line.rstrip()}")
+                statement[2].append((match.group(1), match.group(2).strip()))
+                continue
+            cell_type, instance, pins, lines = statement
+            statement = None
+            yield cell_type, instance, {pin: value for pin, value in pins if value}, lines
+    if statement is not None:
+        raise SystemExit(f"netlist ends inside instance {statement[1]}")
+
+
+def single_input(cell):
+    if cell["ff"] or cell["latch"]:
+        return None
+    inputs = [pin for pin, info in cell["pins"].items() if info.get("direction") == "input"]
+    outputs = [pin for pin, info in cell["pins"].items() if info.get("direction") == "output"]
+    if len(inputs) != 1 or len(outputs) != 1:
+        return None
+    function = cell["pins"][outputs[0]].get("function", "").replace(" ", "")
+    if function == inputs[0]:
+        return inputs[0], outputs[0], False
+    if function in ("!" + inputs[0], "(!" + inputs[0] + ")"):
+        return inputs[0], outputs[0], True
+    return None
+
+
+def folds_of(netlist, cells, keep):
+    kept_nets = set()
+    folds = {}
+    for cell_type, _, connections, _ in statements(netlist):
+        if cell_type in keep:
+            kept_nets.update(connections.values())
+        elif cell_type in cells:
+            pins = single_input(cells[cell_type])
+            if pins and pins[0] in connections and INTERNAL_NET.fullmatch(connections.get(pins[1], "")):
+                folds[connections[pins[1]]] = (connections[pins[0]], pins[2])
+    for net in kept_nets:
+        folds.pop(net, None)
+    return folds
+
+
+def resolve(net, folds):
+    invert = False
+    while net in folds:
+        net, negate = folds[net]
+        invert ^= negate
+    return f"~({net})" if invert else net
+
+
 def main():
     args = sys.argv[1:]
     keep = set()
@@ -136,7 +201,12 @@ def main():
     cells = {}
     for path in libraries:
         read_liberty(path, cells)
-    counts = {"cells": 0, "flops": 0, "kept": 0, "dropped": 0}
+    counts = {"cells": 0, "flops": 0, "folded": 0, "kept": 0, "dropped": 0}
+
+    # Inverters and buffers on internal nets are folded into their readers, to
+    # cut the nets that the simulator's build holds. A net that a macro reads
+    # keeps its driver.
+    folds = folds_of(netlist, cells, keep)
 
     # A cell outside the Liberty files is copied only when --keep names it (the
     # RAM macros). Latches, flops with a clear or preset and unknown cells stop
@@ -145,47 +215,39 @@ def main():
     # The flip-flops of a clock share one always block, written at the end of
     # the module, since a process for each costs the simulator's build memory.
     updates = {}
-    with open(netlist) as source, open(output, "w") as out:
-        statement = None
-        for line in source:
-            if statement is None:
-                match = INSTANCE.match(line)
-                if match and match.group(1) not in ("module", "input", "output", "wire", "assign", "inout"):
-                    statement = [match.group(1), match.group(2), [], [line]]
-                else:
-                    if line.strip() == "endmodule":
-                        for clock, lines in updates.items():
-                            out.write(f"  always @(posedge {clock}) begin\n")
-                            out.writelines(lines)
-                            out.write("  end\n")
-                        updates = {}
-                    out.write(line)
-                continue
-            statement[3].append(line)
-            if line.strip() != ");":
-                match = CONNECTION.search(line.strip())
-                if not match:
-                    raise SystemExit(f"unparsed line in {statement[1]}: {line.rstrip()}")
-                statement[2].append((match.group(1), match.group(2).strip()))
-                continue
-            cell_type, instance, pins, lines = statement
-            statement = None
-            connections = {pin: value for pin, value in pins if value}
-            if EMPTY_CELLS.match(cell_type):
+    with open(output, "w") as out:
+        for cell_type, instance, connections, lines in statements(netlist):
+            if cell_type is None:
+                line = lines[0]
+                match = WIRE.match(line)
+                if match and match.group(1) in folds:
+                    continue
+                if line.strip() == "endmodule":
+                    for clock, block in updates.items():
+                        out.write(f"  always @(posedge {clock}) begin\n")
+                        out.writelines(block)
+                        out.write("  end\n")
+                    updates = {}
+                out.write(line)
+            elif EMPTY_CELLS.match(cell_type):
                 counts["dropped"] += 1
             elif cell_type in cells:
-                rewrite(cell_type, instance, connections, cells, out, counts, updates)
+                pins = single_input(cells[cell_type])
+                if pins and connections.get(pins[1]) in folds:
+                    counts["folded"] += 1
+                    continue
+                resolved = {pin: resolve(net, folds) for pin, net in connections.items()}
+                rewrite(cell_type, instance, resolved, cells, out, counts, updates)
             elif cell_type in keep:
                 out.writelines(lines)
                 counts["kept"] += 1
             else:
                 raise SystemExit(f"{instance}: no Liberty function or model for cell {cell_type}")
-        if statement is not None:
-            raise SystemExit(f"netlist ends inside instance {statement[1]}")
         if updates:
             raise SystemExit("netlist ends without endmodule")
 
     print(f"{counts['cells']} cells written as functions, {counts['flops']} of them flip-flops, "
+          f"{counts['folded']} inverters and buffers folded, "
           f"{counts['kept']} macros kept, {counts['dropped']} empty cells dropped")
 
 
