@@ -353,7 +353,8 @@ passes, with every control output known in every cycle and the alarm low, in
 fails with every control output unknown.
 
 The top-level cases run on the netlist rewritten with each cell as the
-function of its Liberty entry (`dv/gate/flatten_netlist.py`). `make
+function of its Liberty entry and the inverters and buffers of internal nets
+folded into their readers (`dv/gate/flatten_netlist.py`). `make
 test-gate-cells` compares that rewrite with the kit's model for each of the
 90 cell types of the netlist of `make synth`, over every input value of a
 combinational cell and 64 clocks of random data for a flip-flop (2,714
@@ -715,11 +716,12 @@ Each line names a feature not yet built, a missed figure or a failing test
   that a shared machine of 24 GiB gives it. With the cells as instances of the
   kit's models, the simulator's Verilator-compatible front end was stopped at
   8.4 GB after seven minutes. With the netlist rewritten into the cells'
-  Liberty functions (`dv/gate/flatten_netlist.py`), it reached the harness
-  compile in under a minute but went on growing while it built its model, and
-  was stopped at 7.1 GB of its own (`/usr/bin/time -v`) and at 8.0 GB for the
-  whole build within two minutes. Generating the model alone reached 8.0 GB,
-  and 8.5 GB at `-O0`. The runs are listed in
+  Liberty functions (`dv/gate/flatten_netlist.py`), the front end reaches the
+  harness compile in under a minute, but the simulator goes on growing while
+  it builds its model. It was stopped at 7.1 GB of its own (`/usr/bin/time
+  -v`) after two minutes, and at 7.45 GB after five with the flip-flops in one
+  always block and the 309,795 inverters and buffers of internal nets folded
+  into their readers. The runs are listed in
   [tools/README.rst](tools/README.rst). The unit harnesses of the multiplier
   and the key store read internal signals, so they do not run on a netlist
   either. Both cases pass on the RTL model of the top-level harness
