@@ -6,9 +6,6 @@ import sys
 
 from flatten_netlist import EMPTY_CELLS, expression, read_liberty
 
-# every combinational cell of the netlist over all its input values, and every
-# flip-flop over random data, each against the kit's own model
-
 
 def main():
     if len(sys.argv) < 4:
@@ -28,6 +25,7 @@ def main():
     if missing:
         raise SystemExit("no Liberty entry for " + " ".join(missing))
 
+    # each cell type beside its kit model
     body = []
     checks = []
     for index, name in enumerate(sorted(used)):
@@ -66,6 +64,7 @@ def main():
                             f"{expression(cell['pins'][pin]['function'], connections, name)};")
             checks.append(("logic", name, prefix, None, len(inputs), outputs))
 
+    # every input value of a gate, random clocked data for a flip-flop
     run = []
     for kind, name, prefix, clock_bit, width, outputs in checks:
         compare = " || ".join(f"{prefix}_{pin}_kit !== {prefix}_{pin}_rewrite" for pin in outputs)
