@@ -725,8 +725,9 @@ Each line names a feature not yet built, a missed figure or a failing test
   [tools/README.rst](tools/README.rst). The unit harnesses of the multiplier
   and the key store read internal signals, so they do not run on a netlist
   either. Both cases pass on the RTL model of the top-level harness
-  (`+test=crt-class-1` and `+test=ecc-ecdh-p256`, seed 1); neither is in `make
-  test`.
+  (`+test=crt-class-1` and `+test=ecc-ecdh-p256`, seed 1), also when it is
+  built as the gate-level one is, with the stand-in for the key store peek.
+  Neither is in `make test`.
 - `make ci` misses its CPU aim. Its last run here (`.ci/run` on a clean
   clone with an empty HOME, eight cores) took 49.6 minutes and 355
   CPU-minutes of user time, against the aim of thirty minutes and about 180
