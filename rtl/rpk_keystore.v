@@ -541,13 +541,16 @@ module rpk_keystore (
             (pw_valid_reg && pw_refused)) begin
           lost_reg <= 1'b1;
         end
+        // A write-back word turned away by a held ram fails the job, so no result leaves
+        // without its pair. A zeroize of the job's own slot erases the pair anyway and does not.
         if (remain_reg == 16'd1) begin
           busy_reg <= 1'b0;
           busy_n_reg <= 1'b1;
           done_reg <= 1'b1;
           key_err_reg <= !inline_reg &&
               (((op_reg == `RPK_KEY_PUB) || (op_reg == `RPK_KEY_SEC)) ?
-               (!ok_reg || lost_reg || slot_stale) : (op_reg != `RPK_KEY_PAIR));
+               (!ok_reg || lost_reg || slot_stale) :
+               (op_reg == `RPK_KEY_PAIR) ? (lost_reg && !slot_stale) : 1'b1);
         end
       end
     end

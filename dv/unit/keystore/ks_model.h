@@ -245,7 +245,7 @@ class Model {
   }
 
   // expected key_err and operand memory writes of a command issued now; a lost
-  // command had its key reads turned away by a zeroize sweep of its ram
+  // command had its key reads or pair writes turned away by a zeroize sweep of its ram
   bool command(int op, bool imm, int d, const Job& j, bool load_waiting,
                const std::array<uint64_t, 2048>& opm, std::vector<Write>& writes,
                bool lost = false) {
@@ -298,7 +298,8 @@ class Model {
         pair_am.assign(opm.begin() + kLayAmNew, opm.begin() + kLayAmNew + 8 * j.cls);
         pair_bm.assign(opm.begin() + kLayBmNew, opm.begin() + kLayBmNew + 8 * j.cls);
       }
-      return false;
+      // a write-back that the held ram turns away fails the job, and the slot keeps its pair
+      return pair_ok && lost;
     }
     return true;
   }

@@ -1042,6 +1042,112 @@ void test_copy_ends_allowance(Bench& tb) {
   tb.check_status("status after the copies on the allowance");
 }
 
+// requests for the other slots of the ram keep its sweep going while jobs of slot 1 spend the
+// allowance, so the third job's write-back is turned away part way
+void spend_allowance(Bench& tb, int cls, std::vector<ks::Job>& jobs) {
+  tb.wait_idle();
+  for (int s : {0, 2, 3}) tb.load_key(s, rsa(tb, 1));
+  tb.load_key(1, rsa(tb, cls));
+  tb.wait_idle();
+  for (int s : {0, 2, 3}) tb.zeroize_slot(s);
+  for (int n = 0; n < 2; ++n) {
+    ks::Job j = tb.job(1);
+    tb.command(ks::kOpPub, true, j);
+    tb.command(ks::kOpSec, true, j);
+    fill_pair(tb, cls);
+    tb.command(ks::kOpPair, true, j);
+    tb.pulse_commit();
+    tb.pulse_job_end();
+    jobs.push_back(j);
+  }
+  ks::Job j = tb.job(1);
+  tb.command(ks::kOpPub, true, j);
+  tb.command(ks::kOpSec, true, j);
+  tb.dut->eval();
+  tb.check(tb.dut->zeroize_busy && !(tb.root->rpk_keystore__DOT__ram_held & 1),
+           "sweep running and ram not yet held before the write-back");
+  fill_pair(tb, cls);
+  jobs.push_back(j);
+}
+
+void test_pair_refused(Bench& tb) {
+  std::printf("write-back refused past the allowance\n");
+  int cls = 3;
+  int pair_words = 16 * cls;
+  int before_pair = 2 * (60 * cls + 1) + 44 * cls + 1;
+  tb.check(before_pair < kYield && before_pair + pair_words > kYield,
+           "allowance ends inside the third write-back", before_pair, kYield);
+
+  // slot 1 kept, the job flagged, and a commit still selects nothing
+  std::vector<ks::Job> jobs;
+  spend_allowance(tb, cls, jobs);
+  uint8_t sel_before = tb.root->rpk_keystore__DOT__sel_reg;
+  int refused = 0;
+  int before = tb.lost_commands;
+  tb.command(ks::kOpPair, true, jobs.back(), kScratch, -1, true, [&](int, bool) {
+    if (tb.root->rpk_keystore__DOT__pw_valid_reg && (tb.root->rpk_keystore__DOT__ram_held & 1)) ++refused;
+  });
+  tb.check(refused == before_pair + pair_words - kYield, "write-back words turned away", refused,
+           before_pair + pair_words - kYield);
+  tb.check(tb.lost_commands == before + 1, "refused write-back raises key_err", tb.lost_commands - before, 1);
+  tb.pulse_commit();
+  tb.check(tb.root->rpk_keystore__DOT__sel_reg == sel_before, "shadow pair not selected",
+           tb.root->rpk_keystore__DOT__sel_reg, sel_before);
+  tb.pulse_job_end();
+  tb.wait_idle();
+  for (int s : {0, 2, 3}) tb.check(tb.slot_clear(s), "zeroized slot is zero");
+  tb.command(ks::kOpSec, true, tb.job(1));
+  tb.pulse_job_end();
+  tb.check_status("status after the refused write-back");
+
+  // the same with the failed job's drop
+  jobs.clear();
+  spend_allowance(tb, cls, jobs);
+  sel_before = tb.root->rpk_keystore__DOT__sel_reg;
+  before = tb.lost_commands;
+  tb.command(ks::kOpPair, true, jobs.back(), kScratch, -1, true);
+  tb.check(tb.lost_commands == before + 1, "refused write-back raises key_err", tb.lost_commands - before, 1);
+  tb.pulse_drop();
+  tb.pulse_job_end();
+  tb.check(tb.root->rpk_keystore__DOT__sel_reg == sel_before, "dropped pair not selected",
+           tb.root->rpk_keystore__DOT__sel_reg, sel_before);
+  tb.wait_idle();
+  tb.command(ks::kOpSec, true, tb.job(1));
+  tb.pulse_job_end();
+
+  // a zeroize of the job's own slot in the middle of the refused write-back is not flagged
+  jobs.clear();
+  spend_allowance(tb, cls, jobs);
+  refused = 0;
+  tb.command(ks::kOpPair, true, jobs.back(), kScratch, -1, false, [&](int n, bool) {
+    if (tb.root->rpk_keystore__DOT__pw_valid_reg && (tb.root->rpk_keystore__DOT__ram_held & 1)) ++refused;
+    if (n == pair_words / 2) tb.zeroize_next = 1u << 1;
+  });
+  tb.model.zeroize(1);
+  tb.check(refused > 0, "own-slot case met the held ram", refused, 1);
+  tb.pulse_commit();
+  tb.pulse_job_end();
+  tb.wait_idle();
+  tb.check(tb.slot_clear(1), "own slot zeroized during its write-back is zero");
+  tb.check_status("status after the own-slot zeroize");
+
+  // own slot zeroized during its write-back with the allowance unspent
+  tb.load_key(1, rsa(tb, cls));
+  tb.wait_idle();
+  ks::Job j = tb.job(1);
+  tb.command(ks::kOpSec, true, j);
+  fill_pair(tb, cls);
+  tb.command(ks::kOpPair, true, j, kScratch, -1, false, [&](int n, bool) {
+    if (n == 8) tb.zeroize_next = 1u << 1;
+  });
+  tb.model.zeroize(1);
+  tb.pulse_commit();
+  tb.pulse_job_end();
+  tb.wait_idle();
+  tb.check(tb.slot_clear(1), "own slot zeroized during its write-back is zero");
+  tb.check_status("status after the pair refusal tests");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1063,6 +1169,7 @@ int main(int argc, char** argv) {
   test_faults(tb);
   test_ecc(tb);
   test_copy_ends_allowance(tb);
+  test_pair_refused(tb);
   tb.dut->final();
   std::printf("%s: %d checks, %d failures\n", tb.failures ? "FAILED" : "PASSED", tb.checks,
               tb.failures);
