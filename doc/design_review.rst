@@ -149,10 +149,15 @@ unit it needs is not built.
        the second gets a mixed pair. A zeroize between copy and write-back
        leaves blinding factors in a zeroized slot.
      - A slot's pair write-back finishes before the next copy of that slot,
-       and is dropped when the slot's generation has changed.
+       and is dropped when the slot's generation has changed. A write-back
+       that a sweep of its RAM turns away once ``RPK_KS_YIELD`` is spent
+       fails the job with KEY_SLOT, and the slot keeps its old pair, unless
+       the job's own slot is being zeroized.
      - ``test-keystore`` (pair commit and drop, the generation drop, a
-       write-back cut by a zeroize, and copies and write-backs beside a
-       zeroize of another slot), ``test-top-keys-zeroize-shared`` (jobs on
+       write-back cut by a zeroize, copies and write-backs beside a
+       zeroize of another slot, and a write-back turned away past the
+       allowance with and without a zeroize of its own slot),
+       ``test-top-keys-zeroize-shared`` (jobs on
        slots 0, 2 and 3 beside repeated zeroizes of slot 1),
        ``test-top-keys-crt-blinding`` (the stored pair squared once by each
        passed job and kept by a failed one)

@@ -907,9 +907,14 @@ the operand memory read of word i in cycle i + 2, takes the data two cycles
 later and writes the shadow bank in cycle i + 5. Every access ends before
 ``done`` in cycle w + 6. The layout follows ``job_type`` and ``job_class``,
 not the slot, so a command that fails still writes the value 1 in every
-position. A read is refused when the slot's generation or validity changed
-since the issue, or a zeroize holds the RAM, and the command then ends with
-``key_err`` (KEY_PUB and KEY_SEC) or spoils the shadow pair (KEY_PAIR).
+position. A read or shadow write is refused when the slot's generation or
+validity changed since the issue, or a zeroize holds the RAM. KEY_PUB and
+KEY_SEC then end with ``key_err``. A refused shadow write spoils the shadow
+pair, whose select bit then stays put, and KEY_PAIR ends with ``key_err``
+unless the slot's generation changed, because a zeroize of the job's own slot
+erases the pair anyway. The last shadow write is in cycle w + 4, and the
+sequencer's end waits for the done, which brings ``key_err`` to the release
+decision before the gate is set.
 
 For an ECC job, KEY_PUB walks one empty word position and writes nothing. It
 still compares the slot's type, curve and generation with the job's, so a

@@ -76,7 +76,9 @@ test-keystore      Loads of every type and class, refused loads, slot and
                    commit and drop, the lock, copies and write-backs of slots
                    0, 2 and 3 beside a zeroize of slot 1, whose sweep gives
                    way to them, copies whose last read ends the sweep's
-                   allowance, SECDED and state faults
+                   allowance, a write-back turned away past it (KEY_SLOT,
+                   pair kept) and beside a zeroize of its own slot (no
+                   KEY_SLOT), SECDED and state faults
 test-topfault      State pairs flipped in the validator, the sequencers and
                    the descriptor fetch, each ending with FAULT, zeros and
                    the STATE alarm, with the top checker holding the

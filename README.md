@@ -623,10 +623,12 @@ Each line names a feature not yet built, a missed figure or a failing test
   other slots for at most 512 cycles until the RAM is idle again, which one
   job's key commands (481 words at most) do not reach. SLOT_ZEROIZE requests
   of one RAM written back to back over several jobs can spend it, and then a
-  copy fails with KEY_SLOT and a write-back is dropped as before. The job
-  whose write-back is dropped still releases its result, and its slot keeps
-  the old pair for the next job. A load header that waits holds the key port
-  for every slot.
+  copy fails with KEY_SLOT, and so does a job whose pair write-back into
+  another slot of that RAM is turned away. Such a job writes zeros over its
+  destination and its slot keeps the old pair for the next job (`make
+  test-keystore`). Zeroizes of some slots of a RAM can therefore fail the
+  jobs of its other slots, with KEY_SLOT, which may be retried. A load
+  header that waits holds the key port for every slot.
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS
   or INTEGRITY of the destination is known, so a slot pair can advance where
   an inline pair would stay.
@@ -750,5 +752,5 @@ Each line names a feature not yet built, a missed figure or a failing test
   time) in `dv/mutants/run.sh M04`, against about 700 CPU-seconds for its
   former miter, so it adds about 10 CPU-minutes to `make mutants`.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
-  (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (679) are above 600 lines
+  (635), `rpk_keystore.v` (657) and `rpk_eccseq.v` (679) are above 600 lines
   in total, with fewer than 600 lines of logic each.
