@@ -627,8 +627,11 @@ Each line names a feature not yet built, a missed figure or a failing test
   another slot of that RAM is turned away. Such a job writes zeros over its
   destination and its slot keeps the old pair for the next job (`make
   test-keystore`). Zeroizes of some slots of a RAM can therefore fail the
-  jobs of its other slots, with KEY_SLOT, which may be retried. A load
-  header that waits holds the key port for every slot.
+  jobs of its other slots, with KEY_SLOT, which may be retried. The refusal
+  is held in one register (`lost_reg`) without a complement until the
+  command's done, and an upset that clears it releases the result and leaves
+  the slot with its old pair. A load header that waits holds the key port for
+  every slot.
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS
   or INTEGRITY of the destination is known, so a slot pair can advance where
   an inline pair would stay.
