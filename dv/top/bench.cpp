@@ -809,6 +809,11 @@ void Bench::complete(unsigned r, uint32_t k, Job* job, const uint8_t* data, uint
     // an aborted job leaves what memory now holds; later predictions of a chain on its pair are off as well
     if (!job->pred.early && record.code != kOk && (job->pred.code == kOk || job->pred.code == kWriteBus))
       for (const Field& field : job->pred.writes) sync_reference(field);
+    // a prefetched job that a ring abort ends unstarted gives its bank back with no write to wait for
+    if (record.code == kAborted && job->dst_count.empty()) {
+      banks_known_ = false;
+      release_bank(job, job->cpl_valid);
+    }
   }
 
   // the flags of a descriptor that was never fetched are unknown to the engine
