@@ -473,6 +473,15 @@ keys-reset          Reset with a load half taken and jobs on two rings, a key
                     word and a DRBG word valid in the first cycle after reset,
                     no word taken before ZEROIZED, every slot empty after
                     reset, twice
+keys-pair-refused   RSA_PRIVATE_CRT jobs on slots 0 (class 1) and 1 (class
+                    8) while SLOT_ZEROIZE of slots 2 and 3 is written every
+                    128 cycles, so that the allowance runs out in the class 8
+                    job's write-back: each job posts OK with the model's
+                    result and leaves the model's refreshed pair in its slot,
+                    or posts KEY_SLOT with zeros and the pair unchanged. The
+                    class 8 job, with its slot locked in its sequencer, and
+                    the job behind it post KEY_SLOT, and two jobs after the
+                    zeroizations pass
 keys-fault          One injection per line of ``dv/tests/cases/fault_points.txt``
                     at the moment the line names, in an RSA_PUBLIC,
                     RSA_PRIVATE_CRT or ECDH job, with another job prefetched
@@ -557,6 +566,18 @@ The tests read the specification as follows where it leaves a point open:
   number, so word 0 holds bytes 0 to 7 of k.
 * Every job in flight at the alarm writes zeros over its destination, and a
   draining job's destination is written again from its first beat.
+* The 512-cycle allowance counts the cycles in which a sweep gave way to a
+  key copy or a pair write-back, so a class 1 job uses 61 of them and a class
+  8 job 481, and it starts again once no zeroization of the group is
+  pending. One slot's sweep takes at least 481 cycles, so a request every 128
+  cycles keeps a zeroization of the group pending.
+* A refused write-back and a refused key copy give the same code, the same
+  zeros, the same pair and the same span. ``keys-pair-refused`` therefore
+  takes from the counts which job meets which. The class 8 job's copy ends
+  at cycle 414 of the allowance and its write-back would end at 542, so that
+  job posts KEY_SLOT for its write-back and the job behind it for its copy.
+  The test also requires slot 1 to read LOCKED in the class 8 job's
+  sequencer, the sign that its secret fields were copied.
 
 Formal proofs
 -------------

@@ -1,6 +1,7 @@
 # key port, key slots, zeroization and resets
 TOP_HARNESS += dv/top/keys_slots.cpp
-TOP_CASES   += keys-load keys-zeroize keys-reload-queued keys-load-bound keys-crt-blinding keys-reset
+TOP_CASES   += keys-load keys-zeroize keys-reload-queued keys-load-bound keys-crt-blinding keys-reset \
+               keys-pair-refused
 
 # a second build of the top whose registers the harness can write, for fault injection
 TOP_FAULT_DIR    := $(BUILD)/top-fault

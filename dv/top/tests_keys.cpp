@@ -798,6 +798,229 @@ void keys_reset(Bench& b) {
   b.check_counters();
 }
 
+// the key store sweeps a slot of a class 8 key and its shadow pair, 481 words, at one word a cycle, so a
+// request this often keeps a zeroization of the group pending without a gap
+constexpr uint64_t kZeroizeGap = 128;
+constexpr uint64_t kSlotZeroizeBound = 2612;
+
+// A_M then B_M, big-endian, as key store words, least significant first
+std::vector<uint64_t> pair_words(const std::vector<uint8_t>& pair) {
+  size_t half = pair.size() / 2;
+  std::vector<uint64_t> words;
+  for (size_t start : {size_t(0), half})
+    for (size_t w = 0; w < half / 8; w++) {
+      uint64_t word = 0;
+      for (size_t i = 0; i < 8; i++) word = word << 8 | pair[start + half - 8 * (w + 1) + i];
+      words.push_back(word);
+    }
+  return words;
+}
+
+std::vector<uint8_t> loaded_pair(const RsaCrtKey& key) {
+  std::vector<uint8_t> block = key.inline_block();
+  return std::vector<uint8_t>(block.end() - 128 * key.cls(), block.end());
+}
+
+// the model's result and refreshed pair for a slot key holding this pair
+PrivateResult model_crt(const RsaCrtKey& key, const std::vector<uint8_t>& pair, const std::vector<uint8_t>& message) {
+  std::vector<uint8_t> block = key.inline_block();
+  std::copy(pair.begin(), pair.end(), block.end() - pair.size());
+  return Model::rsa_private_crt(key.cls(), message, block);
+}
+
+uint64_t crt_span(unsigned cls) {
+  uint64_t val = 0, seq = 0;
+  timing::private_schedule(kOpRsaPrivateCrt, cls, &val, &seq);
+  return timing::private_fill(kOpRsaPrivateCrt, cls) + val + seq + timing::private_drain(kOpRsaPrivateCrt, cls);
+}
+
+// the model shares its slot pair with later predictions
+void share_pair(Bench& b, unsigned slot, const std::vector<uint8_t>& pair) {
+  size_t half = pair.size() / 2;
+  b.model.slots[slot].am.assign(pair.begin(), pair.begin() + half);
+  b.model.slots[slot].bm.assign(pair.begin() + half, pair.end());
+}
+
+// SLOT_STATUS reads of the job slots, for the LOCKED bit during a sequencer
+struct LockLog {
+  std::vector<std::pair<uint64_t, bool>> reads[kSlots];
+
+  void sample(Bench& b, unsigned slot) {
+    uint32_t value = read_slot(b, slot);
+    reads[slot].push_back({b.axil().read_accept_cycle, (value & slot_bits::kLocked) != 0});
+  }
+  // LOCKED read between the job's validator done and its release: the job had copied its secret fields
+  bool held_in_sequencer(const Job* job, unsigned slot) const {
+    uint64_t release = job->cpl_valid - job->pred.drain;
+    uint64_t sequencer = release - job->pred.seq;
+    for (const auto& [cycle, locked] : reads[slot])
+      if (cycle > sequencer && cycle < release && locked) return true;
+    return false;
+  }
+  bool read_in_sequencer(const Job* job, unsigned slot) const {
+    uint64_t release = job->cpl_valid - job->pred.drain;
+    uint64_t sequencer = release - job->pred.seq;
+    for (const auto& read : reads[slot])
+      if (read.first > sequencer && read.first < release) return true;
+    return false;
+  }
+};
+
+struct PairJob {
+  SlotJob slot_job;
+  unsigned slot = 0;
+  const RsaCrtKey* key = nullptr;
+  std::vector<uint8_t> message;
+  bool judged = false;
+};
+
+// the bench checks the destination against the code posted, and the test judges the code
+void expect_posted(Bench& b, PairJob& pair_job, uint8_t code, const std::vector<uint8_t>& result) {
+  JobPrediction& p = pair_job.slot_job.job->pred;
+  p.code = code;
+  p.dst_data = code == kOk ? result : zeros(pair_job.slot_job.dst_bytes);
+  b.reference().write(pair_job.slot_job.dst, p.dst_data);
+}
+
+// slot jobs while SLOT_ZEROIZE of slots 2 and 3 follows without a pause
+void keys_pair_refused(Bench& b) {
+  SlotModel model;
+  b.keys().seed(b.rng()());
+  restart(b, model);
+  RsaCrtKey small(b.rng(), 1), large(b.rng(), 8);
+  const RsaCrtKey* keys[2] = {&small, &large};
+  std::vector<uint8_t> pairs[2];
+  for (unsigned s = 0; s < 2; s++) {
+    if (!load_slot(b, uint8_t(s), *keys[s], "key of a job slot")) return;
+    model.loaded(s, *keys[s]);
+    pairs[s] = loaded_pair(*keys[s]);
+    b.check(stored_pair(b, s, keys[s]->cls()) == pair_words(pairs[s]), "slot %u does not hold the loaded pair", s);
+  }
+
+  std::vector<PairJob> jobs;
+  auto place = [&](unsigned slot) {
+    PairJob pair_job;
+    pair_job.slot = slot;
+    pair_job.key = keys[slot];
+    pair_job.message = keys[slot]->random_message(b.rng());
+    pair_job.slot_job = place_crt(b, model, 0, uint8_t(slot), keys[slot]->cls(), pair_job.message);
+    jobs.push_back(pair_job);
+  };
+
+  // code posted, destination left to the bench
+  WriteBeatHook posted(b, [&](uint64_t, uint64_t addr, const uint8_t* data, uint16_t) {
+    for (PairJob& pair_job : jobs) {
+      Job* job = pair_job.slot_job.job;
+      if (addr != job->desc_addr + kCplOffset || !job->fetched || job->done) continue;
+      if (data[1] != kOk && data[1] != kKeySlot) continue;
+      expect_posted(b, pair_job, data[1], pair_job.key->sign(pair_job.message));
+    }
+  });
+
+  LockLog locks;
+  unsigned refused_locked = 0, refused_unlocked = 0, passed = 0;
+  auto judge = [&](PairJob& pair_job, const char* phase) {
+    Job* job = pair_job.slot_job.job;
+    if (pair_job.judged || !job->done) return;
+    pair_job.judged = true;
+    unsigned s = pair_job.slot;
+    char what[96];
+    snprintf(what, sizeof what, "%s job %u on slot %u (class %u)", phase, job->k, s, pair_job.key->cls());
+    PrivateResult model_result = model_crt(*pair_job.key, pairs[s], pair_job.message);
+    b.check(model_result.code == kOk, "%s: the model refuses the slot's key and pair", what);
+    std::vector<uint64_t> stored = stored_pair(b, s, pair_job.key->cls());
+    std::vector<uint8_t> seen = b.get(pair_job.slot_job.dst, pair_job.slot_job.dst_bytes);
+    bool locked = locks.held_in_sequencer(job, s);
+    if (job->code == kOk) {
+      passed++;
+      b.check(seen == model_result.result && seen == pair_job.key->sign(pair_job.message),
+              "%s: released a result that is not the model's", what);
+      // a pair left unchanged is followed as the slot holds it, so later jobs are judged on their own
+      if (b.check(stored != pair_words(pairs[s]), "%s: released its result and left the slot's pair unchanged", what)) {
+        b.check(stored == pair_words(model_result.pair), "%s: slot pair is not the model's refreshed pair", what);
+        pairs[s] = model_result.pair;
+      }
+      share_pair(b, s, pairs[s]);
+    } else if (job->code == kKeySlot) {
+      (locked ? refused_locked : refused_unlocked)++;
+      b.check(seen == zeros(seen.size()), "%s: KEY_SLOT with a destination that is not zeros", what);
+      b.check(stored == pair_words(pairs[s]), "%s: KEY_SLOT and the slot's pair changed", what);
+      share_pair(b, s, pairs[s]);
+    } else {
+      b.check(false, "%s: posted %s, only OK or KEY_SLOT are allowed", what, code_name(job->code));
+    }
+    b.check(locks.read_in_sequencer(job, s), "%s: no SLOT_STATUS read fell inside its sequencer", what);
+    b.info("%s: %s, span %llu, slot %s during the sequencer", what, code_name(job->code),
+           (unsigned long long)job->span, locked ? "locked" : "not locked");
+  };
+
+  // zeroize stream over the first three jobs
+  place(0);
+  place(1);
+  place(0);
+  unsigned requests = 0;
+  auto zeroize = [&] {
+    b.expect_write(reg::kSlotZeroize, (1u << 2) | (1u << 3), kRespOkay, "SLOT_ZEROIZE slots 2 and 3");
+    model.zeroized(2);
+    model.zeroized(3);
+    requests++;
+  };
+  zeroize();
+  b.doorbell(0, 3);
+  uint64_t limit = 0;
+  for (const PairJob& pair_job : jobs) limit += 2 * crt_span(pair_job.key->cls());
+  auto all_done = [&] {
+    return std::all_of(jobs.begin(), jobs.end(), [](const PairJob& pair_job) { return pair_job.slot_job.job->done; });
+  };
+  uint64_t start = b.cycle();
+  while (!all_done() && b.cycle() - start < limit + 20000) {
+    zeroize();
+    locks.sample(b, 0);
+    locks.sample(b, 1);
+    for (PairJob& pair_job : jobs) judge(pair_job, "zeroizing");
+    b.wait_until(all_done, kZeroizeGap);
+  }
+  uint64_t last_request = b.cycle();
+  b.check(all_done(), "jobs beside the zeroize stream did not complete in %llu cycles",
+          (unsigned long long)(limit + 20000));
+  for (PairJob& pair_job : jobs) judge(pair_job, "zeroizing");
+  b.info("%u SLOT_ZEROIZE requests of slots 2 and 3 over %llu cycles", requests,
+         (unsigned long long)(last_request - start));
+
+  // every zeroization of the group has ended, so the allowance starts afresh
+  b.tick(unsigned(kSlotZeroizeBound + 100));
+  size_t before = jobs.size();
+  place(1);
+  place(0);
+  b.doorbell(0, 2);
+  start = b.cycle();
+  auto quiet_done = [&] {
+    return std::all_of(jobs.begin() + long(before), jobs.end(),
+                       [](const PairJob& pair_job) { return pair_job.slot_job.job->done; });
+  };
+  while (!quiet_done() && b.cycle() - start < limit) {
+    locks.sample(b, 0);
+    locks.sample(b, 1);
+    for (PairJob& pair_job : jobs) judge(pair_job, "quiet");
+    b.wait_until(quiet_done, 1000);
+  }
+  b.check(quiet_done(), "jobs after the zeroizations did not complete");
+  for (PairJob& pair_job : jobs) judge(pair_job, "quiet");
+  b.info("%u passed, %u KEY_SLOT with the slot locked in the sequencer, %u without", passed, refused_locked,
+         refused_unlocked);
+
+  // the allowance used: 61 cycles by the first job, 414 at the end of the class 8 job's copy and 542 at the end
+  // of its write-back, so that write-back is refused and the copy behind it too; none once the stream ends
+  const uint8_t expected[] = {kOk, kKeySlot, kKeySlot, kOk, kOk};
+  for (size_t i = 0; i < jobs.size(); i++)
+    b.check(jobs[i].slot_job.job->code == expected[i], "job %zu on slot %u posted %s, the allowance gives %s", i,
+            jobs[i].slot, code_name(jobs[i].slot_job.job->code), code_name(expected[i]));
+  b.check(locks.held_in_sequencer(jobs[1].slot_job.job, 1),
+          "slot 1 was not seen locked in the class 8 job's sequencer, so its key copy was not seen to pass");
+  check_slots(b, model, "after the refused write-back");
+  b.check_counters();
+}
+
 #ifdef RPK_FAULT_BUILD
 
 std::string plusarg(const char* name, const char* fallback) {
@@ -1242,6 +1465,7 @@ const std::vector<TestCase>& key_test_cases() {
       {"keys-load-bound", nullptr, keys_load_bound},
       {"keys-crt-blinding", nullptr, keys_crt_blinding},
       {"keys-reset", nullptr, keys_reset},
+      {"keys-pair-refused", nullptr, keys_pair_refused},
 #ifdef RPK_FAULT_BUILD
       {"keys-fault", nullptr, keys_fault},
       {"keys-fault-drain", nullptr, keys_fault_drain},
