@@ -482,6 +482,14 @@ keys-pair-refused   RSA_PRIVATE_CRT jobs on slots 0 (class 1) and 1 (class
                     class 8 job, with its slot locked in its sequencer, and
                     the job behind it post KEY_SLOT, and two jobs after the
                     zeroizations pass
+keys-random-N       Seed N: slot-key jobs of classes 1 and 2 on two rings,
+                    with bursts of SLOT_ZEROIZE requests every 128 cycles,
+                    each with six to twelve jobs queued, most of them on its
+                    group, and reloads of slots that no queued job names and
+                    ring aborts at random cycles. Each job is judged by the
+                    rule above, KEY_SLOT only after a change of its slot or a
+                    zeroization of its group. Seed 1 runs in ``make ci`` and
+                    seeds 2 to 5 in ``make test-long``
 keys-fault          One injection per line of ``dv/tests/cases/fault_points.txt``
                     at the moment the line names, in an RSA_PUBLIC,
                     RSA_PRIVATE_CRT or ECDH job, with another job prefetched

@@ -3,6 +3,17 @@ TOP_HARNESS += dv/top/keys_slots.cpp
 TOP_CASES   += keys-load keys-zeroize keys-reload-queued keys-load-bound keys-crt-blinding keys-reset \
                keys-pair-refused
 
+# slot-key jobs beside zeroizations, loads and ring aborts at random cycles, one seed in make ci
+KEYS_RANDOM_SEEDS      := 1
+KEYS_RANDOM_LONG_SEEDS := 2 3 4 5
+TOP_TESTS  += $(addprefix test-top-keys-random-,$(KEYS_RANDOM_SEEDS))
+LONG_TESTS += $(addprefix test-top-keys-random-,$(KEYS_RANDOM_LONG_SEEDS))
+
+.PHONY: $(addprefix test-top-keys-random-,$(KEYS_RANDOM_SEEDS) $(KEYS_RANDOM_LONG_SEEDS))
+
+$(addprefix test-top-keys-random-,$(KEYS_RANDOM_SEEDS) $(KEYS_RANDOM_LONG_SEEDS)): test-top-keys-random-%: $(TOP_BIN)
+	$(TOP_BIN) +test=keys-random +verilator+rand+reset+2 +verilator+seed+$* +seed=$*
+
 # a second build of the top whose registers the harness can write, for fault injection
 TOP_FAULT_DIR    := $(BUILD)/top-fault
 TOP_FAULT_BIN    := $(TOP_FAULT_DIR)/Vrpk_top

@@ -834,6 +834,14 @@ uint64_t crt_span(unsigned cls) {
   return timing::private_fill(kOpRsaPrivateCrt, cls) + val + seq + timing::private_drain(kOpRsaPrivateCrt, cls);
 }
 
+// a message below every modulus of its class
+std::vector<uint8_t> small_message(std::mt19937_64& rng, unsigned cls) {
+  std::vector<uint8_t> message(64 * cls);
+  for (auto& byte : message) byte = uint8_t(rng());
+  message[0] = 0;
+  return message;
+}
+
 // the model shares its slot pair with later predictions
 void share_pair(Bench& b, unsigned slot, const std::vector<uint8_t>& pair) {
   size_t half = pair.size() / 2;
@@ -1018,6 +1026,279 @@ void keys_pair_refused(Bench& b) {
   b.check(locks.held_in_sequencer(jobs[1].slot_job.job, 1),
           "slot 1 was not seen locked in the class 8 job's sequencer, so its key copy was not seen to pass");
   check_slots(b, model, "after the refused write-back");
+  b.check_counters();
+}
+
+// slot jobs on two rings beside zeroize bursts, reloads and ring aborts at random cycles
+void keys_random(Bench& b) {
+  SlotModel model;
+  b.keys().seed(b.rng()());
+  b.keys().gap = 0.1;
+  restart(b, model, 2);
+  std::mt19937_64& rng = b.rng();
+
+  struct Tracked {
+    const RsaCrtKey* key = nullptr;
+    std::vector<uint8_t> pair;
+    uint64_t changed = 0;
+    bool loading = false;
+  };
+  std::vector<std::unique_ptr<RsaCrtKey>> keys;
+  Tracked slots[kSlots];
+  uint64_t group_request[2] = {0, 0};
+  bool group_requested[2] = {false, false};
+  // job slots, and slot 3 now and then; during a burst most jobs name a slot of its group, so that jobs
+  // spend its allowance
+  const unsigned used[] = {0, 1, 2, 4, 5};
+  uint32_t burst_slots = 0;
+  auto pick_slot = [&rng, &used, &burst_slots] {
+    if (burst_slots && rng() % 10 < 7) return burst_slots & 0xf ? unsigned(rng() % 3) : 4 + unsigned(rng() % 2);
+    return rng() % 10 ? used[rng() % 5] : 3u;
+  };
+
+  auto new_key = [&](unsigned cls) {
+    keys.push_back(std::make_unique<RsaCrtKey>(rng, cls));
+    return keys.back().get();
+  };
+  for (unsigned s : {0u, 1u, 2u, 4u, 5u}) {
+    const RsaCrtKey* key = new_key(1 + unsigned(rng() % 2));
+    if (!load_slot(b, uint8_t(s), *key, "first load")) return;
+    model.loaded(s, *key);
+    slots[s].key = key;
+    slots[s].pair = loaded_pair(*key);
+  }
+
+  struct RandomJob {
+    SlotJob slot_job;
+    unsigned slot = 0;
+    unsigned cls = 1;
+    std::vector<uint8_t> message;
+    uint64_t placed = 0;
+    std::set<const RsaCrtKey*> held;
+    bool judged = false;
+  };
+  std::vector<std::unique_ptr<RandomJob>> jobs;
+
+  // code posted, destination left to the bench
+  WriteBeatHook posted(b, [&](uint64_t, uint64_t addr, const uint8_t* data, uint16_t) {
+    for (auto& random_job : jobs) {
+      Job* job = random_job->slot_job.job;
+      if (addr != job->desc_addr + kCplOffset || !job->fetched || job->done || job->pred.early) continue;
+      if (data[1] != kOk && data[1] != kKeySlot) continue;
+      std::vector<uint8_t> seen = b.get(random_job->slot_job.dst, random_job->slot_job.dst_bytes);
+      std::vector<uint8_t> result;
+      for (const RsaCrtKey* key : random_job->held) {
+        if (key->cls() != random_job->cls) continue;
+        result = key->sign(random_job->message);
+        if (result == seen) break;
+      }
+      JobPrediction& p = job->pred;
+      p.code = data[1];
+      p.dst_data = data[1] == kOk ? result : zeros(random_job->slot_job.dst_bytes);
+      if (data[1] == kOk && result.empty()) p.dst_data = zeros(random_job->slot_job.dst_bytes);
+      b.reference().write(random_job->slot_job.dst, p.dst_data);
+    }
+  });
+
+  unsigned counts[kCodes] = {};
+  unsigned pair_checks = 0, refused_stable = 0;
+  auto judge = [&](RandomJob& random_job) {
+    Job* job = random_job.slot_job.job;
+    if (random_job.judged || !job->done) return;
+    random_job.judged = true;
+    counts[job->code]++;
+    unsigned s = random_job.slot;
+    Tracked& slot = slots[s];
+    bool stable = slot.key && !slot.loading && slot.changed < random_job.placed && slot.key->cls() == random_job.cls;
+    char what[80];
+    snprintf(what, sizeof what, "ring %u job %u on slot %u", job->ring, job->k, s);
+    std::vector<uint8_t> seen = b.get(random_job.slot_job.dst, random_job.slot_job.dst_bytes);
+    if (job->code == kOk) {
+      bool known = false;
+      for (const RsaCrtKey* key : random_job.held)
+        known |= key->cls() == random_job.cls && seen == key->sign(random_job.message);
+      b.check(known, "%s: OK with a result of no key its slot held", what);
+      if (stable) {
+        PrivateResult next = model_crt(*slot.key, slot.pair, random_job.message);
+        std::vector<uint64_t> stored = stored_pair(b, s, slot.key->cls());
+        bool unchanged = stored == pair_words(slot.pair);
+        b.check(stored == pair_words(next.pair), "%s: OK and the slot's pair is not the model's refreshed pair%s",
+                what, unchanged ? " (unchanged)" : "");
+        if (!unchanged) slot.pair = next.pair;
+        pair_checks++;
+      }
+    } else if (job->code == kKeySlot || (job->code == kAborted && job->abort_allowed)) {
+      if (job->code == kKeySlot) {
+        unsigned g = s / 4;
+        bool zeroizing = group_requested[g] && group_request[g] + kSlotZeroizeBound >= random_job.placed;
+        b.check(!stable || zeroizing, "%s: KEY_SLOT with its slot unchanged and no zeroization of its group", what);
+        refused_stable += stable;
+      }
+      if (stable) {
+        b.check(stored_pair(b, s, slot.key->cls()) == pair_words(slot.pair), "%s: %s and the slot's pair changed",
+                what, code_name(job->code));
+        pair_checks++;
+      }
+    } else {
+      b.check(false, "%s: posted %s", what, code_name(job->code));
+    }
+    if (stable) share_pair(b, s, slot.pair);
+  };
+  auto judge_all = [&] {
+    for (auto& random_job : jobs) judge(*random_job);
+  };
+
+  // pending loads and the zeroize burst
+  struct PendingLoad {
+    size_t id;
+    unsigned slot;
+    const RsaCrtKey* key;
+  };
+  std::vector<PendingLoad> loads;
+  auto follow_loads = [&] {
+    for (auto it = loads.begin(); it != loads.end();) {
+      if (!b.keys().loads[it->id].finished) {
+        ++it;
+        continue;
+      }
+      model.loaded(it->slot, *it->key);
+      Tracked& slot = slots[it->slot];
+      slot.key = it->key;
+      slot.pair = loaded_pair(*it->key);
+      slot.loading = false;
+      slot.changed = b.cycle();
+      for (auto& random_job : jobs)
+        if (!random_job->slot_job.job->done && random_job->slot == it->slot) random_job->held.insert(it->key);
+      it = loads.erase(it);
+    }
+  };
+  uint64_t burst_end = 0;
+  auto zeroize = [&](uint32_t mask) {
+    b.expect_write(reg::kSlotZeroize, mask, kRespOkay, "SLOT_ZEROIZE in the random run");
+    for (unsigned s = 0; s < kSlots; s++) {
+      if (!(mask >> s & 1)) continue;
+      model.zeroized(s);
+      slots[s].key = nullptr;
+      slots[s].pair.clear();
+      slots[s].changed = b.cycle();
+      group_request[s / 4] = b.cycle();
+      group_requested[s / 4] = true;
+    }
+  };
+
+  unsigned placed = 0, bursts = 0, aborts = 0, reloads = 0, requests = 0;
+  // a slot is reloaded only with no job of its own queued, so every job runs wholly on one key
+  auto place_jobs = [&](unsigned r, unsigned count) {
+    RingState& rs = b.ring(r);
+    unsigned ready = 0;
+    while (ready < count && rs.placed - rs.tail < rs.entries() - 1) {
+      unsigned slot = pick_slot();
+      if (slots[slot].loading) break;
+      auto random_job = std::make_unique<RandomJob>();
+      random_job->slot = slot;
+      const RsaCrtKey* key = slots[slot].key;
+      random_job->cls = key ? key->cls() : 1 + unsigned(rng() % 2);
+      random_job->message = small_message(rng, random_job->cls);
+      random_job->placed = b.cycle();
+      if (key) random_job->held.insert(key);
+      random_job->slot_job = place_crt(b, model, r, uint8_t(slot), random_job->cls, random_job->message);
+      jobs.push_back(std::move(random_job));
+      ready++;
+    }
+    if (ready) b.check(b.doorbell(r, ready) == kRespOkay, "ring %u doorbell of %u refused", r, ready);
+    placed += ready;
+  };
+
+  constexpr unsigned kSteps = 40;
+  for (unsigned step = 0; step < kSteps; step++) {
+    unsigned action = unsigned(rng() % 20);
+    if (action < 9) {
+      place_jobs(unsigned(rng() % 2), 1 + unsigned(rng() % 3));
+    } else if (action < 13 && !burst_slots) {
+      // a burst with enough jobs of its group queued to spend the allowance now and then
+      unsigned g = unsigned(rng() % 2);
+      uint32_t mask = g ? uint32_t(1 + rng() % 3) << 6 : 1u << 3;
+      if (rng() % 4 == 0) mask |= 1u << (g ? 4 + rng() % 2 : rng() % 3);
+      for (const PendingLoad& load : loads) mask &= ~(1u << load.slot);
+      if (mask) {
+        burst_slots = mask;
+        burst_end = b.cycle() + 100000 + rng() % 500000;
+        bursts++;
+        place_jobs(0, 3 + unsigned(rng() % 4));
+        place_jobs(1, 3 + unsigned(rng() % 4));
+      }
+    } else if (action < 16 && loads.size() < 2) {
+      unsigned s = pick_slot();
+      bool busy = std::any_of(jobs.begin(), jobs.end(), [s](const std::unique_ptr<RandomJob>& random_job) {
+        return random_job->slot == s && !random_job->slot_job.job->done;
+      });
+      if (!slots[s].loading && !busy && !(burst_slots >> s & 1)) {
+        const RsaCrtKey* key = new_key(1 + unsigned(rng() % 2));
+        loads.push_back({offer_key(b, uint8_t(s), *key), s, key});
+        slots[s].loading = true;
+        slots[s].changed = b.cycle();
+        reloads++;
+      }
+    }
+    if (action == 16 || (step == kSteps / 2 && !aborts)) {
+      unsigned r = unsigned(rng() % 2);
+      b.abort_ring(r);
+      aborts++;
+      bool ended = b.wait_until(
+          [&] {
+            judge_all();
+            follow_loads();
+            return (b.read(reg::ring(r, reg::kRingCtrl)) & reg::kAbort) == 0;
+          },
+          2 * kSlotJobTimeout / 10);
+      b.check(ended, "ring %u abort did not complete", r);
+      b.ring(r).aborting = false;
+      b.ring(r).enabled = false;
+      b.check(b.enable_ring(r) == kRespOkay, "ring %u enable after its abort", r);
+    }
+
+    // wait, with the burst running
+    uint64_t until = b.cycle() + 1000 + rng() % 20000;
+    while (b.cycle() < until) {
+      judge_all();
+      follow_loads();
+      if (burst_slots && b.cycle() >= burst_end) burst_slots = 0;
+      if (burst_slots) {
+        zeroize(burst_slots);
+        requests++;
+      }
+      b.tick(unsigned(burst_slots ? kZeroizeGap : 256));
+    }
+  }
+
+  // the jobs left in turn, then the loads behind them
+  burst_slots = 0;
+  uint64_t limit = 20000;
+  for (auto& random_job : jobs)
+    if (!random_job->slot_job.job->done) limit += 2 * crt_span(random_job->cls);
+  for (const PendingLoad& load : loads) limit += load_timeout(load.key->words().size());
+  uint64_t start = b.cycle();
+  while (b.cycle() - start < limit) {
+    judge_all();
+    follow_loads();
+    bool idle = loads.empty() && std::all_of(jobs.begin(), jobs.end(), [](const std::unique_ptr<RandomJob>& job) {
+                  return job->slot_job.job->done;
+                });
+    if (idle) break;
+    b.tick(256);
+  }
+  b.check(loads.empty(), "%zu key loads did not finish within %llu cycles", loads.size(),
+          (unsigned long long)limit);
+  b.wait_jobs(20000);
+  judge_all();
+  for (auto& random_job : jobs)
+    b.check(random_job->judged, "ring %u job %u on slot %u never completed", random_job->slot_job.job->ring,
+            random_job->slot_job.job->k, random_job->slot);
+  b.info("%u jobs: %u OK, %u KEY_SLOT (%u on an unchanged slot), %u ABORTED; %u pair checks, %u bursts of %u "
+         "requests, %u loads, %u aborts", placed, counts[kOk], counts[kKeySlot], refused_stable, counts[kAborted],
+         pair_checks, bursts, requests, reloads, aborts);
+  b.tick(unsigned(kSlotZeroizeBound));
+  check_slots(b, model, "after the random run");
   b.check_counters();
 }
 
@@ -1466,6 +1747,7 @@ const std::vector<TestCase>& key_test_cases() {
       {"keys-crt-blinding", nullptr, keys_crt_blinding},
       {"keys-reset", nullptr, keys_reset},
       {"keys-pair-refused", nullptr, keys_pair_refused},
+      {"keys-random", nullptr, keys_random},
 #ifdef RPK_FAULT_BUILD
       {"keys-fault", nullptr, keys_fault},
       {"keys-fault-drain", nullptr, keys_fault_drain},

@@ -196,6 +196,7 @@ longer run in `make ci`:
 | `test-top-ecdsa-sign-p521` | ECDSA_SIGN on P-521 at the top level | `test-ecdsa` (P-521 signatures in the ECC unit bench) |
 | `test-top-ecdsa-verify-p521`, `test-top-ecdsa-edges-p521` | ECDSA_VERIFY and edge digests on P-521 at the top level | nothing on P-521 |
 | `test-top-random-mix-3`, `-4` | the random mix on seeds 3 and 4 | seeds 1 and 2 |
+| `test-top-keys-random-2` to `-5` | slot-key jobs beside zeroizations, loads and ring aborts on seeds 2 to 5 | seed 1 |
 | `test-top-welch-short` | 40 jobs through the leakage campaign's probe and analysis, on the campaign's build | nothing, as it checks the campaign's machinery |
 | `test-top-faults-short` | a short fault campaign on its own build | nothing, as it checks the campaign's machinery |
 
