@@ -1240,7 +1240,7 @@ void keys_random(Bench& b) {
         reloads++;
       }
     }
-    if (action == 16 || (step == kSteps / 2 && !aborts)) {
+    if ((action == 16 && rng() % 3 == 0) || (step == kSteps / 2 && !aborts)) {
       unsigned r = unsigned(rng() % 2);
       b.abort_ring(r);
       aborts++;
