@@ -798,6 +798,510 @@ void keys_reset(Bench& b) {
   b.check_counters();
 }
 
+// the key store sweeps a slot of a class 8 key and its shadow pair, 481 words, at one word a cycle, so a
+// request this often keeps a zeroization of the group pending without a gap
+constexpr uint64_t kZeroizeGap = 128;
+constexpr uint64_t kSlotZeroizeBound = 2612;
+
+// A_M then B_M, big-endian, as key store words, least significant first
+std::vector<uint64_t> pair_words(const std::vector<uint8_t>& pair) {
+  size_t half = pair.size() / 2;
+  std::vector<uint64_t> words;
+  for (size_t start : {size_t(0), half})
+    for (size_t w = 0; w < half / 8; w++) {
+      uint64_t word = 0;
+      for (size_t i = 0; i < 8; i++) word = word << 8 | pair[start + half - 8 * (w + 1) + i];
+      words.push_back(word);
+    }
+  return words;
+}
+
+std::vector<uint8_t> loaded_pair(const RsaCrtKey& key) {
+  std::vector<uint8_t> block = key.inline_block();
+  return std::vector<uint8_t>(block.end() - 128 * key.cls(), block.end());
+}
+
+// the model's result and refreshed pair for a slot key holding this pair
+PrivateResult model_crt(const RsaCrtKey& key, const std::vector<uint8_t>& pair, const std::vector<uint8_t>& message) {
+  std::vector<uint8_t> block = key.inline_block();
+  std::copy(pair.begin(), pair.end(), block.end() - pair.size());
+  return Model::rsa_private_crt(key.cls(), message, block);
+}
+
+uint64_t crt_span(unsigned cls) {
+  uint64_t val = 0, seq = 0;
+  timing::private_schedule(kOpRsaPrivateCrt, cls, &val, &seq);
+  return timing::private_fill(kOpRsaPrivateCrt, cls) + val + seq + timing::private_drain(kOpRsaPrivateCrt, cls);
+}
+
+// a message below every modulus of its class
+std::vector<uint8_t> small_message(std::mt19937_64& rng, unsigned cls) {
+  std::vector<uint8_t> message(64 * cls);
+  for (auto& byte : message) byte = uint8_t(rng());
+  message[0] = 0;
+  return message;
+}
+
+// the model shares its slot pair with later predictions
+void share_pair(Bench& b, unsigned slot, const std::vector<uint8_t>& pair) {
+  size_t half = pair.size() / 2;
+  b.model.slots[slot].am.assign(pair.begin(), pair.begin() + half);
+  b.model.slots[slot].bm.assign(pair.begin() + half, pair.end());
+}
+
+// SLOT_STATUS reads of the job slots, for the LOCKED bit during a sequencer
+struct LockLog {
+  std::vector<std::pair<uint64_t, bool>> reads[kSlots];
+
+  void sample(Bench& b, unsigned slot) {
+    uint32_t value = read_slot(b, slot);
+    reads[slot].push_back({b.axil().read_accept_cycle, (value & slot_bits::kLocked) != 0});
+  }
+  // LOCKED read between the job's validator done and its release: the job had copied its secret fields
+  bool held_in_sequencer(const Job* job, unsigned slot) const {
+    uint64_t release = job->cpl_valid - job->pred.drain;
+    uint64_t sequencer = release - job->pred.seq;
+    for (const auto& [cycle, locked] : reads[slot])
+      if (cycle > sequencer && cycle < release && locked) return true;
+    return false;
+  }
+  bool read_in_sequencer(const Job* job, unsigned slot) const {
+    uint64_t release = job->cpl_valid - job->pred.drain;
+    uint64_t sequencer = release - job->pred.seq;
+    for (const auto& read : reads[slot])
+      if (read.first > sequencer && read.first < release) return true;
+    return false;
+  }
+};
+
+struct PairJob {
+  SlotJob slot_job;
+  unsigned slot = 0;
+  const RsaCrtKey* key = nullptr;
+  std::vector<uint8_t> message;
+  bool judged = false;
+};
+
+// the bench checks the destination against the code posted, and the test judges the code
+void expect_posted(Bench& b, PairJob& pair_job, uint8_t code, const std::vector<uint8_t>& result) {
+  JobPrediction& p = pair_job.slot_job.job->pred;
+  p.code = code;
+  p.dst_data = code == kOk ? result : zeros(pair_job.slot_job.dst_bytes);
+  b.reference().write(pair_job.slot_job.dst, p.dst_data);
+}
+
+// slot jobs while SLOT_ZEROIZE of slots 2 and 3 follows without a pause
+void keys_pair_refused(Bench& b) {
+  SlotModel model;
+  b.keys().seed(b.rng()());
+  restart(b, model);
+  RsaCrtKey small(b.rng(), 1), large(b.rng(), 8);
+  const RsaCrtKey* keys[2] = {&small, &large};
+  std::vector<uint8_t> pairs[2];
+  for (unsigned s = 0; s < 2; s++) {
+    if (!load_slot(b, uint8_t(s), *keys[s], "key of a job slot")) return;
+    model.loaded(s, *keys[s]);
+    pairs[s] = loaded_pair(*keys[s]);
+    b.check(stored_pair(b, s, keys[s]->cls()) == pair_words(pairs[s]), "slot %u does not hold the loaded pair", s);
+  }
+
+  std::vector<PairJob> jobs;
+  auto place = [&](unsigned slot) {
+    PairJob pair_job;
+    pair_job.slot = slot;
+    pair_job.key = keys[slot];
+    pair_job.message = keys[slot]->random_message(b.rng());
+    pair_job.slot_job = place_crt(b, model, 0, uint8_t(slot), keys[slot]->cls(), pair_job.message);
+    jobs.push_back(pair_job);
+  };
+
+  // code posted, destination left to the bench
+  WriteBeatHook posted(b, [&](uint64_t, uint64_t addr, const uint8_t* data, uint16_t) {
+    for (PairJob& pair_job : jobs) {
+      Job* job = pair_job.slot_job.job;
+      if (addr != job->desc_addr + kCplOffset || !job->fetched || job->done) continue;
+      if (data[1] != kOk && data[1] != kKeySlot) continue;
+      expect_posted(b, pair_job, data[1], pair_job.key->sign(pair_job.message));
+    }
+  });
+
+  LockLog locks;
+  unsigned refused_locked = 0, refused_unlocked = 0, passed = 0;
+  auto judge = [&](PairJob& pair_job, const char* phase) {
+    Job* job = pair_job.slot_job.job;
+    if (pair_job.judged || !job->done) return;
+    pair_job.judged = true;
+    unsigned s = pair_job.slot;
+    char what[96];
+    snprintf(what, sizeof what, "%s job %u on slot %u (class %u)", phase, job->k, s, pair_job.key->cls());
+    PrivateResult model_result = model_crt(*pair_job.key, pairs[s], pair_job.message);
+    b.check(model_result.code == kOk, "%s: the model refuses the slot's key and pair", what);
+    std::vector<uint64_t> stored = stored_pair(b, s, pair_job.key->cls());
+    std::vector<uint8_t> seen = b.get(pair_job.slot_job.dst, pair_job.slot_job.dst_bytes);
+    bool locked = locks.held_in_sequencer(job, s);
+    if (job->code == kOk) {
+      passed++;
+      b.check(seen == model_result.result && seen == pair_job.key->sign(pair_job.message),
+              "%s: released a result that is not the model's", what);
+      // a pair left unchanged is followed as the slot holds it, so later jobs are judged on their own
+      if (b.check(stored != pair_words(pairs[s]), "%s: released its result and left the slot's pair unchanged", what)) {
+        b.check(stored == pair_words(model_result.pair), "%s: slot pair is not the model's refreshed pair", what);
+        pairs[s] = model_result.pair;
+      }
+      share_pair(b, s, pairs[s]);
+    } else if (job->code == kKeySlot) {
+      (locked ? refused_locked : refused_unlocked)++;
+      b.check(seen == zeros(seen.size()), "%s: KEY_SLOT with a destination that is not zeros", what);
+      b.check(stored == pair_words(pairs[s]), "%s: KEY_SLOT and the slot's pair changed", what);
+      share_pair(b, s, pairs[s]);
+    } else {
+      b.check(false, "%s: posted %s, only OK or KEY_SLOT are allowed", what, code_name(job->code));
+    }
+    b.check(locks.read_in_sequencer(job, s), "%s: no SLOT_STATUS read fell inside its sequencer", what);
+    b.info("%s: %s, span %llu, slot %s during the sequencer", what, code_name(job->code),
+           (unsigned long long)job->span, locked ? "locked" : "not locked");
+  };
+
+  // zeroize stream over the first three jobs
+  place(0);
+  place(1);
+  place(0);
+  unsigned requests = 0;
+  auto zeroize = [&] {
+    b.expect_write(reg::kSlotZeroize, (1u << 2) | (1u << 3), kRespOkay, "SLOT_ZEROIZE slots 2 and 3");
+    model.zeroized(2);
+    model.zeroized(3);
+    requests++;
+  };
+  zeroize();
+  b.doorbell(0, 3);
+  uint64_t limit = 0;
+  for (const PairJob& pair_job : jobs) limit += 2 * crt_span(pair_job.key->cls());
+  auto all_done = [&] {
+    return std::all_of(jobs.begin(), jobs.end(), [](const PairJob& pair_job) { return pair_job.slot_job.job->done; });
+  };
+  uint64_t start = b.cycle();
+  while (!all_done() && b.cycle() - start < limit + 20000) {
+    zeroize();
+    locks.sample(b, 0);
+    locks.sample(b, 1);
+    for (PairJob& pair_job : jobs) judge(pair_job, "zeroizing");
+    b.wait_until(all_done, kZeroizeGap);
+  }
+  uint64_t last_request = b.cycle();
+  b.check(all_done(), "jobs beside the zeroize stream did not complete in %llu cycles",
+          (unsigned long long)(limit + 20000));
+  for (PairJob& pair_job : jobs) judge(pair_job, "zeroizing");
+  b.info("%u SLOT_ZEROIZE requests of slots 2 and 3 over %llu cycles", requests,
+         (unsigned long long)(last_request - start));
+
+  // every zeroization of the group has ended, so the allowance starts afresh
+  b.tick(unsigned(kSlotZeroizeBound + 100));
+  size_t before = jobs.size();
+  place(1);
+  place(0);
+  b.doorbell(0, 2);
+  start = b.cycle();
+  auto quiet_done = [&] {
+    return std::all_of(jobs.begin() + long(before), jobs.end(),
+                       [](const PairJob& pair_job) { return pair_job.slot_job.job->done; });
+  };
+  while (!quiet_done() && b.cycle() - start < limit) {
+    locks.sample(b, 0);
+    locks.sample(b, 1);
+    for (PairJob& pair_job : jobs) judge(pair_job, "quiet");
+    b.wait_until(quiet_done, 1000);
+  }
+  b.check(quiet_done(), "jobs after the zeroizations did not complete");
+  for (PairJob& pair_job : jobs) judge(pair_job, "quiet");
+  b.info("%u passed, %u KEY_SLOT with the slot locked in the sequencer, %u without", passed, refused_locked,
+         refused_unlocked);
+
+  // the allowance used: 61 cycles by the first job, 414 at the end of the class 8 job's copy and 542 at the end
+  // of its write-back, so that write-back is refused and the copy behind it too; none once the stream ends
+  const uint8_t expected[] = {kOk, kKeySlot, kKeySlot, kOk, kOk};
+  for (size_t i = 0; i < jobs.size(); i++)
+    b.check(jobs[i].slot_job.job->code == expected[i], "job %zu on slot %u posted %s, the allowance gives %s", i,
+            jobs[i].slot, code_name(jobs[i].slot_job.job->code), code_name(expected[i]));
+  b.check(locks.held_in_sequencer(jobs[1].slot_job.job, 1),
+          "slot 1 was not seen locked in the class 8 job's sequencer, so its key copy was not seen to pass");
+  check_slots(b, model, "after the refused write-back");
+  b.check_counters();
+}
+
+// slot jobs on two rings beside zeroize bursts, reloads and ring aborts at random cycles
+void keys_random(Bench& b) {
+  SlotModel model;
+  b.keys().seed(b.rng()());
+  b.keys().gap = 0.1;
+  restart(b, model, 2);
+  std::mt19937_64& rng = b.rng();
+
+  struct Tracked {
+    const RsaCrtKey* key = nullptr;
+    std::vector<uint8_t> pair;
+    uint64_t changed = 0;
+    bool loading = false;
+  };
+  std::vector<std::unique_ptr<RsaCrtKey>> keys;
+  Tracked slots[kSlots];
+  uint64_t group_request[2] = {0, 0};
+  bool group_requested[2] = {false, false};
+  // job slots, and slot 3 now and then; during a burst most jobs name a slot of its group, so that jobs
+  // spend its allowance
+  const unsigned used[] = {0, 1, 2, 4, 5};
+  uint32_t burst_slots = 0;
+  auto pick_slot = [&rng, &used, &burst_slots] {
+    if (burst_slots && rng() % 10 < 7) return burst_slots & 0xf ? unsigned(rng() % 3) : 4 + unsigned(rng() % 2);
+    return rng() % 10 ? used[rng() % 5] : 3u;
+  };
+
+  auto new_key = [&](unsigned cls) {
+    keys.push_back(std::make_unique<RsaCrtKey>(rng, cls));
+    return keys.back().get();
+  };
+  for (unsigned s : {0u, 1u, 2u, 4u, 5u}) {
+    const RsaCrtKey* key = new_key(1 + unsigned(rng() % 2));
+    if (!load_slot(b, uint8_t(s), *key, "first load")) return;
+    model.loaded(s, *key);
+    slots[s].key = key;
+    slots[s].pair = loaded_pair(*key);
+  }
+
+  struct RandomJob {
+    SlotJob slot_job;
+    unsigned slot = 0;
+    unsigned cls = 1;
+    std::vector<uint8_t> message;
+    uint64_t placed = 0;
+    std::set<const RsaCrtKey*> held;
+    bool judged = false;
+  };
+  std::vector<std::unique_ptr<RandomJob>> jobs;
+
+  // code posted, destination left to the bench
+  WriteBeatHook posted(b, [&](uint64_t, uint64_t addr, const uint8_t* data, uint16_t) {
+    for (auto& random_job : jobs) {
+      Job* job = random_job->slot_job.job;
+      if (addr != job->desc_addr + kCplOffset || !job->fetched || job->done || job->pred.early) continue;
+      if (data[1] != kOk && data[1] != kKeySlot) continue;
+      std::vector<uint8_t> seen = b.get(random_job->slot_job.dst, random_job->slot_job.dst_bytes);
+      std::vector<uint8_t> result;
+      for (const RsaCrtKey* key : random_job->held) {
+        if (key->cls() != random_job->cls) continue;
+        result = key->sign(random_job->message);
+        if (result == seen) break;
+      }
+      JobPrediction& p = job->pred;
+      p.code = data[1];
+      p.dst_data = data[1] == kOk ? result : zeros(random_job->slot_job.dst_bytes);
+      if (data[1] == kOk && result.empty()) p.dst_data = zeros(random_job->slot_job.dst_bytes);
+      b.reference().write(random_job->slot_job.dst, p.dst_data);
+    }
+  });
+
+  unsigned counts[kCodes] = {};
+  unsigned pair_checks = 0, refused_stable = 0;
+  auto judge = [&](RandomJob& random_job) {
+    Job* job = random_job.slot_job.job;
+    if (random_job.judged || !job->done) return;
+    random_job.judged = true;
+    counts[job->code]++;
+    unsigned s = random_job.slot;
+    Tracked& slot = slots[s];
+    bool stable = slot.key && !slot.loading && slot.changed < random_job.placed && slot.key->cls() == random_job.cls;
+    char what[80];
+    snprintf(what, sizeof what, "ring %u job %u on slot %u", job->ring, job->k, s);
+    std::vector<uint8_t> seen = b.get(random_job.slot_job.dst, random_job.slot_job.dst_bytes);
+    if (job->code == kOk) {
+      bool known = false;
+      for (const RsaCrtKey* key : random_job.held)
+        known |= key->cls() == random_job.cls && seen == key->sign(random_job.message);
+      b.check(known, "%s: OK with a result of no key its slot held", what);
+      if (stable) {
+        PrivateResult next = model_crt(*slot.key, slot.pair, random_job.message);
+        std::vector<uint64_t> stored = stored_pair(b, s, slot.key->cls());
+        bool unchanged = stored == pair_words(slot.pair);
+        b.check(stored == pair_words(next.pair), "%s: OK and the slot's pair is not the model's refreshed pair%s",
+                what, unchanged ? " (unchanged)" : "");
+        if (!unchanged) slot.pair = next.pair;
+        pair_checks++;
+      }
+    } else if (job->code == kKeySlot || (job->code == kAborted && job->abort_allowed)) {
+      if (job->code == kKeySlot) {
+        unsigned g = s / 4;
+        bool zeroizing = group_requested[g] && group_request[g] + kSlotZeroizeBound >= random_job.placed;
+        b.check(!stable || zeroizing, "%s: KEY_SLOT with its slot unchanged and no zeroization of its group", what);
+        refused_stable += stable;
+      }
+      if (stable) {
+        b.check(stored_pair(b, s, slot.key->cls()) == pair_words(slot.pair), "%s: %s and the slot's pair changed",
+                what, code_name(job->code));
+        pair_checks++;
+      }
+    } else {
+      b.check(false, "%s: posted %s", what, code_name(job->code));
+    }
+    if (stable) share_pair(b, s, slot.pair);
+  };
+  auto judge_all = [&] {
+    for (auto& random_job : jobs) judge(*random_job);
+  };
+
+  // pending loads and the zeroize burst
+  struct PendingLoad {
+    size_t id;
+    unsigned slot;
+    const RsaCrtKey* key;
+  };
+  std::vector<PendingLoad> loads;
+  auto follow_loads = [&] {
+    for (auto it = loads.begin(); it != loads.end();) {
+      if (!b.keys().loads[it->id].finished) {
+        ++it;
+        continue;
+      }
+      model.loaded(it->slot, *it->key);
+      Tracked& slot = slots[it->slot];
+      slot.key = it->key;
+      slot.pair = loaded_pair(*it->key);
+      slot.loading = false;
+      slot.changed = b.cycle();
+      for (auto& random_job : jobs)
+        if (!random_job->slot_job.job->done && random_job->slot == it->slot) random_job->held.insert(it->key);
+      it = loads.erase(it);
+    }
+  };
+  uint64_t burst_end = 0;
+  auto zeroize = [&](uint32_t mask) {
+    b.expect_write(reg::kSlotZeroize, mask, kRespOkay, "SLOT_ZEROIZE in the random run");
+    for (unsigned s = 0; s < kSlots; s++) {
+      if (!(mask >> s & 1)) continue;
+      model.zeroized(s);
+      slots[s].key = nullptr;
+      slots[s].pair.clear();
+      slots[s].changed = b.cycle();
+      group_request[s / 4] = b.cycle();
+      group_requested[s / 4] = true;
+    }
+  };
+
+  unsigned placed = 0, bursts = 0, aborts = 0, reloads = 0, requests = 0;
+  // a slot is reloaded only with no job of its own queued, so every job runs wholly on one key
+  auto place_jobs = [&](unsigned r, unsigned count) {
+    RingState& rs = b.ring(r);
+    unsigned ready = 0;
+    while (ready < count && rs.placed - rs.tail < rs.entries() - 1) {
+      unsigned slot = pick_slot();
+      if (slots[slot].loading) break;
+      auto random_job = std::make_unique<RandomJob>();
+      random_job->slot = slot;
+      const RsaCrtKey* key = slots[slot].key;
+      random_job->cls = key ? key->cls() : 1 + unsigned(rng() % 2);
+      random_job->message = small_message(rng, random_job->cls);
+      random_job->placed = b.cycle();
+      if (key) random_job->held.insert(key);
+      random_job->slot_job = place_crt(b, model, r, uint8_t(slot), random_job->cls, random_job->message);
+      jobs.push_back(std::move(random_job));
+      ready++;
+    }
+    if (ready) b.check(b.doorbell(r, ready) == kRespOkay, "ring %u doorbell of %u refused", r, ready);
+    placed += ready;
+  };
+
+  constexpr unsigned kSteps = 40;
+  for (unsigned step = 0; step < kSteps; step++) {
+    unsigned action = unsigned(rng() % 20);
+    if (action < 9) {
+      place_jobs(unsigned(rng() % 2), 1 + unsigned(rng() % 3));
+    } else if (action < 13 && !burst_slots) {
+      // a burst with enough jobs of its group queued to spend the allowance now and then
+      unsigned g = unsigned(rng() % 2);
+      uint32_t mask = g ? uint32_t(1 + rng() % 3) << 6 : 1u << 3;
+      if (rng() % 4 == 0) mask |= 1u << (g ? 4 + rng() % 2 : rng() % 3);
+      for (const PendingLoad& load : loads) mask &= ~(1u << load.slot);
+      if (mask) {
+        burst_slots = mask;
+        burst_end = b.cycle() + 100000 + rng() % 500000;
+        bursts++;
+        place_jobs(0, 3 + unsigned(rng() % 4));
+        place_jobs(1, 3 + unsigned(rng() % 4));
+      }
+    } else if (action < 16 && loads.size() < 2) {
+      unsigned s = pick_slot();
+      bool busy = std::any_of(jobs.begin(), jobs.end(), [s](const std::unique_ptr<RandomJob>& random_job) {
+        return random_job->slot == s && !random_job->slot_job.job->done;
+      });
+      if (!slots[s].loading && !busy && !(burst_slots >> s & 1)) {
+        const RsaCrtKey* key = new_key(1 + unsigned(rng() % 2));
+        loads.push_back({offer_key(b, uint8_t(s), *key), s, key});
+        slots[s].loading = true;
+        slots[s].changed = b.cycle();
+        reloads++;
+      }
+    }
+    if ((action == 16 && rng() % 3 == 0) || (step == kSteps / 2 && !aborts)) {
+      unsigned r = unsigned(rng() % 2);
+      b.abort_ring(r);
+      aborts++;
+      bool ended = b.wait_until(
+          [&] {
+            judge_all();
+            follow_loads();
+            return (b.read(reg::ring(r, reg::kRingCtrl)) & reg::kAbort) == 0;
+          },
+          2 * kSlotJobTimeout / 10);
+      b.check(ended, "ring %u abort did not complete", r);
+      b.ring(r).aborting = false;
+      b.ring(r).enabled = false;
+      b.check(b.enable_ring(r) == kRespOkay, "ring %u enable after its abort", r);
+    }
+
+    // wait, with the burst running
+    uint64_t until = b.cycle() + 1000 + rng() % 20000;
+    while (b.cycle() < until) {
+      judge_all();
+      follow_loads();
+      if (burst_slots && b.cycle() >= burst_end) burst_slots = 0;
+      if (burst_slots) {
+        zeroize(burst_slots);
+        requests++;
+      }
+      b.tick(unsigned(burst_slots ? kZeroizeGap : 256));
+    }
+  }
+
+  // the jobs left in turn, then the loads behind them
+  burst_slots = 0;
+  uint64_t limit = 20000;
+  for (auto& random_job : jobs)
+    if (!random_job->slot_job.job->done) limit += 2 * crt_span(random_job->cls);
+  for (const PendingLoad& load : loads) limit += load_timeout(load.key->words().size());
+  uint64_t start = b.cycle();
+  while (b.cycle() - start < limit) {
+    judge_all();
+    follow_loads();
+    bool idle = loads.empty() && std::all_of(jobs.begin(), jobs.end(), [](const std::unique_ptr<RandomJob>& job) {
+                  return job->slot_job.job->done;
+                });
+    if (idle) break;
+    b.tick(256);
+  }
+  b.check(loads.empty(), "%zu key loads did not finish within %llu cycles", loads.size(),
+          (unsigned long long)limit);
+  b.wait_jobs(20000);
+  judge_all();
+  for (auto& random_job : jobs)
+    b.check(random_job->judged, "ring %u job %u on slot %u never completed", random_job->slot_job.job->ring,
+            random_job->slot_job.job->k, random_job->slot);
+  b.info("%u jobs: %u OK, %u KEY_SLOT (%u on an unchanged slot), %u ABORTED; %u pair checks, %u bursts of %u "
+         "requests, %u loads, %u aborts", placed, counts[kOk], counts[kKeySlot], refused_stable, counts[kAborted],
+         pair_checks, bursts, requests, reloads, aborts);
+  b.tick(unsigned(kSlotZeroizeBound));
+  check_slots(b, model, "after the random run");
+  b.check_counters();
+}
+
 #ifdef RPK_FAULT_BUILD
 
 std::string plusarg(const char* name, const char* fallback) {
@@ -1242,6 +1746,8 @@ const std::vector<TestCase>& key_test_cases() {
       {"keys-load-bound", nullptr, keys_load_bound},
       {"keys-crt-blinding", nullptr, keys_crt_blinding},
       {"keys-reset", nullptr, keys_reset},
+      {"keys-pair-refused", nullptr, keys_pair_refused},
+      {"keys-random", nullptr, keys_random},
 #ifdef RPK_FAULT_BUILD
       {"keys-fault", nullptr, keys_fault},
       {"keys-fault-drain", nullptr, keys_fault_drain},

@@ -197,6 +197,7 @@ longer run in `make ci`:
 | `test-top-ecdsa-sign-p521` | ECDSA_SIGN on P-521 at the top level | `test-ecdsa` (P-521 signatures in the ECC unit bench) |
 | `test-top-ecdsa-verify-p521`, `test-top-ecdsa-edges-p521` | ECDSA_VERIFY and edge digests on P-521 at the top level | nothing on P-521 |
 | `test-top-random-mix-3`, `-4` | the random mix on seeds 3 and 4 | seeds 1 and 2 |
+| `test-top-keys-random-2` to `-5` | slot-key jobs beside zeroizations, loads and ring aborts on seeds 2 to 5 | seed 1 |
 | `test-top-welch-short` | 40 jobs through the leakage campaign's probe and analysis, on the campaign's build | nothing, as it checks the campaign's machinery |
 | `test-top-faults-short` | a short fault campaign on its own build | nothing, as it checks the campaign's machinery |
 
@@ -768,3 +769,8 @@ Each line names a feature not yet built, a missed figure or a failing test
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (657) and `rpk_eccseq.v` (679) are above 600 lines
   in total, with fewer than 600 lines of logic each.
+- `test-top-keys-pair-refused` fails: a class 8 RSA_PRIVATE_CRT job whose
+  slot pair write-back runs past the 512-cycle zeroization allowance posts OK
+  and leaves its slot with the old pair, because the RTL drops that
+  write-back and still releases the result, where the specification asks for
+  KEY_SLOT, zeros over the destination and the old pair.
