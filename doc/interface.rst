@@ -571,7 +571,7 @@ The refreshed blinding pair of a job that passed is written back to the slot
 atomically. It is written to a shadow area during the job and selected when
 the job passes, before the job ends and before any later job can copy the
 slot. It is dropped when the job fails, when the slot's generation changed
-after the copy, or when a zeroize interrupts the write-back.
+after the copy, or when a zeroize of the slot interrupts the write-back.
 
 Key port
 ~~~~~~~~
@@ -602,9 +602,10 @@ holds ``s_key_ready`` low until every zeroization is complete.
 
 The slots are stored in two groups (0 to 3 and 4 to 7), each swept one word
 a cycle. The sweep of a group gives way to the key copies and pair
-write-backs of the group's slots that are not being zeroized, for up to 512
-cycles (``RPK_KS_YIELD``) from the first request until no zeroization of the
-group is pending. Within that allowance such a copy or write-back is
+write-backs of the group's slots that are not being zeroized. It gives way in
+at most 512 cycles (``RPK_KS_YIELD``), counted from the first request until no
+zeroization of the group is pending, and cycles in which it sweeps do not
+count. Within that allowance such a copy or write-back is
 unaffected by the zeroization. Beyond it, until the group's zeroizations end,
 a key copy of any slot of the group fails with KEY_SLOT, and so does a job
 whose pair write-back into a slot of the group that is not being zeroized
