@@ -4,7 +4,7 @@
 # compile command, with the tree's own path, include folders and defines
 # taken out of it, and on the preprocessed source, so the runtime and every
 # harness or model file that two builds share, or that a mutant leaves
-# unchanged, is compiled once.
+# unchanged, is compiled once, also when the builds run side by side.
 # usage: objcache.sh COMPILER ARG...   (OBJCACHE_DIR and OBJCACHE_ROOT set)
 set -uo pipefail
 cache=${OBJCACHE_DIR:-}
@@ -56,6 +56,15 @@ key=$({
 } 2>/dev/null | sha256sum | cut -c1-40)
 
 mkdir -p "$cache"
+if [ -f "$cache/$key.o" ]; then
+  cp "$cache/$key.o" "$out"
+  exit 0
+fi
+
+# a build that needs an object another build is compiling waits for it, so
+# copies that are built side by side compile each shared file once
+exec 9>"$cache/$key.lock"
+flock 9
 if [ -f "$cache/$key.o" ]; then
   cp "$cache/$key.o" "$out"
   exit 0

@@ -18,8 +18,8 @@ first=dv/mutants/first.tsv
 work=$root/build/mutants
 limit=${MUTANT_TIMEOUT:-900}
 cores=$(nproc)
-jobs=${MUTANT_JOBS:-$cores}
-build_jobs=${MUTANT_BUILD_JOBS:-2}
+jobs=${MUTANT_JOBS:-${JOBS:-$cores}}
+build_jobs=${MUTANT_BUILD_JOBS:-1}
 mkdir -p "$work"
 # the copies are built without coverage and leave no coverage data
 unset RPK_COVERAGE_DIR
@@ -127,16 +127,18 @@ run_one() {
 export -f run_one step_failed
 export table first work limit groups build_jobs
 
-# longest first: the proofs (M04's takes several minutes), the grouped
-# top-level tests, the sequencer's, then the rest in table order
+# longest first: the rows of the top-level model, whose shared build the
+# first of them compiles, the grouped tests, the proofs, the sequencer's rows,
+# then the rest in table order
 order() {
   local id test weight
   for id in "${ids[@]}"; do
     test=$(grep -P "^$id\t" "$table" | cut -f9)
     weight=1
     [ "$test" = test-expseq ] && weight=2
-    grep -q "^$test	" "$groups" && weight=3
-    [ -d "dv/mutants/proofs/$id" ] && weight=4
+    [ -d "dv/mutants/proofs/$id" ] && weight=3
+    grep -q "^$test	" "$groups" && weight=4
+    case $test in test-top-*) weight=5 ;; esac
     echo "$weight $id"
   done | sort -s -k1,1nr | cut -d' ' -f2
 }
