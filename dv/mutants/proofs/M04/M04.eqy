@@ -5,6 +5,11 @@ sim -clock clk -resetn rst_n -rstlen 1 -n 1 -zinit -w rpk_const
 blackbox rpk_wordmac
 memory_map
 opt_clean
+select -assert-count 1 w:a_reg
+select -set fanout w:a_reg %co*
+select -assert-min 1 o:* @fanout %i
+delete -port o:* @fanout %d
+opt_clean
 
 [gate]
 read_verilog -I gate/rtl gate/rtl/rpk_mul16.v gate/rtl/rpk_wordmac.v gate/rtl/rpk_const.v
@@ -12,6 +17,11 @@ prep -top rpk_const
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -zinit -w rpk_const
 blackbox rpk_wordmac
 memory_map
+opt_clean
+select -assert-count 1 w:a_reg
+select -set fanout w:a_reg %co*
+select -assert-min 1 o:* @fanout %i
+delete -port o:* @fanout %d
 opt_clean
 
 [match *]
