@@ -144,11 +144,17 @@ order() {
 }
 
 : >"$work/seconds.txt"
-order | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort | tee "$work/summary.txt"
+# each row's wall and CPU seconds, its compilers and provers included
+: >"$work/cpu.txt"
+order | xargs -P "$jobs" -I{} /usr/bin/time -a -o "$work/cpu.txt" -f "{} %e %U %S" bash -c 'run_one {}' |
+  sort | tee "$work/summary.txt"
 killed=$(grep -c ' KILLED ' "$work/summary.txt")
 equivalent=$(grep -c ' EQUIVALENT ' "$work/summary.txt")
 total=$(grep -c . "$work/summary.txt")
 echo "$killed of $total mutants killed, $equivalent proved equivalent"
+awk '{cpu += $3 + $4} END {printf "rows took %d CPU-seconds\n", cpu}' "$work/cpu.txt"
+echo "largest rows (id, wall s, CPU s):"
+awk '{printf "%s %d %d\n", $1, $2, $3 + $4}' "$work/cpu.txt" | sort -k3,3nr | head -n 5
 # every other outcome fails the run unless its id is waived with a reason
 open=0
 while read -r id outcome rest; do
