@@ -1013,9 +1013,11 @@ other tests (``test-top-core``) is run one member at a time, and it stops at
 the first member that fails. A shorter test named for the mutant in
 ``dv/mutants/first.tsv`` runs first, and the row's test runs only when that
 one passes. The copies of one run share compiled objects whose compile
-command and preprocessed source are unchanged. A build error or a time-out is
-reported as such and never counts as a kill. The copies are built without
-coverage and at -O1.
+command and preprocessed source are unchanged, and a copy that needs an
+object another copy is compiling waits for it, so the rows of one model
+compile its unchanged files once. The rows of the top-level model start
+first. A build error or a time-out is reported as such and never counts as a
+kill. The copies are built without coverage and at -O1.
 
 A mutant with a folder under ``dv/mutants/proofs/`` is first proved
 equivalent to the committed design there by ``prove.sh``. Where the folder
@@ -1032,15 +1034,15 @@ Row Unit           Why the mutant is equivalent                 Proof
 M04 modarith       The constant unit's A address is loaded at   eqy
                    every accepted command and read only while a
                    command runs
-M06 opmem          The scrub address is loaded with zero        miter
+M06 opmem          The scrub address is loaded with zero        eqy
                    whenever a scrub starts and used only while
                    one runs
 M09 entropy        The stall timer is cleared with the          miter
                    reservation, read only while one is held,
                    and loaded with one by every reservation
-M18 sequencer      The true-rail exponent bits are loaded at    waived
-                   every start, and the ladder is reached only
-                   through a start
+M18 sequencer      The true-rail exponent bits are loaded at    eqy
+                   every public start, and the ladder is
+                   reached only through such a start
 M33 keystore       The wider zero padding of ``job_l`` is       eqy
                    truncated to its width on assignment
 === ============== ============================================ ===========
@@ -1048,13 +1050,6 @@ M33 keystore       The wider zero padding of ``job_l`` is       eqy
 M33 differs from the design in no gate once Yosys has read it, and eqy
 proves every partition of the key store combinationally, with the key
 store's field and memory units as black boxes whose inputs it compares.
-
-M18's proof is left undecided by ABC since the sequencer gained its private
-programs, and its row is waived in ``dv/mutants/waivers.txt`` with that
-reason. An eqy run that folded the sequencer's state and step registers into
-the partition of ``cmd_swap_t`` got from pdr a trace in which the mutant's
-copy of the folded registers differs from the design's, which no run of the
-design gives, so that partition is not proved either.
 
 eqy matches registers by name and proves each partition from matched
 values, so a register whose reset value differs must be left unmatched, and
@@ -1067,12 +1062,24 @@ logic, and the sby strategy proves it from the reset state with ABC's pdr,
 among them the partition of the port address. A proof of the constant unit
 holds for the modular arithmetic unit, which instantiates it.
 
-M06 and M09 are still proved by ``miter.sh``, not by eqy. For M09, with
-the timer and the reservation flag in the partition of the stall output,
-pdr was still adding frames past the 250th after two minutes, and the run
-was stopped without a verdict. In M06 and M09 the mutated register is a
-counter that its flag keeps equal in the two copies only while the flag is
-set.
+The proofs of M04, M06 and M18 keep only the outputs in the fan-out of the
+mutated register, found by Yosys in each tree. An output outside that
+fan-out is driven by the same logic in both trees, so it needs no proof, and
+the partitions that would hold the phase or state logic for those outputs
+are not built. Each script stops when the register is missing or reaches no
+output, so a renamed register cannot leave an empty proof. M06's script
+turns the operand memory's RAM instances into ports, so both copies share
+read data and their RAM inputs are compared, and it merges the partitions of
+the scrub flags and both RAM addresses, because the scrub busy flag is also
+an output and eqy would otherwise cut it. M18's partition of ``cmd_swap_t``
+holds both copies of the public sequence's state and step registers.
+
+M09 is still proved by ``miter.sh``, not by eqy. With the timer and the
+reservation flag unmatched and the partitions of the stall output and the
+reservation flag merged, pdr was still adding frames past the 770th after
+eight minutes, and the run was stopped without a verdict. The mutated
+register is a 12-bit counter that the reservation flag keeps equal in the
+two copies only while the flag is set.
 
 M17 was equivalent until the validator gained its one-cycle ECC program,
 which reports the modulus flag without running the modulus check. Its proof

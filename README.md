@@ -181,8 +181,9 @@ coverage model, `build/top`, and the tests that write registers through VPI
 share a second one, `build/top-fault`, whose signals are all public. The
 campaigns' own builds of the top (`build/welch`, `build/faults`) are not
 built by `make ci`. The mutant copies are built without coverage and at -O1,
-and a mutant named in `dv/mutants/first.tsv` runs that shorter test ahead of
-its row's test.
+copies built side by side compile each unchanged object once, and a mutant
+named in `dv/mutants/first.tsv` runs that shorter test ahead of its row's
+test.
 
 ### Runs outside make ci
 
@@ -729,26 +730,13 @@ Each line names a feature not yet built, a missed figure or a failing test
   and the edge digests on P-521 at the top level, or the short runs of the
   leakage and fault campaigns, and nothing shorter in it checks them. They
   run in `make test-long` (see "Runs outside make ci").
-- M18 (the sequencer's true-rail exponent bits reset to ones) is waived in
-  `dv/mutants/waivers.txt`. ABC leaves its miter proof from a common reset
-  undecided (276 and 396 seconds in two interrupted `make mutants` runs),
-  and `test-expseq` passes with the mutant, as it must if the mutant is
-  equivalent. eqy has not proved it either: with the sequencer's state and
-  step registers folded into the partition of `cmd_swap_t`, sby's pdr
-  returned a trace in which the mutant's copy of those folded registers
-  took values the design's copy did not, so the trace is not one of the
-  design and the partition is left unproved.
-- Of the five equivalent mutants M04 and M33 are proved by eqy, as the
-  requirements name (`dv/mutants/proofs/M04/M04.eqy` and `M33/M33.eqy`).
-  M06 and M09 are still proved by the Yosys and ABC miter of
-  `dv/mutants/proofs/miter.sh` from a common reset (M09 in 122 CPU-seconds
-  by `dv/mutants/run.sh M09`). eqy's runs of M09, with the timer and the
-  reservation flag left in the partition of the stall output, were still
-  adding pdr frames past the 250th after two minutes and were stopped
-  without a verdict. mcy has not been tried. M04's eqy proof took 21.5
-  CPU-minutes (1,291 s, 14.5 minutes of wall time at two partitions at a
-  time) in `dv/mutants/run.sh M04`, against about 700 CPU-seconds for its
-  former miter, so it adds about 10 CPU-minutes to `make mutants`.
+- M09 (the entropy stall timer cleared to ones) is still proved by the Yosys
+  and ABC miter of `dv/mutants/proofs/miter.sh`, which the requirements do
+  not name, and not by eqy or mcy. With the timer and the reservation flag
+  unmatched and the partitions of the stall output and the reservation flag
+  merged, eqy's pdr was still adding frames past the 770th after eight
+  minutes and was stopped without a verdict. mcy has not been tried. M04,
+  M06, M18 and M33 are proved by eqy (`dv/mutants/proofs/ID/ID.eqy`).
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (654) and `rpk_eccseq.v` (679) are above 600 lines
   in total, with fewer than 600 lines of logic each.
