@@ -1015,8 +1015,9 @@ the first member that fails. A shorter test named for the mutant in
 one passes. The copies of one run share compiled objects whose compile
 command and preprocessed source are unchanged, and a copy that needs an
 object another copy is compiling waits for it, so the rows of one model
-compile its unchanged files once. The rows of the top-level model start
-first. A build error or a time-out is reported as such and never counts as a
+compile its unchanged files once. The first row of each model starts ahead
+of the other rows, the top-level model's first, and a model's other rows
+start after every first row. A build error or a time-out is reported as such and never counts as a
 kill. The copies are built without coverage and at -O1.
 
 A mutant with a folder under ``dv/mutants/proofs/`` is first proved

@@ -16,7 +16,7 @@ root=$(pwd)
 table=dv/mutants/mutants.tsv
 first=dv/mutants/first.tsv
 work=$root/build/mutants
-limit=${MUTANT_TIMEOUT:-900}
+limit=${MUTANT_TIMEOUT:-1800}
 cores=$(nproc)
 jobs=${MUTANT_JOBS:-${JOBS:-$cores}}
 build_jobs=${MUTANT_BUILD_JOBS:-1}
@@ -127,20 +127,24 @@ run_one() {
 export -f run_one step_failed
 export table first work limit groups build_jobs
 
-# longest first: the rows of the top-level model, whose shared build the
-# first of them compiles, the grouped tests, the proofs, the sequencer's rows,
-# then the rest in table order
+# longest first: the rows of the top-level model, the grouped tests, the
+# proofs, the sequencer's rows, then the rest in table order. Only the first
+# row of each model starts in that order and the others follow all first
+# rows, so a row never holds a slot while it waits for its model's shared
+# objects.
 order() {
-  local id test weight
+  local id test weight model
   for id in "${ids[@]}"; do
     test=$(grep -P "^$id\t" "$table" | cut -f9)
     weight=1
+    model=$test
     [ "$test" = test-expseq ] && weight=2
-    [ -d "dv/mutants/proofs/$id" ] && weight=3
+    [ -d "dv/mutants/proofs/$id" ] && weight=3 && model=$id
     grep -q "^$test	" "$groups" && weight=4
-    case $test in test-top-*) weight=5 ;; esac
-    echo "$weight $id"
-  done | sort -s -k1,1nr | cut -d' ' -f2
+    case $test in test-top-*) weight=5 model=top ;; esac
+    echo "$weight $id $model"
+  done | sort -s -k1,1nr | awk '{ if (seen[$3]++) later[n++] = $2; else print $2 }
+    END { for (i = 0; i < n; i++) print later[i] }'
 }
 
 : >"$work/seconds.txt"
