@@ -185,6 +185,16 @@ copies built side by side compile each unchanged object once, and a mutant
 named in `dv/mutants/first.tsv` runs that shorter test ahead of its row's
 test.
 
+`make mutants JOBS=3` (with `MUTANT_TIMEOUT=7200`, under nice, on this
+eight-core machine at a load of about 30 from other work) gave these CPU
+seconds per row, each row's copy included: 78 for M04, 57 for M06, 12 for
+M18 and 29 for M33 (eqy), 90 for M09 (the miter), 266 for M28, the first
+top-level row, which compiled the shared top-level model, and 6 to 120 for
+the 13 unit rows that ended (M15's `test-expseq` the largest). That run was
+stopped after 41 minutes with 19 of the 47 rows done and 1,218 CPU-seconds
+spent, so the CPU of the whole target after these changes is not measured,
+and the table's 97 CPU-minutes are from before them.
+
 ### Runs outside make ci
 
 `make test-long` runs these targets, which check what follows and no
