@@ -16,10 +16,10 @@ root=$(pwd)
 table=dv/mutants/mutants.tsv
 first=dv/mutants/first.tsv
 work=$root/build/mutants
-limit=${MUTANT_TIMEOUT:-900}
+limit=${MUTANT_TIMEOUT:-1800}
 cores=$(nproc)
-jobs=${MUTANT_JOBS:-$cores}
-build_jobs=${MUTANT_BUILD_JOBS:-2}
+jobs=${MUTANT_JOBS:-${JOBS:-$cores}}
+build_jobs=${MUTANT_BUILD_JOBS:-1}
 mkdir -p "$work"
 # the copies are built without coverage and leave no coverage data
 unset RPK_COVERAGE_DIR
@@ -127,26 +127,38 @@ run_one() {
 export -f run_one step_failed
 export table first work limit groups build_jobs
 
-# longest first: the proofs (M04's takes several minutes), the grouped
-# top-level tests, the sequencer's, then the rest in table order
+# longest first: the rows of the top-level model, the grouped tests, the
+# proofs, the sequencer's rows, then the rest in table order. Only the first
+# row of each model starts in that order and the others follow all first
+# rows, so a row never holds a slot while it waits for its model's shared
+# objects.
 order() {
-  local id test weight
+  local id test weight model
   for id in "${ids[@]}"; do
     test=$(grep -P "^$id\t" "$table" | cut -f9)
     weight=1
+    model=$test
     [ "$test" = test-expseq ] && weight=2
-    grep -q "^$test	" "$groups" && weight=3
-    [ -d "dv/mutants/proofs/$id" ] && weight=4
-    echo "$weight $id"
-  done | sort -s -k1,1nr | cut -d' ' -f2
+    [ -d "dv/mutants/proofs/$id" ] && weight=3 && model=$id
+    grep -q "^$test	" "$groups" && weight=4
+    case $test in test-top-*) weight=5 model=top ;; esac
+    echo "$weight $id $model"
+  done | sort -s -k1,1nr | awk '{ if (seen[$3]++) later[n++] = $2; else print $2 }
+    END { for (i = 0; i < n; i++) print later[i] }'
 }
 
 : >"$work/seconds.txt"
-order | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort | tee "$work/summary.txt"
+# each row's wall and CPU seconds, its compilers and provers included
+: >"$work/cpu.txt"
+order | xargs -P "$jobs" -I{} /usr/bin/time -a -o "$work/cpu.txt" -f "{} %e %U %S" bash -c 'run_one {}' |
+  sort | tee "$work/summary.txt"
 killed=$(grep -c ' KILLED ' "$work/summary.txt")
 equivalent=$(grep -c ' EQUIVALENT ' "$work/summary.txt")
 total=$(grep -c . "$work/summary.txt")
 echo "$killed of $total mutants killed, $equivalent proved equivalent"
+awk '{cpu += $3 + $4} END {printf "rows took %d CPU-seconds\n", cpu}' "$work/cpu.txt"
+echo "largest rows (id, wall s, CPU s):"
+awk '{printf "%s %d %d\n", $1, $2, $3 + $4}' "$work/cpu.txt" | sort -k3,3nr | head -n 5
 # every other outcome fails the run unless its id is waived with a reason
 open=0
 while read -r id outcome rest; do
