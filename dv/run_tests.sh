@@ -47,12 +47,17 @@ run_one() {
 export -f run_one
 
 # a target's time in the last run orders the queue, longest first, so that
-# the long ones do not start last; new targets keep their place after them
+# the long ones do not start last; a fresh clone takes the times of
+# dv/test_seconds.txt, and new targets keep their place after them
 order() {
   local target seconds
   for target in "$@"; do
     seconds=-1
-    [ -f "$logs/$target.rc" ] && read -r _ seconds _ <"$logs/$target.rc"
+    if [ -f "$logs/$target.rc" ]; then
+      read -r _ seconds _ <"$logs/$target.rc"
+    elif [ -f dv/test_seconds.txt ]; then
+      seconds=$(awk -v t="$target" '$2 == t {print $1; exit}' dv/test_seconds.txt)
+    fi
     echo "${seconds:--1} $target"
   done | sort -s -k1,1nr | cut -d' ' -f2
 }
