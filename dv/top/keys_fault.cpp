@@ -1,6 +1,7 @@
 #include "keys_fault.h"
 
 #include <algorithm>
+#include <cstdio>
 #include <cstdlib>
 #include <fstream>
 #include <sstream>
@@ -219,6 +220,9 @@ bool Signal::resolve(const std::string& name) {
     path_ = full;
     return true;
   }
+  // the model makes public only the signals of dv/top/keys_fault.vlt
+  std::fprintf(stderr, "'%s' is not public in the built model: add it to dv/top/keys_fault.vlt\n",
+               name.c_str());
   return false;
 }
 

@@ -1,0 +1,115 @@
+`verilator_config
+
+// A name that the fault harness or a list under dv/tests/cases reads or writes must be listed here, or
+// its test fails because the name does not resolve in the built model.
+
+// top ports
+public_flat_rw -module "rpk_top" -var "alarm"
+public_flat_rw -module "rpk_top" -var "alarm_cause"
+
+// multipliers
+public_flat_rw -module "rpk_mm" -var "acc_carry_reg"
+public_flat_rw -module "rpk_mm" -var "acc_sum_reg"
+public_flat_rw -module "rpk_mm" -var "op_t_lane1_reg"
+public_flat_rw -module "rpk_mm" -var "op_t_lane2_reg"
+public_flat_rw -module "rpk_mm" -var "op_t_lane3_reg"
+public_flat_rw -module "rpk_mm" -var "op_t_reg"
+public_flat_rw -module "rpk_mm" -var "op_x_lane1_reg"
+public_flat_rw -module "rpk_mm" -var "op_x_lane2_reg"
+public_flat_rw -module "rpk_mm" -var "op_x_lane3_reg"
+public_flat_rw -module "rpk_mm" -var "op_x_reg"
+public_flat_rw -module "rpk_mm" -var "op_y_reg"
+public_flat_rw -module "rpk_mm" -var "pipe_valid"
+public_flat_rw -module "rpk_mm_accum" -var "sum_a_reg"
+public_flat_rw -module "rpk_mm_accum" -var "write_a"
+public_flat_rw -module "rpk_mm_lane" -var "product_reg"
+public_flat_rw -module "rpk_mm_store" -var "word_reg"
+public_flat_rw -module "rpk_mm_store" -var "words"
+public_flat_rw -module "rpk_wordmac" -var "carry_word_reg"
+public_flat_rw -module "rpk_wordmac" -var "valid_reg"
+
+// exponent sequencer
+public_flat_rw -module "rpk_expseq" -var "bits_f_reg"
+public_flat_rw -module "rpk_expseq" -var "state_n_reg"
+public_flat_rw -module "rpk_expseq" -var "up_reg"
+public_flat_rw -module "rpk_expseq_run" -var "busy_reg"
+public_flat_rw -module "rpk_expseq_run" -var "code_reg"
+public_flat_rw -module "rpk_expseq_run" -var "pc_reg"
+
+// ECC sequencer and field register file
+public_flat_rw -module "rpk_eccseq" -var "busy_reg"
+public_flat_rw -module "rpk_eccseq" -var "cmd_a"
+public_flat_rw -module "rpk_eccseq" -var "cmd_b"
+public_flat_rw -module "rpk_eccseq" -var "cmd_d"
+public_flat_rw -module "rpk_eccseq" -var "cmd_imm"
+public_flat_rw -module "rpk_eccseq" -var "cmd_m"
+public_flat_rw -module "rpk_eccseq" -var "cmd_n"
+public_flat_rw -module "rpk_eccseq" -var "cmd_op"
+public_flat_rw -module "rpk_eccseq" -var "cmd_sel"
+public_flat_rw -module "rpk_eccseq" -var "cmd_unit"
+public_flat_rw -module "rpk_eccseq" -var "cmd_valid"
+public_flat_rw -module "rpk_eccseq" -var "cmd_yone"
+public_flat_rw -module "rpk_eccseq" -var "frf_a"
+public_flat_rw -module "rpk_eccseq" -var "frf_addr"
+public_flat_rw -module "rpk_eccseq" -var "frf_b"
+public_flat_rw -module "rpk_eccseq" -var "frf_d"
+public_flat_rw -module "rpk_eccseq" -var "frf_k"
+public_flat_rw -module "rpk_eccseq" -var "frf_m"
+public_flat_rw -module "rpk_eccseq" -var "frf_mm"
+public_flat_rw -module "rpk_eccseq" -var "frf_op"
+public_flat_rw -module "rpk_eccseq" -var "frf_q"
+public_flat_rw -module "rpk_eccseq" -var "frf_sel"
+public_flat_rw -module "rpk_eccseq" -var "frf_unit"
+public_flat_rw -module "rpk_eccseq" -var "frf_valid"
+public_flat_rw -module "rpk_eccseq" -var "ir_reg"
+public_flat_rw -module "rpk_eccseq" -var "state_n_reg"
+public_flat_rw -module "rpk_eccseq" -var "up_reg"
+public_flat_rw -module "rpk_eccseq_bits" -var "used_reg"
+public_flat_rw -module "rpk_eccseq_bits" -var "word_f_reg"
+public_flat_rw -module "rpk_eccseq_bits" -var "word_t_reg"
+public_flat_rw -module "rpk_ecc_frf_store" -var "value_reg"
+
+// key store
+public_flat_rw -module "rpk_keystore" -var "sel_reg"
+public_flat_rw -module "rpk_keystore_mem" -var "active_reg"
+public_flat_rw -module "rpk_keystore_mem" -var "rd_data_reg"
+public_flat_rw -module "rpk_keystore_mem" -var "yield_reg"
+public_flat_rw -module "fakeram7_2048x39" -var "mem"
+public_flat_rw -module "fakeram7_2048x39" -var "rd_out"
+
+// operand memory and entropy
+public_flat_rw -module "rpk_opmem" -var "a_rdata_reg"
+public_flat_rw -module "rpk_opmem" -var "a_read_bank_reg"
+public_flat_rw -module "rpk_opmem" -var "a_read_reg"
+public_flat_rw -module "rpk_opmem" -var "d_rcode_reg"
+public_flat_rw -module "rpk_opmem" -var "d_read_bank_reg"
+public_flat_rw -module "rpk_opmem" -var "d_read_reg"
+public_flat_rw -module "rpk_opmem" -var "k_rdata_reg"
+public_flat_rw -module "rpk_entropy" -var "last_word_reg"
+
+// job control, descriptors and registers
+public_flat_rw -module "rpk_job_fill" -var "cmd_reg"
+public_flat_rw -module "rpk_job_drain" -var "cmd_reg"
+public_flat_rw -module "rpk_desc" -var "state_n_reg"
+public_flat_rw -module "rpk_regs" -var "base_par_reg"
+
+// DMA data path and beat FIFOs
+public_flat_rw -module "rpk_dma_rd" -var "out_count_reg"
+public_flat_rw -module "rpk_dma_rd" -var "pk_carry_reg"
+public_flat_rw -module "rpk_dma_rd" -var "pk_data_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rb_beats_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rb_gate_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rb_keep_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rc_addr_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rc_bank_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rc_index_reg"
+public_flat_rw -module "rpk_dma_wr_data" -var "int_sticky_n_reg"
+public_flat_rw -module "rpk_dma_wr_data" -var "kill_sticky_n_reg"
+public_flat_rw -module "rpk_dma_wr_data" -var "w_code_0_reg"
+public_flat_rw -module "rpk_dma_wr_data" -var "w_code_1_reg"
+public_flat_rw -module "rpk_dma_wr_data" -var "w_code_2_reg"
+public_flat_rw -module "rpk_dma_opm_arb" -var "addr_reg"
+public_flat_rw -module "rpk_dma_opm_arb" -var "en_reg"
+public_flat_rw -module "rpk_fifo" -var "count_reg"
+public_flat_rw -module "rpk_fifo" -var "mem_reg"
+public_flat_rw -module "rpk_fifo" -var "rd_ptr_reg"
