@@ -1,9 +1,17 @@
 UNIT_TESTS += test-topsmoke
 
-test-topsmoke:
-	@mkdir -p $(BUILD)/topsmoke
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/topsmoke -o Vtopsmoke \
-	  -f rtl/rpk_top.f -f rtl/macros.f --top-module rpk_top $(call cover_flags,rpk_top) \
-	  $(wildcard dv/checkers/*.sv) \
-	  dv/unit/topsmoke/tb_topsmoke.cpp
-	$(BUILD)/topsmoke/Vtopsmoke +verilator+rand+reset+2 +verilator+seed+11
+# the smoke harness is linked against the objects of the shared top model of dv/top/test.mk, which is
+# included after this file, so its paths are spelled out here
+TOPSMOKE_MODEL := $(BUILD)/top
+TOPSMOKE_BIN   := $(BUILD)/topsmoke/Vtopsmoke
+TEST_PREREQS   += $(TOPSMOKE_BIN)
+
+$(TOPSMOKE_BIN): $(TOPSMOKE_MODEL)/Vrpk_top dv/unit/topsmoke/tb_topsmoke.cpp dv/unit/topsmoke/link.mk
+	@mkdir -p $(@D)
+	$(MAKE) --no-print-directory -C $(TOPSMOKE_MODEL)/obj -f Vrpk_top.mk -f $(ROOT)/dv/unit/topsmoke/link.mk \
+	  OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT) OPT_SLOW=-O0 TOPSMOKE_SOURCE=$(ROOT)/dv/unit/topsmoke/tb_topsmoke.cpp \
+	  TOPSMOKE_BIN=$@ $@
+
+.PHONY: test-topsmoke
+test-topsmoke: $(TOPSMOKE_BIN)
+	$(TOPSMOKE_BIN) +verilator+rand+reset+2 +verilator+seed+11
