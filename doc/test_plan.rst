@@ -269,11 +269,11 @@ u1 G + u2 Q = R. OpenSSL and the model must agree with the expected codes.
 The case exists on P-521 as well, since n is below p there, but is not run
 for time.
 
-``test-top-ecc-trace`` reads the sequencer's command ports through the
-simulator's access interface. The swap rails carry the scalar bits by design
-and are left out of the comparison.
+``test-top-ecc-trace`` runs on the fault-injection build, which reads the
+sequencer's command ports through the simulator's access interface. The swap
+rails carry the scalar bits by design and are left out of the comparison.
 
-``test-top-ecc-upsets`` inverts a register bit through VPI. Each line of the
+``test-top-ecc-upsets`` runs on the fault-injection build. Each line of the
 list gives a name, a register path below ``rpk_top``, a bit, a cycle offset
 from the sequencer's start (t0 + T_FILL + 1) and the expected code, and may
 add the expected alarm cause, in a column of its own or as "cause 0xNN" in
@@ -509,18 +509,19 @@ that passes. After each job the bank the next job reads must hold A_M and B_M
 squared once for every passed job, computed with OpenSSL, and slot 2, which
 runs nothing, must keep its loaded pair.
 
-Fault injection runs on the shared top model, in which the signals listed in
-``dv/top/keys_fault.vlt`` are public. A name that a list or the harness uses
-must be added there, or it does not resolve and its test fails with a message
-that names the signal and that file. The harness inverts the listed bits of a
+Fault injection uses a second build of the top, ``$(BUILD)/top-fault``, in
+which the signals listed in ``dv/top/keys_fault.vlt`` are public. A name that
+a list or the harness uses must be added there, or it does not resolve and its
+test fails with a message that names the signal and that file. The harness
+inverts the listed bits of a
 register, or of one word of a memory, through the simulator's VPI, which
 changes the model's state and leaves the RTL as it is. Each point is flipped
 where its register is in use (a key store word before the key copy reads it,
 a write burst's gate or keep rail while its beats are written, a busy bit
 while the multiplier runs a ladder), so that each cause is raised by the
-check that guards it. ``keys-zeroize-shared`` reads the key store's pair
-select bits the same way, and ``drain-integrity`` flips the write beat
-buffer. A round then checks:
+check that guards it. ``keys-zeroize-shared`` runs on the same build, because
+it reads the key store's pair select bits, and so does ``drain-integrity``,
+which flips the write beat buffer. A round then checks:
 
 * the alarm rises within 2,100 cycles of the flip, with the listed cause on
   ``alarm_cause``, in ALARM and in STATUS, and holds until reset,

@@ -8,9 +8,10 @@ LONG_TESTS       += $(addprefix test-top-ecc-random-,$(ECC_RANDOM_SEEDS))
 ECC_FIGURES      := ecc-cycles
 FIGURES          += $(ECC_FIGURES)
 
-# directed upsets in the ECC sequencer, on the top model with the fault signals of dv/top/keys.mk
+# directed upsets in the ECC sequencer, on the fault-injection build that dv/top/keys.mk makes; this file is
+# included ahead of keys.mk so that build lists tests_ecc.cpp among its sources
 ECC_UPSETS    := dv/tests/cases/ecc_upsets.txt
-ECC_FAULT_BIN := $(TOP_BIN)
+ECC_FAULT_BIN := $(BUILD)/top-fault/Vrpk_top
 TOP_TESTS  += test-top-ecc-upsets test-top-ecc-trace
 
 .PHONY: $(addprefix test-top-ecc-random-,$(ECC_RANDOM_SEEDS)) $(ECC_FIGURES) test-top-ecc-upsets \

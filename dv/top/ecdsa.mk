@@ -13,9 +13,9 @@ ECDSA_RANDOM_SEEDS := 1 2
 LONG_TESTS         += $(addprefix test-top-ecdsa-random-,$(ECDSA_RANDOM_SEEDS))
 FIGURES            += ecdsa-cycles
 
-# directed upsets of the ecdsa_ rows of the ECC upset list, on the top model with the fault signals of
-# dv/top/keys.mk
-ECDSA_FAULT_BIN := $(TOP_BIN)
+# directed upsets of the ecdsa_ rows of the ECC upset list, on the fault-injection build of dv/top/keys.mk; this
+# file is included ahead of keys.mk so that build lists tests_ecdsa.cpp among its sources
+ECDSA_FAULT_BIN := $(BUILD)/top-fault/Vrpk_top
 ECDSA_UPSETS    := test-top-ecdsa-upsets-sign test-top-ecdsa-upsets-verify
 TOP_TESTS       += $(ECDSA_UPSETS)
 

@@ -2,11 +2,10 @@
 TOP_HARNESS += dv/top/keys_slots.cpp
 TOP_CASES   += keys-load keys-zeroize keys-reload-queued keys-load-bound keys-crt-blinding keys-reset
 
-# fault injection through VPI on the shared top model, which makes public the signals of
-# dv/top/keys_fault.vlt
-TOP_FAULT_BIN     := $(TOP_BIN)
-TOP_FAULT_SOURCES := dv/top/keys_fault.cpp dv/top/keys_fault.vlt
-TOP_FAULT_FLAGS   := --vpi -CFLAGS -DRPK_FAULT_BUILD
+# a second build of the top for fault injection, in which the harness reads and writes through VPI the
+# signals listed in dv/top/keys_fault.vlt. Made public in the shared model, they slowed every other test.
+TOP_FAULT_DIR    := $(BUILD)/top-fault
+TOP_FAULT_BIN    := $(TOP_FAULT_DIR)/Vrpk_top
 TOP_FAULT_CASES  := keys-fault keys-fault-drain keys-fault-span keys-fault-place keys-fault-place-count \
                     keys-zeroize-shared private-upsets-ladder private-upsets-blinding drain-integrity
 TOP_FAULT_LISTS  := +fault-points=$(ROOT)/dv/tests/cases/fault_points.txt \
@@ -15,9 +14,18 @@ TOP_FAULT_LISTS  := +fault-points=$(ROOT)/dv/tests/cases/fault_points.txt \
                     +place-points=$(ROOT)/dv/tests/cases/place_points.txt \
                     +place-count-points=$(ROOT)/dv/tests/cases/place_count_points.txt
 
+TEST_PREREQS += $(TOP_FAULT_BIN)
 TOP_TESTS    += $(addprefix test-top-,$(TOP_FAULT_CASES))
 
 .PHONY: $(addprefix test-top-,$(TOP_FAULT_CASES))
+
+$(TOP_FAULT_BIN): $(COVER_DEPS) $(TOP_HARNESS) dv/top/keys_fault.cpp dv/top/keys_fault.vlt $(TOP_HEADERS) $(TOP_RTL) \
+                  $(TOP_CHECKERS) rtl/rpk_defs.vh rtl/rpk_top.f rtl/macros.f
+	@mkdir -p $(TOP_FAULT_DIR)
+	$(TOP_SIM) $(TOP_SIMFLAGS) --vpi -CFLAGS -DRPK_FAULT_BUILD --Mdir $(TOP_FAULT_DIR)/obj \
+	  -o $(TOP_FAULT_BIN) $(ROOT)/dv/top/keys_fault.vlt -f rtl/rpk_top.f -f rtl/macros.f $(TOP_CHECKERS) \
+	  $(addprefix $(ROOT)/,$(TOP_HARNESS) dv/top/keys_fault.cpp) \
+	  >$(TOP_FAULT_DIR)/build.log 2>&1 || { tail -n 40 $(TOP_FAULT_DIR)/build.log; exit 1; }
 
 $(addprefix test-top-,$(TOP_FAULT_CASES)): test-top-%: $(TOP_FAULT_BIN) dv/tests/cases/fault_points.txt \
                                             dv/tests/cases/zeroize_probes.txt dv/tests/cases/span_points.txt \

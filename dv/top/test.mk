@@ -44,11 +44,10 @@ FIGURES      += rsa-public-cycles
         $(addprefix test-top-random-mix-,$(TOP_MIX_SEEDS) $(TOP_MIX_LONG_SEEDS)) \
         rsa-public-cycles
 
-$(TOP_BIN): $(COVER_DEPS) $(TOP_HARNESS) $(TOP_FAULT_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKERS) rtl/rpk_defs.vh \
-           rtl/rpk_top.f rtl/macros.f
+$(TOP_BIN): $(COVER_DEPS) $(TOP_HARNESS) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKERS) rtl/rpk_defs.vh rtl/rpk_top.f rtl/macros.f
 	@mkdir -p $(TOP_DIR)
-	$(TOP_SIM) $(TOP_SIMFLAGS) $(TOP_FAULT_FLAGS) --Mdir $(TOP_DIR)/obj -o $(TOP_BIN) \
-	  -f rtl/rpk_top.f -f rtl/macros.f $(TOP_CHECKERS) $(addprefix $(ROOT)/,$(TOP_HARNESS) $(TOP_FAULT_SOURCES)) \
+	$(TOP_SIM) $(TOP_SIMFLAGS) --Mdir $(TOP_DIR)/obj -o $(TOP_BIN) \
+	  -f rtl/rpk_top.f -f rtl/macros.f $(TOP_CHECKERS) $(addprefix $(ROOT)/,$(TOP_HARNESS)) \
 	  >$(TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TOP_DIR)/build.log; exit 1; }
 
 $(TOP_DIR)/selftest: dv/top/selftest.cpp dv/top/axi_memory.cpp dv/top/axil_master.cpp $(TOP_MODEL) \
