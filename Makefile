@@ -17,12 +17,14 @@ LINT_EXTRA_rpk_top := $(MACRO_MODELS)
 
 # compiler optimization of the test models, -O1 in the mutant copies. It goes to the
 # generated makefile's OPT_FAST, since in -CFLAGS it would also reach the model's run-once
-# code (constructors, coverage points, initial settle), which then compiles at -O0.
+# code (constructors, coverage points, initial settle), which then compiles at -O0. The
+# simulator may join a model's C++ files into one for each build job (three files of the
+# top model at -j 3), so joining is turned off and every machine compiles the same files.
 SIM_OPT    ?= -O2
 VFLAGS     := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
-              -x-assign unique -x-initial unique -I$(RTL) -O2 \
+              -x-assign unique -x-initial unique -I$(RTL) -O2 --output-groups 0 \
               -CFLAGS "-std=c++17" -LDFLAGS "-lcrypto" \
-              -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0
+              -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0
 
 # every test model counts line, branch and cover-point coverage, and each run
 # writes its own data under build/coverage; COVERAGE= builds the models without

@@ -9,7 +9,7 @@ TEST_PREREQS   += $(TOPSMOKE_BIN)
 $(TOPSMOKE_BIN): $(TOPSMOKE_MODEL)/Vrpk_top dv/unit/topsmoke/tb_topsmoke.cpp dv/unit/topsmoke/link.mk
 	@mkdir -p $(@D)
 	$(MAKE) --no-print-directory -C $(TOPSMOKE_MODEL)/obj -f Vrpk_top.mk -f $(ROOT)/dv/unit/topsmoke/link.mk \
-	  OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT) OPT_SLOW=-O0 TOPSMOKE_SOURCE=$(ROOT)/dv/unit/topsmoke/tb_topsmoke.cpp \
+	  OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 TOPSMOKE_SOURCE=$(ROOT)/dv/unit/topsmoke/tb_topsmoke.cpp \
 	  TOPSMOKE_BIN=$@ $@
 
 .PHONY: test-topsmoke
