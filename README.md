@@ -165,8 +165,10 @@ hard macros and the RAM macros at full size. Neither has yet run to its end
 finishes it within the 120 minutes that CI allows, and near 30 minutes on
 eight cores. `dv/run_tests.sh` writes each target's wall and CPU seconds to
 `build/logs/TARGET.rc`, those of the shared test models to
-`build/logs/prereqs.cpu`, and ends with the CPU seconds of all targets. The
-last run of `.ci/run` here, on eight cores:
+`build/logs/prereqs.cpu`, and ends with the CPU seconds of all targets. It
+starts the longest targets first, by their wall seconds in the last run, or in
+a fresh clone by those of `dv/test_seconds.txt`, which `dv/test_seconds.sh`
+writes from the logs of a run. The last run of `.ci/run` here, on eight cores:
 
 | Part of `make ci` | CPU-minutes | Wall |
 |---|---|---|
@@ -176,13 +178,30 @@ last run of `.ci/run` here, on eight cores:
 | All of `.ci/run` (user time) | 355 | 49.6 minutes |
 
 The parts count user and system time, the total user time alone. The aim is
-missed (see the known issues). The top-level tests share one
-coverage model, `build/top`, and the tests that write registers through VPI
-share a second one, `build/top-fault`, whose signals are all public. The
-campaigns' own builds of the top (`build/welch`, `build/faults`) are not
-built by `make ci`. The mutant copies are built without coverage and at -O1,
-and a mutant named in `dv/mutants/first.tsv` runs that shorter test ahead of
-its row's test.
+missed (see the known issues). The top-level tests and `test-topsmoke` share
+one coverage model, `build/top`, and the smoke harness is linked against its
+objects. The tests that write registers through VPI share a second one,
+`build/top-fault`, in which only the signals listed in
+`dv/top/keys_fault.vlt` are public. Every test model compiles its run-once
+code (constructors, coverage points and the initial settle) at -O0 and the
+rest at `SIM_OPT`, and the simulator is told not to join a model's C++
+files. The campaigns' own builds of the top (`build/welch`, `build/faults`)
+are not built by `make ci`. The mutant copies are built without coverage and
+at -O1, and a mutant named in `dv/mutants/first.tsv` runs that shorter test
+ahead of its row's test.
+
+`make ci` has not been run since these changes. The parts below were measured
+here with `/usr/bin/time`, at `JOBS=3` on a machine shared with other jobs.
+The fault model and its tests were measured with its C++ joined into three
+files, before joining was turned off.
+
+| Target | CPU seconds | In the run above |
+|---|---|---|
+| `build/top/Vrpk_top` (the shared top model) | 562 | not measured apart |
+| `build/top-fault/Vrpk_top` (and one link of the smoke harness) | 612 | not measured apart |
+| `test-topsmoke`, with the link of its harness | 174 | 1,188, with a build of its own |
+| The 13 tests on `build/top-fault` | 359 | 979 |
+| `test-top-crt-target` (mean of three runs, side by side with the model of the run above) | 24.1 | 23.6 on that model |
 
 ### Runs outside make ci
 
@@ -724,7 +743,13 @@ Each line names a feature not yet built, a missed figure or a failing test
   for the tests. A two-core machine is not measured; at this CPU time it
   would need about three hours, beyond CI's 120 minutes. The shared models
   wait on one large C++ file of the coverage build, so the tests start after
-  25 minutes.
+  25 minutes. The model builds have since been cut (see the CPU budget), but
+  `make ci` has not been run again. In that run the test targets took about
+  155 CPU-minutes without the build inside `test-topsmoke`, which with the
+  mutants' 97 is well above the aim by itself. The longest
+  (`test-expseq`, `test-top-decoder`, `test-top-dh-malformed`,
+  `test-top-ecdsa-verify-p384` and `test-top-crt-chosen`, each over 350
+  CPU-seconds) run their full cases in `make ci`.
 - `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY
   and the edge digests on P-521 at the top level, or the short runs of the
   leakage and fault campaigns, and nothing shorter in it checks them. They
