@@ -192,15 +192,13 @@ ahead of its row's test.
 
 `make ci` has not been run since these changes. The parts below were measured
 here with `/usr/bin/time`, at `JOBS=3` on a machine shared with other jobs.
-The 13 tests on the fault model ran on a build of it whose C++ was joined
-into three files, before joining was turned off.
 
 | Target | CPU seconds | In the run above |
 |---|---|---|
 | `build/top/Vrpk_top` (the shared top model) | 562 | not measured apart |
 | `build/top-fault/Vrpk_top` | 604 | not measured apart |
 | `test-topsmoke`, with the link of its harness | 174 | 1,188, with a build of its own |
-| The 13 tests on `build/top-fault` | 359 | 979 |
+| The 13 tests on `build/top-fault` | 410 | 979 |
 | `test-top-crt-target` (mean of three runs, side by side with the model of the run above) | 24.1 | 23.6 on that model |
 
 ### Runs outside make ci
