@@ -529,7 +529,10 @@ squared once for every passed job, computed with OpenSSL, and slot 2, which
 runs nothing, must keep its loaded pair.
 
 Fault injection uses a second build of the top, ``$(BUILD)/top-fault``, in
-which every signal is public. The harness inverts the listed bits of a
+which the signals listed in ``dv/top/keys_fault.vlt`` are public. A name that
+a list or the harness uses must be added there, or it does not resolve and its
+test fails with a message that names the signal and that file. The harness
+inverts the listed bits of a
 register, or of one word of a memory, through the simulator's VPI, which
 changes the model's state and leaves the RTL as it is. Each point is flipped
 where its register is in use (a key store word before the key copy reads it,

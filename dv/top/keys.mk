@@ -14,7 +14,8 @@ LONG_TESTS += $(addprefix test-top-keys-random-,$(KEYS_RANDOM_LONG_SEEDS))
 $(addprefix test-top-keys-random-,$(KEYS_RANDOM_SEEDS) $(KEYS_RANDOM_LONG_SEEDS)): test-top-keys-random-%: $(TOP_BIN)
 	$(TOP_BIN) +test=keys-random +verilator+rand+reset+2 +verilator+seed+$* +seed=$*
 
-# a second build of the top whose registers the harness can write, for fault injection
+# a second build of the top for fault injection, in which the harness reads and writes through VPI the
+# signals listed in dv/top/keys_fault.vlt. Made public in the shared model, they slowed every other test.
 TOP_FAULT_DIR    := $(BUILD)/top-fault
 TOP_FAULT_BIN    := $(TOP_FAULT_DIR)/Vrpk_top
 TOP_FAULT_CASES  := keys-fault keys-fault-drain keys-fault-span keys-fault-place keys-fault-place-count \
@@ -30,11 +31,11 @@ TOP_TESTS    += $(addprefix test-top-,$(TOP_FAULT_CASES))
 
 .PHONY: $(addprefix test-top-,$(TOP_FAULT_CASES))
 
-$(TOP_FAULT_BIN): $(COVER_DEPS) $(TOP_HARNESS) dv/top/keys_fault.cpp $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKERS) rtl/rpk_defs.vh \
-                  rtl/rpk_top.f rtl/macros.f
+$(TOP_FAULT_BIN): $(COVER_DEPS) $(TOP_HARNESS) dv/top/keys_fault.cpp dv/top/keys_fault.vlt $(TOP_HEADERS) $(TOP_RTL) \
+                  $(TOP_CHECKERS) rtl/rpk_defs.vh rtl/rpk_top.f rtl/macros.f
 	@mkdir -p $(TOP_FAULT_DIR)
-	$(TOP_SIM) $(TOP_SIMFLAGS) --vpi --public-flat-rw -CFLAGS -DRPK_FAULT_BUILD --Mdir $(TOP_FAULT_DIR)/obj \
-	  -o $(TOP_FAULT_BIN) -f rtl/rpk_top.f -f rtl/macros.f $(TOP_CHECKERS) \
+	$(TOP_SIM) $(TOP_SIMFLAGS) --vpi -CFLAGS -DRPK_FAULT_BUILD --Mdir $(TOP_FAULT_DIR)/obj \
+	  -o $(TOP_FAULT_BIN) $(ROOT)/dv/top/keys_fault.vlt -f rtl/rpk_top.f -f rtl/macros.f $(TOP_CHECKERS) \
 	  $(addprefix $(ROOT)/,$(TOP_HARNESS) dv/top/keys_fault.cpp) \
 	  >$(TOP_FAULT_DIR)/build.log 2>&1 || { tail -n 40 $(TOP_FAULT_DIR)/build.log; exit 1; }
 
