@@ -969,8 +969,9 @@ Code   Cause    Fault
 0x02   COUNTER  Duplicated counters disagree, including the burst and beat
                 counters of the AXI4 master and the command counters of the
                 fill and the drain, the exponent bits consumed by a ladder
-                differ from a second read of the exponent, or the two
-                formations of a blinded exponent or scalar differ
+                differ from a second read of the exponent, the two
+                formations of a blinded exponent or scalar differ, or the
+                low word that a Montgomery product drops is not zero
 0x03   SWAP     The two rails of a swap mask disagree
 0x04   ECC      Uncorrectable SECDED error, also of a word that an internal
                 read finds at another place than it addressed

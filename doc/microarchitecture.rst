@@ -295,6 +295,19 @@ register would drive the tiles of all four lanes, which the synthesizer's
 path report shows as the slowest path of the lanes. Synthesis keeps the
 copies apart by its keep list.
 
+Low word check
+~~~~~~~~~~~~~~
+
+The quotient datapath forms columns 0 and 1 of each row from its own
+copies of x, y_0, y_1, t, n_0 and n_1, and the next row's quotient comes
+from that copy. The lanes' own column 1 becomes the column 0 of the next
+row, whose low word is dropped. An upset that adds to that word alone
+therefore leaves the product unchanged, and one that subtracts from it
+changes the product. The low word of every group 0 row must come out zero,
+so the multiplier compares it with zero in the cycle after the accumulate
+and raises ``fault_low`` when it is not. The flag joins the COUNTER cause
+of the fault monitor.
+
 Final subtraction
 ~~~~~~~~~~~~~~~~~
 
@@ -948,7 +961,8 @@ Every unit reports its faults as one-cycle flags, grouped by cause
 Signal        Width Dir   Meaning
 ============= ===== ===== ====================================================
 fault_state   1     in    State register and complement disagree
-fault_counter 1     in    Duplicated counters disagree
+fault_counter 1     in    Duplicated counters disagree, or a multiplier's
+                          dropped low word is not zero
 fault_swap    1     in    Swap mask rails disagree
 fault_ecc     1     in    Uncorrectable SECDED error
 fault_gate    1     in    Gate or kind pair not valid, or a sequencer's gate

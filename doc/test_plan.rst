@@ -46,7 +46,9 @@ test-mm            Every product against OpenSSL at m in {4, 5, 6, 8, 9, 12,
                    16, 24, 32, 48, 64}, the chosen operands, both outcomes of
                    the final subtraction per m, 2,047-bit modulus, ladder
                    chains with both swap directions, swap-rail mismatch,
-                   reset in mid-product, exact latency of every command;
+                   a lane product upset that reaches only the dropped low
+                   word (``fault_low``, product unchanged), reset in
+                   mid-product, exact latency of every command;
                    at m in {4, 6, 9, 16, 32, 64}, back-to-back commands with
                    random stalls, and LOADs and quad loads of the next
                    product's operands inside MUL, LADDER and MUL_OUT, with

@@ -47,6 +47,7 @@ module rpk_arith (
     input  wire [ `RPK_WIDE_W-1:0] fr_load_data,
     output wire                    fault_swap,
     output wire                    fault_cmd,
+    output wire                    fault_low,
     input  wire                    zeroize,
     output wire                    zeroize_busy
 );
@@ -106,6 +107,8 @@ module rpk_arith (
   wire [             2:0] client_fault_swap;
   wire [             2:0] client_fault_cmd;
   wire [             2:0] client_zeroize_busy;
+  wire                    mm0_fault_low;
+  wire                    mm1_fault_low;
 
   // command decode
   assign port_mm0 = cmd_valid && (cmd_unit == `RPK_UNIT_MM0);
@@ -285,6 +288,7 @@ module rpk_arith (
       .xin_data    (xin0_data),
       .fault_swap  (client_fault_swap[0]),
       .fault_cmd   (client_fault_cmd[0]),
+      .fault_low   (mm0_fault_low),
       .zeroize     (zeroize),
       .zeroize_busy(client_zeroize_busy[0])
   );
@@ -319,6 +323,7 @@ module rpk_arith (
       .xin_data    (xin1_data),
       .fault_swap  (client_fault_swap[1]),
       .fault_cmd   (client_fault_cmd[1]),
+      .fault_low   (mm1_fault_low),
       .zeroize     (zeroize),
       .zeroize_busy(client_zeroize_busy[1])
   );
@@ -398,6 +403,7 @@ module rpk_arith (
                      ({`RPK_WORD_W{client_en[4]}} & client_wdata[4]);
 
   assign fault_swap = |client_fault_swap;
+  assign fault_low = mm0_fault_low || mm1_fault_low;
   assign fault_cmd = |client_fault_cmd || route0_fault || route1_fault || xin_clash_reg;
   assign zeroize_busy = |client_zeroize_busy;
 

@@ -30,6 +30,7 @@ module rpk_mm (
     input  wire [ `RPK_WIDE_W-1:0] xin_data,
     output wire                    fault_swap,
     output wire                    fault_cmd,
+    output wire                    fault_low,
     input  wire                    zeroize,
     output wire                    zeroize_busy
 );
@@ -672,6 +673,18 @@ module rpk_mm (
     end
   end
 
+  // The quotient is formed from its own copy of columns 0 and 1, and the low
+  // word of every group 0 row is dropped. That word must be zero, so an upset
+  // that reaches only the dropped word is still reported. An even N, which a
+  // rejected job can bring, has no W, so its products are not checked
+  reg fault_low_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || zeroize) fault_low_reg <= 1'b0;
+    else fault_low_reg <= pipe_valid[5] && (pipe_group[5] == 4'd0) && n_words[0] &&
+                          (acc_sum_reg[63:0] != 64'd0);
+  end
+
   assign mem_en       = mem_en_reg;
   assign mem_we       = mem_we_reg;
   assign mem_addr     = mem_addr_reg;
@@ -681,6 +694,7 @@ module rpk_mm (
   assign res_quad     = res_quad_reg;
   assign res_data     = res_data_reg;
   assign fault_swap   = fault_swap_reg;
+  assign fault_low    = fault_low_reg;
   assign zeroize_busy = zeroize || zeroize_reg;
 
 endmodule

@@ -335,6 +335,7 @@ module rpk_top (
   wire [          `RPK_WORD_W-1:0] rsp_wtop;
   wire                             fault_swap;
   wire                             fault_cmd;
+  wire                             fault_low;
   wire                             arith_zeroize_busy;
 
   // entropy
@@ -434,7 +435,7 @@ module rpk_top (
       .rst_n        (rst_n),
       .fault_state  (fault_state_any),
       .fault_counter(exp_fault_counter || exp_fault_bits || ecc_fault_counter ||
-                     job_fault_counter || dma_fault_counter),
+                     job_fault_counter || dma_fault_counter || fault_low),
       .fault_swap   (fault_swap || ecc_fault_swap),
       .fault_ecc    (ded_fault || key_fault_ecc),
       .fault_gate   (fault_gate || job_fault_gate),
@@ -1046,6 +1047,7 @@ module rpk_top (
       .fr_load_data (fr_load_data),
       .fault_swap   (fault_swap),
       .fault_cmd    (fault_cmd),
+      .fault_low    (fault_low),
       .zeroize      (engine_clear),
       .zeroize_busy (arith_zeroize_busy)
   );

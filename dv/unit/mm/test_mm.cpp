@@ -186,6 +186,8 @@ struct Bench {
   bool swap_fault_expected = false;
   long swap_window_end = -1;
   int swap_faults_seen = 0;
+  bool low_fault_expected = false;
+  int low_faults_seen = 0;
   std::deque<Beat> beats;
   bool loopback = false;
   int loopback_sel_a = 0;
@@ -281,6 +283,11 @@ struct Bench {
     pending = !inflight.empty();
 
     score.expect(top->fault_cmd == (cycle == fault_cmd_cycle), "fault_cmd pulse", cycle);
+
+    if (top->fault_low) {
+      low_faults_seen++;
+      score.expect(low_fault_expected, "fault_low only after an upset", cycle);
+    }
 
     if (top->fault_swap) {
       swap_faults_seen++;
@@ -685,6 +692,37 @@ void run_swap_fault(Bench& b, int m) {
     // the stores hold the model's masked words; one more product checks them
     b.product(MUL, m);
   }
+}
+
+// An upset of lane 1's product in a group 0 row reaches column 1, which the
+// next row drops as its column 0 after taking its quotient from its own copy.
+// A bit that was clear is set, so the error is positive, the product comes
+// out unchanged, and only fault_low shows the upset
+void run_low_fault(Bench& b, int m) {
+  Vec nv = random_modulus(m);
+  b.modulus(nv, m);
+  b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
+  Vrpk_mm___024root* r = b.top->rootp;
+  int before = b.low_faults_seen;
+  b.product(MUL, m, 0, 0, 1, 1200, 1300, false);
+  // stage 4 of the pipeline, declared from 1, is element 3 of the model's arrays
+  while (!(r->rpk_mm__DOT__pipe_valid[3] && !r->rpk_mm__DOT__pipe_ctx[3] && r->rpk_mm__DOT__pipe_group[3] == 0 &&
+           !r->rpk_mm__DOT__pipe_last_row[3]))
+    b.tick();
+
+  VlWide<4>& product = r->rpk_mm__DOT__g_lane__BRA__1__KET____DOT__u_xy__DOT__product_reg;
+  int bit = 8;
+  while (bit < 31 && ((product[1] >> bit) & 1)) bit++;
+  product[1] |= 1u << bit;
+  b.low_fault_expected = true;
+  b.wait_done();
+  b.drain_stream();
+  b.score.expect(b.low_faults_seen == before + 1, "fault_low raised once after the lane upset", b.cycle);
+  b.low_fault_expected = false;
+
+  // the stores hold the model's words
+  b.product(MUL, m);
+  b.drain_stream();
 }
 
 void run_reset(Bench& b, int m) {
@@ -1233,6 +1271,7 @@ int main(int argc, char** argv) {
   for (int m : {4, 5, 8, 16}) run_ladder(b, m, 12, true);
   run_ladder(b, 32, 4, true);
   run_swap_fault(b, 8);
+  run_low_fault(b, 8);
   run_reset(b, 12);
   run_busy_command(b, 8);
   run_illegal(b);
