@@ -6,7 +6,8 @@ in it and worked only from the requirements and the plan. They worked
 concrete cases through the plan, recomputed its budgets, and reported faults
 that they could show. A second review of the plan added DR-11 to DR-16, and a
 review of the fault detectors added after the first fault campaign found
-DR-17 onwards. The row named DH check answers the first fault campaign. Each
+DR-17 onwards. The row named DH check answers the first fault campaign, and
+the row named c' formation a weakness found by reasoning. Each
 finding below has its failing case, its severity, the fix now in the design or
 the specification, and the test or run that covers it.
 A cover marked *planned* names a test that does not exist yet, because the
@@ -250,6 +251,21 @@ unit it needs is not built.
        accumulator column of multiplier 0 flipped in mid-ladder are caught;
        its lane flip misses its product and the test fails, README, known
        issues). ``make faults`` has not been run again since
+   * - c' formation
+     - High
+     - c' is formed once, by a lane MODSUB of the two compared blinding
+       products, and the ladder and its check both read that copy (s'^e = c'
+       for RSA_PRIVATE_CRT, b'_M on multiplier 1 for DH_MODEXP). An upset
+       of the lane during the MODSUB gives a wrong result that every check
+       accepts.
+     - c' is formed a second time from the products of multiplier 1 and
+       compared with the first word by word before the ladder. A difference
+       is a COUNTER fault. Both formations run on lane 0, so a fault that
+       gives the same wrong words twice is not caught.
+     - ``test-expseq`` (a word of c' changed while the second formation
+       runs, RSA_PRIVATE_CRT and DH_MODEXP),
+       ``test-top-private-upsets-blinding`` (a buffer word of lane 0 flipped
+       while its first MODSUB writes c', for both opcodes)
    * - DR-18
      - High
      - A word bound only to its index within the output vector: an upset of

@@ -416,6 +416,9 @@ release, and every RSA_PRIVATE_CRT job checks its input pair as A B^e = 1
 mod N before release. A job whose check fails posts CHECK_FAILED and writes
 zeros over its destination, so the next job that reads such a pair area
 never gives a wrong result.
+The blinded message or base c' is formed twice, once from the blinding
+products of each multiplier, and the two are compared word by word before
+the ladder starts. A difference is a fault of cause COUNTER.
 A DH job also fails with CHECK_FAILED when the two registers of its ladder
 do not end with R1 = R0 b', where b' = g r' mod P is the base blinded with
 the refreshed r', or when the result unblinded on one multiplier differs
@@ -815,7 +818,7 @@ ladder steps::
 
     T_SEQ = 1 + (PROBE(1) + 1) + 3 (CONST_W + 1) + 2 (LOAD(M) + 1) + 2 (LOADW + 1)
           + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
-          + 2 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
+          + 3 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 3 (CMP(M) + 1)
           + 5 (LOAD(K) + 1) + 2 (LOADW + 1) + 2 (R2PREP(K) + 1) + 7 (MUL(K) + 1)
           + 2 AFTER(K) + 2 (LOAD(K) + 1)
           + (ONE(2) + 1) + (ONE(K) + 1) + 2 (ADD2(K) + 1) + 4 (WMAC(K) + 1)
@@ -829,7 +832,7 @@ For DH_MODEXP of class L, with M = 8L and S = 64 (M + 1) + 1::
 
     T_SEQ = 1 + (CONST_W + 1) + 2 (LOAD(M) + 1) + 2 (LOADW + 1)
           + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
-          + 2 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 2 (CMP(M) + 1)
+          + 3 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 3 (CMP(M) + 1)
           + (R2(M) + 1) + (LOAD(M) + 1) + 2 (MUL_OUT(M) + 1)
           + (ONE(1) + 1) + (ONE(M) + 1) + (ADD2(M) + 1) + 2 (WMAC(M) + 1)
           + (CMP(M + 1) + 1) + 6 (LOAD(M) + 1) + (MUL_OUT(M) + 1)
@@ -970,8 +973,9 @@ Code   Cause    Fault
                 counters of the AXI4 master and the command counters of the
                 fill and the drain, the exponent bits consumed by a ladder
                 differ from a second read of the exponent, the two
-                formations of a blinded exponent or scalar differ, or the
-                low word that a Montgomery product drops is not zero
+                formations of a blinded exponent, scalar, message or base
+                differ, or the low word that a Montgomery product drops is
+                not zero
 0x03   SWAP     The two rails of a swap mask disagree
 0x04   ECC      Uncorrectable SECDED error, also of a word that an internal
                 read finds at another place than it addressed

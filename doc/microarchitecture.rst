@@ -715,8 +715,8 @@ gate, gate_n    RPK_GATE_OPEN or RPK_GATE_SHUT and its complement,
 fault_state     State or program counter differs from its complement
 fault_counter   Loop counters out of step
 fault_bits      Consumed exponent bits differ from the second read, or
-                the two formations of a blinded exponent differ (cause
-                COUNTER)
+                the two formations of a blinded exponent or of c' differ
+                (cause COUNTER)
 =============== =====================================================
 
 RSA_PRIVATE_CRT runs in this order:
@@ -726,7 +726,9 @@ RSA_PRIVATE_CRT runs in this order:
    BM_NEW, and both results are compared.
 3. c' = c A' is formed as MM(c + A'_M, A'_M) - A''_M, where the second
    context of the same product gives A''_M. Both multipliers compute it and
-   the two products are compared.
+   the two products are compared. The lane forms c' from the products of
+   multiplier 0, then again from those of multiplier 1 into a second vector,
+   and compares the two with a CMP of M words.
 4. ``CONST_R2PREP`` prepares p, multiplier 0 loads the result, and the
    constant unit then prepares q while multiplier 0 squares. Each multiplier
    finishes the steps that ``CONST_R2`` would issue (six squarings, a load

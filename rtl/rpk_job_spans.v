@@ -145,7 +145,7 @@ module rpk_job_spans (
       k = 4 * l;
       steps = 64 * (k + 1) + 1;
       crt_seq = 1 + (probe(1) + 1) + 3 * 65 + 2 * (load(m) + 1) + 2 * 6 + 2 * (load(m) + 1) + pair(m) +
-          2 * (cmp(m) + 1) + 2 * (add3(m) + 1) + 2 * (load(m) + 1) + pair(m) + 2 * (cmp(m) + 1) +
+          2 * (cmp(m) + 1) + 3 * (add3(m) + 1) + 2 * (load(m) + 1) + pair(m) + 3 * (cmp(m) + 1) +
           5 * (load(k) + 1) + 2 * 6 + 2 * (r2prep(k) + 1) + 7 * (mul(k) + 1) + 2 * after(k) +
           2 * (load(k) + 1) + (probe(2) + 1) + (probe(k) + 1) + 2 * (lane3(k) + 1) +
           4 * (wmac(k) + 1) + 2 * (cmp(k + 1) + 1) + 12 * (load(k) + 1) + after(k) + 2 * (add3(k) + 1) +
@@ -163,7 +163,7 @@ module rpk_job_spans (
       m = 8 * l;
       steps = 64 * (m + 1) + 1;
       dh_seq = 1 + 65 + 2 * (load(m) + 1) + 2 * 6 + 2 * (load(m) + 1) + pair(m) + 2 * (cmp(m) + 1) +
-          2 * (add3(m) + 1) + 2 * (load(m) + 1) + pair(m) + 2 * (cmp(m) + 1) + (r2(m) + 1) +
+          3 * (add3(m) + 1) + 2 * (load(m) + 1) + pair(m) + 3 * (cmp(m) + 1) + (r2(m) + 1) +
           (load(m) + 1) + 2 * (mul_out(m) + 1) + (probe(1) + 1) + (probe(m) + 1) + (lane3(m) + 1) +
           2 * (wmac(m) + 1) + (cmp(m + 1) + 1) + 6 * (load(m) + 1) + (mul_out(m) + 1) +
           2 * (probe(1) + 1) + 1 + steps * (mul(m) + 1) + 1 + 7 * (load(m) + 1) + 2 * (mul(m) + 1) +

@@ -163,7 +163,7 @@ uint64_t crt_seq(unsigned cls) {
   uint64_t L = cls, M = 8 * L, K = 4 * L, S = 64 * (K + 1) + 1;
   return 1 + (probe(1) + 1) + 3 * (const_w() + 1) + 2 * (load(M) + 1) + 2 * (loadw() + 1) +
          2 * (load(M) + 1) + pair(M) + 2 * (cmp(M) + 1) +
-         2 * (add3(M) + 1) + 2 * (load(M) + 1) + pair(M) + 2 * (cmp(M) + 1) +
+         3 * (add3(M) + 1) + 2 * (load(M) + 1) + pair(M) + 3 * (cmp(M) + 1) +
          5 * (load(K) + 1) + 2 * (loadw() + 1) + 2 * (r2prep(K) + 1) + 7 * (mul(K) + 1) +
          2 * after(K) + 2 * (load(K) + 1) +
          (one(2) + 1) + (one(K) + 1) + 2 * (add2(K) + 1) + 4 * (wmac(K) + 1) + 2 * (cmp(K + 1) + 1) +
@@ -178,7 +178,7 @@ uint64_t dh_seq(unsigned cls) {
   uint64_t L = cls, M = 8 * L, S = 64 * (M + 1) + 1;
   return 1 + (const_w() + 1) + 2 * (load(M) + 1) + 2 * (loadw() + 1) +
          2 * (load(M) + 1) + pair(M) + 2 * (cmp(M) + 1) +
-         2 * (add3(M) + 1) + 2 * (load(M) + 1) + pair(M) + 2 * (cmp(M) + 1) +
+         3 * (add3(M) + 1) + 2 * (load(M) + 1) + pair(M) + 3 * (cmp(M) + 1) +
          (r2(M) + 1) + (load(M) + 1) + 2 * (mul_out(M) + 1) +
          (one(1) + 1) + (one(M) + 1) + (add2(M) + 1) + 2 * (wmac(M) + 1) + (cmp(M + 1) + 1) +
          6 * (load(M) + 1) + (mul_out(M) + 1) + 2 * (probe(1) + 1) + 1 + S * (mul(M) + 1) + 1 +

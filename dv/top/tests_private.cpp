@@ -1228,9 +1228,12 @@ void cycles(Bench& b, uint8_t opcode) {
 #ifdef RPK_FAULT_BUILD
 
 // program entries of rpk_expseq_prog, each fetched in the cycle after the one before it issues
-constexpr uint64_t kDhLadderMm1 = 128 + 43;
-constexpr uint64_t kCrtFormEntries[] = {54, 55, 56, 57};
-constexpr uint64_t kDhFormEntries[] = {128 + 30, 128 + 31};
+constexpr uint64_t kDhLadderMm1 = 128 + 45;
+constexpr uint64_t kCrtFormEntries[] = {56, 57, 58, 59};
+constexpr uint64_t kDhFormEntries[] = {128 + 32, 128 + 33};
+// the lane MODSUB that forms c' the first time
+constexpr uint64_t kCrtBlindEntry = 25;
+constexpr uint64_t kDhBlindEntry = 128 + 22;
 constexpr uint64_t kCauseCounter = 0x02;
 constexpr uint64_t kCheckFail = 0x3c;
 // cycles after a ladder step's issue, inside its rows
@@ -1397,9 +1400,61 @@ void formation_round(Bench& b, uint8_t opcode, uint64_t entry) {
           (unsigned long long)entry);
 }
 
+// one upset of lane 0 while its MODSUB forms c' the first time; the second formation from multiplier 1 differs
+void blinded_input_round(Bench& b, uint8_t opcode, uint64_t entry) {
+  begin(b);
+  b.alarm_expected = true;
+  b.check_spans = true;
+  std::vector<uint8_t> pair;
+  PrivateJob job;
+  if (opcode == kOpRsaPrivateCrt) {
+    CrtKey key = make_crt_key(b.rng(), 1);
+    pair = crt_pair_random(b.rng(), key);
+    job = place_private(b, 0, opcode, 1, random_below_bytes(b, key.n), crt_block(key, pair));
+  } else {
+    DhKey key = make_dh_key(b.rng(), 1);
+    if (!b.check(!key.prime.empty(), "no class 1 DH prime")) return;
+    pair = dh_pair_random(b.rng(), key);
+    job = place_private(b, 0, opcode, 1, random_below_bytes(b, key.prime), dh_block(key, pair));
+  }
+  const char* name = opcode == kOpRsaPrivateCrt ? "RSA_PRIVATE_CRT" : "DH_MODEXP";
+
+  Signal pc, alarm, cause, writing, carry, difference, sum;
+  if (!resolve_all(b, {{&pc, "u_expseq.u_run.pc_reg"}, {&alarm, "alarm"}, {&cause, "alarm_cause"},
+                       {&writing, "u_arith.u_modarith.u_lane0.port_we_reg"},
+                       {&carry, "u_arith.u_modarith.u_lane0.s_carry_reg"},
+                       {&difference, "u_arith.u_modarith.u_lane0.s_buf[7]"},
+                       {&sum, "u_arith.u_modarith.u_lane0.t_buf[7]"}}))
+    return;
+
+  b.doorbell(0, 1);
+  b.wait_until([&] { return job.job->fetched; }, 4000);
+  bool issued = b.wait_until([&] { return pc.low_bits() == entry + 1; }, private_timeout(1, 1));
+  if (!b.check(issued, "%s: entry %llu never issued", name, (unsigned long long)entry)) return;
+  bool written = b.wait_until([&] { return writing.low_bits() != 0; }, 200);
+  if (!b.check(written, "%s: the MODSUB of entry %llu wrote no word", name, (unsigned long long)entry)) return;
+
+  // the write pass has begun, and the final carry picks the buffer that word 7 leaves from 6 cycles later
+  Signal& chosen = carry.low_bits() ? difference : sum;
+  std::string error;
+  if (!b.check(chosen.flip({0}, &error), "%s", error.c_str())) return;
+  b.info("%s: flipped bit 0 of %s in entry %llu at t0 + %llu", name, chosen.path().c_str(), (unsigned long long)entry,
+         (unsigned long long)(b.cycle() - job.job->t0));
+
+  bool alarmed = finish_upset_job(b, job.job, alarm);
+  b.check(alarmed && cause.low_bits() == kCauseCounter, "%s c': alarm %d with cause 0x%02llx, COUNTER expected", name,
+          alarmed, (unsigned long long)cause.low_bits());
+  b.check(job.job->done && job.job->code == kFault, "%s c': posted %s, FAULT expected", name,
+          job.job->done ? code_name(job.job->code) : "nothing");
+  b.check(b.get(job.dst, 64) == std::vector<uint8_t>(64, 0), "%s c': destination not zeroed", name);
+  b.check(b.get(job.pair.addr, job.pair.bytes) == pair, "%s c': pair area changed", name);
+}
+
 void formation_upsets(Bench& b) {
   for (uint64_t entry : kCrtFormEntries) formation_round(b, kOpRsaPrivateCrt, entry);
   for (uint64_t entry : kDhFormEntries) formation_round(b, kOpDhModexp, entry);
+  blinded_input_round(b, kOpRsaPrivateCrt, kCrtBlindEntry);
+  blinded_input_round(b, kOpDhModexp, kDhBlindEntry);
 }
 
 #endif

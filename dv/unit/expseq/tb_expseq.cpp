@@ -586,6 +586,7 @@ long expectedPrivateTSeq(bool crt, long cls) {
     long t = 1 + (tProbe(1) + 1) + 3 * (tConstW() + 1) + 2 * (tLoad(mm) + 1) + 2 * (tLoadW() + 1);
     t += 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1);
     t += (tLane3(mm) + 1) + 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1) + (tLane3(mm) + 1);
+    t += (tLane3(mm) + 1) + (tCmp(mm) + 1);
     t += 2 * (tLoad(k) + 1) + 2 * (tLoadW() + 1) + 2 * (tR2prep(k) + 1) + 3 * (tLoad(k) + 1) +
          7 * (tMul(k) + 1);
     t += delayedOut(k) + 2 * (tLoad(k) + 1) + delayedOut(k);
@@ -605,6 +606,7 @@ long expectedPrivateTSeq(bool crt, long cls) {
   long t = 1 + (tConstW() + 1) + 2 * (tLoad(mm) + 1) + 2 * (tLoadW() + 1);
   t += 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1);
   t += (tLane3(mm) + 1) + 2 * (tLoad(mm) + 1) + pairOut(mm) + 2 * (tCmp(mm) + 1) + (tLane3(mm) + 1);
+  t += (tLane3(mm) + 1) + (tCmp(mm) + 1);
   t += (tR2(mm) + 1) + (tMulOut(mm) + 1) + (tLoad(mm) + 1) + (tMulOut(mm) + 1);
   t += (tLane0(1) + 1) + (tLane0(mm) + 1) + (tLane2(mm) + 1) + (tWmac(mm) + 1);
   t += (tWmac(mm) + 1) + (tCmp(mm + 1) + 1);
@@ -926,15 +928,19 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
   const int k = 4;
   const int dpb = 1792;
   // the main ladder's loop of the CRT schedule, and two fetch points of its compares
-  constexpr int kLadderFirst = 79;
-  constexpr int kLadderLast = 83;
+  constexpr int kLadderFirst = 81;
+  constexpr int kLadderLast = 85;
   constexpr int kCmpV = 24;
-  constexpr int kRecheck0 = 84;
+  constexpr int kRecheck0 = 86;
   // entries fetched while the second formation of d_p' and of x' runs, a load of the DH tail, and R1 out
-  constexpr int kFormAgain = 57;
-  constexpr int kDhFormAgain = 128 + 32;
-  constexpr int kDhPairCheck = 128 + 50;
+  constexpr int kFormAgain = 59;
+  constexpr int kDhFormAgain = 128 + 34;
+  constexpr int kDhPairCheck = 128 + 52;
   constexpr int kDhR1Out = 896 + 256;
+  // entries fetched while c' forms the second time, and c' itself
+  constexpr int kBlindAgain = 27;
+  constexpr int kDhBlindAgain = 128 + 24;
+  constexpr int kBlinded = 896 + 448;
   auto pc = [](Vtb_expseq* t) { return static_cast<int>(t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__pc_reg); };
   auto up = [](Vtb_expseq* t) { return static_cast<int>(t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__up_reg); };
   auto in_ladder = [&](Vtb_expseq* t) { return pc(t) >= kLadderFirst && pc(t) <= kLadderLast; };
@@ -978,11 +984,14 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
     });
   }
 
-  // the blinding product of multiplier 1 is corrupted before its compare
+  // the blinding product of multiplier 1 is corrupted before its compare; the
+  // second formation of c' reads it too and differs from the first
   {
     PrivJob j = crtJob("blinding product on MM1", 1, rng, c);
     expectCrt(j, c);
-    suite.run(j, shut, [&](Vtb_expseq* t, uint64_t) {
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultExpBits;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
       if (pc(t) != kCmpV) return false;
       return bench.pokeWhenFree(896 + 384, 0x5a5a5a5a5a5a5a5aull);
     });
@@ -1028,6 +1037,31 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
     });
   }
 
+  // c' of the first formation changes while the second forms
+  {
+    PrivJob j = crtJob("c' against its second formation", 1, rng, c);
+    expectCrt(j, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultExpBits;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (pc(t) != kBlindAgain) return false;
+      return bench.pokeWhenFree(kBlinded + 2, 0x5a5a5a5a5a5a5a5aull);
+    });
+  }
+
+  // DH: the same for the blinded base
+  {
+    Bn prime = genPrime(512);
+    PrivJob j = dhJob("DH c' against its second formation", 1, rng, c, prime.get());
+    expectDh(j, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultExpBits;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (pc(t) != kDhBlindAgain) return false;
+      return bench.pokeWhenFree(kBlinded + 2, 0x5a5a5a5a5a5a5a5aull);
+    });
+  }
+
   // DH: x' of the first formation changes while the second forms
   {
     Bn prime = genPrime(512);
@@ -1063,7 +1097,7 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
     want.required_faults = 1u << kFaultExpBits;
     suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
       const int p = pc(t);
-      if (p < 128 + 42 || p > 128 + 45 || up(t) != 70) return false;
+      if (p < 128 + 44 || p > 128 + 47 || up(t) != 70) return false;
       return bench.pokeWhenFree(dpb + 7, xw[7] ^ (uint64_t{1} << 3));
     });
   }

@@ -224,25 +224,30 @@ formula, and are the same for every input of their class, valid or rejected.
 
 | Class | Modulus | RSA_PUBLIC (`make rsa-public-cycles`) | RSA_PRIVATE_CRT (`make rsa-crt-cycles`) |
 |---|---|---|---|
-| 1 | 512 | 2,169 | 15,553 |
-| 2 | 1,024 | 4,621 | 43,175 |
-| 3 | 1,536 | 9,229 | 86,063 |
-| 4 | 2,048 | 15,629 | 176,955 |
-| 5 | 2,560 | 23,821 | 319,879 |
-| 6 | 3,072 | 33,805 | 527,123 |
-| 7 | 3,584 | 45,581 | 810,975 |
-| 8 | 4,096 | 59,149 | 1,183,723 |
+| 1 | 512 | 2,169 | 15,615 |
+| 2 | 1,024 | 4,621 | 43,285 |
+| 3 | 1,536 | 9,229 | 86,221 |
+| 4 | 2,048 | 15,629 | 177,161 |
+| 5 | 2,560 | 23,821 | not measured |
+| 6 | 3,072 | 33,805 | not measured |
+| 7 | 3,584 | 45,581 | not measured |
+| 8 | 4,096 | 59,149 | not measured |
 
-The RSA-2048 CRT private operation, with blinding and checks, takes 176,955
+The RSA-2048 CRT private operation, with blinding and checks, takes 177,161
 cycles against the requirement of at most 180,000 (`make rsa-crt-cycles`,
 and `test-top-crt-target` in `make test`). Of these, 206 go to the
-second formation of d_p' and d_q' and its compare, which run after the first
-and do not overlap other work.
+second formation of d_p' and d_q' and its compare, and another 206 to the
+second formation of c' and its compare. Each runs after the first formation
+and does not overlap other work. Classes 5 to 8 have not been measured since
+the second formation of c' was added, which lengthens them by 254, 302, 350
+and 398 cycles by the specification's formula. `make rsa-crt-cycles`
+measured 319,879, 527,123, 810,975 and 1,183,723 cycles before it.
 
-DH_MODEXP (`make dh-cycles`): 38,100, 161,278, 494,834 and 1,128,742
-cycles for classes 1 to 4, each equal to the model. Classes 5 to 8 have not
-been measured since the ladder check, the second formation of x' and the
-unblinding on both multipliers were added, which lengthen every class.
+DH_MODEXP (`make dh-cycles`): 38,162 and 161,388 cycles for classes 1 and
+2, each equal to the model. Classes 3 to 8 have not been measured since the
+second formation of c' was added, and classes 5 to 8 not since the ladder
+check, the second formation of x' and the unblinding on both multipliers
+were added, which lengthen every class.
 
 Montgomery multiplier (`make mm-figures`), against the plan's lines:
 
@@ -527,11 +532,9 @@ Each line names a feature not yet built, a missed figure or a failing test
   `pipe_valid[4]` reads 1) leaves the job OK with the correct result, so
   that upset never reached a product. Why it is masked has not been found,
   and until it is the test does not show the check catching a lane upset.
-- The blinded message or base c' is formed once, by a lane MODSUB from the
-  two compared products, and both the ladder and its check read that one
-  copy (s'^e = c' for RSA_PRIVATE_CRT, b'_M on MM1 for DH_MODEXP). An upset
-  of the lane during that MODSUB therefore gives a wrong result that every
-  check accepts. This was found by reasoning and has no test.
+- c' is formed twice on lane 0, from the products of each multiplier, and
+  the two are compared. An upset of one formation is caught, but a fault
+  that gives the same wrong words both times is not.
 - The place fold checks a read against the place it was issued for. An
   upset of the issuing state itself (the job controller's active bank, an
   address counter of the arithmetic, the first word that the drain list
