@@ -245,12 +245,18 @@ unit it needs is not built.
        multiplier 0 from the same R0.
      - Multiplier 1 forms R0 b' from the ladder's R0 and its own b'_M and
        compares it with R1 into a check code, and the result is unblinded
-       on both multipliers and compared.
+       on both multipliers and compared. An upset that reaches only the low
+       word a group 0 row drops leaves the product unchanged, because the
+       next quotient comes from the quotient datapath's own copy, so each
+       multiplier checks that this word is zero (``fault_low``, cause
+       COUNTER).
      - ``test-expseq`` (R1 corrupted before the compare),
-       ``test-top-private-upsets-ladder`` (a YA store word and an
-       accumulator column of multiplier 0 flipped in mid-ladder are caught;
-       its lane flip misses its product and the test fails, README, known
-       issues). ``make faults`` has not been run again since
+       ``test-top-private-upsets-ladder`` (multiplier 0 in mid-ladder: lane
+       1's product in a group 0 row, with a bit set or cleared, ends in FAULT
+       with cause COUNTER, the same in a group 1 row, a YA store word and an
+       accumulator column end in CHECK_FAILED), ``test-mm`` (the group 0 lane
+       upset with the product unchanged). ``make faults`` has not been run
+       again since
    * - c' formation
      - High
      - c' is formed once, by a lane MODSUB of the two compared blinding

@@ -306,7 +306,8 @@ therefore leaves the product unchanged, and one that subtracts from it
 changes the product. The low word of every group 0 row must come out zero,
 so the multiplier compares it with zero in the cycle after the accumulate
 and raises ``fault_low`` when it is not. The flag joins the COUNTER cause
-of the fault monitor.
+of the fault monitor. Products on an even N, which a rejected job can bring
+and for which no W exists, are not checked.
 
 Final subtraction
 ~~~~~~~~~~~~~~~~~

@@ -536,6 +536,18 @@ which flips the write beat buffer. A round then checks:
 A list entry whose name does not resolve in the built model fails the run.
 Entries named ``?`` are causes whose registers the design has not yet named.
 
+``private-upsets-ladder`` and ``private-upsets-blinding`` run on the same
+build, one class 1 job a round. The first runs a DH_MODEXP job without a
+flip, which must pass, and then flips multiplier 0 in mid-ladder: lane 1's
+product in the cycle the accumulator takes it, in a group 0 row once setting
+and once clearing a bit (FAULT with cause COUNTER from the low word check)
+and in a group 1 row, an accumulator column and a YA store word
+(CHECK_FAILED from the ladder check without an alarm). The second flips the carry of the word multiply-accumulate in each
+formation of a blinded exponent, and a buffer word of lane 0 while its first
+MODSUB writes c' for RSA_PRIVATE_CRT and DH_MODEXP, each ending in FAULT
+with cause COUNTER. Every round checks zeros over the destination and an
+unchanged pair area.
+
 ``keys-fault-place`` runs on the same build. Each line of
 ``dv/tests/cases/place_points.txt`` names a register on the way between a
 word's place and the arithmetic or the bus (the drain's read address and

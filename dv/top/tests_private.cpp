@@ -1243,19 +1243,56 @@ constexpr unsigned kIntoStep = 21;
 struct LadderUpset {
   const char* name;
   unsigned bit;
-  // the flip waits for this register to read 1, when it names one, and then for settle cycles
-  const char* live;
+  // the flip waits until the masked low bits of each named register read their value, and then for settle cycles
+  struct Condition {
+    const char* name;
+    uint64_t mask;
+    uint64_t value;
+  };
+  std::vector<Condition> when;
   unsigned settle;
+  // the alarm cause the upset must raise, or 0 when the ladder check must fail without an alarm
+  uint64_t cause;
   const char* what;
 };
 
-// a column is flipped in the cycle after its write, so the next row reads the flipped value
+// a lane product is flipped in the cycle in which the accumulator takes it. In a group 0 row the low half of
+// lane 1 reaches column 1, which the next row drops as its column 0, since that row's quotient comes from the
+// quotient datapath's own copy. A flip that sets a bit adds to the dropped word alone and left the product
+// unchanged before the low word check; one that clears a bit also lowers the carry out of that word. In a group 1
+// row the flip stays in the product. A column is flipped in the cycle after its write, so the next row reads the
+// flipped value.
+constexpr uint64_t kAll = ~uint64_t(0);
+constexpr uint64_t kBit40 = uint64_t(1) << 40;
+const char* const kLane = "u_arith.u_mm0.g_lane[1].u_xy.product_reg";
 const LadderUpset kLadderUpsets[] = {
-    {"u_arith.u_mm0.g_lane[1].u_xy.product_reg", 40, "u_arith.u_mm0.pipe_valid[4]", 0,
-     "product register of x * y lane 1"},
-    {"u_arith.u_mm0.u_accum.sum_a_reg[2]", 17, "u_arith.u_mm0.u_accum.g_column[2].write_a", 1,
+    {kLane,
+     40,
+     {{"u_arith.u_mm0.pipe_valid[4]", kAll, 1},
+      {"u_arith.u_mm0.pipe_group[4]", kAll, 0},
+      {"u_arith.u_mm0.pipe_last_row[4]", kAll, 0},
+      {kLane, kBit40, 0}},
+     0,
+     kCauseCounter,
+     "product register of x * y lane 1 in a group 0 row, bit set"},
+    {kLane,
+     40,
+     {{"u_arith.u_mm0.pipe_valid[4]", kAll, 1},
+      {"u_arith.u_mm0.pipe_group[4]", kAll, 0},
+      {"u_arith.u_mm0.pipe_last_row[4]", kAll, 0},
+      {kLane, kBit40, kBit40}},
+     0,
+     kCauseCounter,
+     "product register of x * y lane 1 in a group 0 row, bit cleared"},
+    {kLane,
+     40,
+     {{"u_arith.u_mm0.pipe_valid[4]", kAll, 1}, {"u_arith.u_mm0.pipe_group[4]", kAll, 1}},
+     0,
+     0,
+     "product register of x * y lane 1 in a group 1 row"},
+    {"u_arith.u_mm0.u_accum.sum_a_reg[2]", 17, {{"u_arith.u_mm0.u_accum.g_column[2].write_a", kAll, 1}}, 1, 0,
      "column 2 of context A in the accumulator"},
-    {"u_arith.u_mm0.g_store[2].u_store.g_word[6].word_reg", 9, nullptr, 0, "word 6 of the YA store"},
+    {"u_arith.u_mm0.g_store[2].u_store.g_word[6].word_reg", 9, {}, 0, 0, "word 6 of the YA store"},
 };
 
 bool resolve_all(Bench& b, std::initializer_list<std::pair<Signal*, const char*>> signals) {
@@ -1294,12 +1331,14 @@ void dh_ladder_round(Bench& b, const LadderUpset* upset) {
   PrivateJob job = place_private(b, 0, kOpDhModexp, 1, base, dh_block(key, pair));
   const char* what = upset ? upset->what : "no upset";
 
-  Signal pc, alarm, cause, check_code, target, live;
+  Signal pc, alarm, cause, check_code, target;
   if (!resolve_all(b, {{&pc, "u_expseq.u_run.pc_reg"}, {&alarm, "alarm"}, {&cause, "alarm_cause"},
                        {&check_code, "u_expseq.u_run.code_reg[6]"}}))
     return;
   if (upset && !resolve_all(b, {{&target, upset->name}})) return;
-  if (upset && upset->live && !resolve_all(b, {{&live, upset->live}})) return;
+  std::vector<Signal> conditions(upset ? upset->when.size() : 0);
+  for (size_t k = 0; k < conditions.size(); k++)
+    if (!resolve_all(b, {{&conditions[k], upset->when[k].name}})) return;
 
   b.doorbell(0, 1);
   b.wait_until([&] { return job.job->fetched; }, 4000);
@@ -1310,9 +1349,12 @@ void dh_ladder_round(Bench& b, const LadderUpset* upset) {
   if (!b.check(stepped, "%s: no ladder step of multiplier 0 after mid-sequencer", what)) return;
   b.tick(kIntoStep);
   if (upset) {
-    if (upset->live && !b.check(b.wait_until([&] { return live.low_bits() != 0; }, 100),
-                                "%s: %s never set", what, upset->live))
-      return;
+    auto met = [&] {
+      for (size_t k = 0; k < conditions.size(); k++)
+        if ((conditions[k].low_bits() & upset->when[k].mask) != upset->when[k].value) return false;
+      return true;
+    };
+    if (!b.check(b.wait_until(met, 200), "%s: the registers never read the values of its cycle", what)) return;
     if (upset->settle) b.tick(upset->settle);
     std::string error;
     if (!b.check(target.flip({upset->bit}, &error), "%s: %s", what, error.c_str())) return;
@@ -1328,13 +1370,18 @@ void dh_ladder_round(Bench& b, const LadderUpset* upset) {
     b.check(!alarmed, "alarm without an upset");
     return;
   }
-  if (alarmed) {
-    b.info("%s: alarm with cause 0x%02llx, FAULT", what, (unsigned long long)cause.low_bits());
-    b.check(job.job->code == kFault, "%s: posted %s after the alarm, FAULT expected", what,
-            code_name(job.job->code));
+  if (upset->cause) {
+    b.check(alarmed && cause.low_bits() == upset->cause, "%s: alarm %d with cause 0x%02llx, 0x%02llx expected",
+            what, alarmed, (unsigned long long)cause.low_bits(), (unsigned long long)upset->cause);
+    b.check(job.job->done && job.job->code == kFault, "%s: posted %s, FAULT expected", what,
+            job.job->done ? code_name(job.job->code) : "nothing");
     b.check(b.get(job.dst, 64) == std::vector<uint8_t>(64, 0), "%s: destination not zeroed", what);
     b.check(b.get(job.pair.addr, job.pair.bytes) == pair, "%s: pair area changed", what);
+    b.info("%s: alarm with cause 0x%02llx, %s", what, (unsigned long long)cause.low_bits(),
+           job.job->done ? code_name(job.job->code) : "no record");
   } else {
+    b.check(!alarmed, "%s: alarm with cause 0x%02llx, CHECK_FAILED without an alarm expected", what,
+            (unsigned long long)cause.low_bits());
     expect_outcome(b, job, kCheckFailed, {}, pair, key.prime, what);
     b.check(code6 == kCheckFail, "%s: ladder check code 0x%02llx, the failing code 0x%02llx expected", what,
             (unsigned long long)code6, (unsigned long long)kCheckFail);

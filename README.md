@@ -493,11 +493,16 @@ Each line names a feature not yet built, a missed figure or a failing test
     products, the accumulator, the quotient carry and operand store words)
     end with OK and a wrong result. That run predates the DH ladder check
     (R0 b' formed on MM1 and compared with R1) and the unblinding on both
-    multipliers. `make test-top-private-upsets-ladder` shows an
-    accumulator column and a store word of MM0 caught by the check (its
-    lane flip is masked, see below), but the campaign has not been run
-    again, so the figure above is still that of the design without the
-    check.
+    multipliers, and the multipliers' low word check. `make
+    test-top-private-upsets-ladder` shows lane products, an accumulator
+    column and a store word of MM0 caught, but the campaign has not been
+    run again, so the figure above is still that of the design without
+    these checks. A lane product upset in a group 0 row had left its job
+    OK with the correct result. Its product reaches the accumulator, but
+    only the low word that the next row drops, because that row's quotient
+    comes from the quotient datapath's own copy of the column. An upset
+    that adds to that word vanishes there, and one that subtracts from it
+    changes the product. The low word check now raises COUNTER for both.
   - Bits 0 and 1 of the count and bit 0 of the read pointer of the DMA's
     write beat FIFO (`u_dma.u_wr.u_data.u_beat_fifo`) end with OK and a wrong
     result. Neither register is checked, and the stale beats the FIFO then
@@ -524,14 +529,6 @@ Each line names a feature not yet built, a missed figure or a failing test
   must update both. `make test-watchdog` fails while the two differ, and
   an ECC job whose sequencer no longer meets the constant ends in the SPAN
   alarm.
-- `make test-top-private-upsets-ladder` fails. Its control job passes, and
-  the flips of word 6 of MM0's YA store and of accumulator column 2 of
-  context A in mid-ladder each end with CHECK_FAILED, the ladder check's
-  failing code and a zeroed destination. The flip of a lane product register
-  (`g_lane[1].u_xy.product_reg`, bit 40, in a cycle in which
-  `pipe_valid[4]` reads 1) leaves the job OK with the correct result, so
-  that upset never reached a product. Why it is masked has not been found,
-  and until it is the test does not show the check catching a lane upset.
 - c' is formed twice on lane 0, from the products of each multiplier, and
   the two are compared. An upset of one formation is caught, but a fault
   that gives the same wrong words both times is not.
