@@ -228,7 +228,7 @@ formula, and are the same for every input of their class, valid or rejected.
 | 2 | 1,024 | 4,621 | 43,285 |
 | 3 | 1,536 | 9,229 | 86,221 |
 | 4 | 2,048 | 15,629 | 177,161 |
-| 5 | 2,560 | 23,821 | not measured |
+| 5 | 2,560 | 23,821 | 320,133 |
 | 6 | 3,072 | 33,805 | not measured |
 | 7 | 3,584 | 45,581 | not measured |
 | 8 | 4,096 | 59,149 | not measured |
@@ -238,16 +238,17 @@ cycles against the requirement of at most 180,000 (`make rsa-crt-cycles`,
 and `test-top-crt-target` in `make test`). Of these, 206 go to the
 second formation of d_p' and d_q' and its compare, and another 206 to the
 second formation of c' and its compare. Each runs after the first formation
-and does not overlap other work. Classes 5 to 8 have not been measured since
-the second formation of c' was added, which lengthens them by 254, 302, 350
-and 398 cycles by the specification's formula. `make rsa-crt-cycles`
-measured 319,879, 527,123, 810,975 and 1,183,723 cycles before it.
+and does not overlap other work. Classes 6 to 8 have not been measured since
+the second formation of c' was added, which lengthens them by 302, 350 and
+398 cycles by the specification's formula. `make rsa-crt-cycles` measured
+527,123, 810,975 and 1,183,723 cycles before it.
 
-DH_MODEXP (`make dh-cycles`): 38,162 and 161,388 cycles for classes 1 and
-2, each equal to the model. Classes 3 to 8 have not been measured since the
-second formation of c' was added, and classes 5 to 8 not since the ladder
-check, the second formation of x' and the unblinding on both multipliers
-were added, which lengthen every class.
+DH_MODEXP (`make dh-cycles`): 38,162, 161,388 and 494,992 cycles for
+classes 1 to 3, each equal to the model. Class 4 has not been measured since
+the second formation of c' was added, which lengthens it by 206 cycles by
+the specification's formula to 1,128,948, and classes 5 to 8 not since the
+ladder check, the second formation of x' and the unblinding on both
+multipliers were added, which lengthen every class.
 
 Montgomery multiplier (`make mm-figures`), against the plan's lines:
 
