@@ -673,7 +673,7 @@ module rpk_mm (
     end
   end
 
-  // The quotient is formed from its own copy of columns 0 and 1, and the low
+  // the quotient is formed from its own copy of columns 0 and 1, and the low
   // word of every group 0 row is dropped. That word must be zero, so an upset
   // that reaches only the dropped word is still reported. An even N, which a
   // rejected job can bring, has no W, so its products are not checked

@@ -694,7 +694,7 @@ void run_swap_fault(Bench& b, int m) {
   }
 }
 
-// An upset of lane 1's product in a group 0 row reaches column 1, which the
+// an upset of lane 1's product in a group 0 row reaches column 1, which the
 // next row drops as its column 0 after taking its quotient from its own copy.
 // A bit that was clear is set, so the error is positive, the product comes
 // out unchanged, and only fault_low shows the upset
