@@ -229,7 +229,7 @@ formula, and are the same for every input of their class, valid or rejected.
 | 3 | 1,536 | 9,229 | 86,221 |
 | 4 | 2,048 | 15,629 | 177,161 |
 | 5 | 2,560 | 23,821 | 320,133 |
-| 6 | 3,072 | 33,805 | not measured |
+| 6 | 3,072 | 33,805 | 527,425 |
 | 7 | 3,584 | 45,581 | not measured |
 | 8 | 4,096 | 59,149 | not measured |
 
@@ -238,10 +238,10 @@ cycles against the requirement of at most 180,000 (`make rsa-crt-cycles`,
 and `test-top-crt-target` in `make test`). Of these, 206 go to the
 second formation of d_p' and d_q' and its compare, and another 206 to the
 second formation of c' and its compare. Each runs after the first formation
-and does not overlap other work. Classes 6 to 8 have not been measured since
-the second formation of c' was added, which lengthens them by 302, 350 and
-398 cycles by the specification's formula. `make rsa-crt-cycles` measured
-527,123, 810,975 and 1,183,723 cycles before it.
+and does not overlap other work. Classes 7 and 8 have not been measured since
+the second formation of c' was added, which lengthens them by 350 and 398
+cycles by the specification's formula. `make rsa-crt-cycles` measured
+810,975 and 1,183,723 cycles before it.
 
 DH_MODEXP (`make dh-cycles`): 38,162, 161,388 and 494,992 cycles for
 classes 1 to 3, each equal to the model. Class 4 has not been measured since
