@@ -243,12 +243,11 @@ the second formation of c' was added, which lengthens them by 350 and 398
 cycles by the specification's formula. `make rsa-crt-cycles` measured
 810,975 and 1,183,723 cycles before it.
 
-DH_MODEXP (`make dh-cycles`): 38,162, 161,388 and 494,992 cycles for
-classes 1 to 3, each equal to the model. Class 4 has not been measured since
-the second formation of c' was added, which lengthens it by 206 cycles by
-the specification's formula to 1,128,948, and classes 5 to 8 not since the
-ladder check, the second formation of x' and the unblinding on both
-multipliers were added, which lengthen every class.
+DH_MODEXP (`make dh-cycles`): 38,162, 161,388, 494,992 and 1,128,948
+cycles for classes 1 to 4, each equal to the model. Classes 5 to 8 have not
+been measured since the ladder check, the second formations of x' and c'
+and the unblinding on both multipliers were added, which lengthen every
+class.
 
 Montgomery multiplier (`make mm-figures`), against the plan's lines:
 
