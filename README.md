@@ -230,7 +230,7 @@ formula, and are the same for every input of their class, valid or rejected.
 | 4 | 2,048 | 15,629 | 177,161 |
 | 5 | 2,560 | 23,821 | 320,133 |
 | 6 | 3,072 | 33,805 | 527,425 |
-| 7 | 3,584 | 45,581 | not measured |
+| 7 | 3,584 | 45,581 | 811,325 |
 | 8 | 4,096 | 59,149 | not measured |
 
 The RSA-2048 CRT private operation, with blinding and checks, takes 177,161
@@ -238,10 +238,10 @@ cycles against the requirement of at most 180,000 (`make rsa-crt-cycles`,
 and `test-top-crt-target` in `make test`). Of these, 206 go to the
 second formation of d_p' and d_q' and its compare, and another 206 to the
 second formation of c' and its compare. Each runs after the first formation
-and does not overlap other work. Classes 7 and 8 have not been measured since
-the second formation of c' was added, which lengthens them by 350 and 398
-cycles by the specification's formula. `make rsa-crt-cycles` measured
-810,975 and 1,183,723 cycles before it.
+and does not overlap other work. Class 8 has not been measured since the
+second formation of c' was added, which lengthens it by 398 cycles by the
+specification's formula. `make rsa-crt-cycles` measured 1,183,723 cycles
+before it.
 
 DH_MODEXP (`make dh-cycles`): 38,162, 161,388, 494,992 and 1,128,948
 cycles for classes 1 to 4, each equal to the model. Classes 5 to 8 have not
