@@ -295,6 +295,20 @@ register would drive the tiles of all four lanes, which the synthesizer's
 path report shows as the slowest path of the lanes. Synthesis keeps the
 copies apart by its keep list.
 
+Low word check
+~~~~~~~~~~~~~~
+
+The quotient datapath forms columns 0 and 1 of each row from its own
+copies of x, y_0, y_1, t, n_0 and n_1, and the next row's quotient comes
+from that copy. The lanes' own column 1 becomes the column 0 of the next
+row, whose low word is dropped. An upset that adds to that word alone
+therefore leaves the product unchanged, and one that subtracts from it
+changes the product. The low word of every group 0 row must come out zero,
+so the multiplier compares it with zero in the cycle after the accumulate
+and raises ``fault_low`` when it is not. The flag joins the COUNTER cause
+of the fault monitor. Products on an even N, which a rejected job can bring
+and for which no W exists, are not checked.
+
 Final subtraction
 ~~~~~~~~~~~~~~~~~
 
@@ -702,8 +716,8 @@ gate, gate_n    RPK_GATE_OPEN or RPK_GATE_SHUT and its complement,
 fault_state     State or program counter differs from its complement
 fault_counter   Loop counters out of step
 fault_bits      Consumed exponent bits differ from the second read, or
-                the two formations of a blinded exponent differ (cause
-                COUNTER)
+                the two formations of a blinded exponent or of c' differ
+                (cause COUNTER)
 =============== =====================================================
 
 RSA_PRIVATE_CRT runs in this order:
@@ -713,7 +727,9 @@ RSA_PRIVATE_CRT runs in this order:
    BM_NEW, and both results are compared.
 3. c' = c A' is formed as MM(c + A'_M, A'_M) - A''_M, where the second
    context of the same product gives A''_M. Both multipliers compute it and
-   the two products are compared.
+   the two products are compared. The lane forms c' from the products of
+   multiplier 0, then again from those of multiplier 1 into a second vector,
+   and compares the two with a CMP of M words.
 4. ``CONST_R2PREP`` prepares p, multiplier 0 loads the result, and the
    constant unit then prepares q while multiplier 0 squares. Each multiplier
    finishes the steps that ``CONST_R2`` would issue (six squarings, a load
@@ -953,7 +969,8 @@ Every unit reports its faults as one-cycle flags, grouped by cause
 Signal        Width Dir   Meaning
 ============= ===== ===== ====================================================
 fault_state   1     in    State register and complement disagree
-fault_counter 1     in    Duplicated counters disagree
+fault_counter 1     in    Duplicated counters disagree, or a multiplier's
+                          dropped low word is not zero
 fault_swap    1     in    Swap mask rails disagree
 fault_ecc     1     in    Uncorrectable SECDED error
 fault_gate    1     in    Gate or kind pair not valid, or a sequencer's gate

@@ -46,7 +46,9 @@ test-mm            Every product against OpenSSL at m in {4, 5, 6, 8, 9, 12,
                    16, 24, 32, 48, 64}, the chosen operands, both outcomes of
                    the final subtraction per m, 2,047-bit modulus, ladder
                    chains with both swap directions, swap-rail mismatch,
-                   reset in mid-product, exact latency of every command;
+                   a lane product upset that reaches only the dropped low
+                   word (``fault_low``, product unchanged), reset in
+                   mid-product, exact latency of every command;
                    at m in {4, 6, 9, 16, 32, 64}, back-to-back commands with
                    random stalls, and LOADs and quad loads of the next
                    product's operands inside MUL, LADDER and MUL_OUT, with
@@ -555,6 +557,18 @@ which flips the write beat buffer. A round then checks:
 
 A list entry whose name does not resolve in the built model fails the run.
 Entries named ``?`` are causes whose registers the design has not yet named.
+
+``private-upsets-ladder`` and ``private-upsets-blinding`` run on the same
+build, one class 1 job a round. The first runs a DH_MODEXP job without a
+flip, which must pass, and then flips multiplier 0 in mid-ladder: lane 1's
+product in the cycle the accumulator takes it, in a group 0 row once setting
+and once clearing a bit (FAULT with cause COUNTER from the low word check)
+and in a group 1 row, an accumulator column and a YA store word
+(CHECK_FAILED from the ladder check without an alarm). The second flips the carry of the word multiply-accumulate in each
+formation of a blinded exponent, and a buffer word of lane 0 while its first
+MODSUB writes c' for RSA_PRIVATE_CRT and DH_MODEXP, each ending in FAULT
+with cause COUNTER. Every round checks zeros over the destination and an
+unchanged pair area.
 
 ``keys-fault-place`` runs on the same build. Each line of
 ``dv/tests/cases/place_points.txt`` names a register on the way between a
