@@ -480,6 +480,19 @@ changes a burst's length nor keeps the master from going idle. Any
 disagreement pulses ``fault_counter``. The counters of a command or burst are
 compared while it is held.
 
+The write direction's queues are held the same way. The pointers and counts
+of the burst, response, mark, place and beat queues and the length of the
+burst address presented are kept three times and read through a vote. A copy
+that differs, or a write pointer that does not lead the read pointer by the
+count, pulses ``fault_counter``. The valid, first and second bits of the read
+latency line, the valid bit of the last register, and the last and first-beat
+marks of each beat also travel with a complement and a second true copy, from
+the reader through the beat queue to the last register, and are read through
+a vote where they decide a push, a load or ``m_axi_wlast``. The command-first
+mark and the line's read bit travel as pairs. Any disagreement among these
+pulses ``fault_state``. A single upset of them therefore neither moves a beat
+nor changes the framing of a burst, and the job ends with the alarm.
+
 ``zeroize`` acts as a flush and clears the data registers of both directions
 in the same cycle: the packer and descriptor registers, the read and write
 beat buffers, the record registers, the read latency line, the beat assembly

@@ -183,6 +183,9 @@ module rpk_dma_rd (
   wire [              BEAT_W-1:0] beat_s_data;
   wire [              BEAT_W-1:0] beat_m_data;
   wire [$clog2(BEAT_DEPTH+1)-1:0] unused_beat_count;
+  wire                            unused_ctx_fault;
+  wire                            unused_end_fault;
+  wire                            unused_beat_fault;
   wire                            unused_beat_zeroize_busy;
   wire                            unused_ctx_zeroize_busy;
   wire                            unused_end_zeroize_busy;
@@ -353,7 +356,8 @@ module rpk_dma_rd (
       .m_valid     (ctx_m_valid),
       .m_ready     (token_push),
       .m_data      (ctx_m_data),
-      .count       (unused_ctx_count)
+      .count       (unused_ctx_count),
+      .fault       (unused_ctx_fault)
   );
 
   rpk_fifo #(
@@ -371,7 +375,8 @@ module rpk_dma_rd (
       .m_valid     (end_m_valid),
       .m_ready     (token_push),
       .m_data      (end_m_data),
-      .count       (unused_end_count)
+      .count       (unused_end_count),
+      .fault       (unused_end_fault)
   );
 
   assign end_bursts = end_m_data[END_W-1:2];
@@ -426,7 +431,8 @@ module rpk_dma_rd (
       .m_valid     (beat_m_valid),
       .m_ready     (beat_pop),
       .m_data      (beat_m_data),
-      .count       (unused_beat_count)
+      .count       (unused_beat_count),
+      .fault       (unused_beat_fault)
   );
 
   assign {bf_token, bf_code, bf_err, bf_flushed, bf_first, bf_desc, bf_le, bf_bank, bf_word,

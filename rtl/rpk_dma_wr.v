@@ -107,6 +107,8 @@ module rpk_dma_wr (
   reg                              aw_valid_reg;
   reg  [          `RPK_AXI_AW-1:0] aw_addr_reg;
   reg  [                LEN_W-1:0] aw_len_reg;
+  reg  [                LEN_W-1:0] aw_len_n_reg;
+  reg  [                LEN_W-1:0] aw_len_t_reg;
   reg                              aw_first_reg;
   reg  [          `RPK_SLOT_W-1:0] aw_tag_reg;
   reg  [                OUT_W-1:0] out_count_reg;
@@ -117,7 +119,10 @@ module rpk_dma_wr (
   reg  [                      1:0] rb_slot_reg;
   reg  [                  LEN_W:0] rb_beats_reg;
   reg                              rb_burst_first_reg;
+  reg                              rb_burst_first_n_reg;
+  reg                              rb_burst_first_t_reg;
   reg                              rb_cmd_first_reg;
+  reg                              rb_cmd_first_n_reg;
   reg                              rb_kind_reg;
   reg  [                      1:0] rb_kind_pair_reg;
   reg                              rb_keep_reg;
@@ -158,6 +163,13 @@ module rpk_dma_wr (
   wire [                OUT_W-1:0] out_count_vote;
   wire [                OUT_W-1:0] aw_credit_vote;
   wire [             BURSTS_W-1:0] b_count_vote;
+  wire [                LEN_W-1:0] aw_len_vote;
+  wire                             rb_burst_first_vote;
+  wire                             rb_marks_bad;
+  wire                             burst_fault;
+  wire                             end_fault;
+  wire                             int_fault;
+  wire                             data_fault_counter;
 
   // write responses
   reg  [             BURSTS_W-1:0] b_count_reg;
@@ -272,6 +284,9 @@ module rpk_dma_wr (
       (~aw_credit_n_reg & aw_credit_t_reg);
   assign b_count_vote = (b_count_reg & ~b_count_n_reg) | (b_count_reg & b_count_t_reg) |
       (~b_count_n_reg & b_count_t_reg);
+  assign aw_len_vote = (aw_len_reg & ~aw_len_n_reg) | (aw_len_reg & aw_len_t_reg) | (~aw_len_n_reg & aw_len_t_reg);
+  assign rb_burst_first_vote = (rb_burst_first_reg && !rb_burst_first_n_reg) ||
+      (rb_burst_first_reg && rb_burst_first_t_reg) || (!rb_burst_first_n_reg && rb_burst_first_t_reg);
 
   // command intake; a record is always one 16-byte beat
   assign wrc_ready = rst_n && !cmd_valid_reg;
@@ -401,6 +416,8 @@ module rpk_dma_wr (
     if (issue) begin
       aw_addr_reg  <= cmd_addr_reg;
       aw_len_reg   <= len_beats[LEN_W-1:0] - 1'b1;
+      aw_len_n_reg <= ~(len_beats[LEN_W-1:0] - 1'b1);
+      aw_len_t_reg <= len_beats[LEN_W-1:0] - 1'b1;
       aw_first_reg <= cmd_first_reg;
       aw_tag_reg   <= cmd_tag_reg;
     end
@@ -438,7 +455,7 @@ module rpk_dma_wr (
   end
 
   assign m_axi_awaddr  = aw_addr_reg;
-  assign m_axi_awlen   = {{(8 - LEN_W) {1'b0}}, aw_len_reg};
+  assign m_axi_awlen   = {{(8 - LEN_W) {1'b0}}, aw_len_vote};
   assign m_axi_awvalid = rst_n && aw_valid_reg;
   assign wr_aw_fire    = aw_fire && aw_first_reg;
   assign wr_aw_tag     = aw_tag_reg;
@@ -446,7 +463,8 @@ module rpk_dma_wr (
   rpk_fifo #(
       .WIDTH (BURST_W),
       .DEPTH (BURST_DEPTH),
-      .ZERO_W(`RPK_AXI_DW)
+      .ZERO_W(`RPK_AXI_DW),
+      .VOTE  (1)
   ) u_burst_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -459,12 +477,14 @@ module rpk_dma_wr (
       .m_valid     (burst_m_valid),
       .m_ready     (burst_pop),
       .m_data      (burst_m_data),
-      .count       (unused_burst_count)
+      .count       (unused_burst_count),
+      .fault       (burst_fault)
   );
 
   rpk_fifo #(
       .WIDTH(END_W),
-      .DEPTH(END_DEPTH)
+      .DEPTH(END_DEPTH),
+      .VOTE (1)
   ) u_end_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -477,7 +497,8 @@ module rpk_dma_wr (
       .m_valid     (end_m_valid),
       .m_ready     (resp_due),
       .m_data      (end_m_data),
-      .count       (unused_end_count)
+      .count       (unused_end_count),
+      .fault       (end_fault)
   );
 
   assign {bq_first, bq_len, bq_kind, bq_kind_pair, bq_keep, bq_keep_n, bq_gate, bq_gate_n, bq_payload} =
@@ -527,7 +548,7 @@ module rpk_dma_wr (
     end else begin
       {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg} <= ctl_next;
       ctl_n_reg <= ~ctl_next;
-      fault_state_reg <= (ctl != ~ctl_n_reg) || data_fault_state || marks_bad;
+      fault_state_reg <= (ctl != ~ctl_n_reg) || data_fault_state || marks_bad || rb_marks_bad;
     end
   end
 
@@ -546,8 +567,11 @@ module rpk_dma_wr (
       rb_beats_reg       <= {1'b0, bq_len} + ONE_BEAT;
       rb_beats_n_reg     <= ~({1'b0, bq_len} + ONE_BEAT);
       rb_beats_t_reg     <= {1'b0, bq_len} + ONE_BEAT;
-      rb_burst_first_reg <= 1'b1;
-      rb_cmd_first_reg   <= bq_first;
+      rb_burst_first_reg   <= 1'b1;
+      rb_burst_first_n_reg <= 1'b0;
+      rb_burst_first_t_reg <= 1'b1;
+      rb_cmd_first_reg     <= bq_first;
+      rb_cmd_first_n_reg   <= !bq_first;
       rb_kind_reg        <= bq_kind;
       rb_kind_pair_reg   <= bq_kind_pair;
       rb_keep_reg        <= bq_keep;
@@ -559,8 +583,11 @@ module rpk_dma_wr (
         rb_beats_reg       <= rb_beats_vote - ONE_BEAT;
         rb_beats_n_reg     <= ~(rb_beats_vote - ONE_BEAT);
         rb_beats_t_reg     <= rb_beats_vote - ONE_BEAT;
-        rb_burst_first_reg <= 1'b0;
-        rb_cmd_first_reg   <= 1'b0;
+        rb_burst_first_reg   <= 1'b0;
+        rb_burst_first_n_reg <= 1'b1;
+        rb_burst_first_t_reg <= 1'b0;
+        rb_cmd_first_reg     <= 1'b0;
+        rb_cmd_first_n_reg   <= 1'b1;
       end
     end
   end
@@ -586,59 +613,66 @@ module rpk_dma_wr (
 
   // latency line, beat assembly and the last stage before the write data
   rpk_dma_wr_data u_data (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .drop            (drop),
-      .zeroize         (zeroize),
-      .slot_fire       (slot_fire),
-      .slot_first      (rb_slot_reg == SLOT_FIRST),
-      .slot_second     (rb_slot_reg == SLOT_SECOND),
-      .slot_read       (slot_read),
-      .slot_literal    (slot_literal),
-      .slot_strb       (slot_strb),
-      .slot_last       (rb_beats_vote == ONE_BEAT),
-      .slot_burst_first(rb_burst_first_reg),
-      .slot_cmd_first  (rb_cmd_first_reg),
-      .slot_kind       (rb_kind_pair_reg[1]),
-      .slot_kind_n     (rb_kind_pair_reg[0]),
-      .slot_keep       (rb_keep_reg),
-      .slot_keep_n     (rb_keep_n_reg),
-      .slot_gate       (rb_gate_reg),
-      .slot_gate_n     (rb_gate_n_reg),
-      .slot_pad        (rb_kind_reg ? 3'd0 : rc_pad_reg),
-      .slot_le         (rb_kind_reg || rc_le_reg),
-      .d_rcode         (d_rcode),
-      .place_push      (issue && cmd_first_reg),
-      .place_record    (place_record_reg),
-      .place_bank      (place_bank_reg),
-      .place_le        (place_le_reg),
-      .place_start     (place_start_reg),
-      .place_words     (place_words_reg),
-      .place_beats     (place_beats_reg),
-      .place_room      (place_room),
-      .beat_room       (beat_room),
-      .aw_credit       (aw_credit_vote != {OUT_W{1'b0}}),
-      .burst_start     (burst_start),
-      .m_axi_wdata     (m_axi_wdata),
-      .m_axi_wstrb     (m_axi_wstrb),
-      .m_axi_wlast     (m_axi_wlast),
-      .m_axi_wvalid    (m_axi_wvalid),
-      .m_axi_wready    (m_axi_wready),
-      .mark_valid      (mark_valid),
-      .mark_int        (mark_int),
-      .mark_int_n      (mark_int_n),
-      .mark_kill       (mark_kill),
-      .mark_kill_n     (mark_kill_n),
-      .fault_gate      (fault_gate),
-      .fault_state     (data_fault_state),
-      .zeroize_busy    (zeroize_busy),
-      .busy            (data_busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .drop              (drop),
+      .zeroize           (zeroize),
+      .slot_fire         (slot_fire),
+      .slot_first        (rb_slot_reg == SLOT_FIRST),
+      .slot_second       (rb_slot_reg == SLOT_SECOND),
+      .slot_read         (slot_read),
+      .slot_literal      (slot_literal),
+      .slot_strb         (slot_strb),
+      .slot_last         (rb_beats_vote == ONE_BEAT),
+      .slot_last_n       (rb_beats_vote != ONE_BEAT),
+      .slot_last_t       (rb_beats_vote == ONE_BEAT),
+      .slot_burst_first  (rb_burst_first_vote),
+      .slot_burst_first_n(!rb_burst_first_vote),
+      .slot_burst_first_t(rb_burst_first_vote),
+      .slot_cmd_first    (rb_cmd_first_reg),
+      .slot_cmd_first_n  (rb_cmd_first_n_reg),
+      .slot_kind         (rb_kind_pair_reg[1]),
+      .slot_kind_n       (rb_kind_pair_reg[0]),
+      .slot_keep         (rb_keep_reg),
+      .slot_keep_n       (rb_keep_n_reg),
+      .slot_gate         (rb_gate_reg),
+      .slot_gate_n       (rb_gate_n_reg),
+      .slot_pad          (rb_kind_reg ? 3'd0 : rc_pad_reg),
+      .slot_le           (rb_kind_reg || rc_le_reg),
+      .d_rcode           (d_rcode),
+      .place_push        (issue && cmd_first_reg),
+      .place_record      (place_record_reg),
+      .place_bank        (place_bank_reg),
+      .place_le          (place_le_reg),
+      .place_start       (place_start_reg),
+      .place_words       (place_words_reg),
+      .place_beats       (place_beats_reg),
+      .place_room        (place_room),
+      .beat_room         (beat_room),
+      .aw_credit         (aw_credit_vote != {OUT_W{1'b0}}),
+      .burst_start       (burst_start),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .mark_valid        (mark_valid),
+      .mark_int          (mark_int),
+      .mark_int_n        (mark_int_n),
+      .mark_kill         (mark_kill),
+      .mark_kill_n       (mark_kill_n),
+      .fault_gate        (fault_gate),
+      .fault_state       (data_fault_state),
+      .fault_counter     (data_fault_counter),
+      .zeroize_busy      (zeroize_busy),
+      .busy              (data_busy)
   );
 
   // per-burst integrity and flush marks, read back with the burst's response
   rpk_fifo #(
       .WIDTH(4),
-      .DEPTH(END_DEPTH)
+      .DEPTH(END_DEPTH),
+      .VOTE (1)
   ) u_int_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -651,7 +685,8 @@ module rpk_dma_wr (
       .m_valid     (unused_int_m_valid),
       .m_ready     (b_fire),
       .m_data      (int_m_data),
-      .count       (unused_int_count)
+      .count       (unused_int_count),
+      .fault       (int_fault)
   );
 
   // write responses, answered after the last burst of a command
@@ -700,7 +735,14 @@ module rpk_dma_wr (
       (b_count_reg != ~b_count_n_reg) || (b_count_reg != b_count_t_reg) ||
       (cmd_valid_reg && ((cmd_beats_reg != ~cmd_beats_n_reg) || (cmd_beats_reg != cmd_beats_t_reg) ||
                          (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg))) ||
-      (rb_valid_reg && ((rb_beats_reg != ~rb_beats_n_reg) || (rb_beats_reg != rb_beats_t_reg)));
+      (rb_valid_reg && ((rb_beats_reg != ~rb_beats_n_reg) || (rb_beats_reg != rb_beats_t_reg))) ||
+      (aw_valid_reg && ((aw_len_reg != ~aw_len_n_reg) || (aw_len_reg != aw_len_t_reg))) ||
+      burst_fault || end_fault || int_fault || data_fault_counter;
+
+  // burst marks of the reader
+  assign rb_marks_bad = rb_valid_reg && ((rb_burst_first_reg == rb_burst_first_n_reg) ||
+                                         (rb_burst_first_reg != rb_burst_first_t_reg) ||
+                                         (rb_cmd_first_reg == rb_cmd_first_n_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin

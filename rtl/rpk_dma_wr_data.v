@@ -12,8 +12,13 @@ module rpk_dma_wr_data (
     input  wire [`RPK_WORD_W-1:0] slot_literal,
     input  wire [`RPK_AXI_SW-1:0] slot_strb,
     input  wire                   slot_last,
+    input  wire                   slot_last_n,
+    input  wire                   slot_last_t,
     input  wire                   slot_burst_first,
+    input  wire                   slot_burst_first_n,
+    input  wire                   slot_burst_first_t,
     input  wire                   slot_cmd_first,
+    input  wire                   slot_cmd_first_n,
     input  wire                   slot_kind,
     input  wire                   slot_kind_n,
     input  wire                   slot_keep,
@@ -46,6 +51,7 @@ module rpk_dma_wr_data (
     output wire                   mark_kill_n,
     output wire                   fault_gate,
     output wire                   fault_state,
+    output wire                   fault_counter,
     output wire                   zeroize_busy,
     output wire                   busy
 );
@@ -53,8 +59,11 @@ module rpk_dma_wr_data (
   localparam LAT = `RPK_RD_LAT + 1;
   localparam PAD_W = 3;
   localparam INFO_W = `RPK_AXI_SW + 7 + 2 * `RPK_GATE_W + PAD_W + 1;
+  localparam MARKS_W = 5;
+  localparam LINE_W = MARKS_W + INFO_W;
   localparam CODES_W = 3 * `RPK_CODE_W;
-  localparam BEAT_W = CODES_W + INFO_W;
+  localparam BEAT_W = CODES_W + LINE_W;
+  localparam BURST_FIRST_BIT = CODES_W + INFO_W - `RPK_AXI_SW - 2;
   localparam BEAT_DEPTH = 4;
   localparam COUNT_W = $clog2(BEAT_DEPTH + 1);
   localparam [COUNT_W:0] BEAT_SLOTS = BEAT_DEPTH;
@@ -75,7 +84,20 @@ module rpk_dma_wr_data (
   reg     [          LAT-1:0] dl_second_reg;
   reg     [          LAT-1:0] dl_read_reg;
   reg     [  `RPK_WORD_W-1:0] dl_literal_reg            [  0:LAT-1];
-  reg     [       INFO_W-1:0] dl_info_reg               [  0:LAT-1];
+  reg     [       LINE_W-1:0] dl_info_reg               [  0:LAT-1];
+
+  // the line's control bits again, complemented and true, read through a vote
+  reg     [          LAT-1:0] dl_valid_n_reg;
+  reg     [          LAT-1:0] dl_valid_t_reg;
+  reg     [          LAT-1:0] dl_first_n_reg;
+  reg     [          LAT-1:0] dl_first_t_reg;
+  reg     [          LAT-1:0] dl_second_n_reg;
+  reg     [          LAT-1:0] dl_second_t_reg;
+  reg     [          LAT-1:0] dl_read_n_reg;
+  wire    [          LAT-1:0] dl_valid;
+  wire    [          LAT-1:0] dl_first;
+  wire    [          LAT-1:0] dl_second;
+  wire                        line_bad;
 
   // beat assembly
   reg     [  `RPK_CODE_W-1:0] as_carry_reg;
@@ -84,6 +106,7 @@ module rpk_dma_wr_data (
   // last stage before the write data
   reg                         w_valid_reg;
   reg                         w_valid_n_reg;
+  reg                         w_valid_t_reg;
   reg                         fault_state_reg;
   reg                         wipe_pend_reg;
   reg     [  `RPK_CODE_W-1:0] w_code_0_reg;
@@ -91,8 +114,13 @@ module rpk_dma_wr_data (
   reg     [  `RPK_CODE_W-1:0] w_code_2_reg;
   reg     [  `RPK_AXI_SW-1:0] w_strb_reg;
   reg                         w_last_reg;
+  reg                         w_last_n_reg;
+  reg                         w_last_t_reg;
   reg                         w_burst_first_reg;
+  reg                         w_burst_first_n_reg;
+  reg                         w_burst_first_t_reg;
   reg                         w_cmd_first_reg;
+  reg                         w_cmd_first_n_reg;
   reg                         w_kind_reg;
   reg                         w_kind_n_reg;
   reg                         gate_fault_seen_reg;
@@ -140,7 +168,7 @@ module rpk_dma_wr_data (
   integer                     s;
   integer                     e;
 
-  wire    [       INFO_W-1:0] slot_info;
+  wire    [       LINE_W-1:0] slot_info;
   wire    [  `RPK_CODE_W-1:0] literal_code;
   wire    [  `RPK_CODE_W-1:0] dl_code;
   wire                        as_push;
@@ -150,7 +178,14 @@ module rpk_dma_wr_data (
   wire    [       BEAT_W-1:0] beat_s_data;
   wire    [       BEAT_W-1:0] beat_m_data;
   wire    [      COUNT_W-1:0] beat_count;
+  wire                        beat_fault;
+  wire                        place_fault;
   wire                        bt_burst_first;
+  wire                        bt_burst_first_n;
+  wire                        bt_burst_first_t;
+  wire                        w_valid;
+  wire                        w_last;
+  wire                        marks_bad;
   wire                        w_fire;
   wire                        w_load;
   wire                        w_valid_next;
@@ -176,6 +211,11 @@ module rpk_dma_wr_data (
   wire                        gate_illegal;
 
   assign slot_info = {
+    slot_last_n,
+    slot_last_t,
+    slot_burst_first_n,
+    slot_burst_first_t,
+    slot_cmd_first_n,
     slot_strb,
     slot_last,
     slot_burst_first,
@@ -194,7 +234,7 @@ module rpk_dma_wr_data (
   always @(*) begin
     pending_second = {(COUNT_W + 1) {1'b0}};
     for (s = 0; s < LAT; s = s + 1) begin
-      pending_second = pending_second + ((dl_valid_reg[s] && dl_second_reg[s]) ? ONE : {(COUNT_W + 1) {1'b0}});
+      pending_second = pending_second + ((dl_valid[s] && dl_second[s]) ? ONE : {(COUNT_W + 1) {1'b0}});
     end
   end
 
@@ -203,17 +243,26 @@ module rpk_dma_wr_data (
   // words return RPK_RD_LAT cycles after the registered port request
   always @(posedge clk) begin
     if (!rst_n) begin
-      dl_valid_reg <= {LAT{1'b0}};
+      dl_valid_reg   <= {LAT{1'b0}};
+      dl_valid_n_reg <= {LAT{1'b1}};
+      dl_valid_t_reg <= {LAT{1'b0}};
     end else begin
-      dl_valid_reg <= {dl_valid_reg[LAT-2:0], slot_fire};
+      dl_valid_reg   <= {dl_valid[LAT-2:0], slot_fire};
+      dl_valid_n_reg <= ~{dl_valid[LAT-2:0], slot_fire};
+      dl_valid_t_reg <= {dl_valid[LAT-2:0], slot_fire};
     end
   end
 
   always @(posedge clk) begin
-    dl_first_reg   <= {dl_first_reg[LAT-2:0], slot_first};
-    dl_second_reg  <= {dl_second_reg[LAT-2:0], slot_second};
-    dl_read_reg    <= {dl_read_reg[LAT-2:0], slot_read};
-    dl_info_reg[0] <= slot_info;
+    dl_first_reg    <= {dl_first[LAT-2:0], slot_first};
+    dl_first_n_reg  <= ~{dl_first[LAT-2:0], slot_first};
+    dl_first_t_reg  <= {dl_first[LAT-2:0], slot_first};
+    dl_second_reg   <= {dl_second[LAT-2:0], slot_second};
+    dl_second_n_reg <= ~{dl_second[LAT-2:0], slot_second};
+    dl_second_t_reg <= {dl_second[LAT-2:0], slot_second};
+    dl_read_reg     <= {dl_read_reg[LAT-2:0], slot_read};
+    dl_read_n_reg   <= ~{dl_read_reg[LAT-2:0], slot_read};
+    dl_info_reg[0]  <= slot_info;
     for (s = 1; s < LAT; s = s + 1) begin
       dl_info_reg[s] <= dl_info_reg[s-1];
     end
@@ -231,6 +280,19 @@ module rpk_dma_wr_data (
     end
   end
 
+  assign dl_valid = (dl_valid_reg & ~dl_valid_n_reg) | (dl_valid_reg & dl_valid_t_reg) |
+      (~dl_valid_n_reg & dl_valid_t_reg);
+  assign dl_first = (dl_first_reg & ~dl_first_n_reg) | (dl_first_reg & dl_first_t_reg) |
+      (~dl_first_n_reg & dl_first_t_reg);
+  assign dl_second = (dl_second_reg & ~dl_second_n_reg) | (dl_second_reg & dl_second_t_reg) |
+      (~dl_second_n_reg & dl_second_t_reg);
+
+  // first, second and read bits only mean something in a valid stage
+  assign line_bad = (dl_valid_reg != ~dl_valid_n_reg) || (dl_valid_reg != dl_valid_t_reg) ||
+      ((dl_valid & ((dl_first_reg ^ ~dl_first_n_reg) | (dl_first_reg ^ dl_first_t_reg) |
+                    (dl_second_reg ^ ~dl_second_n_reg) | (dl_second_reg ^ dl_second_t_reg) |
+                    (dl_read_reg ^ ~dl_read_n_reg))) != {LAT{1'b0}});
+
   // beat assembly, codewords keep their check bits up to the last stage and
   // record words are encoded here so that every word of a beat is checked
   rpk_secded_enc u_literal_enc (
@@ -240,17 +302,17 @@ module rpk_dma_wr_data (
 
   // words still returning after a flush are not kept
   assign dl_code = (dl_read_reg[LAT-1] && !drop) ? d_rcode : literal_code;
-  assign as_push = dl_valid_reg[LAT-1] && dl_second_reg[LAT-1];
+  assign as_push = dl_valid[LAT-1] && dl_second[LAT-1];
 
   always @(posedge clk) begin
     if (zeroize) begin
       as_carry_reg <= {`RPK_CODE_W{1'b0}};
       as_first_reg <= {`RPK_CODE_W{1'b0}};
     end else begin
-      if (dl_valid_reg[LAT-1] && !dl_first_reg[LAT-1]) begin
+      if (dl_valid[LAT-1] && !dl_first[LAT-1]) begin
         as_carry_reg <= dl_code;
       end
-      if (dl_valid_reg[LAT-1] && dl_first_reg[LAT-1]) begin
+      if (dl_valid[LAT-1] && dl_first[LAT-1]) begin
         as_first_reg <= dl_code;
       end
     end
@@ -261,7 +323,8 @@ module rpk_dma_wr_data (
   rpk_fifo #(
       .WIDTH (BEAT_W),
       .DEPTH (BEAT_DEPTH),
-      .ZERO_W(CODES_W)
+      .ZERO_W(CODES_W),
+      .VOTE  (1)
   ) u_beat_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -274,17 +337,21 @@ module rpk_dma_wr_data (
       .m_valid     (beat_m_valid),
       .m_ready     (beat_pop),
       .m_data      (beat_m_data),
-      .count       (beat_count)
+      .count       (beat_count),
+      .fault       (beat_fault)
   );
 
   // a burst's data waits for its address handshake
-  assign bt_burst_first = beat_m_data[BEAT_W-`RPK_AXI_SW-2];
+  assign bt_burst_first_n = beat_m_data[BEAT_W-3];
+  assign bt_burst_first_t = beat_m_data[BEAT_W-4];
+  assign bt_burst_first = (beat_m_data[BURST_FIRST_BIT] && !bt_burst_first_n) ||
+      (beat_m_data[BURST_FIRST_BIT] && bt_burst_first_t) || (!bt_burst_first_n && bt_burst_first_t);
   assign w_fire = m_axi_wvalid && m_axi_wready;
-  assign w_load = beat_m_valid && (!w_valid_reg || m_axi_wready) && (!bt_burst_first || aw_credit);
+  assign w_load = beat_m_valid && (!w_valid || m_axi_wready) && (!bt_burst_first || aw_credit);
   assign beat_pop = w_load;
   assign burst_start = w_load && bt_burst_first;
 
-  assign w_valid_next = w_load || (w_valid_reg && !m_axi_wready);
+  assign w_valid_next = w_load || (w_valid && !m_axi_wready);
 
   // One place per command is queued when its first burst issues. The last
   // stage counts the command's beats itself and expects words 2k, 2k+1 and
@@ -296,7 +363,8 @@ module rpk_dma_wr_data (
   rpk_fifo #(
       .WIDTH (PLACE_W),
       .DEPTH (PLACE_DEPTH),
-      .ZERO_W(0)
+      .ZERO_W(0),
+      .VOTE  (1)
   ) u_place_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -309,7 +377,8 @@ module rpk_dma_wr_data (
       .m_valid     (place_m_valid),
       .m_ready     (place_pop),
       .m_data      (place_m_data),
-      .count       (unused_place_count)
+      .count       (unused_place_count),
+      .fault       (place_fault)
   );
 
   assign {pl_record, pl_bank, pl_le, pl_start, pl_words, pl_beats} = place_m_data;
@@ -371,22 +440,39 @@ module rpk_dma_wr_data (
     if (!rst_n) begin
       w_valid_reg     <= 1'b0;
       w_valid_n_reg   <= 1'b1;
+      w_valid_t_reg   <= 1'b0;
       fault_state_reg <= 1'b0;
     end else begin
       w_valid_reg     <= w_valid_next;
       w_valid_n_reg   <= !w_valid_next;
-      fault_state_reg <= (w_valid_reg == w_valid_n_reg) || rails_bad;
+      w_valid_t_reg   <= w_valid_next;
+      fault_state_reg <= (w_valid_reg == w_valid_n_reg) || (w_valid_reg != w_valid_t_reg) || rails_bad ||
+          line_bad || marks_bad;
     end
   end
 
+  assign w_valid = (w_valid_reg && !w_valid_n_reg) || (w_valid_reg && w_valid_t_reg) ||
+      (!w_valid_n_reg && w_valid_t_reg);
+  assign w_last = (w_last_reg && !w_last_n_reg) || (w_last_reg && w_last_t_reg) ||
+      (!w_last_n_reg && w_last_t_reg);
+
+  // burst marks of the head entry and of the beat presented
+  assign marks_bad = (beat_m_valid && ((beat_m_data[BURST_FIRST_BIT] == bt_burst_first_n) ||
+                                       (beat_m_data[BURST_FIRST_BIT] != bt_burst_first_t))) ||
+      (w_valid && ((w_last_reg == w_last_n_reg) || (w_last_reg != w_last_t_reg) ||
+                   (w_burst_first_reg == w_burst_first_n_reg) || (w_burst_first_reg != w_burst_first_t_reg) ||
+                   (w_cmd_first_reg == w_cmd_first_n_reg)));
+
   assign fault_state = fault_state_reg;
+  assign fault_counter = beat_fault || place_fault;
 
   // beats loaded after a flush carry no data and no strobes; a beat already
   // presented stays as it is, as the write channel requires
   always @(posedge clk) begin
     if (w_load) begin
-      {w_strb_reg, w_last_reg, w_burst_first_reg, w_cmd_first_reg, w_kind_reg, w_kind_n_reg, w_keep_reg,
-       w_keep_n_reg, w_gate_reg, w_gate_n_reg, w_pad_reg, w_le_reg} <= beat_m_data[BEAT_W-1:CODES_W];
+      {w_last_n_reg, w_last_t_reg, w_burst_first_n_reg, w_burst_first_t_reg, w_cmd_first_n_reg, w_strb_reg,
+       w_last_reg, w_burst_first_reg, w_cmd_first_reg, w_kind_reg, w_kind_n_reg, w_keep_reg, w_keep_n_reg,
+       w_gate_reg, w_gate_n_reg, w_pad_reg, w_le_reg} <= beat_m_data[BEAT_W-1:CODES_W];
       w_kill_reg <= drop;
       w_kill_n_reg <= !drop;
     end
@@ -394,7 +480,7 @@ module rpk_dma_wr_data (
 
   // a zeroize clears the codewords at once, or after the handshake of a beat
   // that was already presented
-  assign w_hold = w_valid_reg && !m_axi_wready;
+  assign w_hold = w_valid && !m_axi_wready;
   assign wipe   = zeroize || wipe_pend_reg;
 
   always @(posedge clk) begin
@@ -481,8 +567,8 @@ module rpk_dma_wr_data (
       .illegal (gate_illegal)
   );
 
-  assign m_axi_wvalid = rst_n && w_valid_reg;
-  assign m_axi_wlast  = m_axi_wvalid && w_last_reg;
+  assign m_axi_wvalid = rst_n && w_valid;
+  assign m_axi_wlast  = m_axi_wvalid && w_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -514,6 +600,6 @@ module rpk_dma_wr_data (
   assign mark_kill = kill_now;
   assign mark_kill_n = kill_now_n;
 
-  assign busy = (dl_valid_reg != {LAT{1'b0}}) || beat_m_valid || w_valid_reg;
+  assign busy = (dl_valid != {LAT{1'b0}}) || beat_m_valid || w_valid;
 
 endmodule

@@ -40,6 +40,7 @@ module rpk_entropy (
   wire                  discard;
   wire                  take;
   wire                  unused_fifo_zeroize_busy;
+  wire                  unused_fifo_fault;
 
   // input handshake and repetition check
   assign s_entropy_ready = rst_n && enable && !zeroize && fifo_ready;
@@ -85,7 +86,8 @@ module rpk_entropy (
       .m_valid     (fifo_valid),
       .m_ready     (take),
       .m_data      (fifo_data),
-      .count       (fifo_count)
+      .count       (fifo_count),
+      .fault       (unused_fifo_fault)
   );
 
   // reservation, the timer counts the cycles since the reserve pulse

@@ -1,7 +1,8 @@
 module rpk_fifo #(
     parameter WIDTH  = 64,
     parameter DEPTH  = 32,
-    parameter ZERO_W = WIDTH
+    parameter ZERO_W = WIDTH,
+    parameter VOTE   = 0
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -14,7 +15,8 @@ module rpk_fifo #(
     output wire                       m_valid,
     input  wire                       m_ready,
     output wire [          WIDTH-1:0] m_data,
-    output wire [$clog2(DEPTH+1)-1:0] count
+    output wire [$clog2(DEPTH+1)-1:0] count,
+    output wire                       fault
 );
 
   localparam PTR_W = $clog2(DEPTH);
@@ -26,6 +28,10 @@ module rpk_fifo #(
   localparam [CNT_W-1:0] FULL = DEPTH[CNT_W-1:0];
 
   reg  [CNT_W-1:0] count_reg;
+  reg  [CNT_W-1:0] count_next;
+  wire [CNT_W-1:0] count_now;
+  wire             count_bad;
+  wire             order_bad;
   wire             push;
   wire             pop;
   wire [WIDTH-1:0] keep_mask;
@@ -41,43 +47,115 @@ module rpk_fifo #(
 
   assign push  = s_valid && s_ready;
   assign pop   = m_valid && m_ready;
-  assign count = count_reg;
+  assign count = count_now;
+  assign fault = count_bad || order_bad;
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (!rst_n || flush || empty_all) begin
-      count_reg <= {CNT_W{1'b0}};
+      count_next = {CNT_W{1'b0}};
     end else if (push && !pop) begin
-      count_reg <= count_reg + 1'b1;
+      count_next = count_now + 1'b1;
     end else if (pop && !push) begin
-      count_reg <= count_reg - 1'b1;
+      count_next = count_now - 1'b1;
+    end else begin
+      count_next = count_now;
     end
   end
 
+  always @(posedge clk) begin
+    count_reg <= count_next;
+  end
+
+  // A voted queue holds its count and pointers three times, true,
+  // complemented and true again, reads them through a majority and reports
+  // any copy that differs.
   generate
-    if (USE_FLOPS) begin : gen_flops
-      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
-      reg [PTR_W-1:0] wr_ptr_reg;
-      reg [PTR_W-1:0] rd_ptr_reg;
-      integer e;
+    if (VOTE != 0) begin : gen_count_vote
+      reg [CNT_W-1:0] count_n_reg;
+      reg [CNT_W-1:0] count_t_reg;
 
       always @(posedge clk) begin
+        count_n_reg <= ~count_next;
+        count_t_reg <= count_next;
+      end
+
+      assign count_now = (count_reg & ~count_n_reg) | (count_reg & count_t_reg) | (~count_n_reg & count_t_reg);
+      assign count_bad = (count_reg != ~count_n_reg) || (count_reg != count_t_reg);
+    end else begin : gen_count_single
+      assign count_now = count_reg;
+      assign count_bad = 1'b0;
+    end
+  endgenerate
+
+  generate
+    if (USE_FLOPS) begin : gen_flops
+      localparam SUM_W = CNT_W + 1;
+      localparam [SUM_W-1:0] SUM_DEPTH = DEPTH;
+
+      reg  [WIDTH-1:0] mem_reg[0:DEPTH-1];
+      reg  [PTR_W-1:0] wr_ptr_reg;
+      reg  [PTR_W-1:0] rd_ptr_reg;
+      reg  [PTR_W-1:0] wr_ptr_next;
+      reg  [PTR_W-1:0] rd_ptr_next;
+      wire [PTR_W-1:0] wr_ptr;
+      wire [PTR_W-1:0] rd_ptr;
+      integer e;
+
+      always @(*) begin
+        wr_ptr_next = wr_ptr;
+        rd_ptr_next = rd_ptr;
         if (!rst_n || flush) begin
-          wr_ptr_reg <= {PTR_W{1'b0}};
-          rd_ptr_reg <= {PTR_W{1'b0}};
+          wr_ptr_next = {PTR_W{1'b0}};
+          rd_ptr_next = {PTR_W{1'b0}};
         end else begin
           if (push) begin
-            wr_ptr_reg <= (wr_ptr_reg == LAST) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
+            wr_ptr_next = (wr_ptr == LAST) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
           end
           if (pop) begin
-            rd_ptr_reg <= (rd_ptr_reg == LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+            rd_ptr_next = (rd_ptr == LAST) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
           end
         end
+      end
+
+      always @(posedge clk) begin
+        wr_ptr_reg <= wr_ptr_next;
+        rd_ptr_reg <= rd_ptr_next;
+      end
+
+      if (VOTE != 0) begin : gen_ptr_vote
+        reg  [PTR_W-1:0] wr_ptr_n_reg;
+        reg  [PTR_W-1:0] wr_ptr_t_reg;
+        reg  [PTR_W-1:0] rd_ptr_n_reg;
+        reg  [PTR_W-1:0] rd_ptr_t_reg;
+        wire [SUM_W-1:0] ahead;
+        wire [SUM_W-1:0] ahead_wrapped;
+
+        always @(posedge clk) begin
+          wr_ptr_n_reg <= ~wr_ptr_next;
+          wr_ptr_t_reg <= wr_ptr_next;
+          rd_ptr_n_reg <= ~rd_ptr_next;
+          rd_ptr_t_reg <= rd_ptr_next;
+        end
+
+        assign wr_ptr = (wr_ptr_reg & ~wr_ptr_n_reg) | (wr_ptr_reg & wr_ptr_t_reg) | (~wr_ptr_n_reg & wr_ptr_t_reg);
+        assign rd_ptr = (rd_ptr_reg & ~rd_ptr_n_reg) | (rd_ptr_reg & rd_ptr_t_reg) | (~rd_ptr_n_reg & rd_ptr_t_reg);
+
+        // the write pointer must lead the read pointer by the count
+        assign ahead = {{(SUM_W - PTR_W) {1'b0}}, rd_ptr} + {1'b0, count_now};
+        assign ahead_wrapped = (ahead >= SUM_DEPTH) ? ahead - SUM_DEPTH : ahead;
+        assign order_bad = (wr_ptr_reg != ~wr_ptr_n_reg) || (wr_ptr_reg != wr_ptr_t_reg) ||
+            (rd_ptr_reg != ~rd_ptr_n_reg) || (rd_ptr_reg != rd_ptr_t_reg) ||
+            (ahead_wrapped != {{(SUM_W - PTR_W) {1'b0}}, wr_ptr});
+      end else begin : gen_ptr_single
+        assign wr_ptr = wr_ptr_reg;
+        assign rd_ptr = rd_ptr_reg;
+        assign order_bad = 1'b0;
       end
 
       // a zeroize takes one cycle and also covers a word pushed with it
       always @(posedge clk) begin
         for (e = 0; e < DEPTH; e = e + 1) begin
-          if (push && (wr_ptr_reg == e[PTR_W-1:0])) begin
+          if (push && (wr_ptr == e[PTR_W-1:0])) begin
             mem_reg[e] <= zeroize ? (s_data & keep_mask) : s_data;
           end else if (zeroize) begin
             mem_reg[e] <= mem_reg[e] & keep_mask;
@@ -87,9 +165,9 @@ module rpk_fifo #(
 
       assign zeroize_busy = 1'b0;
       assign empty_all = 1'b0;
-      assign s_ready = count_reg != FULL;
-      assign m_valid = count_reg != {CNT_W{1'b0}};
-      assign m_data = mem_reg[rd_ptr_reg];
+      assign s_ready = count_now != FULL;
+      assign m_valid = count_now != {CNT_W{1'b0}};
+      assign m_data = mem_reg[rd_ptr];
     end else begin : gen_ram
       // The single-port RAM takes one access a cycle, so a read and a write
       // alternate. Words pass the RAM while it is empty and the two-entry
@@ -100,6 +178,12 @@ module rpk_fifo #(
       if (ZERO_W != WIDTH) begin : gen_partial_zero
         rpk_fifo_ram_needs_whole_zeroize u_unsupported ();
       end
+
+      if (VOTE != 0) begin : gen_vote_unsupported
+        rpk_fifo_ram_has_no_vote u_unsupported ();
+      end
+
+      assign order_bad = 1'b0;
 
       reg  [PTR_W-1:0] wr_ptr_reg;
       reg  [PTR_W-1:0] rd_ptr_reg;
@@ -232,7 +316,7 @@ module rpk_fifo #(
         end
       end
 
-      assign s_ready = (count_reg != FULL) && !read_issue && !wiping;
+      assign s_ready = (count_now != FULL) && !read_issue && !wiping;
       assign m_valid = out_count_reg != 2'd0;
       assign m_data  = out_head_reg;
     end

@@ -50,6 +50,17 @@ module tb_common (
     input  wire        fifo_large_m_ready,
     output wire [71:0] fifo_large_m_data,
     output wire [11:0] fifo_large_count,
+    input  wire        fifo_vote_flush,
+    input  wire        fifo_vote_zeroize,
+    output wire        fifo_vote_zeroize_busy,
+    input  wire        fifo_vote_s_valid,
+    output wire        fifo_vote_s_ready,
+    input  wire [71:0] fifo_vote_s_data,
+    output wire        fifo_vote_m_valid,
+    input  wire        fifo_vote_m_ready,
+    output wire [71:0] fifo_vote_m_data,
+    output wire [11:0] fifo_vote_count,
+    output wire        fifo_vote_fault,
     input  wire [63:0] enc_data,
     output wire [71:0] enc_code,
     input  wire [71:0] dec_code,
@@ -118,6 +129,7 @@ module tb_common (
 
   wire [15:0] fifo_small_m_data_raw;
   wire [ 3:0] fifo_small_count_raw;
+  wire        unused_fifo_small_fault;
 
   rpk_fifo #(
       .WIDTH(16),
@@ -134,7 +146,8 @@ module tb_common (
       .m_valid     (fifo_small_m_valid),
       .m_ready     (fifo_small_m_ready),
       .m_data      (fifo_small_m_data_raw),
-      .count       (fifo_small_count_raw)
+      .count       (fifo_small_count_raw),
+      .fault       (unused_fifo_small_fault)
   );
 
   assign fifo_small_m_data = {{56{1'b0}}, fifo_small_m_data_raw};
@@ -142,6 +155,7 @@ module tb_common (
 
   wire [7:0] fifo_odd_m_data_raw;
   wire [2:0] fifo_odd_count_raw;
+  wire        unused_fifo_odd_fault;
 
   rpk_fifo #(
       .WIDTH(8),
@@ -158,7 +172,8 @@ module tb_common (
       .m_valid     (fifo_odd_m_valid),
       .m_ready     (fifo_odd_m_ready),
       .m_data      (fifo_odd_m_data_raw),
-      .count       (fifo_odd_count_raw)
+      .count       (fifo_odd_count_raw),
+      .fault       (unused_fifo_odd_fault)
   );
 
   assign fifo_odd_m_data = {{64{1'b0}}, fifo_odd_m_data_raw};
@@ -166,6 +181,7 @@ module tb_common (
 
   wire [71:0] fifo_large_m_data_raw;
   wire [11:0] fifo_large_count_raw;
+  wire        unused_fifo_large_fault;
 
   rpk_fifo #(
       .WIDTH(72),
@@ -182,11 +198,38 @@ module tb_common (
       .m_valid     (fifo_large_m_valid),
       .m_ready     (fifo_large_m_ready),
       .m_data      (fifo_large_m_data_raw),
-      .count       (fifo_large_count_raw)
+      .count       (fifo_large_count_raw),
+      .fault       (unused_fifo_large_fault)
   );
 
   assign fifo_large_m_data = fifo_large_m_data_raw;
   assign fifo_large_count  = fifo_large_count_raw;
+
+  wire [7:0] fifo_vote_m_data_raw;
+  wire [2:0] fifo_vote_count_raw;
+
+  rpk_fifo #(
+      .WIDTH(8),
+      .DEPTH(5),
+      .VOTE (1)
+  ) u_fifo_vote (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (fifo_vote_flush),
+      .zeroize     (fifo_vote_zeroize),
+      .zeroize_busy(fifo_vote_zeroize_busy),
+      .s_valid     (fifo_vote_s_valid),
+      .s_ready     (fifo_vote_s_ready),
+      .s_data      (fifo_vote_s_data[7:0]),
+      .m_valid     (fifo_vote_m_valid),
+      .m_ready     (fifo_vote_m_ready),
+      .m_data      (fifo_vote_m_data_raw),
+      .count       (fifo_vote_count_raw),
+      .fault       (fifo_vote_fault)
+  );
+
+  assign fifo_vote_m_data = {{64{1'b0}}, fifo_vote_m_data_raw};
+  assign fifo_vote_count  = {{9{1'b0}}, fifo_vote_count_raw};
 
   rpk_secded_enc u_enc (
       .data(enc_data),

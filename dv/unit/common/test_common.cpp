@@ -299,6 +299,10 @@ int main(int argc, char** argv) {
   long streaming_cycles = 0;
   std::vector<long> streaming_pushes(fifos.size(), 0);
 
+  // the voted fifo takes the inputs of the 8x5 fifo and must answer as it does
+  Score voted("fifo 8x5 voted");
+  long voted_pushes = 0;
+
   top->clk = 0;
   top->rst_n = 0;
   for (long cycle = 0; cycle < cycles && !context->gotFinish(); cycle++) {
@@ -323,8 +327,22 @@ int main(int argc, char** argv) {
       f->p_out = phase[1];
       f->drive(in_reset, first_after_reset);
     }
+    top->fifo_vote_flush = top->fifo_odd_flush;
+    top->fifo_vote_zeroize = top->fifo_odd_zeroize;
+    top->fifo_vote_s_valid = top->fifo_odd_s_valid;
+    top->fifo_vote_m_ready = top->fifo_odd_m_ready;
+    put72(top->fifo_vote_s_data, get72(top->fifo_odd_s_data));
     top->clk = 0;
     top->eval();
+    if (!in_reset) {
+      voted.expect(top->fifo_vote_s_ready == top->fifo_odd_s_ready && top->fifo_vote_m_valid == top->fifo_odd_m_valid &&
+                   top->fifo_vote_count == top->fifo_odd_count &&
+                   top->fifo_vote_zeroize_busy == top->fifo_odd_zeroize_busy,
+                   "handshakes and count as the unvoted fifo", cycle);
+      voted.expect(get72(top->fifo_vote_m_data) == get72(top->fifo_odd_m_data), "data as the unvoted fifo", cycle);
+      voted.expect(!top->fifo_vote_fault, "no fault reported by the voted copies", cycle);
+      voted_pushes += top->fifo_vote_s_valid && top->fifo_vote_s_ready;
+    }
     if (first_after_reset) {
       for (auto& f : fifos)
         f->score.expect(*f->s_ready && *f->s_valid, "push accepted in the first cycle", cycle);
@@ -366,8 +384,14 @@ int main(int argc, char** argv) {
   top->ram_zeroize = 0;
   top->final();
 
-  long errors = secded.errors + ram_zero.errors;
+  long errors = secded.errors + ram_zero.errors + voted.errors;
   ram_zero.report();
+  voted.report();
+  std::printf("  %ld pushes compared\n", voted_pushes);
+  if (voted_pushes < 1000) {
+    std::printf("FAIL %s: too few pushes compared\n", voted.name);
+    errors++;
+  }
   secded.report();
   for (auto& r : rams) {
     r->score.report();
