@@ -265,6 +265,6 @@ unit it needs is not built.
        two address bits away, a bank complement naming the other bank),
        ``test-top-keys-fault-place`` (the drain's read address, also moved
        onto d_p, its bank select, the operand-memory port address, the read
-       bank selects). Upsets of the write beat buffer's read pointer and
-       count (``test-top-keys-fault-place-count``) still fail (README, known
-       issues)
+       bank selects), ``test-top-keys-fault-place-count`` (the write beat
+       buffer's pointers and count, raised, lowered and moved, which its
+       vote corrects and reports, so the job ends with the alarm)

@@ -24,7 +24,8 @@ Target             Cover points
 ================== ===========================================================
 test-common        SECDED encoder against a C++ model, every single-bit and
                    every double-bit error position, RAM wrapper in flops and
-                   on macros, FIFO under backpressure, flush and reset
+                   on macros, FIFO under backpressure, flush and reset, a
+                   voted FIFO of odd depth that never reports a fault
 test-opmem         Both ports against a model, corrected and uncorrectable
                    reads, words holding the check bits of another place (one
                    place bit away or anywhere) read as uncorrectable, scrub
@@ -488,8 +489,10 @@ keys-fault-place    One upset per line of ``dv/tests/cases/place_points.txt``
                     in an RSA_PRIVATE_CRT job on slot 1: INTEGRITY, or FAULT
                     with the listed cause, zeros over the destination and no
                     key word on the bus; ``keys-fault-place-count`` does the
-                    same for the read pointer and count of the write beat
-                    buffer (``place_count_points.txt``), a known failure
+                    same for the write path's queue pointers and counts,
+                    burst length, latency line bits and burst marks
+                    (``place_count_points.txt``), each ending in FAULT with
+                    COUNTER or STATE
 keys-zeroize-shared SLOT_ZEROIZE of slot 1, written again every 300 cycles,
                     while two rounds of RSA_PRIVATE_CRT jobs on slots 0, 2 and
                     3 copy their keys and write back their pairs: every job

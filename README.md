@@ -495,13 +495,14 @@ Each line names a feature not yet built, a missed figure or a failing test
     check.
   - Bits 0 and 1 of the count and bit 0 of the read pointer of the DMA's
     write beat FIFO (`u_dma.u_wr.u_data.u_beat_fifo`) end with OK and a wrong
-    result. Neither register is checked, and the stale beats the FIFO then
-    gives carry valid SECDED bits. The place fold, added after this run,
-    checks each beat against the beat count of the last register, so such a
-    beat now fails the place check, but directed upsets of these registers
-    still do not end as they should (see `make
-    test-top-keys-fault-place-count` below). The campaign has not been run
-    again, so the figures above are those of the design without the fold.
+    result. Neither register was checked, and the stale beats the FIFO then
+    gave carry valid SECDED bits. Since this run the place fold checks each
+    beat against the beat count of the last register, and the FIFO's
+    pointers and count are held three times and read through a vote (`make
+    test-top-keys-fault-place-count` raises, lowers and moves them, and each
+    job ends with the COUNTER alarm). The campaign has not been run again,
+    so the figures above are those of the design without the fold and the
+    vote.
   - Bit 2 of `u_expseq.u_run.busy_reg` at t0 + 9,273 left the job without
     a completion, a hang that nothing detected. The span watchdog added
     since raises SPAN when a sequencer done does not come in its cycle
@@ -546,20 +547,14 @@ Each line names a feature not yet built, a missed figure or a failing test
   leaves an odd syndrome, which can match a data column, and the arithmetic
   port then corrects it into a wrong word without a flag. This takes two
   faults in one word.
-- `make test-top-keys-fault-place-count` fails. It raises the count of the
-  DMA's write beat FIFO from one to three, and moves its read pointer by
-  one and by two entries, while a result drains. A stale entry that leaves
-  in a beat's place fails the place check, but it brings its own burst
-  marks and gate, kind and keep pairs. In the last run the count upset
-  raised the GATE alarm and the job posted no record within 43,645 cycles of
-  the flip, and both pointer upsets raised no alarm, put wlast on the wrong
-  beats and sent the completion record as zeros, which the bench reads as
-  code OK with a wrong tag. An earlier run of the count upset, which met
-  other stale entries, ended as the pointer upsets did. The place check
-  covers the content of the beats, not their framing. An upset that
-  lowers the count holds the last beats of a burst back, so the write
-  channel waits for them and the job never completes; nothing in this
-  release detects that hang, and no test upsets the count that way.
+- The write path votes its queue pointers and counts, its burst lengths,
+  the control bits of its read latency line and its burst marks, but its
+  control state (the command, address and reader valid bits and the
+  reader's slot) is held with a complement only. An upset there raises
+  STATE, yet it can still lose or repeat a burst address or a burst read, so
+  the write channel may wait for beats that never come and the completion
+  record may not leave. The read direction's queues are not voted either.
+  This was found by reasoning, and no test upsets these registers.
 - BAD_NONCE is tested only with s = 0; an r of 0 cannot be constructed.
 - The verify case with x(R) at or above n runs on P-256 and P-384 only. It
   exists on P-521 too, where n is below p, but is not run there for time.
