@@ -129,6 +129,14 @@ module rpk_formal_gate (
       .busy              (busy)
   );
 
+  // voted copies agree without upsets, which also keeps the induction small
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (!u_wr_data.line_bad && !u_wr_data.marks_bad && !u_wr_data.beat_fault && !u_wr_data.place_fault);
+      assert ((u_wr_data.w_valid_reg != u_wr_data.w_valid_n_reg) && (u_wr_data.w_valid_reg == u_wr_data.w_valid_t_reg));
+    end
+  end
+
   // a field beat presented behind a gate that is not open carries no data
   always @(posedge clk) begin
     if (rst_n && m_axi_wvalid && !u_wr_data.w_kind_reg && u_wr_data.w_kind_n_reg &&
