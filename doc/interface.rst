@@ -967,10 +967,11 @@ Code   Cause    Fault
 0x01   STATE    A state register or a write mark differs from its
                 complement or copy, also in the fault monitor itself
 0x02   COUNTER  Duplicated counters disagree, including the burst and beat
-                counters of the AXI4 master, the pointers and counts of its
-                write queues, and the command counters of the fill and the
-                drain, the exponent bits consumed by a ladder
-                differ from a second read of the exponent, or the two
+                counters of the AXI4 master, the pointers, counts and
+                burst and response entries of its write queues, and the
+                command counters of the fill and the drain, the exponent
+                bits consumed by a ladder differ from a second read of the
+                exponent, or the two
                 formations of a blinded exponent or scalar differ
 0x03   SWAP     The two rails of a swap mask disagree
 0x04   ECC      Uncorrectable SECDED error, also of a word that an internal

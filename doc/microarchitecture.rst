@@ -484,13 +484,18 @@ The write direction's queues are held the same way. The pointers and counts
 of the burst, response, mark, place and beat queues and the length of the
 burst address presented are kept three times and read through a vote. A copy
 that differs, or a write pointer that does not lead the read pointer by the
-count, pulses ``fault_counter``. The valid, first and second bits of the read
+count, pulses ``fault_counter``. Each queued burst carries its first mark and
+length three times, and each response entry is queued three times, both
+voted at the head of their queue with a disagreement pulsing
+``fault_counter``. The valid, first and second bits of the read
 latency line, the valid bit of the last register, and the last and first-beat
 marks of each beat also travel with a complement and a second true copy, from
 the reader through the beat queue to the last register, and are read through
-a vote where they decide a push, a load or ``m_axi_wlast``. The command-first
-mark and the line's read bit travel as pairs. Any disagreement among these
-pulses ``fault_state``. A single upset of them therefore neither moves a beat
+a vote where they decide a push, a load or ``m_axi_wlast``. The write
+direction's control state and its command's first-burst mark keep a second
+true copy beside the complement and are read through a vote as well. The
+command-first mark of each beat and the line's read bit travel as pairs. Any
+disagreement among these pulses ``fault_state``. A single upset of them therefore neither moves a beat
 nor changes the framing of a burst, and the job ends with the alarm.
 
 ``zeroize`` acts as a flush and clears the data registers of both directions

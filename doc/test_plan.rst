@@ -490,7 +490,8 @@ keys-fault-place    One upset per line of ``dv/tests/cases/place_points.txt``
                     with the listed cause, zeros over the destination and no
                     key word on the bus; ``keys-fault-place-count`` does the
                     same for the write path's queue pointers and counts,
-                    burst length, latency line bits and burst marks
+                    control state, burst length, latency line bits and burst
+                    marks
                     (``place_count_points.txt``), each ending in FAULT with
                     COUNTER or STATE
 keys-zeroize-shared SLOT_ZEROIZE of slot 1, written again every 300 cycles,

@@ -66,7 +66,10 @@ module rpk_dma_wr (
   localparam [LEN_W:0] ONE_BEAT = 1;
   localparam FIELD_W = 1 + 1 + `RPK_OPM_AW + BYTES_W;
   localparam BURST_W = 1 + LEN_W + 1 + 2 + 2 + 2 * `RPK_GATE_W + `RPK_AXI_DW;
+  localparam SHAPE_W = 1 + LEN_W;
+  localparam BURST_ENTRY_W = 2 * SHAPE_W + BURST_W;
   localparam END_W = BURSTS_W + DERR_W + `RPK_SLOT_W;
+  localparam END_ENTRY_W = 3 * END_W;
   localparam BURST_DEPTH = 4;
   localparam END_DEPTH = 8;
   localparam [1:0] SLOT_PRIME = 2'd0;
@@ -101,6 +104,8 @@ module rpk_dma_wr (
   reg                              cmd_keep_n_reg;
   reg  [          `RPK_SLOT_W-1:0] cmd_tag_reg;
   reg                              cmd_first_reg;
+  reg                              cmd_first_n_reg;
+  reg                              cmd_first_t_reg;
   reg  [             BURSTS_W-1:0] cmd_bursts_reg;
 
   // write address
@@ -139,8 +144,15 @@ module rpk_dma_wr (
   reg  [              BYTES_W-1:0] rc_left_reg;
 
 
-  // control state and its complement
+  // control state, its complement and a second true copy, read through a vote
   reg  [                CTL_W-1:0] ctl_n_reg;
+  reg  [                CTL_W-1:0] ctl_t_reg;
+  wire [                CTL_W-1:0] ctl_vote;
+  wire                             cmd_valid;
+  wire                             aw_valid;
+  wire                             rb_valid;
+  wire [                      1:0] rb_slot;
+  wire                             cmd_first;
   reg                              fault_state_reg;
 
   // each counter is held three times, true, complemented and true again, and read through a vote
@@ -166,6 +178,7 @@ module rpk_dma_wr (
   wire [                LEN_W-1:0] aw_len_vote;
   wire                             rb_burst_first_vote;
   wire                             rb_marks_bad;
+  wire                             first_bad;
   wire                             burst_fault;
   wire                             end_fault;
   wire                             int_fault;
@@ -219,6 +232,11 @@ module rpk_dma_wr (
   wire                             burst_pop;
   wire [              BURST_W-1:0] burst_s_data;
   wire [              BURST_W-1:0] burst_m_data;
+  wire [        BURST_ENTRY_W-1:0] burst_m_entry;
+  wire [              SHAPE_W-1:0] bq_shape;
+  wire [              SHAPE_W-1:0] bq_shape_n;
+  wire [              SHAPE_W-1:0] bq_shape_t;
+  wire [              SHAPE_W-1:0] bq_shape_vote;
   wire [$clog2(BURST_DEPTH+1)-1:0] unused_burst_count;
   wire                             bq_first;
   wire [                LEN_W-1:0] bq_len;
@@ -241,6 +259,10 @@ module rpk_dma_wr (
   wire                             end_push;
   wire [                END_W-1:0] end_s_data;
   wire [                END_W-1:0] end_m_data;
+  wire [          END_ENTRY_W-1:0] end_m_entry;
+  wire [                END_W-1:0] end_n;
+  wire [                END_W-1:0] end_t;
+  wire                             entries_bad;
   wire [  $clog2(END_DEPTH+1)-1:0] unused_end_count;
   wire [             BURSTS_W-1:0] end_bursts;
   wire [               DERR_W-1:0] end_code;
@@ -288,8 +310,13 @@ module rpk_dma_wr (
   assign rb_burst_first_vote = (rb_burst_first_reg && !rb_burst_first_n_reg) ||
       (rb_burst_first_reg && rb_burst_first_t_reg) || (!rb_burst_first_n_reg && rb_burst_first_t_reg);
 
+  assign ctl_vote = (ctl & ~ctl_n_reg) | (ctl & ctl_t_reg) | (~ctl_n_reg & ctl_t_reg);
+  assign {cmd_valid, aw_valid, rb_valid, rb_slot} = ctl_vote;
+  assign cmd_first = (cmd_first_reg && !cmd_first_n_reg) || (cmd_first_reg && cmd_first_t_reg) ||
+      (!cmd_first_n_reg && cmd_first_t_reg);
+
   // command intake; a record is always one 16-byte beat
-  assign wrc_ready = rst_n && !cmd_valid_reg;
+  assign wrc_ready = rst_n && !cmd_valid;
   assign accept = wrc_valid && wrc_ready;
   assign record_in = wrc_kind && !wrc_kind_n;
   assign bytes_in = record_in ? BEAT_BYTES : wrc_bytes;
@@ -324,17 +351,17 @@ module rpk_dma_wr (
   assign last_burst = cmd_beats_vote == {{(BEATS_W - 5) {1'b0}}, len_beats};
 
   // the first burst is issued in the cycle after the command is taken
-  assign aw_free = !aw_valid_reg || m_axi_awready;
+  assign aw_free = !aw_valid || m_axi_awready;
   assign out_room = out_count_vote < OUT_MAX;
-  assign refuse = cmd_first_reg && !(inside_field && inside_last);
+  assign refuse = cmd_first && !(inside_field && inside_last);
 
-  assign issue = cmd_valid_reg && !drop && !refuse && aw_free && out_room && burst_s_ready && end_s_ready &&
-      (!cmd_first_reg || place_room);
-  assign retire = cmd_valid_reg && (drop || refuse) && end_s_ready;
+  assign issue = cmd_valid && !drop && !refuse && aw_free && out_room && burst_s_ready && end_s_ready &&
+      (!cmd_first || place_room);
+  assign retire = cmd_valid && (drop || refuse) && end_s_ready;
   assign retire_code = drop ? `RPK_DERR_BUS : `RPK_DERR_WINDOW;
 
   assign burst_s_data = {
-    cmd_first_reg,
+    cmd_first,
     len_beats[LEN_W-1:0] - 1'b1,
     cmd_kind_reg,
     cmd_kind_pair_reg,
@@ -349,7 +376,7 @@ module rpk_dma_wr (
   assign end_s_data = retire ? {cmd_bursts_vote, retire_code, cmd_tag_reg} :
                       {cmd_bursts_vote + 1'b1, `RPK_DERR_OK, cmd_tag_reg};
 
-  assign cmd_valid_next = accept || (cmd_valid_reg && !((issue && last_burst) || retire));
+  assign cmd_valid_next = accept || (cmd_valid && !((issue && last_burst) || retire));
 
   always @(posedge clk) begin
     if (accept) begin
@@ -370,6 +397,8 @@ module rpk_dma_wr (
       cmd_keep_n_reg    <= wrc_keep_n;
       cmd_tag_reg       <= wrc_tag;
       cmd_first_reg     <= 1'b1;
+      cmd_first_n_reg   <= 1'b0;
+      cmd_first_t_reg   <= 1'b1;
       cmd_bursts_reg    <= {BURSTS_W{1'b0}};
       cmd_bursts_n_reg  <= ~({BURSTS_W{1'b0}});
       cmd_bursts_t_reg  <= {BURSTS_W{1'b0}};
@@ -379,6 +408,8 @@ module rpk_dma_wr (
       cmd_beats_n_reg <= ~(cmd_beats_vote -{{(BEATS_W - 5) {1'b0}}, len_beats});
       cmd_beats_t_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
       cmd_first_reg <= 1'b0;
+      cmd_first_n_reg <= 1'b1;
+      cmd_first_t_reg <= 1'b0;
       cmd_bursts_reg <= cmd_bursts_vote + 1'b1;
       cmd_bursts_n_reg <= ~(cmd_bursts_vote + 1'b1);
       cmd_bursts_t_reg <= cmd_bursts_vote + 1'b1;
@@ -410,7 +441,7 @@ module rpk_dma_wr (
   // address channel
   assign aw_fire = m_axi_awvalid && m_axi_awready;
 
-  assign aw_valid_next = issue || (aw_valid_reg && !m_axi_awready);
+  assign aw_valid_next = issue || (aw_valid && !m_axi_awready);
 
   always @(posedge clk) begin
     if (issue) begin
@@ -418,7 +449,7 @@ module rpk_dma_wr (
       aw_len_reg   <= len_beats[LEN_W-1:0] - 1'b1;
       aw_len_n_reg <= ~(len_beats[LEN_W-1:0] - 1'b1);
       aw_len_t_reg <= len_beats[LEN_W-1:0] - 1'b1;
-      aw_first_reg <= cmd_first_reg;
+      aw_first_reg <= cmd_first;
       aw_tag_reg   <= cmd_tag_reg;
     end
   end
@@ -456,12 +487,12 @@ module rpk_dma_wr (
 
   assign m_axi_awaddr  = aw_addr_reg;
   assign m_axi_awlen   = {{(8 - LEN_W) {1'b0}}, aw_len_vote};
-  assign m_axi_awvalid = rst_n && aw_valid_reg;
+  assign m_axi_awvalid = rst_n && aw_valid;
   assign wr_aw_fire    = aw_fire && aw_first_reg;
   assign wr_aw_tag     = aw_tag_reg;
 
   rpk_fifo #(
-      .WIDTH (BURST_W),
+      .WIDTH (BURST_ENTRY_W),
       .DEPTH (BURST_DEPTH),
       .ZERO_W(`RPK_AXI_DW),
       .VOTE  (1)
@@ -473,16 +504,16 @@ module rpk_dma_wr (
       .zeroize_busy(unused_burst_zeroize_busy),
       .s_valid     (issue),
       .s_ready     (burst_s_ready),
-      .s_data      (burst_s_data),
+      .s_data      ({~burst_s_data[BURST_W-1-:SHAPE_W], burst_s_data[BURST_W-1-:SHAPE_W], burst_s_data}),
       .m_valid     (burst_m_valid),
       .m_ready     (burst_pop),
-      .m_data      (burst_m_data),
+      .m_data      (burst_m_entry),
       .count       (unused_burst_count),
       .fault       (burst_fault)
   );
 
   rpk_fifo #(
-      .WIDTH(END_W),
+      .WIDTH(END_ENTRY_W),
       .DEPTH(END_DEPTH),
       .VOTE (1)
   ) u_end_fifo (
@@ -493,13 +524,24 @@ module rpk_dma_wr (
       .zeroize_busy(unused_end_zeroize_busy),
       .s_valid     (end_push),
       .s_ready     (end_s_ready),
-      .s_data      (end_s_data),
+      .s_data      ({~end_s_data, end_s_data, end_s_data}),
       .m_valid     (end_m_valid),
       .m_ready     (resp_due),
-      .m_data      (end_m_data),
+      .m_data      (end_m_entry),
       .count       (unused_end_count),
       .fault       (end_fault)
   );
+
+  // a burst's first mark and length, and every response entry, are queued three times and voted
+  assign {bq_shape_n, bq_shape_t} = burst_m_entry[BURST_ENTRY_W-1:BURST_W];
+  assign bq_shape = burst_m_entry[BURST_W-1-:SHAPE_W];
+  assign bq_shape_vote = (bq_shape & ~bq_shape_n) | (bq_shape & bq_shape_t) | (~bq_shape_n & bq_shape_t);
+  assign burst_m_data = {bq_shape_vote, burst_m_entry[BURST_W-SHAPE_W-1:0]};
+  assign end_n = end_m_entry[END_ENTRY_W-1:2*END_W];
+  assign end_t = end_m_entry[2*END_W-1:END_W];
+  assign end_m_data = (end_m_entry[END_W-1:0] & ~end_n) | (end_m_entry[END_W-1:0] & end_t) | (~end_n & end_t);
+  assign entries_bad = (burst_m_valid && ((bq_shape != ~bq_shape_n) || (bq_shape != bq_shape_t))) ||
+      (end_m_valid && ((end_m_entry[END_W-1:0] != ~end_n) || (end_m_entry[END_W-1:0] != end_t)));
 
   assign {bq_first, bq_len, bq_kind, bq_kind_pair, bq_keep, bq_keep_n, bq_gate, bq_gate_n, bq_payload} =
       burst_m_data;
@@ -509,30 +551,30 @@ module rpk_dma_wr (
 
   // operand reader: one leading word per command, then two words per beat
   assign slot_read = !rb_kind_reg && (rc_index_reg < rc_words_reg) && !drop;
-  assign slot_needs_room = rb_slot_reg == SLOT_SECOND;
+  assign slot_needs_room = rb_slot == SLOT_SECOND;
 
-  assign drain_req = rb_valid_reg && slot_read && (!slot_needs_room || beat_room);
+  assign drain_req = rb_valid && slot_read && (!slot_needs_room || beat_room);
   assign drain_bank = rc_bank_reg;
   assign drain_addr = rc_addr_reg;
-  assign slot_fire = rb_valid_reg && (!slot_needs_room || beat_room) && (!slot_read || drain_gnt);
+  assign slot_fire = rb_valid && (!slot_needs_room || beat_room) && (!slot_read || drain_gnt);
   assign slot_burst_end = slot_fire && slot_needs_room && (rb_beats_vote == ONE_BEAT);
-  assign burst_pop = burst_m_valid && (!rb_valid_reg || slot_burst_end);
+  assign burst_pop = burst_m_valid && (!rb_valid || slot_burst_end);
 
   assign slot_literal = !rb_kind_reg ? {`RPK_WORD_W{1'b0}} :
-                        (rb_slot_reg == SLOT_PRIME) ? rb_record_reg[`RPK_WORD_W-1:0] :
-                        (rb_slot_reg == SLOT_FIRST) ? rb_record_reg[`RPK_AXI_DW-1:`RPK_WORD_W] :
+                        (rb_slot == SLOT_PRIME) ? rb_record_reg[`RPK_WORD_W-1:0] :
+                        (rb_slot == SLOT_FIRST) ? rb_record_reg[`RPK_AXI_DW-1:`RPK_WORD_W] :
                         {`RPK_WORD_W{1'b0}};
   assign slot_strb = (rb_kind_reg || (rc_left_reg >= BEAT_BYTES)) ? {`RPK_AXI_SW{1'b1}} :
                      ~({`RPK_AXI_SW{1'b1}} << rc_left_reg[3:0]);
 
-  assign rb_valid_next = burst_pop || (rb_valid_reg && !slot_burst_end);
+  assign rb_valid_next = burst_pop || (rb_valid && !slot_burst_end);
 
   always @(*) begin
-    rb_slot_next = rb_slot_reg;
+    rb_slot_next = rb_slot;
     if (burst_pop) begin
       rb_slot_next = bq_first ? SLOT_PRIME : SLOT_FIRST;
     end else if (slot_fire) begin
-      rb_slot_next = (rb_slot_reg == SLOT_FIRST) ? SLOT_SECOND : SLOT_FIRST;
+      rb_slot_next = (rb_slot == SLOT_FIRST) ? SLOT_SECOND : SLOT_FIRST;
     end
   end
 
@@ -544,11 +586,14 @@ module rpk_dma_wr (
     if (!rst_n) begin
       {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg} <= CTL_RESET;
       ctl_n_reg <= ~CTL_RESET;
+      ctl_t_reg <= CTL_RESET;
       fault_state_reg <= 1'b0;
     end else begin
       {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg} <= ctl_next;
       ctl_n_reg <= ~ctl_next;
-      fault_state_reg <= (ctl != ~ctl_n_reg) || data_fault_state || marks_bad || rb_marks_bad;
+      ctl_t_reg <= ctl_next;
+      fault_state_reg <= (ctl != ~ctl_n_reg) || (ctl != ctl_t_reg) || first_bad || data_fault_state ||
+          marks_bad || rb_marks_bad;
     end
   end
 
@@ -579,7 +624,7 @@ module rpk_dma_wr (
       rb_gate_reg        <= bq_gate;
       rb_gate_n_reg      <= bq_gate_n;
     end else if (slot_fire) begin
-      if (rb_slot_reg == SLOT_SECOND) begin
+      if (rb_slot == SLOT_SECOND) begin
         rb_beats_reg       <= rb_beats_vote - ONE_BEAT;
         rb_beats_n_reg     <= ~(rb_beats_vote - ONE_BEAT);
         rb_beats_t_reg     <= rb_beats_vote - ONE_BEAT;
@@ -618,8 +663,8 @@ module rpk_dma_wr (
       .drop              (drop),
       .zeroize           (zeroize),
       .slot_fire         (slot_fire),
-      .slot_first        (rb_slot_reg == SLOT_FIRST),
-      .slot_second       (rb_slot_reg == SLOT_SECOND),
+      .slot_first        (rb_slot == SLOT_FIRST),
+      .slot_second       (rb_slot == SLOT_SECOND),
       .slot_read         (slot_read),
       .slot_literal      (slot_literal),
       .slot_strb         (slot_strb),
@@ -640,7 +685,7 @@ module rpk_dma_wr (
       .slot_pad          (rb_kind_reg ? 3'd0 : rc_pad_reg),
       .slot_le           (rb_kind_reg || rc_le_reg),
       .d_rcode           (d_rcode),
-      .place_push        (issue && cmd_first_reg),
+      .place_push        (issue && cmd_first),
       .place_record      (place_record_reg),
       .place_bank        (place_bank_reg),
       .place_le          (place_le_reg),
@@ -733,16 +778,18 @@ module rpk_dma_wr (
   assign counts_bad = (out_count_reg != ~out_count_n_reg) || (out_count_reg != out_count_t_reg) ||
       (aw_credit_reg != ~aw_credit_n_reg) || (aw_credit_reg != aw_credit_t_reg) ||
       (b_count_reg != ~b_count_n_reg) || (b_count_reg != b_count_t_reg) ||
-      (cmd_valid_reg && ((cmd_beats_reg != ~cmd_beats_n_reg) || (cmd_beats_reg != cmd_beats_t_reg) ||
-                         (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg))) ||
-      (rb_valid_reg && ((rb_beats_reg != ~rb_beats_n_reg) || (rb_beats_reg != rb_beats_t_reg))) ||
-      (aw_valid_reg && ((aw_len_reg != ~aw_len_n_reg) || (aw_len_reg != aw_len_t_reg))) ||
-      burst_fault || end_fault || int_fault || data_fault_counter;
+      (cmd_valid && ((cmd_beats_reg != ~cmd_beats_n_reg) || (cmd_beats_reg != cmd_beats_t_reg) ||
+                     (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg))) ||
+      (rb_valid && ((rb_beats_reg != ~rb_beats_n_reg) || (rb_beats_reg != rb_beats_t_reg))) ||
+      (aw_valid && ((aw_len_reg != ~aw_len_n_reg) || (aw_len_reg != aw_len_t_reg))) ||
+      burst_fault || end_fault || int_fault || data_fault_counter || entries_bad;
+
+  assign first_bad = cmd_valid && ((cmd_first_reg == cmd_first_n_reg) || (cmd_first_reg != cmd_first_t_reg));
 
   // burst marks of the reader
-  assign rb_marks_bad = rb_valid_reg && ((rb_burst_first_reg == rb_burst_first_n_reg) ||
-                                         (rb_burst_first_reg != rb_burst_first_t_reg) ||
-                                         (rb_cmd_first_reg == rb_cmd_first_n_reg));
+  assign rb_marks_bad = rb_valid && ((rb_burst_first_reg == rb_burst_first_n_reg) ||
+                                     (rb_burst_first_reg != rb_burst_first_t_reg) ||
+                                     (rb_cmd_first_reg == rb_cmd_first_n_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -775,7 +822,7 @@ module rpk_dma_wr (
   assign wrr_err = wrr_err_reg;
   assign wrr_tag = wrr_tag_reg;
 
-  assign idle = !cmd_valid_reg && !aw_valid_reg && (out_count_vote == {OUT_W{1'b0}}) && !burst_m_valid &&
-                !rb_valid_reg && !data_busy && !end_m_valid;
+  assign idle = !cmd_valid && !aw_valid && (out_count_vote == {OUT_W{1'b0}}) && !burst_m_valid &&
+                !rb_valid && !data_busy && !end_m_valid;
 
 endmodule

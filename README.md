@@ -547,14 +547,18 @@ Each line names a feature not yet built, a missed figure or a failing test
   leaves an odd syndrome, which can match a data column, and the arithmetic
   port then corrects it into a wrong word without a flag. This takes two
   faults in one word.
-- The write path votes its queue pointers and counts, its burst lengths,
-  the control bits of its read latency line and its burst marks, but its
-  control state (the command, address and reader valid bits and the
-  reader's slot) is held with a complement only. An upset there raises
-  STATE, yet it can still lose or repeat a burst address or a burst read, so
-  the write channel may wait for beats that never come and the completion
-  record may not leave. The read direction's queues are not voted either.
-  This was found by reasoning, and no test upsets these registers.
+- The DMA's write direction votes the pointers and counts of its queues,
+  the first mark and length of each queued burst, its response entries, its
+  control state and every burst mark, so a single upset of these neither
+  moves a beat nor reframes a burst (`make
+  test-top-keys-fault-place-count`). Other write registers are single: the
+  command's address and tag, the address and tag of the burst presented, and
+  the response code and tag. An upset of one of them can write a burst to
+  another address or post a record with another tag or code. The read
+  direction votes none of its queues and holds its control state with a
+  complement only, so an upset there can raise STATE and still lose or
+  repeat a read burst, which leaves the fill without its end. Both were
+  found by reasoning, and no test upsets these registers.
 - BAD_NONCE is tested only with s = 0; an r of 0 cannot be constructed.
 - The verify case with x(R) at or above n runs on P-256 and P-384 only. It
   exists on P-521 too, where n is below p, but is not run there for time.
