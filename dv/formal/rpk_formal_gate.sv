@@ -51,6 +51,7 @@ module rpk_formal_gate (
   logic                   mark_kill;
   logic                   fault_gate;
   logic                   fault_state;
+  logic                   fault_counter;
   logic                   zeroize_busy;
   logic                   busy;
 
@@ -76,51 +77,65 @@ module rpk_formal_gate (
   end
 
   rpk_dma_wr_data u_wr_data (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .drop            (drop),
-      .zeroize         (zeroize),
-      .slot_fire       (slot_fire),
-      .slot_first      (slot_first),
-      .slot_second     (slot_second),
-      .slot_read       (slot_read),
-      .slot_literal    (slot_literal),
-      .slot_strb       (slot_strb),
-      .slot_last       (slot_last),
-      .slot_burst_first(slot_burst_first),
-      .slot_cmd_first  (slot_cmd_first),
-      .slot_kind       (slot_kind),
-      .slot_kind_n     (slot_kind_n),
-      .slot_keep       (slot_keep),
-      .slot_gate       (slot_gate),
-      .slot_gate_n     (slot_gate_n),
-      .slot_pad        (slot_pad),
-      .slot_le         (slot_le),
-      .d_rcode         (d_rcode),
-      .place_push      (place_push),
-      .place_record    (place_record),
-      .place_bank      (place_bank),
-      .place_le        (place_le),
-      .place_start     (place_start),
-      .place_words     (place_words),
-      .place_beats     (place_beats),
-      .place_room      (place_room),
-      .beat_room       (beat_room),
-      .aw_credit       (aw_credit),
-      .burst_start     (burst_start),
-      .m_axi_wdata     (m_axi_wdata),
-      .m_axi_wstrb     (m_axi_wstrb),
-      .m_axi_wlast     (m_axi_wlast),
-      .m_axi_wvalid    (m_axi_wvalid),
-      .m_axi_wready    (m_axi_wready),
-      .mark_valid      (mark_valid),
-      .mark_int        (mark_int),
-      .mark_kill       (mark_kill),
-      .fault_gate      (fault_gate),
-      .fault_state     (fault_state),
-      .zeroize_busy    (zeroize_busy),
-      .busy            (busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .drop              (drop),
+      .zeroize           (zeroize),
+      .slot_fire         (slot_fire),
+      .slot_first        (slot_first),
+      .slot_second       (slot_second),
+      .slot_read         (slot_read),
+      .slot_literal      (slot_literal),
+      .slot_strb         (slot_strb),
+      .slot_last         (slot_last),
+      .slot_last_n       (!slot_last),
+      .slot_last_t       (slot_last),
+      .slot_burst_first  (slot_burst_first),
+      .slot_burst_first_n(!slot_burst_first),
+      .slot_burst_first_t(slot_burst_first),
+      .slot_cmd_first    (slot_cmd_first),
+      .slot_cmd_first_n  (!slot_cmd_first),
+      .slot_kind         (slot_kind),
+      .slot_kind_n       (slot_kind_n),
+      .slot_keep         (slot_keep),
+      .slot_gate         (slot_gate),
+      .slot_gate_n       (slot_gate_n),
+      .slot_pad          (slot_pad),
+      .slot_le           (slot_le),
+      .d_rcode           (d_rcode),
+      .place_push        (place_push),
+      .place_record      (place_record),
+      .place_bank        (place_bank),
+      .place_le          (place_le),
+      .place_start       (place_start),
+      .place_words       (place_words),
+      .place_beats       (place_beats),
+      .place_room        (place_room),
+      .beat_room         (beat_room),
+      .aw_credit         (aw_credit),
+      .burst_start       (burst_start),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .mark_valid        (mark_valid),
+      .mark_int          (mark_int),
+      .mark_kill         (mark_kill),
+      .fault_gate        (fault_gate),
+      .fault_state       (fault_state),
+      .fault_counter     (fault_counter),
+      .zeroize_busy      (zeroize_busy),
+      .busy              (busy)
   );
+
+  // voted copies agree without upsets, which also keeps the induction small
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (!u_wr_data.line_bad && !u_wr_data.marks_bad && !u_wr_data.beat_fault && !u_wr_data.place_fault);
+      assert ((u_wr_data.w_valid_reg != u_wr_data.w_valid_n_reg) && (u_wr_data.w_valid_reg == u_wr_data.w_valid_t_reg));
+    end
+  end
 
   // a field beat presented behind a gate that is not open carries no data
   always @(posedge clk) begin

@@ -545,13 +545,14 @@ Each line names a feature not yet built, a missed figure or a failing test
     changes the product. The low word check now raises COUNTER for both.
   - Bits 0 and 1 of the count and bit 0 of the read pointer of the DMA's
     write beat FIFO (`u_dma.u_wr.u_data.u_beat_fifo`) end with OK and a wrong
-    result. Neither register is checked, and the stale beats the FIFO then
-    gives carry valid SECDED bits. The place fold, added after this run,
-    checks each beat against the beat count of the last register, so such a
-    beat now fails the place check, but directed upsets of these registers
-    still do not end as they should (see `make
-    test-top-keys-fault-place-count` below). The campaign has not been run
-    again, so the figures above are those of the design without the fold.
+    result. Neither register was checked, and the stale beats the FIFO then
+    gave carry valid SECDED bits. Since this run the place fold checks each
+    beat against the beat count of the last register, and the FIFO's
+    pointers and count are held three times and read through a vote (`make
+    test-top-keys-fault-place-count` raises, lowers and moves them, and each
+    job ends with the COUNTER alarm). The campaign has not been run again,
+    so the figures above are those of the design without the fold and the
+    vote.
   - Bit 2 of `u_expseq.u_run.busy_reg` at t0 + 9,273 left the job without
     a completion, a hang that nothing detected. The span watchdog added
     since raises SPAN when a sequencer done does not come in its cycle
@@ -586,20 +587,18 @@ Each line names a feature not yet built, a missed figure or a failing test
   leaves an odd syndrome, which can match a data column, and the arithmetic
   port then corrects it into a wrong word without a flag. This takes two
   faults in one word.
-- `make test-top-keys-fault-place-count` fails. It raises the count of the
-  DMA's write beat FIFO from one to three, and moves its read pointer by
-  one and by two entries, while a result drains. A stale entry that leaves
-  in a beat's place fails the place check, but it brings its own burst
-  marks and gate, kind and keep pairs. In the last run the count upset
-  raised the GATE alarm and the job posted no record within 43,645 cycles of
-  the flip, and both pointer upsets raised no alarm, put wlast on the wrong
-  beats and sent the completion record as zeros, which the bench reads as
-  code OK with a wrong tag. An earlier run of the count upset, which met
-  other stale entries, ended as the pointer upsets did. The place check
-  covers the content of the beats, not their framing. An upset that
-  lowers the count holds the last beats of a burst back, so the write
-  channel waits for them and the job never completes; nothing in this
-  release detects that hang, and no test upsets the count that way.
+- The DMA's write direction votes the pointers and counts of its queues,
+  the first mark and length of each queued burst, its response entries, its
+  control state and every burst mark, so a single upset of these neither
+  moves a beat nor reframes a burst (`make
+  test-top-keys-fault-place-count`). Other write registers are single: the
+  command's address and tag, the address and tag of the burst presented, and
+  the response code and tag. An upset of one of them can write a burst to
+  another address or post a record with another tag or code. The read
+  direction votes none of its queues and holds its control state with a
+  complement only, so an upset there can raise STATE and still lose or
+  repeat a read burst, which leaves the fill without its end. Both were
+  found by reasoning, and no test upsets these registers.
 - BAD_NONCE is tested only with s = 0; an r of 0 cannot be constructed.
 - The verify case with x(R) at or above n runs on P-256 and P-384 only. It
   exists on P-521 too, where n is below p, but is not run there for time.
