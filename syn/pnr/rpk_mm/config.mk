@@ -10,10 +10,18 @@ export CORNERS         = WC BC
 export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION  = 55
+export CORE_UTILIZATION  = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.65
+export PLACE_DENSITY     = 0.60
+
+# placement without its timing- and routability-driven modes, which redo
+# their estimates at every checkpoint and are too slow for 422,000 cells;
+# the repair after the clock tree fixes timing instead
+export GPL_TIMING_DRIVEN       = 0
+export GPL_ROUTABILITY_DRIVEN  = 0
+export SKIP_INCREMENTAL_REPAIR = 1
+export SKIP_LAST_GASP          = 1
 
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
