@@ -314,21 +314,27 @@ negative setup or hold slack at either corner.
 | `rpk_mm_lane` (one of the multiplier's 16 lanes) | 10,730 | 0 | 1,483 | 53.9% | 227.4 | 64.4 | 1,148.0 | 29.1 | 0 | 9.4 min |
 | `rpk_keystore` (key store with its RAM macros) | 9,314 | 4 | 14,396 | 40.8% | 1,041.8 | 55.0 | 1,331.0 | 22.4 | 0 | 3.4 min |
 | `rpk_mm_quot` (the multiplier's quotient datapath) | 60,609 | 0 | 8,271 | 54.0% | 204.8 | 66.6 | 1,148.5 | 31.7 | 0 | 20.3 min |
-| `rpk_opmem` (operand memory with its RAM macros) | 8,624 | 4 | 14,185 | 41.1% | 520.8 | 31.5 | 1,286.8 | -12.8 | 0 | 1.3 min |
+| `rpk_opmem` (operand memory with its RAM macros) | 7,291 | 4 | 14,084 | 40.6% | 961.6 | 98.0 | 1,421.5 | 43.7 | 0 | 1.3 min |
+| `rpk_mm` (the whole multiplier), misses its targets | 549,733 | 0 | 73,030 | 56.0% | -148.2 | 7.7 | 915.7 | -0.9 | 0 | 111.3 min |
 
 Every net is routed in each layout. The lane, the key store and the
 quotient datapath met every target at their first run. The operand memory
-misses hold at the fast corner by 12.8 ps, on the paths from its write data
-inputs to the RAM macros' data pins, which the clock tree reaches some
-150 ps late; a second run with a hold margin of 30 ps for repair was worse
-(-38.5 ps at WC, -43.3 ps at BC), so the table gives the first. The
-quotient datapath holds the worst path of the synthesizer's path report for
-the multiplier (`u_quot.w_carry_reg` into `u_quot.cw_reg`, -193.0 ps in
-`make synth-mm`), and after layout, with a propagated clock and routed
-wires, it meets the slow corner by 204.8 ps. Its ports carry the
+met them at its third run, on two cores, with its ports timed against a
+virtual clock whose source latency of 150 ps stands for the clock tree at
+the registers that drive and receive them in the instance. The value lies
+within the insertion delay of the layout's own tree (139 ps at its
+registers, 160 ps at its RAM macros). Its first two runs timed the ports
+against the ideal clock and missed hold at the fast corner, by 12.8 ps on
+the paths from the write data inputs to the RAM macros' data pins, and by
+43.3 ps with a hold margin of 30 ps for repair. The quotient datapath
+holds the worst path of the synthesizer's path report for the multiplier
+(`u_quot.w_carry_reg` into `u_quot.cw_reg`, -193.0 ps in `make synth-mm`),
+and after layout, with a propagated clock and routed wires, it meets the
+slow corner by 204.8 ps. Its ports carry the
 constraints' input and output delays of 500 ps, not the timing of its
-neighbours in the multiplier. The whole multiplier and the rest of the
-instance were not laid out (see the known issues).
+neighbours in the multiplier. The whole multiplier misses setup at WC and
+hold at BC, and the rest of the instance was not laid out (see the known
+issues).
 
 Equivalence of netlist and RTL, where only a proof passes and an undecided
 check fails:
@@ -672,25 +678,33 @@ Each line names a feature not yet built, a missed figure or a failing test
   the top level. The upsets of `dv/tests/cases/place_points.txt` (`make
   test-top-keys-fault-place`) run with the bound checkers off from the flip,
   because they break the invariants that the checkers hold.
-- The whole multiplier (`make pnr-rpk_mm`, 422,162 cells) was not laid out.
-  Its run was stopped in global placement after 34 minutes on four cores,
-  with the machine's load near 30, since at that pace routing would not have
-  ended in the time there was. `make pnr` lays out the lane and the quotient
-  datapath of the multiplier instead, each synthesized alone, so the
-  multiplier has no abstract or timing model of its own yet.
+- The whole multiplier's layout (`make pnr-rpk_mm`) misses its timing
+  targets after two attempts. The first, of 422,162 cells, was stopped in
+  global placement after 34 minutes with the machine's load near 30. The
+  second, of the 443,542 cells that synthesis now gives, placed them without
+  the placer's timing- and routability-driven modes and skipped the repair
+  after global routing (`syn/pnr/rpk_mm/config.mk`). Every net is routed
+  with no router DRC violation, but the report check fails on -148.2 ps of
+  setup slack at WC, -0.9 ps of hold slack at BC and one slew violation
+  (figures in the layout table). Global placement took 13.2 min, the clock
+  tree and its repair 26.6, global routing 12.0 and detailed routing 38.0,
+  on four cores with the machine's load between 18 and 39 and at most
+  8.3 GB. The repair after the clock tree had met setup and hold with
+  placement wires alone, with 24,158 hold buffers, because the tree reaches
+  the registers 430 to 438 ps late while the ports' minimum input delay of
+  50 ps is taken against the ideal clock. A port clock latency as in the
+  operand memory's constraints and the repair after global routing are not
+  yet tried. The abstract and timing model had not been written when the run
+  was stopped for the time there was, and the routed netlist has not been
+  checked for equivalence. `make pnr` lays out the lane and the quotient
+  datapath of the multiplier instead, each synthesized alone.
 - The rest of the instance, with both multipliers as hard macros
   (`syn/pnr/rpk_top`, `make pnr-rpk_top`), was not laid out, since it needs
-  the multiplier's abstract. `make pnr` lays out the key store and the
+  the multiplier's abstract, which neither attempt at the multiplier
+  reached. `make pnr` lays out the key store and the
   operand memory, each with its four RAM macros at full size, in its place;
   the DMA, sequencers, ECC complex, modular arithmetic, register slave and
   job controller have no layout.
-- The operand memory's layout (`make pnr-rpk_opmem`, part of `make pnr`,
-  which therefore fails) misses hold at the fast corner by 12.8 ps, from the
-  write data inputs to the data pins of the RAM macros, whose clock arrives
-  about 150 ps after the inputs' minimum delay of 50 ps. Hold repair leaves
-  some of these ends unrepaired, and a hold margin of 30 ps made it worse.
-  A clock latency for the ports in the constraints, taken from the tree of
-  the level that drives them, has not been tried.
 - The equivalence check of the whole multiplier's netlist
   (`make equiv-syn-rpk_mm`) ends with no answer after 3,000 seconds; the
   machine ran out of memory once in that run and stopped its search process
