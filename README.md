@@ -803,8 +803,3 @@ Each line names a feature not yet built, a missed figure or a failing test
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (657) and `rpk_eccseq.v` (679) are above 600 lines
   in total, with fewer than 600 lines of logic each.
-- `test-top-keys-pair-refused` fails: a class 8 RSA_PRIVATE_CRT job whose
-  slot pair write-back runs past the 512-cycle zeroization allowance posts OK
-  and leaves its slot with the old pair, because the RTL drops that
-  write-back and still releases the result, where the specification asks for
-  KEY_SLOT, zeros over the destination and the old pair.
