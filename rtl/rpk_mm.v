@@ -45,6 +45,7 @@ module rpk_mm (
   wire                    swap_f_reg;
   wire [            63:0] word_mask_reg;
   wire                    xin_accept;
+  wire                    ctrl_fault_cmd;
   wire                    start_valid;
   wire                    start_ctx;
   wire [             1:0] start_one;
@@ -94,7 +95,7 @@ module rpk_mm (
       .xin_n           (xin_sel[`RPK_SEL_N]),
       .busy            (busy),
       .done            (done),
-      .fault_cmd       (fault_cmd),
+      .fault_cmd       (ctrl_fault_cmd),
       .xin_accept      (xin_accept),
       .sel_reg         (sel_reg),
       .product_live    (product_live),
@@ -160,6 +161,7 @@ module rpk_mm (
   wire [`RPK_SEL_W*STORE_W-1:0] store_words;
   wire [`RPK_SEL_W*STORE_W-1:0] next_words;
   reg  [        `RPK_SEL_W-1:0] pending_reg;
+  reg  [        `RPK_SEL_W-1:0] pending_n_reg;
 
   // N has one copy. X and Y of each context have a second copy that takes
   // the loads made while a product runs, or after one while its copy is
@@ -171,10 +173,24 @@ module rpk_mm (
   wire [        `RPK_SEL_W-1:0] load_word = {`RPK_SEL_W{load_valid}} & sel_reg;
   wire [        `RPK_SEL_W-1:0] load_quad = {`RPK_SEL_W{xin_accept}} & xin_sel;
   wire [        `RPK_SEL_W-1:0] copy = {`RPK_SEL_W{copy_valid}} & pending_reg;
+  wire [        `RPK_SEL_W-1:0] loads = load_clear | load_word | load_quad;
+
+  // a stray mark moves the second copy, which can be zero and then passes the
+  // ladder check, so the marks are also kept inverted from their own state
+  // and a disagreement is raised as fault_cmd
+  wire [        `RPK_SEL_W-1:0] to_store_n = {{(`RPK_SEL_W - 1) {!product_live}}, 1'b1} & pending_n_reg;
+  reg                           fault_pending_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || zeroize) pending_reg <= {`RPK_SEL_W{1'b0}};
-    else pending_reg <= (pending_reg & ~copy) | ((load_clear | load_word | load_quad) & to_next);
+    if (!rst_n || zeroize) begin
+      pending_reg       <= {`RPK_SEL_W{1'b0}};
+      pending_n_reg     <= {`RPK_SEL_W{1'b1}};
+      fault_pending_reg <= 1'b0;
+    end else begin
+      pending_reg       <= (pending_reg & ~copy) | (loads & to_next);
+      pending_n_reg     <= ({`RPK_SEL_W{copy_valid}} | pending_n_reg) & (~loads | to_store_n);
+      fault_pending_reg <= pending_reg != ~pending_n_reg;
+    end
   end
 
   genvar s;
@@ -694,6 +710,7 @@ module rpk_mm (
   assign res_quad     = res_quad_reg;
   assign res_data     = res_data_reg;
   assign fault_swap   = fault_swap_reg;
+  assign fault_cmd    = ctrl_fault_cmd || fault_pending_reg;
   assign fault_low    = fault_low_reg;
   assign zeroize_busy = zeroize || zeroize_reg;
 

@@ -8,4 +8,5 @@ public_flat_rd -module "rpk_mm" -var "pipe_valid"
 public_flat_rd -module "rpk_mm" -var "pipe_ctx"
 public_flat_rd -module "rpk_mm" -var "pipe_group"
 public_flat_rd -module "rpk_mm" -var "pipe_last_row"
+public_flat_rw -module "rpk_mm" -var "pending_reg"
 public_flat_rw -module "rpk_mm_lane" -var "product_reg"

@@ -725,6 +725,36 @@ void run_low_fault(Bench& b, int m) {
   b.drain_stream();
 }
 
+// a pending mark set while idle would move YB's second copy over the store at
+// the next product. Its inverted copy disagrees, so fault_cmd rises at the
+// next edge and stays until the zeroization that the alarm brings
+void run_pending_fault(Bench& b, int m) {
+  Vec nv = random_modulus(m);
+  b.modulus(nv, m);
+  b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
+  b.product(MUL, m);
+  b.drain_stream();
+
+  Vrpk_mm___024root* r = b.top->rootp;
+  r->rpk_mm__DOT__pending_reg |= 1u << 4;
+  b.fault_cmd_cycle = b.cycle + 1;
+  b.tick();
+  b.top->zeroize = 1;
+  b.forget_commands();
+  b.tick();
+  b.top->zeroize = 0;
+  b.fault_cmd_cycle = -1;
+  b.tick();
+  b.tick();
+  b.score.expect(r->rpk_mm__DOT__pending_reg == 0, "zeroization clears the pending marks", b.cycle);
+
+  b.n = b.xa = b.ya = b.xb = b.yb = Vec(kWords, 0);
+  b.modulus(nv, m);
+  b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
+  b.product(MUL, m);
+  b.drain_stream();
+}
+
 void run_reset(Bench& b, int m) {
   Vec nv = random_modulus(m);
   b.modulus(nv, m);
@@ -1272,6 +1302,7 @@ int main(int argc, char** argv) {
   run_ladder(b, 32, 4, true);
   run_swap_fault(b, 8);
   run_low_fault(b, 8);
+  run_pending_fault(b, 8);
   run_reset(b, 12);
   run_busy_command(b, 8);
   run_illegal(b);
