@@ -19,6 +19,7 @@ public_flat_rw -module "rpk_mm" -var "op_x_lane2_reg"
 public_flat_rw -module "rpk_mm" -var "op_x_lane3_reg"
 public_flat_rw -module "rpk_mm" -var "op_x_reg"
 public_flat_rw -module "rpk_mm" -var "op_y_reg"
+public_flat_rw -module "rpk_mm" -var "pending_reg"
 public_flat_rw -module "rpk_mm" -var "pipe_valid"
 public_flat_rw -module "rpk_mm_accum" -var "sum_a_reg"
 public_flat_rw -module "rpk_mm_accum" -var "write_a"

@@ -1235,6 +1235,7 @@ constexpr uint64_t kDhFormEntries[] = {128 + 32, 128 + 33};
 constexpr uint64_t kCrtBlindEntry = 25;
 constexpr uint64_t kDhBlindEntry = 128 + 22;
 constexpr uint64_t kCauseCounter = 0x02;
+constexpr uint64_t kCauseCmd = 0x07;
 constexpr uint64_t kCheckFail = 0x3c;
 // cycles after a ladder step's issue, inside its rows
 constexpr unsigned kIntoStep = 21;
@@ -1293,6 +1294,13 @@ const LadderUpset kLadderUpsets[] = {
     {"u_arith.u_mm0.u_accum.sum_a_reg[2]", 17, {{"u_arith.u_mm0.u_accum.g_column[2].write_a", kAll, 1}}, 1, 0,
      "column 2 of context A in the accumulator"},
     {"u_arith.u_mm0.g_store[2].u_store.g_word[6].word_reg", 9, {}, 0, 0, "word 6 of the YA store"},
+    // the mark moves YB's second copy, never loaded in DH_MODEXP and so zero, over the store at the next row
+    {"u_arith.u_mm0.pending_reg",
+     4,
+     {{"u_arith.u_mm0.pending_reg", 0x10, 0}},
+     0,
+     kCauseCmd,
+     "pending mark of the YB store, set while no load waits"},
 };
 
 bool resolve_all(Bench& b, std::initializer_list<std::pair<Signal*, const char*>> signals) {
