@@ -277,6 +277,22 @@ unit it needs is not built.
        runs, RSA_PRIVATE_CRT and DH_MODEXP),
        ``test-top-private-upsets-blinding`` (a buffer word of lane 0 flipped
        while its first MODSUB writes c', for both opcodes)
+   * - Pending marks
+     - High
+     - An upset that sets the pending mark of a store in mid-ladder moves
+       the second copy over the store at the next product. DH_MODEXP never loads the second copy of YB on
+       multiplier 0, which reads zero after a reset or a zeroization, so a
+       zero enters the ladder and spreads to R0 and R1. R1 = R0 b' holds
+       for zeros, both unblindings agree, and no product has a nonzero
+       dropped word, so the job ended with OK and a wrong result (``make
+       faults``, seed 1, upset 4531). A cleared mark loses a load.
+     - Each multiplier also keeps the marks inverted, updated from their
+       own state, and a disagreement raises ``fault_cmd`` (cause CMD) from
+       the next cycle until the zeroization. Fault-free spans are
+       unchanged.
+     - ``test-mm`` (a YB mark set while idle),
+       ``test-top-private-upsets-ladder`` (the YB mark of multiplier 0 set
+       in mid-ladder ends in FAULT with cause CMD)
    * - DR-18
      - High
      - A word bound only to its index within the output vector: an upset of
