@@ -845,7 +845,7 @@ which is fixed per opcode and curve:
 Opcode          P-256    P-384    P-521     Curve25519
 =============== ======== ======== ========= ==========
 ECDH            103,029  233,636  413,675   .
-X25519          .        .        .         101,775
+X25519          .        .        .         101,796
 ECDSA_SIGN      104,663  235,282  415,345   .
 ECDSA_VERIFY    207,118  468,194  827,050   .
 =============== ======== ======== ========= ==========

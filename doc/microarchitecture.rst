@@ -1444,11 +1444,16 @@ in ECDH. The scalar is lengthened with PAD and the
 ladder starts from (2P, P) after one pass of the step body on P and (Z : 0),
 as for ECDH. u is taken into the Montgomery domain by one
 product, which also reduces it modulo p, and 19 R mod p is subtracted when
-bit 255 was set. After the ladder the relation between the final pair and u
-is checked, x = X0 / Z0 is formed with Z0^(p-2) by the p chain and
-converted, and a zero x fails. Both
-compares are in the result group, and the point and scalar groups pass from
-the start.
+bit 255 was set. After the ladder X0 and Z0 are copied, the relation between
+the final pair and u is checked, x = X0 / Z0 is formed on multiplier 0 with
+Z0^(p-2) by the p chain and converted, and a zero x fails. x is stored into
+RES and read back. Multiplier 1 then forms x Z0 from the copy of Z0, which
+must equal the copy of X0, and converts x a second time, which must equal the
+words read back. The copies are taken before the relation reads X0 and Z0,
+so an upset of either register after that read, in the inversion loop, in
+either product or in the file before the store fails one of these compares.
+All four compares are in the result group, and the point and scalar groups
+pass from the start.
 
 ECDSA_SIGN runs in this order:
 
@@ -1611,7 +1616,7 @@ Curve        T_SEQ     Ladder steps Step
 P-256        103,029   320          288
 P-384        233,636   512          410
 P-521        413,675   640          574
-Curve25519   101,775   576          156
+Curve25519   101,796   576          156
 ============ ========= ============ ==========
 
 The X25519 step is bound by its chain of three dependent products with an
@@ -1629,7 +1634,7 @@ P-521        415,345    827,050      640, 1,280
 
 The inversion loops, from the instruction that enters the loop to the first
 one after it, were measured with ``make ecc-step
-ECC_ARGS=+pcs=180,186,397,403,587,601,813,819``, which prints the first
+ECC_ARGS=+pcs=180,186,399,405,587,601,813,819``, which prints the first
 cycle of each job at which the sequencer holds each of those words. Z0^(p-2)
 is the loop of ECDH, measured in an ECDH job on P-256, in the inversion of R
 by ECDSA_VERIFY on P-384 and P-521 and in X25519 on Curve25519.

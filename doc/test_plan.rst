@@ -240,8 +240,10 @@ test-top-ecc-scan                   Six jobs on two rings with slot and
 test-top-ecc-upsets                 One flip per line of
                                     ``dv/tests/cases/ecc_upsets.txt`` in a
                                     P-256 ECDH or an X25519 job: the ladder,
-                                    and the word multiply-accumulate during
-                                    each formation of the blinded scalar
+                                    the word multiply-accumulate during
+                                    each formation of the blinded scalar,
+                                    and for X25519 a table entry of the
+                                    inversion and x before its store
 test-top-ecc-trace                  P-256 ECDH with d = 1, n - 1 and a
                                     random d, X25519 with k = 0 and all ones
                                     before clamping and a random k: the same

@@ -79,7 +79,7 @@ module rpk_ecc_ucode_x25519 (
       PC_X25519 + 9'd48: body = ldm(RZ, ENT_Z, LEN_M) | after(W_AL0);
       PC_X25519 + 9'd49: body = ldc(BL, `RPK_EK_BLIND) | length(LEN_BLIND);
       PC_X25519 + 9'd50: body = stm(BL, SCR_BLIND, LEN_BLIND);
-      PC_X25519 + 9'd51: body = call(PC_X25519 + 10'd154, PC_X25519 + 10'd159) | after(W_FX);
+      PC_X25519 + 9'd51: body = call(PC_X25519 + 10'd164, PC_X25519 + 10'd169) | after(W_FX);
 
       // R0 = P = (u z : z) beside the fixed-length scalar, A R mod p = (4 a24 + 2) R mod p
       // for the check, then R0 = 2P and R1 = P by one pass of the step body
@@ -158,74 +158,90 @@ module rpk_ecc_ucode_x25519 (
       PC_X25519 + 9'd105:
       body = arith(AL1, LANE_PROBE, LEN_ONE, SCR_K, 11'd0, 11'd0, 11'd0) | probe(`RPK_EPCAP_CMP);
 
+      // X0 and Z0 are copied before the relation reads them, so that an upset of
+      // either after that read still differs from the copy in the checks of x
+      PC_X25519 + 9'd106: body = fl(FL0, COPY, XC, X0, 5'd0);
+      PC_X25519 + 9'd107: body = fl(FL1, COPY, ZC, Z0, 5'd0);
+
       // X0 Z1, X1 Z0 and X0 X1, Z0 Z1
-      PC_X25519 + 9'd106: body = load(1'b0, X0, ST_XA) | after(W_LANES);
-      PC_X25519 + 9'd107: body = load(1'b0, Z1, ST_YA);
-      PC_X25519 + 9'd108: body = load(1'b0, X1, ST_XB);
-      PC_X25519 + 9'd109: body = load(1'b0, Z0, ST_YB);
-      PC_X25519 + 9'd110: body = mul(MM0, T1, T2, CAP_AB) | after(W_FLD);
-      PC_X25519 + 9'd111: body = load(1'b1, X0, ST_XA);
-      PC_X25519 + 9'd112: body = load(1'b1, X1, ST_YA);
-      PC_X25519 + 9'd113: body = load(1'b1, Z0, ST_XB);
-      PC_X25519 + 9'd114: body = load(1'b1, Z1, ST_YB);
-      PC_X25519 + 9'd115: body = mul(MM1, T3, T4, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd108: body = load(1'b0, X0, ST_XA) | after(W_LANES);
+      PC_X25519 + 9'd109: body = load(1'b0, Z1, ST_YA);
+      PC_X25519 + 9'd110: body = load(1'b0, X1, ST_XB);
+      PC_X25519 + 9'd111: body = load(1'b0, Z0, ST_YB);
+      PC_X25519 + 9'd112: body = mul(MM0, T1, T2, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd113: body = load(1'b1, X0, ST_XA);
+      PC_X25519 + 9'd114: body = load(1'b1, X1, ST_YA);
+      PC_X25519 + 9'd115: body = load(1'b1, Z0, ST_XB);
+      PC_X25519 + 9'd116: body = load(1'b1, Z1, ST_YB);
+      PC_X25519 + 9'd117: body = mul(MM1, T3, T4, CAP_AB) | after(W_FLD);
 
       // (X0 Z1 - X1 Z0)^2, (X0 X1 - Z0 Z1)^2 and (X0 X1 + Z0 Z1)(X0 Z1 + X1 Z0), X0 X1 Z0 Z1
-      PC_X25519 + 9'd116: body = fl(FL0, SUB, RA, T1, T2) | after(W_MM0);
-      PC_X25519 + 9'd117: body = fl(FL1, ADD, RS, T1, T2);
-      PC_X25519 + 9'd118: body = fl(FL0, ADD, RC, T3, T4) | after(W_MM1);
-      PC_X25519 + 9'd119: body = fl(FL1, SUB, RD2, T3, T4);
-      PC_X25519 + 9'd120: body = load(1'b0, RA, ST_A) | after(W_LANES);
-      PC_X25519 + 9'd121: body = load(1'b0, RD2, ST_B);
-      PC_X25519 + 9'd122: body = mul(MM0, Q1, Q2, CAP_AB) | after(W_FLD);
-      PC_X25519 + 9'd123: body = load(1'b1, RC, ST_XA);
-      PC_X25519 + 9'd124: body = load(1'b1, RS, ST_YA);
-      PC_X25519 + 9'd125: body = load(1'b1, T3, ST_XB);
-      PC_X25519 + 9'd126: body = load(1'b1, T4, ST_YB);
-      PC_X25519 + 9'd127: body = mul(MM1, Q3, Q4, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd118: body = fl(FL0, SUB, RA, T1, T2) | after(W_MM0);
+      PC_X25519 + 9'd119: body = fl(FL1, ADD, RS, T1, T2);
+      PC_X25519 + 9'd120: body = fl(FL0, ADD, RC, T3, T4) | after(W_MM1);
+      PC_X25519 + 9'd121: body = fl(FL1, SUB, RD2, T3, T4);
+      PC_X25519 + 9'd122: body = load(1'b0, RA, ST_A) | after(W_LANES);
+      PC_X25519 + 9'd123: body = load(1'b0, RD2, ST_B);
+      PC_X25519 + 9'd124: body = mul(MM0, Q1, Q2, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd125: body = load(1'b1, RC, ST_XA);
+      PC_X25519 + 9'd126: body = load(1'b1, RS, ST_YA);
+      PC_X25519 + 9'd127: body = load(1'b1, T3, ST_XB);
+      PC_X25519 + 9'd128: body = load(1'b1, T4, ST_YB);
+      PC_X25519 + 9'd129: body = mul(MM1, Q3, Q4, CAP_AB) | after(W_FLD);
 
       // u^2 and A X0 X1 Z0 Z1, then u^2 (X0 Z1 - X1 Z0)^2 and the middle term times u
-      PC_X25519 + 9'd128: body = load(1'b1, UM, ST_A) | after(W_MM1);
-      PC_X25519 + 9'd129: body = load(1'b1, AM, ST_YB);
-      PC_X25519 + 9'd130: body = mul(MM1, Q5, Q6, CAP_AB) | after(W_FLD);
-      PC_X25519 + 9'd131: body = fl(FL0, ADD, QS, Q3, Q6) | after(W_MM1);
-      PC_X25519 + 9'd132: body = fl(FL0, ADD, QS, QS, Q6);
-      PC_X25519 + 9'd133: body = load(1'b0, Q5, ST_YA) | after(W_MM0);
-      PC_X25519 + 9'd134: body = load(1'b0, UM, ST_YB);
-      PC_X25519 + 9'd135: body = load(1'b0, QS, ST_XB) | after(W_FL0);
-      PC_X25519 + 9'd136: body = mul(MM0, TU, TR, CAP_AB) | after(W_FLD);
-      PC_X25519 + 9'd137: body = fl(FL0, SUB, REL, TU, TR) | after(W_MM0);
-      PC_X25519 + 9'd138: body = fl(FL0, SUB, REL, REL, TR);
-      PC_X25519 + 9'd139: body = fl(FL0, ADD, REL, REL, Q2);
-      PC_X25519 + 9'd140:
+      PC_X25519 + 9'd130: body = load(1'b1, UM, ST_A) | after(W_MM1);
+      PC_X25519 + 9'd131: body = load(1'b1, AM, ST_YB);
+      PC_X25519 + 9'd132: body = mul(MM1, Q5, Q6, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd133: body = fl(FL0, ADD, QS, Q3, Q6) | after(W_MM1);
+      PC_X25519 + 9'd134: body = fl(FL0, ADD, QS, QS, Q6);
+      PC_X25519 + 9'd135: body = load(1'b0, Q5, ST_YA) | after(W_MM0);
+      PC_X25519 + 9'd136: body = load(1'b0, UM, ST_YB);
+      PC_X25519 + 9'd137: body = load(1'b0, QS, ST_XB) | after(W_FL0);
+      PC_X25519 + 9'd138: body = mul(MM0, TU, TR, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd139: body = fl(FL0, SUB, REL, TU, TR) | after(W_MM0);
+      PC_X25519 + 9'd140: body = fl(FL0, SUB, REL, REL, TR);
+      PC_X25519 + 9'd141: body = fl(FL0, ADD, REL, REL, Q2);
+      PC_X25519 + 9'd142:
       body = fl(FL0, CMP, 5'd0, REL, ZERO) | check(`RPK_ECHK_RESULT, `RPK_ECOND_EQ);
 
       // Z0^(p-2) by the p chain, with its table loads five cycles after each product's issue
-      PC_X25519 + 9'd141: body = load(1'b0, Z0, ST_ALL) | chains(`RPK_ECHAIN_P) | after(W_MM0);
-      PC_X25519 + 9'd142: body = ctl(`RPK_ECTL_NONE);
-      PC_X25519 + 9'd143: body = ctl(`RPK_ECTL_NONE);
-      PC_X25519 + 9'd144: body = load(1'b0, 5'd0, ST_Y) | skip(`RPK_ESKIP_PCHAIN);
-      PC_X25519 + 9'd145:
+      PC_X25519 + 9'd143: body = load(1'b0, Z0, ST_ALL) | chains(`RPK_ECHAIN_P) | after(W_MM0);
+      PC_X25519 + 9'd144: body = ctl(`RPK_ECTL_NONE);
+      PC_X25519 + 9'd145: body = ctl(`RPK_ECTL_NONE);
+      PC_X25519 + 9'd146: body = load(1'b0, 5'd0, ST_Y) | skip(`RPK_ESKIP_PCHAIN);
+      PC_X25519 + 9'd147:
       body = mul(MM0, 5'd0, 5'd0, 2'b00) | skip(`RPK_ESKIP_PCHAIN) | after(W_FLD);
-      PC_X25519 + 9'd146: body = ctl(`RPK_ECTL_NEXT);
+      PC_X25519 + 9'd148: body = ctl(`RPK_ECTL_NEXT);
 
-      // x = X0 / Z0 out of the montgomery domain, never zero
-      PC_X25519 + 9'd147: body = load(1'b0, X0, ST_YA) | after(W_MM0);
-      PC_X25519 + 9'd148: body = mul(MM0, XA, 5'd0, CAP_A) | after(W_FLD);
-      PC_X25519 + 9'd149: body = load(1'b0, XA, ST_XA) | after(W_MM0);
-      PC_X25519 + 9'd150: body = mul(MM0, XO, 5'd0, CAP_A) | yone(2'b01) | after(W_FLD);
-      PC_X25519 + 9'd151:
+      // x = X0 / Z0 out of the montgomery domain, checked on MM1 as x Z0 = X0 and
+      // x / R against the stored words read back, never zero
+      PC_X25519 + 9'd149: body = load(1'b0, X0, ST_YA) | after(W_MM0);
+      PC_X25519 + 9'd150: body = mul(MM0, XA, 5'd0, CAP_A) | after(W_FLD);
+      PC_X25519 + 9'd151: body = load(1'b0, XA, ST_XA) | after(W_MM0);
+      PC_X25519 + 9'd152: body = mul(MM0, XO, 5'd0, CAP_A) | yone(2'b01) | after(W_FLD);
+      PC_X25519 + 9'd153: body = load(1'b1, XA, ST_XA);
+      PC_X25519 + 9'd154: body = load(1'b1, XA, ST_XB);
+      PC_X25519 + 9'd155: body = load(1'b1, ZC, ST_YA);
+      PC_X25519 + 9'd156: body = load(1'b1, ZC, ST_YB);
+      PC_X25519 + 9'd157: body = mul(MM1, CX, CO, CAP_AB) | yone(2'b10) | after(W_FLD);
+      PC_X25519 + 9'd158:
       body = fl(FL0, CMP, 5'd0, XO, ZERO) | check(`RPK_ECHK_RESULT, `RPK_ECOND_NE) |
           after(W_MM0 | W_FL0);
-      PC_X25519 + 9'd152: body = stm(XO, RES, LEN_M);
-      PC_X25519 + 9'd153: body = ctl(`RPK_ECTL_END) | after(W_ALL);
+      PC_X25519 + 9'd159: body = stm(XO, RES, LEN_M);
+      PC_X25519 + 9'd160: body = ldm(XB, RES, LEN_M);
+      PC_X25519 + 9'd161:
+      body = fl(FL0, CMP, 5'd0, CX, XC) | check(`RPK_ECHK_RESULT, `RPK_ECOND_EQ) | after(W_MM1);
+      PC_X25519 + 9'd162:
+      body = fl(FL0, CMP, 5'd0, CO, XB) | check(`RPK_ECHK_RESULT, `RPK_ECOND_EQ) | after(W_FX);
+      PC_X25519 + 9'd163: body = ctl(`RPK_ECTL_END) | after(W_ALL);
 
       // k' = k + r 8 l l' twice, compared before the ladder
-      PC_X25519 + 9'd154: body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K);
-      PC_X25519 + 9'd155: body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K2);
-      PC_X25519 + 9'd156: body = ldm(KF1, SCR_K, LEN_BLINDED) | after(W_CONST);
-      PC_X25519 + 9'd157: body = ldm(KF2, SCR_K2, LEN_BLINDED);
-      PC_X25519 + 9'd158:
+      PC_X25519 + 9'd164: body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K);
+      PC_X25519 + 9'd165: body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K2);
+      PC_X25519 + 9'd166: body = ldm(KF1, SCR_K, LEN_BLINDED) | after(W_CONST);
+      PC_X25519 + 9'd167: body = ldm(KF2, SCR_K2, LEN_BLINDED);
+      PC_X25519 + 9'd168:
       body = fl(FL0, CMP, 5'd0, KF1, KF2) | length(LEN_BLINDED) |
           check(`RPK_ECHK_NONE, `RPK_ECOND_SAME) | after(W_FX);
       default: body = {W{1'b0}};

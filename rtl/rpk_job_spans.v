@@ -14,7 +14,7 @@ module rpk_job_spans (
   localparam [W-1:0] T_SEQ_ECDH_P256 = 24'd103029;
   localparam [W-1:0] T_SEQ_ECDH_P384 = 24'd233636;
   localparam [W-1:0] T_SEQ_ECDH_P521 = 24'd413675;
-  localparam [W-1:0] T_SEQ_X25519 = 24'd101775;
+  localparam [W-1:0] T_SEQ_X25519 = 24'd101796;
   localparam [W-1:0] T_SEQ_SIGN_P256 = 24'd104663;
   localparam [W-1:0] T_SEQ_SIGN_P384 = 24'd235282;
   localparam [W-1:0] T_SEQ_SIGN_P521 = 24'd415345;
