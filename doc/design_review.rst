@@ -268,3 +268,18 @@ unit it needs is not built.
        bank selects). Upsets of the write beat buffer's read pointer and
        count (``test-top-keys-fault-place-count``) still fail (README, known
        issues)
+   * - X25519 check
+     - High
+     - The second fault campaign found an upset of multiplier 0's quotient
+       context during the inversion of an X25519 job, and one of a table
+       entry of the inversion in the field register file, that end with OK
+       and a wrong result. The inversion, the product x = X0 / Z0, its
+       conversion and the store run after the relation check, and only the
+       all-zero check followed them.
+     - X0 and Z0 are copied before the relation check reads them. After the
+       conversion x is stored and read back, and multiplier 1 forms x Z0
+       from the copy, compared with the copy of X0, and converts x again,
+       compared with the words read back. ECDH still converts and stores
+       its x after its on-curve check (README, known issues).
+     - ``test-ecc`` (Curve25519 cases), ``test-top-ecc-upsets`` (a table
+       entry of the inversion and x in the file before its store)

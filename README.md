@@ -78,8 +78,9 @@ and P-521, and X25519, with the key store and the fault monitor.
 - X25519 with RFC 7748 clamping and little-endian fields, the scalar blinded
   by 8 r l l' so that twist and low-order inputs keep the RFC 7748 result and
   formed twice, a random Z, the x-only ladder over a scalar of fixed length
-  from (P, 2P), the differential-addition relation check of the final pair
-  and the all-zero check.
+  from (P, 2P), the differential-addition relation check of the final pair,
+  the all-zero check, and checks on multiplier 1 of x Z = X and of the
+  stored x read back.
 - ECDSA signing with a slot or inline key: the nonce from 64 extra DRBG bits
   reduced modulo n - 1 by word folds on the constant unit, k + r n formed
   twice, k G on the hardened ECDH ladder, k^-1 by a fixed chain beside the
@@ -519,6 +520,16 @@ Each line names a feature not yet built, a missed figure or a failing test
     (`make test-top-keys-fault-span` flips the same bit in the ladder of an
     RSA_PUBLIC job), but the campaign has not been run again, so the
     figures above are those of the design without it.
+- ECDH converts its affine x out of the Montgomery domain on multiplier 0
+  and stores it after the on-curve check of the result, and nothing checks
+  the conversion or the store. An upset of x in the file between the
+  check's last read and the conversion's load, of multiplier 0 during the
+  conversion, or of the converted x before its store gives a wrong result
+  with OK. The proposed fix follows X25519: multiplier 1 loads x before the
+  on-curve check's last read, converts it again and compares it with the
+  stored x read back. The ECDSA programs call this code up to the
+  conversion and check their own results, so their call ranges must be
+  kept. This was found by reasoning and has no test.
 - The span watchdog watches a job from its validator's start to its
   sequencer's done. A hang before the validator starts (a fill whose read
   responses never come) or after the release decision (a drain or a
