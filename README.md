@@ -369,7 +369,7 @@ model's prediction) and the sequencer's own figures (`make ecc-step`):
 | ECDH P-256 | 103,310 | 103,029 | 320 | 288 |
 | ECDH P-384 | 233,925 | 233,636 | 512 | 410 |
 | ECDH P-521 | 413,980 | 413,675 | 640 | 574 |
-| X25519 | 102,052 | 101,775 | 576 | 156 |
+| X25519 | not measured | 101,796 | 576 | 156 |
 | ECDSA_SIGN P-256 | 104,944 | 104,663 | 320 | 288 |
 | ECDSA_SIGN P-384 | 235,571 | 235,282 | 512 | 410 |
 | ECDSA_SIGN P-521 | 415,650 | 415,345 | 640 | 574 |
@@ -377,7 +377,8 @@ model's prediction) and the sequencer's own figures (`make ecc-step`):
 | ECDSA_VERIFY P-384 | 468,489 | 468,194 | 1,024 | 410 |
 | ECDSA_VERIFY P-521 | 827,365 | 827,050 | 1,280 | 574 |
 
-The ECDSA spans are those of `make ecdsa-cycles`. The plan's P-256 ladder
+The X25519 span has not been measured since the checks of its result added
+21 cycles to T_SEQ. The ECDSA spans are those of `make ecdsa-cycles`. The plan's P-256 ladder
 step is 215 cycles; the measured step is 288. A P-256 signature takes
 104,944 cycles against the requirement of at most 90,000, which is missed
 (see the known issues).
