@@ -78,8 +78,9 @@ and P-521, and X25519, with the key store and the fault monitor.
 - X25519 with RFC 7748 clamping and little-endian fields, the scalar blinded
   by 8 r l l' so that twist and low-order inputs keep the RFC 7748 result and
   formed twice, a random Z, the x-only ladder over a scalar of fixed length
-  from (P, 2P), the differential-addition relation check of the final pair
-  and the all-zero check.
+  from (P, 2P), the differential-addition relation check of the final pair,
+  the all-zero check, and checks on multiplier 1 of x Z = X and of the
+  stored x read back.
 - ECDSA signing with a slot or inline key: the nonce from 64 extra DRBG bits
   reduced modulo n - 1 by word folds on the constant unit, k + r n formed
   twice, k G on the hardened ECDH ladder, k^-1 by a fixed chain beside the
@@ -408,7 +409,7 @@ model's prediction) and the sequencer's own figures (`make ecc-step`):
 | ECDH P-256 | 103,310 | 103,029 | 320 | 288 |
 | ECDH P-384 | 233,925 | 233,636 | 512 | 410 |
 | ECDH P-521 | 413,980 | 413,675 | 640 | 574 |
-| X25519 | 102,052 | 101,775 | 576 | 156 |
+| X25519 | not measured | 101,796 | 576 | 156 |
 | ECDSA_SIGN P-256 | 104,944 | 104,663 | 320 | 288 |
 | ECDSA_SIGN P-384 | 235,571 | 235,282 | 512 | 410 |
 | ECDSA_SIGN P-521 | 415,650 | 415,345 | 640 | 574 |
@@ -416,7 +417,8 @@ model's prediction) and the sequencer's own figures (`make ecc-step`):
 | ECDSA_VERIFY P-384 | 468,489 | 468,194 | 1,024 | 410 |
 | ECDSA_VERIFY P-521 | 827,365 | 827,050 | 1,280 | 574 |
 
-The ECDSA spans are those of `make ecdsa-cycles`. The plan's P-256 ladder
+The X25519 span has not been measured since the checks of its result added
+21 cycles to T_SEQ. The ECDSA spans are those of `make ecdsa-cycles`. The plan's P-256 ladder
 step is 215 cycles; the measured step is 288. A P-256 signature takes
 104,944 cycles against the requirement of at most 90,000, which is missed
 (see the known issues).
@@ -565,6 +567,16 @@ Each line names a feature not yet built, a missed figure or a failing test
     (`make test-top-keys-fault-span` flips the same bit in the ladder of an
     RSA_PUBLIC job), but the campaign has not been run again, so the
     figures above are those of the design without it.
+- ECDH converts its affine x out of the Montgomery domain on multiplier 0
+  and stores it after the on-curve check of the result, and nothing checks
+  the conversion or the store. An upset of x in the file between the
+  check's last read and the conversion's load, of multiplier 0 during the
+  conversion, or of the converted x before its store gives a wrong result
+  with OK. The proposed fix follows X25519: multiplier 1 loads x before the
+  on-curve check's last read, converts it again and compares it with the
+  stored x read back. The ECDSA programs call this code up to the
+  conversion and check their own results, so their call ranges must be
+  kept. This was found by reasoning and has no test.
 - The span watchdog watches a job from its validator's start to its
   sequencer's done. A hang before the validator starts (a fill whose read
   responses never come) or after the release decision (a drain or a
