@@ -109,10 +109,12 @@ module rpk_mm_ctrl (
   reg ladder_last_reg;
   reg fault_cmd_reg;
   reg [2:0] start_count_reg;
+  reg [2:0] start_count_n_reg;
   reg load_on_reg;
   wire load_finish;
 
   wire load_free = !load_on_reg || load_finish;
+  wire start_mismatch = start_count_reg != ~start_count_n_reg;
   wire product_free = product_count_reg <= 12'd1;
 
   // a product after a LADDER waits a cycle past its done for the swapped stores
@@ -149,7 +151,7 @@ module rpk_mm_ctrl (
       ladder_last_reg   <= 1'b0;
       fault_cmd_reg     <= 1'b0;
     end else begin
-      fault_cmd_reg <= (cmd_valid && !accept) || (xin_valid && !xin_ok);
+      fault_cmd_reg <= (cmd_valid && !accept) || (xin_valid && !xin_ok) || start_mismatch;
       if (accept_product) begin
         product_count_reg <= in_end;
         out_count_reg     <= in_out ? in_end : out_count_reg - {11'd0, out_count_reg != 12'd0};
@@ -261,14 +263,25 @@ module rpk_mm_ctrl (
     end
   end
 
+  // the start count is kept with its complement, because an upset of it
+  // starts rows that no product asked for, or shifts a product's rows
+  reg [2:0] start_count_next;
+
+  always @(*) begin
+    if (accept_product) start_count_next = 3'd1;
+    else if (start_count_reg != 3'd0) start_count_next = start_count_reg + 3'd1;
+    else start_count_next = 3'd0;
+  end
+
   always @(posedge clk) begin
     if (!rst_n || zeroize) begin
-      start_count_reg <= 3'd0;
-      start_b_reg     <= 1'b0;
+      start_count_reg   <= 3'd0;
+      start_count_n_reg <= 3'b111;
+      start_b_reg       <= 1'b0;
     end else begin
-      start_b_reg <= accept_product;
-      if (accept_product) start_count_reg <= 3'd1;
-      else if (start_count_reg != 3'd0) start_count_reg <= start_count_reg + 3'd1;
+      start_b_reg       <= accept_product;
+      start_count_reg   <= start_count_next;
+      start_count_n_reg <= ~start_count_next;
     end
   end
 

@@ -18,6 +18,7 @@ module rpk_mm_chk (
     input logic [  `RPK_SEL_W-1:0] xin_sel,
     input logic                    fault_swap,
     input logic                    fault_cmd,
+    input logic                    start_mismatch,
     input logic                    zeroize,
     input logic                    zeroize_busy
 );
@@ -172,7 +173,10 @@ module rpk_mm_chk (
                    cmd_valid && !accepted |=> fault_cmd);
   a_cmd_fault_cause :
   assert property (@(posedge clk) disable iff (!rst_n || zeroize)
-                   fault_cmd |-> $past(cmd_valid && !accepted) || $past(xin_valid && !xin_ok));
+                   fault_cmd |-> $past(cmd_valid && !accepted) || $past(xin_valid && !xin_ok) ||
+                                 $past(start_mismatch));
+  a_start_fault :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) start_mismatch |=> fault_cmd);
   a_xin_rule :
   assert property (@(posedge clk) disable iff (!rst_n || zeroize) xin_valid && !xin_ok |=> fault_cmd);
 
@@ -197,23 +201,24 @@ module rpk_mm_chk (
 endmodule
 
 bind rpk_mm rpk_mm_chk u_mm_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .cmd_valid   (cmd_valid),
-    .cmd_op      (cmd_op),
-    .cmd_m       (cmd_m),
-    .cmd_sel     (cmd_sel),
-    .cmd_swap_t  (cmd_swap_t),
-    .cmd_swap_f  (cmd_swap_f),
-    .done        (done),
-    .busy        (busy),
-    .mem_en      (mem_en),
-    .mem_we      (mem_we),
-    .res_valid   (res_valid),
-    .xin_valid   (xin_valid),
-    .xin_sel     (xin_sel),
-    .fault_swap  (fault_swap),
-    .fault_cmd   (fault_cmd),
-    .zeroize     (zeroize),
-    .zeroize_busy(zeroize_busy)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cmd_valid     (cmd_valid),
+    .cmd_op        (cmd_op),
+    .cmd_m         (cmd_m),
+    .cmd_sel       (cmd_sel),
+    .cmd_swap_t    (cmd_swap_t),
+    .cmd_swap_f    (cmd_swap_f),
+    .done          (done),
+    .busy          (busy),
+    .mem_en        (mem_en),
+    .mem_we        (mem_we),
+    .res_valid     (res_valid),
+    .xin_valid     (xin_valid),
+    .xin_sel       (xin_sel),
+    .fault_swap    (fault_swap),
+    .fault_cmd     (fault_cmd),
+    .start_mismatch(u_ctrl.start_count_reg != ~u_ctrl.start_count_n_reg),
+    .zeroize       (zeroize),
+    .zeroize_busy  (zeroize_busy)
 );
