@@ -4,3 +4,5 @@ public_flat_rd -module "rpk_mm_quot" -var "row_ctx"
 public_flat_rd -module "rpk_mm_quot" -var "q4_valid_reg"
 public_flat_rd -module "rpk_mm_quot" -var "q4_ctx_reg"
 public_flat_rd -module "rpk_mm_ctrl" -var "issue_valid"
+public_flat_rw -module "rpk_mm_ctrl" -var "start_count_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "start_count_n_reg"

@@ -799,6 +799,45 @@ void run_zeroize(Bench& b, int m) {
   b.drain_stream();
 }
 
+// an upset of the start count or of its complement raises fault_cmd in the
+// next cycle; the unit is then zeroized as the fault monitor would
+void start_upset(Bench& b, int m, bool complement, bool idle) {
+  Vec nv = random_modulus(m);
+  b.modulus(nv, m);
+  b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
+  if (!idle) {
+    b.issue(MUL, m, 0, 0, 0, 0, 0, 1, 0);
+    b.tick();
+  }
+  Vrpk_mm___024root* r = b.top->rootp;
+  if (complement)
+    r->rpk_mm__DOT__u_ctrl__DOT__start_count_n_reg ^= 1;
+  else
+    r->rpk_mm__DOT__u_ctrl__DOT__start_count_reg ^= 4;
+  b.fault_cmd_cycle = b.cycle + 1;
+  b.tick();
+  b.tick();
+  b.fault_cmd_cycle = -1;
+  b.top->zeroize = 1;
+  b.forget_commands();
+  b.beats.clear();
+  b.tick();
+  b.top->zeroize = 0;
+  while (b.top->zeroize_busy) b.tick();
+  b.score.expect(!b.top->busy, "zeroization stops the upset product", b.cycle);
+  b.n = b.xa = b.ya = b.xb = b.yb = Vec(kWords, 0);
+  b.modulus(nv, m);
+  b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
+  b.product(MUL_OUT, m);
+  b.drain_stream();
+}
+
+void run_start_upsets(Bench& b, int m) {
+  start_upset(b, m, false, true);
+  start_upset(b, m, false, false);
+  start_upset(b, m, true, true);
+}
+
 // the result stream of one product loaded back through the crossbar port
 void run_loopback(Bench& b, int m) {
   Vec nv = random_modulus(m);
@@ -1237,6 +1276,7 @@ int main(int argc, char** argv) {
   run_busy_command(b, 8);
   run_illegal(b);
   run_zeroize(b, 9);
+  run_start_upsets(b, 8);
   run_loopback(b, 6);
   run_loopback(b, 16);
   run_mixed_m(b);
