@@ -1232,6 +1232,7 @@ constexpr uint64_t kDhLadderMm1 = 128 + 43;
 constexpr uint64_t kCrtFormEntries[] = {54, 55, 56, 57};
 constexpr uint64_t kDhFormEntries[] = {128 + 30, 128 + 31};
 constexpr uint64_t kCauseCounter = 0x02;
+constexpr uint64_t kCauseCmd = 0x07;
 constexpr uint64_t kCheckFail = 0x3c;
 // cycles after a ladder step's issue, inside its rows
 constexpr unsigned kIntoStep = 21;
@@ -1402,6 +1403,47 @@ void formation_upsets(Bench& b) {
   for (uint64_t entry : kDhFormEntries) formation_round(b, kOpDhModexp, entry);
 }
 
+// bit 2 of multiplier 1's start count in the output words of c A', where the fault campaign found it missed
+constexpr uint64_t kStartUpsetCycle = 1024;
+
+void start_upset(Bench& b) {
+  begin(b);
+  b.alarm_expected = true;
+  b.check_spans = true;
+  DhKey key = make_dh_key(b.rng(), 1);
+  if (!b.check(!key.prime.empty(), "no class 1 DH prime")) return;
+  std::vector<uint8_t> pair = dh_pair_random(b.rng(), key);
+  std::vector<uint8_t> base = random_below_bytes(b, key.prime);
+  PrivateJob job = place_private(b, 0, kOpDhModexp, 1, base, dh_block(key, pair));
+
+  const char* count_name = "u_arith.u_mm1.u_ctrl.start_count_reg";
+  Signal alarm, cause, count;
+  if (!resolve_all(b, {{&alarm, "alarm"}, {&cause, "alarm_cause"}, {&count, count_name}})) return;
+
+  b.doorbell(0, 1);
+  b.wait_until([&] { return job.job->fetched; }, 4000);
+  uint64_t at = job.job->t0 + kStartUpsetCycle;
+  if (!b.check(at > b.cycle(), "the job was fetched after the cycle of the upset")) return;
+  b.tick(unsigned(at - b.cycle()));
+  if (!b.check(count.low_bits() == 0, "%s reads %llu, 0 expected", count_name,
+               (unsigned long long)count.low_bits()))
+    return;
+  std::string error;
+  if (!b.check(count.flip({2}, &error), "%s", error.c_str())) return;
+  b.info("flipped bit 2 of %s at t0 + %llu", count_name, (unsigned long long)(b.cycle() - job.job->t0));
+  job.job->pred.code = kCheckFailed;
+
+  bool alarmed = finish_upset_job(b, job.job, alarm);
+  b.info("alarm %d with cause 0x%02llx, posted %s", alarmed, (unsigned long long)cause.low_bits(),
+         job.job->done ? code_name(job.job->code) : "nothing");
+  b.check(alarmed && cause.low_bits() == kCauseCmd, "alarm %d with cause 0x%02llx, CMD expected", alarmed,
+          (unsigned long long)cause.low_bits());
+  b.check(job.job->done && job.job->code == kFault, "posted %s, FAULT expected",
+          job.job->done ? code_name(job.job->code) : "nothing");
+  b.check(b.get(job.dst, 64) == std::vector<uint8_t>(64, 0), "destination not zeroed");
+  b.check(b.get(job.pair.addr, job.pair.bytes) == pair, "pair area changed");
+}
+
 #endif
 
 }  // namespace
@@ -1432,6 +1474,7 @@ const std::vector<TestCase>& private_test_cases() {
 #ifdef RPK_FAULT_BUILD
       {"private-upsets-ladder", nullptr, dh_ladder_upsets},
       {"private-upsets-blinding", nullptr, formation_upsets},
+      {"private-upsets-start", nullptr, start_upset},
 #endif
   };
   return cases;
