@@ -268,3 +268,18 @@ unit it needs is not built.
        bank selects). Upsets of the write beat buffer's read pointer and
        count (``test-top-keys-fault-place-count``) still fail (README, known
        issues)
+   * - MM start count
+     - High
+     - The second fault campaign (``make faults``, seed 2, upset 517) flipped
+       bit 2 of multiplier 1's start count at cycle 1,024 of a DH_MODEXP job
+       of class 1, and the job ended OK with a wrong result. Multiplier 1 was
+       writing the words of c A' (entry 19 of the DH program), and its count
+       had already run back to 0. The flip took it to ROW_START, so the
+       product ran its rows again and wrote its words a second time while
+       the lane formed c' from the two blinding products on the same memory
+       port. The ladder and every check read that one c', so all of them
+       agreed on the wrong value.
+     - The start count is held with its complement, the two are compared
+       every cycle, and a mismatch raises ``fault_cmd`` (cause CMD).
+     - ``test-mm`` (the count flipped while idle and after an issue, its
+       complement flipped). ``make faults`` has not been run again since

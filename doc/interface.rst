@@ -977,7 +977,8 @@ Code   Cause    Fault
 0x05   GATE     Release gate code pair, record kind pair, keep pair or
                 flush pair of a write beat not valid
 0x06   PARITY   Parity error
-0x07   CMD      Command to a busy unit, or an illegal command
+0x07   CMD      Command to a busy unit, an illegal command, or a
+                multiplier's start count that differs from its complement
 0x08   SPAN     A validator or sequencer done that comes earlier or later
                 than the job's schedule, or never
 ====== ======== ==========================================================

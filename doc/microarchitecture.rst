@@ -252,6 +252,12 @@ commands in flight finish unchanged, and ``fault_cmd`` pulses in the next
 cycle. The dropped command never returns a done. A quad that breaks it is
 dropped and flagged the same way.
 
+The count of the cycles from a product's issue to its first row is held with
+its complement, and the two are compared every cycle. A mismatch pulses
+``fault_cmd`` in the next cycle, because an upset of that count starts rows
+that no product asked for, or moves a product's rows, and the product's
+result is then wrong without any other sign.
+
 Operand copies
 ~~~~~~~~~~~~~~
 
@@ -954,7 +960,8 @@ fault_ecc     1     in    Uncorrectable SECDED error
 fault_gate    1     in    Gate or kind pair not valid, or a sequencer's gate
                           pair that is no code at the job's end
 fault_parity  1     in    Parity error
-fault_cmd     1     in    Command to a busy unit
+fault_cmd     1     in    Command to a busy unit, or a multiplier's start
+                          count against its complement
 fault_span    1     in    Validator or sequencer done off its due cycle
 alarm         1     out   High from the cycle after the first flag until reset
 alarm_cause   8     out   First cause, lowest code of that cycle, 0 without

@@ -50,7 +50,9 @@ test-mm            Every product against OpenSSL at m in {4, 5, 6, 8, 9, 12,
                    at m in {4, 6, 9, 16, 32, 64}, back-to-back commands with
                    random stalls, and LOADs and quad loads of the next
                    product's operands inside MUL, LADDER and MUL_OUT, with
-                   the issue rule's refusals
+                   the issue rule's refusals, and upsets of the start count
+                   (idle and after an issue) and of its complement, each
+                   raising ``fault_cmd`` in the next cycle
 test-modarith      Every lane operation at m in {4, 6, 9, 16, 32, 64}, word
                    boundary carries and borrows, W for n0 = 1 and 2^64-1,
                    R mod N at the class limits and curve constants, exact
