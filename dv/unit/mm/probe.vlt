@@ -10,3 +10,5 @@ public_flat_rd -module "rpk_mm" -var "pipe_group"
 public_flat_rd -module "rpk_mm" -var "pipe_last_row"
 public_flat_rw -module "rpk_mm" -var "pending_reg"
 public_flat_rw -module "rpk_mm_lane" -var "product_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "start_count_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "start_count_n_reg"
