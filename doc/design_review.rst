@@ -340,4 +340,5 @@ unit it needs is not built.
      - The start count is held with its complement, the two are compared
        every cycle, and a mismatch raises ``fault_cmd`` (cause CMD).
      - ``test-mm`` (the count flipped while idle and after an issue, its
-       complement flipped). ``make faults`` has not been run again since
+       complement flipped), ``test-top-private-upsets-start`` (the campaign's
+       upset on the current design)
