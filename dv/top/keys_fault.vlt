@@ -114,3 +114,35 @@ public_flat_rw -module "rpk_dma_opm_arb" -var "en_reg"
 public_flat_rw -module "rpk_fifo" -var "count_reg"
 public_flat_rw -module "rpk_fifo" -var "mem_reg"
 public_flat_rw -module "rpk_fifo" -var "rd_ptr_reg"
+public_flat_rw -module "rpk_fifo" -var "count_n_reg"
+public_flat_rw -module "rpk_fifo" -var "count_t_reg"
+public_flat_rw -module "rpk_fifo" -var "wr_ptr_reg"
+public_flat_rw -module "rpk_fifo" -var "wr_ptr_n_reg"
+public_flat_rw -module "rpk_fifo" -var "wr_ptr_t_reg"
+public_flat_rw -module "rpk_fifo" -var "rd_ptr_n_reg"
+public_flat_rw -module "rpk_fifo" -var "rd_ptr_t_reg"
+
+// write path control and marks
+public_flat_rw -module "rpk_dma_wr" -var "aw_len_reg"
+public_flat_rw -module "rpk_dma_wr" -var "aw_valid_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_first_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_valid_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rb_burst_first_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rb_slot_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rb_valid_reg"
+public_flat_rw -module "rpk_dma_wr_data" -var "dl_second_reg"
+public_flat_rw -module "rpk_dma_wr_data" -var "dl_valid_reg"
+public_flat_rw -module "rpk_dma_wr_data" -var "w_last_reg"
+public_flat_rw -module "rpk_dma_wr_data" -var "w_valid_reg"
+
+// multiplier pipeline marks and start count
+public_flat_rw -module "rpk_mm" -var "pipe_group"
+public_flat_rw -module "rpk_mm" -var "pipe_last_row"
+public_flat_rw -module "rpk_mm_ctrl" -var "start_count_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "start_count_n_reg"
+
+// modular arithmetic lane
+public_flat_rw -module "rpk_addsub_lane" -var "port_we_reg"
+public_flat_rw -module "rpk_addsub_lane" -var "s_carry_reg"
+public_flat_rw -module "rpk_addsub_lane" -var "s_buf"
+public_flat_rw -module "rpk_addsub_lane" -var "t_buf"
