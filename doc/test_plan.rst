@@ -734,7 +734,7 @@ and ``keys-fault`` in Verilator, and ``rsa-malformed`` and ``ordering`` in the
 team simulator's build, where the write gate and claim checkers fired as well.
 On the same copies every proof of ``make formal`` failed on the bugs planted
 in its modules.
-=======
+
 Welch t-test
 ------------
 
@@ -828,7 +828,7 @@ on MM1, operation 15, gives the same value. No operation of ``make welch``
 reaches 4.5, and the largest value over its 678 ladder steps is 3.09. Without
 blinding, 535 of the 764 operations reach 4.5, 528 of them ladder steps, and
 at each of them every fixed-message job gives the same sum.
-=======
+
 Fault-injection campaign
 ------------------------
 
@@ -970,7 +970,7 @@ Total                    1,693  1,566     111      16
 the requirement's 99.5%. All 16 misses are DH_MODEXP jobs, and the README's
 known issues give their causes. The RSA_PRIVATE_CRT, ECDH, X25519 and
 ECDSA_SIGN jobs had no miss.
-=======
+
 Coverage
 --------
 
