@@ -318,7 +318,10 @@ clock in the constraints is unchanged.
 The estimate of the layout, with the derate, meets the clock with 10 ps to
 spare for `make synth-mm`, 54 ps for `make synth-ecc` and 0 ps for `make
 synth`. The figures were measured on the RTL with the span watchdog and the
-place fold. None of the 20 worst endpoints of `make synth` lies in the span
+place fold, before the votes of the DMA's write path, the multipliers' low
+word check, pending marks and start count with their complements, the
+second formation of c' and the X25519 result checks, which have not been
+synthesized. None of the 20 worst endpoints of `make synth` lies in the span
 watchdog, the place fold or the DMA. The ECC complex alone is timed with its
 ports at the constraints' input and output delays of 500 ps.
 
@@ -338,7 +341,11 @@ pairs, the span watchdog's phase and its complement, the swap rails, the two
 multipliers' write-back registers, which carry the duplicated blinding
 products, and the four copies of each multiplier's X and T lane operands.
 `make synth-mm` checks the lane operand copies. The last runs found every
-copy, 21 pairs in `make synth` and 4 in `make synth-mm`.
+copy, 21 pairs in `make synth` and 4 in `make synth-mm`. The keep lists now
+also name the multipliers' start counts and their complements, which no
+synthesis run has checked yet. They do not name the voted copies of the
+DMA's counters and write queues, so synthesis may merge the two true copies
+of such a register into one, which a single upset then changes in both.
 
 Layouts at 400 MHz (2,500 ps) with the slow (WC) and fast (BC) corners
 (`make pnr`, four cores). Cells are the standard cells after layout, taps
@@ -468,21 +475,71 @@ shows that the test detects the leak. There, 535 of the 764 operations reach
 4.5. Operation 12 is the product on MM0 that blinds the message, and cycles
 count from the job's first multiplier command.
 
-Fault injection (`make faults`, seed 1, stopped after 1,693 of the 5,000
-upsets): 1,566 upsets left the result unchanged, 111
-were detected and 16 were missed, so 111 of the 127 upsets that changed the
-result (87.4%) ended detected, against the requirement of at least 99.5%.
-Every miss is in a DH_MODEXP job (see the known issues).
+Fault injection (`make faults`, 5,000 upsets on each seed, four processes,
+about 8,570 s of wall time a seed on a machine shared with other work). Both
+seeds ran on the design of commit 6b1d338, before the fixes listed below. The
+figure counts as result-changing every upset whose job did not end
+unchanged, so an upset that only tripped a check counts as detected.
 
-| Job | Upsets | Unchanged | Detected | Missed |
+| Seed | Unchanged | Detected | Missed | Detected of the upsets that changed the result | Target |
+|---|---|---|---|---|---|
+| 1 | 4,570 | 426 | 4 | 426 of 430 (99.07%) | 99.5%, missed |
+| 2 | 4,616 | 373 | 11 | 373 of 384 (97.14%) | 99.5%, missed |
+
+So 4 and 11 of the 5,000 upsets of each seed were missed.
+
+| Job | Seed 1 upsets | Detected | Missed | Seed 2 upsets | Detected | Missed |
+|---|---|---|---|---|---|---|
+| RSA_PRIVATE_CRT class 1 | 2,409 | 187 | 2 | 2,340 | 150 | 5 |
+| DH_MODEXP class 1 | 1,467 | 149 | 1 | 1,508 | 138 | 4 |
+| X25519 | 279 | 20 | 0 | 343 | 19 | 2 |
+| ECDH P-256 | 312 | 23 | 0 | 281 | 31 | 0 |
+| ECDSA_SIGN P-256 | 312 | 22 | 0 | 305 | 17 | 0 |
+| ECDH P-384 | 128 | 11 | 0 | 138 | 7 | 0 |
+| ECDH P-521 | 93 | 14 | 1 | 85 | 11 | 0 |
+
+| Unit | Seed 1 upsets | Detected | Missed | Seed 2 upsets | Detected | Missed |
+|---|---|---|---|---|---|---|
+| MM0 | 1,890 | 135 | 1 | 1,866 | 104 | 2 |
+| MM1 | 1,885 | 97 | 0 | 1,928 | 101 | 1 |
+| Arithmetic | 350 | 37 | 0 | 349 | 30 | 0 |
+| Field register file | 452 | 8 | 0 | 418 | 10 | 1 |
+| ECC sequencer | 116 | 46 | 0 | 118 | 39 | 0 |
+| Exponentiation sequencer | 131 | 73 | 0 | 149 | 71 | 0 |
+| Validator | 27 | 6 | 0 | 23 | 3 | 0 |
+| Release gate | 22 | 2 | 0 | 21 | 1 | 0 |
+| DMA data path | 127 | 22 | 3 | 128 | 14 | 7 |
+
+Every miss, with its register, bit, cycle from the descriptor read and job,
+and the change made since:
+
+| Seed | Job | Register, bit, cycle | Outcome | Since |
 |---|---|---|---|---|
-| RSA_PRIVATE_CRT class 1 | 470 | 431 | 39 | 0 |
-| DH_MODEXP class 1 | 467 | 419 | 32 | 16 |
-| X25519 | 250 | 238 | 12 | 0 |
-| ECDH P-256 | 186 | 174 | 12 | 0 |
-| ECDSA_SIGN P-256 | 177 | 168 | 9 | 0 |
-| ECDH P-384 | 93 | 89 | 4 | 0 |
-| ECDH P-521 | 50 | 47 | 3 | 0 |
+| 1 | RSA_PRIVATE_CRT | `u_dma.u_wr.u_data.u_beat_fifo` write pointer, bit 1, 1,791 | OK, wrong result | pointers and counts of the write queues voted |
+| 1 | RSA_PRIVATE_CRT | beat FIFO write pointer, bit 0, 2,456 | OK, wrong result | as above |
+| 1 | ECDH P-521 | beat FIFO count, bit 0, 249,855 | OK, wrong result | as above |
+| 1 | DH_MODEXP | `u_arith.u_mm0.pending_reg`, bit 4, 23,838 | OK, wrong result | pending marks held inverted as well |
+| 2 | DH_MODEXP | `u_arith.u_mm1.u_ctrl.start_count_reg`, bit 2, 1,024 | OK, wrong result | start count held with its complement |
+| 2 | X25519 | `u_arith.u_mm0.u_quot.q1_ctx_reg`, bit 0, 90,980 | OK, wrong result | inversion, conversion and stored x checked |
+| 2 | RSA_PRIVATE_CRT | `u_dma.u_wr.u_data.u_place_fifo` count, bit 3, 9,612 | no completion | place FIFO voted |
+| 2 | DH_MODEXP | beat FIFO count, bit 0, 8,442 | OK, wrong result | write queues voted |
+| 2 | DH_MODEXP | beat FIFO write pointer, bit 1, 20,794 | OK, wrong result | as above |
+| 2 | X25519 | field register 7, quad 0, bit 252, 100,575 | OK, wrong result | inversion, conversion and stored x checked |
+| 2 | RSA_PRIVATE_CRT | beat FIFO write pointer, bit 0, 14,456 | OK, wrong result | write queues voted |
+| 2 | RSA_PRIVATE_CRT | beat FIFO write pointer, bit 0, 3,813 | OK, wrong result | as above |
+| 2 | RSA_PRIVATE_CRT | beat FIFO write pointer, bit 1, 4,785 | OK, wrong result | as above |
+| 2 | DH_MODEXP | `u_arith.u_mm0.pending_reg`, bit 1, 31,369 | OK, wrong result | pending marks held inverted as well |
+| 2 | RSA_PRIVATE_CRT | beat FIFO count, bit 1, 10,507 | OK, wrong result | write queues voted |
+
+Directed top-level tests repeat most of these upsets on the current design
+and see each end detected: `test-top-keys-fault-place-count` (the beat FIFO's
+count raised and lowered, its read and write pointers moved),
+`test-top-private-upsets-ladder` (bit 4 of MM0's pending marks),
+`test-top-private-upsets-start` (the start count of MM1) and
+`test-top-ecc-upsets` (field register 7 in the X25519 inversion). The place
+FIFO's count, bit 1 of the pending marks and the quotient context register
+have no directed test. The campaign itself has not been run on the current
+design, so its figure after these changes is not measured.
 
 Coverage of the shipped RTL over the tests of `make test`, each run on its
 coverage build (`make coverage` at the end of the last `make ci` run):
@@ -533,50 +590,20 @@ Each line names a feature not yet built, a missed figure or a failing test
 - An upset of the nonce fold itself goes unseen. It gives another nonce,
   which the sign checks accept because s is formed and checked with the
   nonce as stored, or one that fails those checks.
-- Fault detection reaches 87.4% of the upsets that change the result against
-  the requirement's 99.5% (`make faults`, seed 1, 1,693 of the 5,000 upsets;
-  the run was stopped there, about a third of the five CPU-hours the full
-  run needs, and no second seed has been run). All 16 misses are DH_MODEXP jobs:
-  - 12 upsets of MM0 during the ladder (lane tiles, carries, sums and
-    products, the accumulator, the quotient carry and operand store words)
-    end with OK and a wrong result. That run predates the DH ladder check
-    (R0 b' formed on MM1 and compared with R1) and the unblinding on both
-    multipliers, and the multipliers' low word check. `make
-    test-top-private-upsets-ladder` shows lane products, an accumulator
-    column and a store word of MM0 caught, but the campaign has not been
-    run again, so the figure above is still that of the design without
-    these checks. A lane product upset in a group 0 row had left its job
-    OK with the correct result. Its product reaches the accumulator, but
-    only the low word that the next row drops, because that row's quotient
-    comes from the quotient datapath's own copy of the column. An upset
-    that adds to that word vanishes there, and one that subtracts from it
-    changes the product. The low word check now raises COUNTER for both.
-  - Bits 0 and 1 of the count and bit 0 of the read pointer of the DMA's
-    write beat FIFO (`u_dma.u_wr.u_data.u_beat_fifo`) end with OK and a wrong
-    result. Neither register was checked, and the stale beats the FIFO then
-    gave carry valid SECDED bits. Since this run the place fold checks each
-    beat against the beat count of the last register, and the FIFO's
-    pointers and count are held three times and read through a vote (`make
-    test-top-keys-fault-place-count` raises, lowers and moves them, and each
-    job ends with the COUNTER alarm). The campaign has not been run again,
-    so the figures above are those of the design without the fold and the
-    vote.
-  - Bit 2 of `u_expseq.u_run.busy_reg` at t0 + 9,273 left the job without
-    a completion, a hang that nothing detected. The span watchdog added
-    since raises SPAN when a sequencer done does not come in its cycle
-    (`make test-top-keys-fault-span` flips the same bit in the ladder of an
-    RSA_PUBLIC job), but the campaign has not been run again, so the
-    figures above are those of the design without it.
-- ECDH converts its affine x out of the Montgomery domain on multiplier 0
-  and stores it after the on-curve check of the result, and nothing checks
-  the conversion or the store. An upset of x in the file between the
-  check's last read and the conversion's load, of multiplier 0 during the
-  conversion, or of the converted x before its store gives a wrong result
-  with OK. The proposed fix follows X25519: multiplier 1 loads x before the
-  on-curve check's last read, converts it again and compares it with the
-  stored x read back. The ECDSA programs call this code up to the
-  conversion and check their own results, so their call ranges must be
-  kept. This was found by reasoning and has no test.
+- Fault detection misses the requirement's 99.5% on both seeds: 99.07% of
+  the upsets that changed the result on seed 1 (4 of 5,000 upsets missed) and
+  97.14% on seed 2 (11 of 5,000), in `make faults` on the design of commit
+  6b1d338. The two seeds are the second attempt at the figure, after a first
+  run of seed 1 that was stopped at 1,693 upsets with 87.4% and led to the
+  DH ladder check, the place fold and the span watchdog. Each of the 15
+  misses now has a change in the design (see "Fault injection" above), and
+  directed tests show most of them caught, but the campaign has not been run
+  on the current design, and the place FIFO's count, bit 1 of MM0's pending
+  marks and MM0's quotient context have no directed test. A lane product
+  upset in a group 0 row of the DH ladder had once left its job OK with the
+  correct result: its product reaches only the low word that the next row
+  drops, because that row's quotient comes from the quotient datapath's own
+  copy of the column. The low word check now raises COUNTER for it.
 - The span watchdog watches a job from its validator's start to its
   sequencer's done. A hang before the validator starts (a fill whose read
   responses never come) or after the release decision (a drain or a
@@ -717,9 +744,6 @@ Each line names a feature not yet built, a missed figure or a failing test
   cycle of the zeroize. The order proof starts at the claim, so the fetch
   order of a ring's descriptors is left to the top-level tests, and the gate
   proof of the write data starts at the gate pair of the write command.
-- The DH ladder products on MM0 are checked only through the pair check on
-  MM1 and the exponent compare, and DH unblinding runs on the two contexts
-  of MM0, not across the multipliers.
 
 - The top-level scan cannot see the blinded exponents, because the ports do
   not show which entropy words a job took. The entropy words themselves are
