@@ -944,32 +944,55 @@ hang, and a changed pair after an error).
 Results
 ~~~~~~~
 
-The run of seed 1 was stopped after 1,693 of the 5,000 upsets. On a shared
-machine each process got about a sixth of a
-core, and by the measured speed of the model (7,000 to 15,000 cycles a
-second on a free core) the full run needs about five CPU-hours. Each job kind
-ran in whole rounds except its last, which covers the start of its span
-only. No second seed has been run.
+Seeds 1 and 2 ran in full, 5,000 upsets each in four processes, on the
+design of commit 6b1d338, which is before the fixes that their misses led
+to. The figure counts as result-changing every upset whose job did not end
+unchanged, so an upset that only tripped a check counts as detected.
 
-======================== ====== ========= ======== ======
-Unit                     Upsets Unchanged Detected Missed
-======================== ====== ========= ======== ======
-MM0                      588    555       21       12
-MM1                      617    589       28       0
-Arithmetic               123    116       7        0
-Field register file      198    191       7        0
-ECC sequencer            37     22        15       0
-Exponentiation sequencer 63     33        29       1
-Validator                10     7         3        0
-Release gate             8      8         0        0
-DMA data path            49     45        1        3
-Total                    1,693  1,566     111      16
-======================== ====== ========= ======== ======
+==== ========= ======== ====== ============================================
+Seed Unchanged Detected Missed Detected of the upsets that changed the result
+==== ========= ======== ====== ============================================
+1    4,570     426      4      426 of 430 (99.07%), target 99.5% missed
+2    4,616     373      11     373 of 384 (97.14%), target 99.5% missed
+==== ========= ======== ====== ============================================
 
-111 of the 127 upsets that changed the outcome were detected (87.4%), below
-the requirement's 99.5%. All 16 misses are DH_MODEXP jobs, and the README's
-known issues give their causes. The RSA_PRIVATE_CRT, ECDH, X25519 and
-ECDSA_SIGN jobs had no miss.
+======================== ====== ======== ====== ====== ======== ======
+Unit                     Seed 1 Detected Missed Seed 2 Detected Missed
+======================== ====== ======== ====== ====== ======== ======
+MM0                      1,890  135      1      1,866  104      2
+MM1                      1,885  97       0      1,928  101      1
+Arithmetic               350    37       0      349    30       0
+Field register file      452    8        0      418    10       1
+ECC sequencer            116    46       0      118    39       0
+Exponentiation sequencer 131    73       0      149    71       0
+Validator                27     6        0      23     3        0
+Release gate             22     2        0      21     1        0
+DMA data path            127    22       3      128    14       7
+======================== ====== ======== ====== ====== ======== ======
+
+======================== ====== ======== ====== ====== ======== ======
+Job                      Seed 1 Detected Missed Seed 2 Detected Missed
+======================== ====== ======== ====== ====== ======== ======
+RSA_PRIVATE_CRT class 1  2,409  187      2      2,340  150      5
+DH_MODEXP class 1        1,467  149      1      1,508  138      4
+X25519                   279    20       0      343    19       2
+ECDH P-256               312    23       0      281    31       0
+ECDSA_SIGN P-256         312    22       0      305    17       0
+ECDH P-384               128    11       0      138    7        0
+ECDH P-521               93     14       1      85     11       0
+======================== ====== ======== ====== ====== ======== ======
+
+Ten of the 15 misses are upsets of the DMA write path's beat and place
+FIFOs (count and write pointer), three of the multipliers' control (MM0's
+pending marks twice, MM1's start count) and two of the X25519 inversion (a
+quotient context of MM0 and a table entry in the field register file). The
+README lists each with its register, bit and cycle. Since the run, the write
+path's queues are voted, the pending marks and the start count are held
+with their complements, and X25519 checks its inversion, conversion and
+stored result. ``test-top-keys-fault-place-count``,
+``test-top-private-upsets-ladder``, ``test-top-private-upsets-start`` and
+``test-top-ecc-upsets`` repeat most of these upsets on the current design.
+The campaign has not been run again on it.
 
 Coverage
 --------
