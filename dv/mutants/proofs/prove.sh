@@ -3,15 +3,11 @@
 # proof folder holds ID.eqy, whose scripts read the committed design from
 # gold/ and the mutant from gate/, both relative to the folder eqy runs in.
 # Only eqy's own PASS passes; a failed, undecided or timed-out run does not.
-# A folder with a miter config and no ID.eqy is proved by miter.sh instead.
 # usage: prove.sh ID GOLD_TREE GATE_TREE WORK
 set -uo pipefail
 id=$1
 here=$(cd "$(dirname "$0")" && pwd)
 config=$here/$id/$id.eqy
-if [ ! -f "$config" ] && [ -f "$here/$id/config" ]; then
-  exec bash "$here/miter.sh" "$@"
-fi
 gold=$(cd "$2" && pwd)
 gate=$(cd "$3" && pwd)
 mkdir -p "$4"
