@@ -100,10 +100,12 @@ figures: $(FIGURES)
 
 test-prereqs: $(TEST_PREREQS)
 
-# every mutant of dv/mutants/mutants.tsv against its catching test
+# every mutant of dv/mutants/mutants.tsv against its catching test, or only
+# the rows listed in MUTANTS
+MUTANTS ?=
 .PHONY: mutants
 mutants:
-	@bash dv/mutants/run.sh
+	@bash dv/mutants/run.sh $(MUTANTS)
 
 # the top-level tests that carry the job path's mutants, shortest first
 .PHONY: test-top-core
