@@ -1100,13 +1100,10 @@ start after every first row. A build error or a time-out is reported as such and
 kill. The copies are built without coverage and at -O1.
 
 A mutant with a folder under ``dv/mutants/proofs/`` is first proved
-equivalent to the committed design there by ``prove.sh``. Where the folder
-holds ``ID.eqy``, eqy proves it, with the scripts of that file reading the
+equivalent to the committed design there by ``prove.sh``. The folder holds
+``ID.eqy``, and eqy proves it, with the scripts of that file reading the
 unit from both trees. Only eqy's own PASS counts, and a failed, undecided
-or timed-out run is no proof. A folder with a ``config`` and no ``ID.eqy``
-is still proved by ``miter.sh``. There both copies leave one common reset
-cycle with equal state, take the same inputs, and must give equal outputs in
-every later cycle, an unbounded proof with Yosys and ABC.
+or timed-out run is no proof.
 
 === ============== ============================================ ===========
 Row Unit           Why the mutant is equivalent                 Proof
@@ -1117,7 +1114,7 @@ M04 modarith       The constant unit's A address is loaded at   eqy
 M06 opmem          The scrub address is loaded with zero        eqy
                    whenever a scrub starts and used only while
                    one runs
-M09 entropy        The stall timer is cleared with the          miter
+M09 entropy        The stall timer is cleared with the          eqy
                    reservation, read only while one is held,
                    and loaded with one by every reservation
 M18 sequencer      The true-rail exponent bits are loaded at    eqy
@@ -1142,7 +1139,7 @@ logic, and the sby strategy proves it from the reset state with ABC's pdr,
 among them the partition of the port address. A proof of the constant unit
 holds for the modular arithmetic unit, which instantiates it.
 
-The proofs of M04, M06 and M18 keep only the outputs in the fan-out of the
+The proofs of M04, M06, M09 and M18 keep only the outputs in the fan-out of the
 mutated register, found by Yosys in each tree. An output outside that
 fan-out is driven by the same logic in both trees, so it needs no proof, and
 the partitions that would hold the phase or state logic for those outputs
@@ -1154,12 +1151,20 @@ the scrub flags and both RAM addresses, because the scrub busy flag is also
 an output and eqy would otherwise cut it. M18's partition of ``cmd_swap_t``
 holds both copies of the public sequence's state and step registers.
 
-M09 is still proved by ``miter.sh``, not by eqy. With the timer and the
-reservation flag unmatched and the partitions of the stall output and the
-reservation flag merged, pdr was still adding frames past the 770th after
-eight minutes, and the run was stopped without a verdict. The mutated
-register is a 12-bit counter that the reservation flag keeps equal in the
-two copies only while the flag is set.
+M09's mutated register is a 12-bit counter that is equal in the two copies
+only while the reservation flag is set. Its proof turns the entropy buffer
+instance into ports, as M06's does with the RAMs, and leaves the timer and
+the reservation flag unmatched. A matched flag would become a free input of
+its partition, and a free flag could be raised while the two timers differ.
+The partitions of every signal that reads the flag are merged into one.
+pdr alone was still adding frames past the 1,300th after three minutes on
+that partition and was stopped without a verdict. The sby strategy therefore
+runs ABC's signal correspondence (``scorr``) ahead of pdr. It proves by induction from the reset state that the flag-gated timer
+bits agree in both copies, which leaves every output of the partition
+constant. ``M09.eqy`` was also run by hand against two copies that do
+differ, one whose reservation loads the timer with the bound and one that
+loads it with two. The first failed in the SAT strategy, and the second had
+no verdict when it was stopped after 400 s, so neither passed.
 
 M17 was equivalent until the validator gained its one-cycle ECC program,
 which reports the modulus flag without running the modulus check. Its proof
@@ -1182,4 +1187,6 @@ is held, and M44 by the bench's cycle watchdog, which now ends the run.
 ``make mutants`` runs every row and fails unless each is killed, proved
 equivalent or waived in ``dv/mutants/waivers.txt``. The last full run of all
 45 rows, in a clean-clone run of ``make ci``, killed 40 and proved 5
-equivalent (M04, M06, M09, M18 and M33), with no waiver.
+equivalent (M04, M06, M09, M18 and M33), with no waiver. M09 was proved by
+a Yosys and ABC miter in that run, and its eqy proof has passed since in
+``make mutants MUTANTS=M09``.

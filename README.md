@@ -196,7 +196,8 @@ row's test.
 `make mutants JOBS=3` (with `MUTANT_TIMEOUT=7200`, under nice, on this
 eight-core machine at a load of about 30 from other work) gave these CPU
 seconds per row, each row's copy included: 78 for M04, 57 for M06, 12 for
-M18 and 29 for M33 (eqy), 90 for M09 (the miter), 266 for M28, the first
+M18 and 29 for M33 (eqy), 90 for M09 (by a Yosys and ABC miter that eqy has
+since replaced, see "Measured results"), 266 for M28, the first
 top-level row, which compiled the shared top-level model, and 6 to 120 for
 the 13 unit rows that ended (M15's `test-expseq` the largest). That run was
 stopped after 41 minutes with 19 of the 47 rows done and 1,218 CPU-seconds
@@ -569,6 +570,21 @@ continuous assignments alone and so no line point (`rpk_cmd_mux.v`,
 `rpk_dma_window.v`, `rpk_mm_rows.v`, `rpk_mm_tiles.v` and `rpk_mul16.v`).
 The job path's branch figure is below 90% on its own, the total is above.
 
+Five mutants of `dv/mutants/mutants.tsv` survive their tests and are proved
+equivalent to the design by eqy, each with the `ID.eqy` of its folder under
+`dv/mutants/proofs/`, whose README gives the reason. A failed, undecided or
+timed-out proof counts as a surviving mutant. The CPU seconds include the
+row's copy of the tree. M09's figure was measured alone, the others in the
+`make mutants JOBS=3` run of the CPU budget.
+
+| Row | Unit | eqy strategy | CPU seconds | Target |
+|---|---|---|---|---|
+| M04 | modarith | SAT, then ABC's pdr | 78 | `make mutants JOBS=3` |
+| M06 | opmem | SAT, then ABC's pdr | 57 | `make mutants JOBS=3` |
+| M09 | entropy | SAT, then ABC's signal correspondence (scorr) and pdr | 14 | `make mutants MUTANTS=M09` |
+| M18 | sequencer | SAT, then ABC's pdr | 12 | `make mutants JOBS=3` |
+| M33 | keystore | SAT | 29 | `make mutants JOBS=3` |
+
 ## Known issues
 
 Each line names a feature not yet built, a missed figure or a failing test
@@ -829,13 +845,6 @@ Each line names a feature not yet built, a missed figure or a failing test
   and the edge digests on P-521 at the top level, or the short runs of the
   leakage and fault campaigns, and nothing shorter in it checks them. They
   run in `make test-long` (see "Runs outside make ci").
-- M09 (the entropy stall timer cleared to ones) is still proved by the Yosys
-  and ABC miter of `dv/mutants/proofs/miter.sh`, which the requirements do
-  not name, and not by eqy or mcy. With the timer and the reservation flag
-  unmatched and the partitions of the stall output and the reservation flag
-  merged, eqy's pdr was still adding frames past the 770th after eight
-  minutes and was stopped without a verdict. mcy has not been tried. M04,
-  M06, M18 and M33 are proved by eqy (`dv/mutants/proofs/ID/ID.eqy`).
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v`
   (635), `rpk_keystore.v` (657) and `rpk_eccseq.v` (679) are above 600 lines
   in total, with fewer than 600 lines of logic each.
