@@ -7,9 +7,9 @@ concrete cases through the plan, recomputed its budgets, and reported faults
 that they could show. A second review of the plan added DR-11 to DR-16, and a
 review of the fault detectors added after the first fault campaign found
 DR-17 onwards. The row named DH check answers the first fault campaign, and
-the row named c' formation a weakness found by reasoning. Each
-finding below has its failing case, its severity, the fix now in the design or
-the specification, and the test or run that covers it.
+the rows named c' formation and key store refusal weaknesses found by
+reasoning. Each finding below has its failing case, its severity, the fix now
+in the design or the specification, and the test or run that covers it.
 A cover marked *planned* names a test that does not exist yet, because the
 unit it needs is not built.
 
@@ -277,6 +277,23 @@ unit it needs is not built.
        runs, RSA_PRIVATE_CRT and DH_MODEXP),
        ``test-top-private-upsets-blinding`` (a buffer word of lane 0 flipped
        while its first MODSUB writes c', for both opcodes)
+   * - Key store refusal
+     - High
+     - A key command whose access a held RAM turns away keeps that refusal
+       in one register until its done, and the refusal of the shadow pair in
+       another until the commit. An upset that clears the first releases the
+       result with KEY_PAIR passed, and one that sets the second keeps the
+       select bit at the commit. Either way a result leaves while the slot
+       keeps its old pair.
+     - Both refusals are held with complements that move only by the
+       change, and each counts when either copy holds it. A mismatch raises
+       ``fault_state`` (cause STATE) every cycle until the alarm zeroizes
+       the store.
+     - ``test-keystore`` (either rail of the command refusal flipped in the
+       cycle that forms ``key_err``, with and without a refusal, and the true
+       rail of the pair refusal cleared before the commit),
+       ``test-top-keys-fault`` (both rails of the command refusal and the
+       complement of the pair refusal)
    * - Pending marks
      - High
      - An upset that sets the pending mark of a store in mid-ladder moves

@@ -976,12 +976,16 @@ The job path must keep these rules:
   generation recorded at its KEY_SEC.
 
 The control registers that guard the key data are kept twice, the second copy
-complemented: the valid and select bits of every slot, the lock and the
-command busy flag. A complement changes only by the difference of its
-register's update, so an upset in either copy stays a mismatch, and
-``fault_state`` is raised in every cycle that follows one. ``fault_ecc``
-pulses for each key read with an uncorrectable SECDED error. A single error is
-corrected and not reported.
+complemented: the valid and select bits of every slot, the lock, the
+command busy flag, the refusal of the running command (``lost_reg``) and the
+refusal of the shadow pair (``pair_bad_reg``). A complement changes only by
+the difference of its register's update, so an upset in either copy stays a
+mismatch, and ``fault_state`` is raised in every cycle that follows one. A
+refusal counts when either copy holds it, so an upset that clears one copy
+still fails the command and keeps the select bit, and one that sets a copy
+fails a good command beside the alarm. ``fault_ecc`` pulses for each key read
+with an uncorrectable SECDED error. A single error is corrected and not
+reported.
 
 Fault monitor
 ~~~~~~~~~~~~~

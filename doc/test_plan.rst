@@ -83,7 +83,11 @@ test-keystore      Loads of every type and class, refused loads, slot and
                    way to them, copies whose last read ends the sweep's
                    allowance, a write-back turned away past it (KEY_SLOT,
                    pair kept) and beside a zeroize of its own slot (no
-                   KEY_SLOT), SECDED and state faults
+                   KEY_SLOT), SECDED and state faults, either rail of the
+                   command refusal flipped in the cycle that forms
+                   ``key_err`` (``key_err`` and ``fault_state``, pair kept)
+                   and the pair refusal's true rail cleared before the
+                   commit
 test-topfault      State pairs flipped in the validator, the sequencers and
                    the descriptor fetch, each ending with FAULT, zeros and
                    the STATE alarm, with the top checker holding the

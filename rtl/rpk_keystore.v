@@ -92,6 +92,8 @@ module rpk_keystore (
   reg     [          GW-1:0] lock_gen_reg;
   reg                        pair_pend_reg;
   reg                        pair_bad_reg;
+  reg                        pair_bad_n_reg;
+  reg                        pair_bad_next;
 
   // command
   reg                        busy_reg;
@@ -109,6 +111,8 @@ module rpk_keystore (
   reg                        pair_ok_reg;
   reg                        bank_reg;
   reg                        lost_reg;
+  reg                        lost_n_reg;
+  reg                        lost_next;
   reg     [       CNT_W-1:0] remain_reg;
   reg     [       CNT_W-1:0] left_reg;
   reg     [             3:0] index_reg;
@@ -285,6 +289,33 @@ module rpk_keystore (
   assign pw_refused = ram_held[slot_reg[SW-1]] || slot_stale;
   assign pw_go = pw_valid_reg && !pw_refused;
 
+  // refusals on two rails
+  // A refusal counts when either rail holds it, so one upset can neither release a result nor
+  // select a half-written pair. The rails' mismatch raises fault_state.
+  wire lost;
+  wire pair_bad;
+
+  assign lost = lost_reg || !lost_n_reg;
+  assign pair_bad = pair_bad_reg || !pair_bad_n_reg;
+
+  always @(*) begin
+    lost_next = lost_reg;
+    if (issue) begin
+      lost_next = 1'b0;
+    end else if (busy_reg && ((walk_move && src_reg && (op_reg != `RPK_KEY_PAIR) && walk_refused) ||
+                              (pw_valid_reg && pw_refused))) begin
+      lost_next = 1'b1;
+    end
+
+    pair_bad_next = pair_bad_reg;
+    if (issue && issue_pair_ok) begin
+      pair_bad_next = 1'b0;
+    end
+    if (pw_valid_reg && pw_refused) begin
+      pair_bad_next = 1'b1;
+    end
+  end
+
   // key ram port, commands first
   wire                   acc_en;
   wire                   acc_we;
@@ -380,7 +411,7 @@ module rpk_keystore (
       valid_next[load_slot_reg] = load_good;
       sel_next[load_slot_reg]   = 1'b0;
     end
-    if (pair_commit && pair_pend_reg && !pair_bad_reg && lock_reg && !busy_reg &&
+    if (pair_commit && pair_pend_reg && !pair_bad && lock_reg && !busy_reg &&
         valid_reg[lock_slot_reg] && (gen_reg[lock_slot_reg] == lock_gen_reg)) begin
       sel_next[lock_slot_reg] = !sel_reg[lock_slot_reg];
     end
@@ -454,6 +485,7 @@ module rpk_keystore (
       lock_gen_reg  <= {GW{1'b0}};
       pair_pend_reg <= 1'b0;
       pair_bad_reg  <= 1'b0;
+      pair_bad_n_reg <= 1'b1;
     end else begin
       if (issue && issue_ok && (cmd_op == `RPK_KEY_SEC)) begin
         lock_reg      <= 1'b1;
@@ -467,13 +499,11 @@ module rpk_keystore (
 
       if (issue && issue_pair_ok) begin
         pair_pend_reg <= 1'b1;
-        pair_bad_reg  <= 1'b0;
       end else if (pair_commit || pair_drop || job_end) begin
         pair_pend_reg <= 1'b0;
       end
-      if (pw_valid_reg && pw_refused) begin
-        pair_bad_reg <= 1'b1;
-      end
+      pair_bad_reg   <= pair_bad_next;
+      pair_bad_n_reg <= pair_bad_n_reg ^ pair_bad_next ^ pair_bad_reg;
     end
   end
 
@@ -495,6 +525,7 @@ module rpk_keystore (
       pair_ok_reg   <= 1'b0;
       bank_reg      <= 1'b0;
       lost_reg      <= 1'b0;
+      lost_n_reg    <= 1'b1;
       remain_reg    <= {CNT_W{1'b0}};
       left_reg      <= {CNT_W{1'b0}};
       index_reg     <= 4'd0;
@@ -504,6 +535,8 @@ module rpk_keystore (
     end else begin
       done_reg    <= 1'b0;
       key_err_reg <= 1'b0;
+      lost_reg    <= lost_next;
+      lost_n_reg  <= lost_n_reg ^ lost_next ^ lost_reg;
       if (issue) begin
         busy_reg      <= 1'b1;
         busy_n_reg    <= 1'b0;
@@ -519,7 +552,6 @@ module rpk_keystore (
         src_reg       <= issue_ok && ((cmd_op == `RPK_KEY_PUB) || cmd_imm);
         pair_ok_reg   <= issue_pair_ok;
         bank_reg      <= (cmd_op == `RPK_KEY_PAIR) ? !sel_reg[job_slot] : sel_reg[job_slot];
-        lost_reg      <= 1'b0;
         remain_reg    <= issue_words + 16'd5;
         left_reg      <= issue_words;
         index_reg     <= 4'd0;
@@ -537,10 +569,6 @@ module rpk_keystore (
             end
           end
         end
-        if ((walk_move && src_reg && (op_reg != `RPK_KEY_PAIR) && walk_refused) ||
-            (pw_valid_reg && pw_refused)) begin
-          lost_reg <= 1'b1;
-        end
         // A write-back word turned away by a held ram fails the job, so no result leaves
         // without its pair. A zeroize of the job's own slot erases the pair anyway and does not.
         if (remain_reg == 16'd1) begin
@@ -549,8 +577,8 @@ module rpk_keystore (
           done_reg <= 1'b1;
           key_err_reg <= !inline_reg &&
               (((op_reg == `RPK_KEY_PUB) || (op_reg == `RPK_KEY_SEC)) ?
-               (!ok_reg || lost_reg || slot_stale) :
-               (op_reg == `RPK_KEY_PAIR) ? (lost_reg && !slot_stale) : 1'b1);
+               (!ok_reg || lost || slot_stale) :
+               (op_reg == `RPK_KEY_PAIR) ? (lost && !slot_stale) : 1'b1);
         end
       end
     end
@@ -618,7 +646,8 @@ module rpk_keystore (
     end else begin
       fault_ecc_reg <= rd_valid && rd_double;
       fault_state_reg <= (valid_reg != ~valid_n_reg) || (sel_reg != ~sel_n_reg) ||
-          (lock_reg == lock_n_reg) || (busy_reg == busy_n_reg);
+          (lock_reg == lock_n_reg) || (busy_reg == busy_n_reg) || (lost_reg == lost_n_reg) ||
+          (pair_bad_reg == pair_bad_n_reg);
     end
   end
 

@@ -71,6 +71,9 @@ public_flat_rw -module "rpk_eccseq_bits" -var "word_t_reg"
 public_flat_rw -module "rpk_ecc_frf_store" -var "value_reg"
 
 // key store
+public_flat_rw -module "rpk_keystore" -var "lost_n_reg"
+public_flat_rw -module "rpk_keystore" -var "lost_reg"
+public_flat_rw -module "rpk_keystore" -var "pair_bad_n_reg"
 public_flat_rw -module "rpk_keystore" -var "sel_reg"
 public_flat_rw -module "rpk_keystore_mem" -var "active_reg"
 public_flat_rw -module "rpk_keystore_mem" -var "rd_data_reg"

@@ -1148,6 +1148,102 @@ void test_pair_refused(Bench& tb) {
   tb.check_status("status after the pair refusal tests");
 }
 
+// One upset of a refusal rail in the cycle in which the done's key_err is formed. Either rail alone
+// still fails the command, fault_state rises, and the pair is not selected. Without a refusal an upset
+// fails a good command, which the alarm then explains.
+void test_refusal_upsets(Bench& tb) {
+  std::printf("upsets of the held refusal\n");
+  const int cls = 3;
+  auto* r = tb.root;
+  struct Upset {
+    const char* name;
+    bool refused;
+    bool complement;
+  };
+  const Upset upsets[] = {
+      {"refusal cleared on the true rail", true, false},
+      {"refusal cleared on the complement rail", true, true},
+      {"refusal set on the true rail", false, false},
+      {"refusal set on the complement rail", false, true},
+  };
+  for (const Upset& u : upsets) {
+    std::printf("  %s\n", u.name);
+    tb.wait_idle();
+    std::vector<ks::Job> jobs;
+    ks::Job j;
+    if (u.refused) {
+      spend_allowance(tb, cls, jobs);
+      j = jobs.back();
+    } else {
+      tb.load_key(1, rsa(tb, cls));
+      tb.wait_idle();
+      j = tb.job(1);
+      tb.command(ks::kOpSec, true, j);
+      fill_pair(tb, cls);
+    }
+    uint8_t sel_before = r->rpk_keystore__DOT__sel_reg;
+    uint8_t* rail = u.complement ? &r->rpk_keystore__DOT__lost_n_reg : &r->rpk_keystore__DOT__lost_reg;
+    int lost_before = tb.lost_commands;
+    int faults_before = tb.state_faults;
+    bool held = false;
+    bool flipped = false;
+    tb.command(ks::kOpPair, true, j, kScratch, -1, true, [&](int, bool) {
+      if (flipped || r->rpk_keystore__DOT__remain_reg != 1) return;
+      held = r->rpk_keystore__DOT__lost_reg && !r->rpk_keystore__DOT__lost_n_reg;
+      *rail ^= 1;
+      flipped = true;
+    });
+    tb.check(flipped, "rail flipped before the done");
+    tb.check(held == u.refused, "refusal held on both rails before the flip", held, u.refused);
+    tb.check(tb.lost_commands == lost_before + 1, "the command fails with key_err after the upset",
+             tb.lost_commands - lost_before, 1);
+    tb.check(tb.state_faults > faults_before, "rail mismatch raises fault_state", tb.state_faults - faults_before, 1);
+    if (u.refused) {
+      tb.pulse_commit();
+    } else {
+      tb.pulse_drop();
+    }
+    tb.check(r->rpk_keystore__DOT__sel_reg == sel_before, "pair not selected after the upset",
+             r->rpk_keystore__DOT__sel_reg, sel_before);
+
+    // the rail restored, the mismatch ends
+    *rail ^= 1;
+    tb.steps(2);
+    int settled = tb.state_faults;
+    tb.steps(5);
+    tb.check(tb.state_faults == settled, "fault_state clears with the mismatch");
+    tb.pulse_job_end();
+    tb.wait_idle();
+    tb.command(ks::kOpSec, true, tb.job(1));
+    tb.pulse_job_end();
+    tb.check_status("status after the refusal upset");
+  }
+
+  // the pair refusal cleared on its true rail between the done and the commit
+  tb.wait_idle();
+  std::vector<ks::Job> jobs;
+  spend_allowance(tb, cls, jobs);
+  uint8_t sel_before = r->rpk_keystore__DOT__sel_reg;
+  int lost_before = tb.lost_commands;
+  tb.command(ks::kOpPair, true, jobs.back(), kScratch, -1, true);
+  tb.check(tb.lost_commands == lost_before + 1, "refused write-back raises key_err", tb.lost_commands - lost_before, 1);
+  tb.check(r->rpk_keystore__DOT__pair_bad_reg == 1, "pair refusal held", r->rpk_keystore__DOT__pair_bad_reg, 1);
+  int faults_before = tb.state_faults;
+  r->rpk_keystore__DOT__pair_bad_reg ^= 1;
+  tb.pulse_commit();
+  tb.step();
+  tb.check(r->rpk_keystore__DOT__sel_reg == sel_before, "pair not selected with one rail of its refusal",
+           r->rpk_keystore__DOT__sel_reg, sel_before);
+  tb.check(tb.state_faults > faults_before, "pair refusal mismatch raises fault_state", tb.state_faults - faults_before,
+           1);
+  r->rpk_keystore__DOT__pair_bad_reg ^= 1;
+  tb.pulse_job_end();
+  tb.wait_idle();
+  tb.command(ks::kOpSec, true, tb.job(1));
+  tb.pulse_job_end();
+  tb.check_status("status after the pair refusal upset");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1170,6 +1266,7 @@ int main(int argc, char** argv) {
   test_ecc(tb);
   test_copy_ends_allowance(tb);
   test_pair_refused(tb);
+  test_refusal_upsets(tb);
   tb.dut->final();
   std::printf("%s: %d checks, %d failures\n", tb.failures ? "FAILED" : "PASSED", tb.checks,
               tb.failures);

@@ -342,10 +342,11 @@ multipliers' write-back registers, which carry the duplicated blinding
 products, and the four copies of each multiplier's X and T lane operands.
 `make synth-mm` checks the lane operand copies. The last runs found every
 copy, 21 pairs in `make synth` and 4 in `make synth-mm`. The keep lists now
-also name the multipliers' start counts and their complements, which no
-synthesis run has checked yet. They do not name the voted copies of the
-DMA's counters and write queues, so synthesis may merge the two true copies
-of such a register into one, which a single upset then changes in both.
+also name the multipliers' start counts and the key store's two refusals,
+each with its complement, which no synthesis run has checked yet. They do
+not name the voted copies of the DMA's counters and write queues, so
+synthesis may merge the two true copies of such a register into one, which a
+single upset then changes in both.
 
 Layouts at 400 MHz (2,500 ps) with the slow (WC) and fast (BC) corners
 (`make pnr`, four cores). Cells are the standard cells after layout, taps
@@ -712,11 +713,8 @@ Each line names a feature not yet built, a missed figure or a failing test
   another slot of that RAM is turned away. Such a job writes zeros over its
   destination and its slot keeps the old pair for the next job (`make
   test-keystore`). Zeroizes of some slots of a RAM can therefore fail the
-  jobs of its other slots, with KEY_SLOT, which may be retried. The refusal
-  is held in one register (`lost_reg`) without a complement until the
-  command's done, and an upset that clears it releases the result and leaves
-  the slot with its old pair. A load header that waits holds the key port for
-  every slot.
+  jobs of its other slots, with KEY_SLOT, which may be retried. A load
+  header that waits holds the key port for every slot.
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS
   or INTEGRITY of the destination is known, so a slot pair can advance where
   an inline pair would stay.
@@ -752,8 +750,10 @@ Each line names a feature not yet built, a missed figure or a failing test
   operations (blinding product, pair, swap rail, exponent bit, loop counter).
   At the top level the fault points of `dv/tests/cases/fault_points.txt` are
   injected on RSA_PUBLIC, RSA_PRIVATE_CRT and ECDH jobs, one upset each. The
-  keep, flush and integrity rails of the write channel, one burst counter of
-  each direction and the fill and drain counters are upset once each there.
+  keep, flush and integrity rails of the write channel, both rails of the key
+  store's command refusal, the complement rail of its pair refusal, one burst
+  counter of each direction and the fill and drain counters are upset once
+  each there.
   The other DMA counters (beats and bursts of the command being split, write
   address credits and responses, read bursts received) and the response
   counters of the fill and drain are voted in the same way but not upset at
