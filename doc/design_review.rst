@@ -271,12 +271,19 @@ unit it needs is not built.
        accepts.
      - c' is formed a second time from the products of multiplier 1 and
        compared with the first word by word before the ladder. A difference
-       is a COUNTER fault. Both formations run on lane 0, so a fault that
-       gives the same wrong words twice is not caught.
+       is a COUNTER fault. The second formation and the compare run on lane
+       1, so a lasting fault of lane 0, which gave the same wrong words twice
+       while both ran there, meets a good copy. Spans are unchanged. The
+       memory port that both lanes share is not covered (README, known
+       issues).
      - ``test-expseq`` (a word of c' changed while the second formation
-       runs, RSA_PRIVATE_CRT and DH_MODEXP),
+       runs, RSA_PRIVATE_CRT and DH_MODEXP, and a bit of lane 0's write or
+       read register held at 1 through both formations and the compare),
        ``test-top-private-upsets-blinding`` (a buffer word of lane 0 flipped
-       while its first MODSUB writes c', for both opcodes)
+       while its first MODSUB writes c', and a bit of its write register
+       held at 1 through both formations, for both opcodes). With both
+       formations on lane 0, the held bits of ``test-expseq`` opened the gate
+       without a fault
    * - Key store refusal
      - High
      - A key command whose access a held RAM turns away keeps that refusal

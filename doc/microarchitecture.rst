@@ -751,9 +751,11 @@ RSA_PRIVATE_CRT runs in this order:
    BM_NEW, and both results are compared.
 3. c' = c A' is formed as MM(c + A'_M, A'_M) - A''_M, where the second
    context of the same product gives A''_M. Both multipliers compute it and
-   the two products are compared. The lane forms c' from the products of
-   multiplier 0, then again from those of multiplier 1 into a second vector,
-   and compares the two with a CMP of M words.
+   the two products are compared. Lane 0 forms c' from the products of
+   multiplier 0. Lane 1 then forms it again from those of multiplier 1 into
+   a second vector and compares the two with a CMP of M words. A lasting
+   fault of lane 0 thus meets a good copy, and one of lane 1 bends only the
+   copy, which nothing else reads.
 4. ``CONST_R2PREP`` prepares p, multiplier 0 loads the result, and the
    constant unit then prepares q while multiplier 0 squares. Each multiplier
    finishes the steps that ``CONST_R2`` would issue (six squarings, a load

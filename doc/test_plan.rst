@@ -68,7 +68,10 @@ test-modarith-wide R mod N and R^2 for P-521 and the Curve25519 order, whose
 test-expseq        RSA_PUBLIC through validator, sequencer, multipliers and
                    operand memory for L = 1 to 8 against BN_mod_exp, every
                    validator code and its order, exact T_VAL and T_SEQ,
-                   injected counter, state and swap-rail faults
+                   injected counter, state and swap-rail faults, and on
+                   class 1 private jobs the upsets of the blinding, among
+                   them a bit of lane 0's write or read register held at 1
+                   through both formations of c' and their compare
 test-regs          Every register's reset value and access type, SLVERR
                    rules, refusal of writes while enabled, enable refusals,
                    doorbell overflow, W1C, counters, first-cycle access and
@@ -577,10 +580,12 @@ product in the cycle the accumulator takes it, in a group 0 row once setting
 and once clearing a bit (FAULT with cause COUNTER from the low word check)
 and in a group 1 row, an accumulator column and a YA store word
 (CHECK_FAILED from the ladder check without an alarm). The second flips the carry of the word multiply-accumulate in each
-formation of a blinded exponent, and a buffer word of lane 0 while its first
-MODSUB writes c' for RSA_PRIVATE_CRT and DH_MODEXP, each ending in FAULT
-with cause COUNTER. Every round checks zeros over the destination and an
-unchanged pair area.
+formation of a blinded exponent, a buffer word of lane 0 while its first
+MODSUB writes c', and a bit of lane 0's write register, held at 1 from the
+first MODSUB of c' to the compare on lane 1, for RSA_PRIVATE_CRT and
+DH_MODEXP, each ending in FAULT with cause COUNTER. The held bit must change
+at least one word of c', or the round fails. Every round checks zeros over
+the destination and an unchanged pair area.
 
 ``keys-fault-place`` runs on the same build. Each line of
 ``dv/tests/cases/place_points.txt`` names a register on the way between a

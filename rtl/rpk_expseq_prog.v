@@ -124,6 +124,7 @@ module rpk_expseq_prog (
   localparam [`RPK_UNIT_W-1:0] MM0 = `RPK_UNIT_MM0;
   localparam [`RPK_UNIT_W-1:0] MM1 = `RPK_UNIT_MM1;
   localparam [`RPK_UNIT_W-1:0] LANE0 = `RPK_UNIT_LANE0;
+  localparam [`RPK_UNIT_W-1:0] LANE1 = `RPK_UNIT_LANE1;
   localparam [`RPK_UNIT_W-1:0] CONST = `RPK_UNIT_CONST;
   localparam [`RPK_UNIT_W-1:0] KEY = `RPK_UNIT_KEY;
   localparam [`RPK_UNIT_W-1:0] TIMER = `RPK_XU_TIMER;
@@ -320,9 +321,11 @@ module rpk_expseq_prog (
       PC_CRT + 8'd24: row = cmd(LANE0, LANE_CMP, LEN_M, at(V0), at(V1), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd3));
       PC_CRT + 8'd25: row = cmd(LANE0, LANE_MODSUB, LEN_M, at(U0), at(V0), at(N), at(CP), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
 
-      // c' again from multiplier 1 and compare
-      PC_CRT + 8'd26: row = cmd(LANE0, LANE_MODSUB, LEN_M, at(U1), at(V1), at(N), at(CP2), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
-      PC_CRT + 8'd27: row = cmd(LANE0, LANE_CMP, LEN_M, at(CP), at(CP2), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CAP_TWICE);
+      // c' again from multiplier 1 and compare, both on lane 1
+      // A lane 0 fault that bends both formations alike would pass a compare on lane 0. On lane 1 it meets
+      // a good copy, and a lane 1 fault bends only the copy, which nothing else reads.
+      PC_CRT + 8'd26: row = cmd(LANE1, LANE_MODSUB, LEN_M, at(U1), at(V1), at(N), at(CP2), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_CRT + 8'd27: row = cmd(LANE1, LANE_CMP, LEN_M, at(CP), at(CP2), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CAP_TWICE);
 
       // p and q moduli
       PC_CRT + 8'd28: row = cmd(MM0, MM_LOAD, LEN_K, at(P), NOWHERE, NOWHERE, NOWHERE, SEL_N, YONE_NONE, WAIT_ALL, CTL_NONE);
@@ -483,9 +486,9 @@ module rpk_expseq_prog (
       PC_DH + 8'd21: row = cmd(LANE0, LANE_CMP, LEN_M, at(V0), at(V1), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, check_slot(3'd3));
       PC_DH + 8'd22: row = cmd(LANE0, LANE_MODSUB, LEN_M, at(U0), at(V0), at(N), at(CP), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
 
-      // dh c' again from multiplier 1 and compare
-      PC_DH + 8'd23: row = cmd(LANE0, LANE_MODSUB, LEN_M, at(U1), at(V1), at(N), at(CP2), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
-      PC_DH + 8'd24: row = cmd(LANE0, LANE_CMP, LEN_M, at(CP), at(CP2), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CAP_TWICE);
+      // dh c' again from multiplier 1 and compare, both on lane 1
+      PC_DH + 8'd23: row = cmd(LANE1, LANE_MODSUB, LEN_M, at(U1), at(V1), at(N), at(CP2), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);
+      PC_DH + 8'd24: row = cmd(LANE1, LANE_CMP, LEN_M, at(CP), at(CP2), NOWHERE, NOWHERE, SEL_NONE, YONE_NONE, WAIT_ALL, CAP_TWICE);
 
       // dh r^2 on multiplier 0
       PC_DH + 8'd25: row = cmd(CONST, CONST_R2, LEN_M, at(N), NOWHERE, NOWHERE, at(SQN), SEL_NONE, YONE_NONE, WAIT_ALL, CTL_NONE);

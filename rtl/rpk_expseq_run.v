@@ -410,14 +410,14 @@ module rpk_expseq_run (
     end
   end
 
-  // lane results land with the lane's done
-  assign lane_done = unit_done[`RPK_UNIT_LANE0];
+  // lane results land with the lane's done, and the program never runs both lanes at once
+  assign lane_done = unit_done[`RPK_UNIT_LANE0] || unit_done[`RPK_UNIT_LANE1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       lane_cap_reg <= `RPK_XCAP_NONE;
       lane_chk_reg <= 3'd0;
-    end else if (issue && (unit_reg == `RPK_UNIT_LANE0)) begin
+    end else if (issue && ((unit_reg == `RPK_UNIT_LANE0) || (unit_reg == `RPK_UNIT_LANE1))) begin
       lane_cap_reg <= cap_reg;
       lane_chk_reg <= chk_reg;
     end

@@ -145,6 +145,7 @@ public_flat_rw -module "rpk_mm_ctrl" -var "start_count_reg"
 public_flat_rw -module "rpk_mm_ctrl" -var "start_count_n_reg"
 
 // modular arithmetic lane
+public_flat_rw -module "rpk_addsub_lane" -var "port_wdata_reg"
 public_flat_rw -module "rpk_addsub_lane" -var "port_we_reg"
 public_flat_rw -module "rpk_addsub_lane" -var "s_carry_reg"
 public_flat_rw -module "rpk_addsub_lane" -var "s_buf"

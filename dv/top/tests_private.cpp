@@ -1505,11 +1505,71 @@ void blinded_input_round(Bench& b, uint8_t opcode, uint64_t entry) {
   b.check(b.get(job.pair.addr, job.pair.bytes) == pair, "%s c': pair area changed", name);
 }
 
+// a bit of lane 0's write register held at 1 from the first MODSUB of c' to the compare, as a lasting fault
+// of the lane would; lane 1 forms the second c' and compares, so the two differ
+void stuck_lane_round(Bench& b, uint8_t opcode, uint64_t entry, unsigned bit) {
+  begin(b);
+  b.alarm_expected = true;
+  b.check_spans = true;
+  std::vector<uint8_t> pair;
+  PrivateJob job;
+  if (opcode == kOpRsaPrivateCrt) {
+    CrtKey key = make_crt_key(b.rng(), 1);
+    pair = crt_pair_random(b.rng(), key);
+    job = place_private(b, 0, opcode, 1, random_below_bytes(b, key.n), crt_block(key, pair));
+  } else {
+    DhKey key = make_dh_key(b.rng(), 1);
+    if (!b.check(!key.prime.empty(), "no class 1 DH prime")) return;
+    pair = dh_pair_random(b.rng(), key);
+    job = place_private(b, 0, opcode, 1, random_below_bytes(b, key.prime), dh_block(key, pair));
+  }
+  const char* name = opcode == kOpRsaPrivateCrt ? "RSA_PRIVATE_CRT" : "DH_MODEXP";
+
+  Signal pc, alarm, cause, writing, word;
+  if (!resolve_all(b, {{&pc, "u_expseq.u_run.pc_reg"}, {&alarm, "alarm"}, {&cause, "alarm_cause"},
+                       {&writing, "u_arith.u_modarith.u_lane0.port_we_reg"},
+                       {&word, "u_arith.u_modarith.u_lane0.port_wdata_reg"}}))
+    return;
+
+  b.doorbell(0, 1);
+  b.wait_until([&] { return job.job->fetched; }, 4000);
+  bool issued = b.wait_until([&] { return pc.low_bits() == entry + 1; }, private_timeout(1, 1));
+  if (!b.check(issued, "%s: entry %llu never issued", name, (unsigned long long)entry)) return;
+
+  // entries entry to entry + 2 run while the program counter reads one more
+  unsigned bent = 0;
+  uint64_t start = b.cycle();
+  std::string error;
+  while (pc.low_bits() >= entry + 1 && pc.low_bits() <= entry + 3 && b.cycle() - start < 2000) {
+    if (writing.low_bits() && !(word.low_bits() >> bit & 1)) {
+      if (!b.check(word.flip({bit}, &error), "%s", error.c_str())) return;
+      bent++;
+    }
+    b.tick(1);
+  }
+  b.check(pc.low_bits() > entry + 3, "%s: the compare after entry %llu did not issue within 2,000 cycles", name,
+          (unsigned long long)entry);
+  if (!b.check(bent > 0, "%s: the stuck bit %u changed no word of c', so the case was not exercised", name, bit))
+    return;
+  b.info("%s: bit %u of %s held at 1 over entries %llu to %llu, %u words bent", name, bit, word.path().c_str(),
+         (unsigned long long)entry, (unsigned long long)(entry + 2), bent);
+
+  bool alarmed = finish_upset_job(b, job.job, alarm);
+  b.check(alarmed && cause.low_bits() == kCauseCounter, "%s stuck lane: alarm %d with cause 0x%02llx, COUNTER expected",
+          name, alarmed, (unsigned long long)cause.low_bits());
+  b.check(job.job->done && job.job->code == kFault, "%s stuck lane: posted %s, FAULT expected", name,
+          job.job->done ? code_name(job.job->code) : "nothing");
+  b.check(b.get(job.dst, 64) == std::vector<uint8_t>(64, 0), "%s stuck lane: destination not zeroed", name);
+  b.check(b.get(job.pair.addr, job.pair.bytes) == pair, "%s stuck lane: pair area changed", name);
+}
+
 void formation_upsets(Bench& b) {
   for (uint64_t entry : kCrtFormEntries) formation_round(b, kOpRsaPrivateCrt, entry);
   for (uint64_t entry : kDhFormEntries) formation_round(b, kOpDhModexp, entry);
   blinded_input_round(b, kOpRsaPrivateCrt, kCrtBlindEntry);
   blinded_input_round(b, kOpDhModexp, kDhBlindEntry);
+  stuck_lane_round(b, kOpRsaPrivateCrt, kCrtBlindEntry, 5);
+  stuck_lane_round(b, kOpDhModexp, kDhBlindEntry, 17);
 }
 
 // bit 2 of multiplier 1's start count in the output words of c A', where the fault campaign found it missed

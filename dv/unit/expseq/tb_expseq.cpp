@@ -1062,6 +1062,57 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
     });
   }
 
+  // A bit of lane 0 stuck from the first formation of c' to the compare. On the write register it bends
+  // every word of c' whose bit differs; on the read register it bends the words read. Lane 1 forms the
+  // second c' and compares, so the two differ. Each case must have bent at least one word.
+  struct Stuck {
+    const char* name;
+    bool crt;
+    bool read_path;
+    int bit;
+  };
+  const Stuck stuck_cases[] = {
+      {"c' with lane 0 write bit stuck", true, false, 5},
+      {"c' with lane 0 read bit stuck", true, true, 41},
+      {"DH c' with lane 0 write bit stuck", false, false, 17},
+  };
+  for (const Stuck& sc : stuck_cases) {
+    Bn prime = sc.crt ? Bn() : genPrime(512);
+    PrivJob j = sc.crt ? crtJob(sc.name, 1, rng, c) : dhJob(sc.name, 1, rng, c, prime.get());
+    if (sc.crt)
+      expectCrt(j, c);
+    else
+      expectDh(j, c);
+    // fetched while the first formation, the second and the compare run
+    const int first = sc.crt ? kBlindAgain - 1 : kDhBlindAgain - 1;
+    const int last = first + 2;
+    const uint64_t mask = uint64_t{1} << sc.bit;
+    int bent = 0;
+    bool entered = false;
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultExpBits;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      const int p = pc(t);
+      if (p < first || p > last) return entered;
+      entered = true;
+      auto* r = t->rootp;
+      if (sc.read_path) {
+        uint64_t& word = r->tb_expseq__DOT__u_arith__DOT__u_modarith__DOT__u_lane0__DOT__data_reg;
+        if (r->tb_expseq__DOT__u_arith__DOT__u_modarith__DOT__u_lane0__DOT__data_valid_reg && !(word & mask)) ++bent;
+        word |= mask;
+      } else {
+        uint64_t& word = r->tb_expseq__DOT__u_arith__DOT__u_modarith__DOT__u_lane0__DOT__port_wdata_reg;
+        if (r->tb_expseq__DOT__u_arith__DOT__u_modarith__DOT__u_lane0__DOT__port_we_reg && !(word & mask)) ++bent;
+        word |= mask;
+      }
+      return false;
+    });
+    if (bent == 0) {
+      ++failed;
+      printf("FAIL %s: the stuck bit changed no word, so the case was not exercised\n", sc.name);
+    }
+  }
+
   // DH: x' of the first formation changes while the second forms
   {
     Bn prime = genPrime(512);

@@ -12,3 +12,7 @@ public_flat_rw -module "rpk_expseq_bits" -var "word_q_t_reg"
 public_flat_rw -module "rpk_expseq_bits" -var "word_q_f_reg"
 public_flat_rd -module "rpk_expseq_run" -var "code_reg"
 public_flat_rd -module "rpk_expseq_run" -var "bad_reg"
+public_flat_rw -module "rpk_addsub_lane" -var "port_wdata_reg"
+public_flat_rw -module "rpk_addsub_lane" -var "port_we_reg"
+public_flat_rw -module "rpk_addsub_lane" -var "data_reg"
+public_flat_rw -module "rpk_addsub_lane" -var "data_valid_reg"

@@ -616,9 +616,14 @@ Each line names a feature not yet built, a missed figure or a failing test
   must update both. `make test-watchdog` fails while the two differ, and
   an ECC job whose sequencer no longer meets the constant ends in the SPAN
   alarm.
-- c' is formed twice on lane 0, from the products of each multiplier, and
-  the two are compared. An upset of one formation is caught, but a fault
-  that gives the same wrong words both times is not.
+- c' is formed on lane 0 from the products of multiplier 0 and again on
+  lane 1 from those of multiplier 1, and lane 1 compares the two. Both lanes
+  read and write through the arithmetic unit's one memory port, so a lasting
+  fault of its read or write data outside the SECDED code bends both
+  formations alike, and this compare does not catch it. `make test-expseq`
+  and `make test-top-private-upsets-blinding` hold a bit of lane 0's write
+  register at 1 through both formations, and `make test-expseq` also a bit
+  of its read register. No test holds a bit of the shared port.
 - The place fold checks a read against the place it was issued for. An
   upset of the issuing state itself (the job controller's active bank, an
   address counter of the arithmetic, the first word that the drain list
