@@ -343,10 +343,11 @@ multipliers' write-back registers, which carry the duplicated blinding
 products, and the four copies of each multiplier's X and T lane operands.
 `make synth-mm` checks the lane operand copies. The last runs found every
 copy, 21 pairs in `make synth` and 4 in `make synth-mm`. The keep lists now
-also name the multipliers' start counts and their complements, which no
-synthesis run has checked yet. They do not name the voted copies of the
-DMA's counters and write queues, so synthesis may merge the two true copies
-of such a register into one, which a single upset then changes in both.
+also name the multipliers' start counts and the key store's two refusals,
+each with its complement, which no synthesis run has checked yet. They do
+not name the voted copies of the DMA's counters and write queues, so
+synthesis may merge the two true copies of such a register into one, which a
+single upset then changes in both.
 
 Layouts at 400 MHz (2,500 ps) with the slow (WC) and fast (BC) corners
 (`make pnr`, four cores). Cells are the standard cells after layout, taps
@@ -631,9 +632,14 @@ Each line names a feature not yet built, a missed figure or a failing test
   must update both. `make test-watchdog` fails while the two differ, and
   an ECC job whose sequencer no longer meets the constant ends in the SPAN
   alarm.
-- c' is formed twice on lane 0, from the products of each multiplier, and
-  the two are compared. An upset of one formation is caught, but a fault
-  that gives the same wrong words both times is not.
+- c' is formed on lane 0 from the products of multiplier 0 and again on
+  lane 1 from those of multiplier 1, and lane 1 compares the two. Both lanes
+  read and write through the arithmetic unit's one memory port, so a lasting
+  fault of its read or write data outside the SECDED code bends both
+  formations alike, and this compare does not catch it. `make test-expseq`
+  and `make test-top-private-upsets-blinding` hold a bit of lane 0's write
+  register at 1 through both formations, and `make test-expseq` also a bit
+  of its read register. No test holds a bit of the shared port.
 - The place fold checks a read against the place it was issued for. An
   upset of the issuing state itself (the job controller's active bank, an
   address counter of the arithmetic, the first word that the drain list
@@ -728,11 +734,8 @@ Each line names a feature not yet built, a missed figure or a failing test
   another slot of that RAM is turned away. Such a job writes zeros over its
   destination and its slot keeps the old pair for the next job (`make
   test-keystore`). Zeroizes of some slots of a RAM can therefore fail the
-  jobs of its other slots, with KEY_SLOT, which may be retried. The refusal
-  is held in one register (`lost_reg`) without a complement until the
-  command's done, and an upset that clears it releases the result and leaves
-  the slot with its old pair. A load header that waits holds the key port for
-  every slot.
+  jobs of its other slots, with KEY_SLOT, which may be retried. A load
+  header that waits holds the key port for every slot.
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS
   or INTEGRITY of the destination is known, so a slot pair can advance where
   an inline pair would stay.
@@ -768,8 +771,10 @@ Each line names a feature not yet built, a missed figure or a failing test
   operations (blinding product, pair, swap rail, exponent bit, loop counter).
   At the top level the fault points of `dv/tests/cases/fault_points.txt` are
   injected on RSA_PUBLIC, RSA_PRIVATE_CRT and ECDH jobs, one upset each. The
-  keep, flush and integrity rails of the write channel, one burst counter of
-  each direction and the fill and drain counters are upset once each there.
+  keep, flush and integrity rails of the write channel, both rails of the key
+  store's command refusal, the complement rail of its pair refusal, one burst
+  counter of each direction and the fill and drain counters are upset once
+  each there.
   The other DMA counters (beats and bursts of the command being split, write
   address credits and responses, read bursts received) and the response
   counters of the fill and drain are voted in the same way but not upset at
