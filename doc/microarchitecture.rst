@@ -587,17 +587,17 @@ of a point or a signature lies one span (16f bytes) above the first, and the
 running address steps by that span or jumps to the next pointer. A slot-key
 job stops after its SRC0 commands. X25519 commands set ``le``.
 
-=============== ============================================ ==================
-Opcode          Fill, in order                               Drain
-=============== ============================================ ==================
-ECDSA_SIGN      SRC0 to IN0, KEYPTR to KEY                   RES to DST, RES +
-                                                             16 to DST + 16f
-ECDSA_VERIFY    SRC0 to IN0, SRC1 to IN1, SRC1 + 16f to      none
-                IN1 + 16, SRC2 to IN2, SRC2 + 16f to IN2 + 16
-ECDH            SRC0 to IN0, SRC0 + 16f to IN0 + 16, KEYPTR  RES to DST
-                to KEY
-X25519          SRC0 to IN0, KEYPTR to KEY                   RES to DST
-=============== ============================================ ==================
+=============== ================================================ ========================
+Opcode          Fill, in order                                   Drain
+=============== ================================================ ========================
+ECDSA_SIGN      SRC0 to IN0, KEYPTR to KEY                       RES to DST, RES + 16 to
+                                                                 DST + 16f
+ECDSA_VERIFY    SRC0 to IN0, SRC1 to IN1, SRC1 + 16f to IN1 +    none
+                16, SRC2 to IN2, SRC2 + 16f to IN2 + 16
+ECDH            SRC0 to IN0, SRC0 + 16f to IN0 + 16, KEYPTR to   RES to DST
+                KEY
+X25519          SRC0 to IN0, KEYPTR to KEY                       RES to DST
+=============== ================================================ ========================
 
 A job without a destination (ECDSA_VERIFY) finishes its drain in the cycle it
 enters it.

@@ -642,7 +642,9 @@ from ``dv/checkers``, so they run in every top-level test in Verilator and in
 the team simulator. Each harness assumption that the design itself must keep
 is one of those checked assertions as well.
 
+============== ===================== =================================== ===========
 Proof          Modules               Environment                         Engine
+============== ===================== =================================== ===========
 gate_decision  ``rpk_job_release``   Every input free                    k-induction
 gate_beats     ``rpk_dma_wr_data``,  A job chosen during reset whose     PDR
                ``rpk_release_gate``, words all carry the field kind pair
@@ -658,6 +660,7 @@ zeroize_keys   ``rpk_keystore_mem``  SRAM macros cut, no access write    k-induc
                                      into a slot that is being cleared
 zeroize_fault  ``rpk_fault_mon``     Fault flags and the stores' busy    PDR
                                      flag free
+============== ===================== =================================== ===========
 
 All six pass, unbounded, in ``make formal``.
 
@@ -861,24 +864,24 @@ public register whose name ends in ``_reg`` under the scopes below. Each
 word of an unpacked array and each generated copy of a register counts as
 one register. The unit of a register is the first row its path matches.
 
-======================== ================================================ =========
-Unit                     Scope                                            Registers
-======================== ================================================ =========
-MM0, MM1                 ``u_arith.u_mm0``, ``u_arith.u_mm1``             829 each
-Arithmetic               the rest of ``u_arith``: operand routes, lanes   203
+======================== ==================================================== =========
+Unit                     Scope                                                Registers
+======================== ==================================================== =========
+MM0, MM1                 ``u_arith.u_mm0``, ``u_arith.u_mm1``                 829 each
+Arithmetic               the rest of ``u_arith``: operand routes, lanes       203
                          and constant unit of the modular arithmetic unit
-Field register file      ``u_ecc.u_frf``                                  260
-ECC sequencer            the rest of ``u_ecc``                            66
-Exponentiation sequencer ``u_expseq``                                     76
-Validator                ``u_validator``                                  14
-Release gate             ``gate_reg`` and ``gate_n_reg`` of               11
+Field register file      ``u_ecc.u_frf``                                      260
+ECC sequencer            the rest of ``u_ecc``                                66
+Exponentiation sequencer ``u_expseq``                                         76
+Validator                ``u_validator``                                      14
+Release gate             ``gate_reg`` and ``gate_n_reg`` of                   11
                          ``u_job.u_table``, and the ``w_gate``,
                          ``w_kind``, ``w_keep``, ``fault_gate`` and
                          ``gate_fault`` registers of ``u_dma.u_wr.u_data``
-DMA data path            the rest of ``u_dma.u_wr.u_data``, the beat FIFO 54
+DMA data path            the rest of ``u_dma.u_wr.u_data``, the beat FIFO     54
                          of ``u_dma.u_rd`` and its ``pk_`` and ``rdd_``
                          registers
-======================== ================================================ =========
+======================== ==================================================== =========
 
 The run prints how many public registers fall outside these scopes (57: the
 command, address, field and response registers of the DMA's read side, and
