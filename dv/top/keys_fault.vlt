@@ -24,6 +24,8 @@ public_flat_rw -module "rpk_mm" -var "pipe_valid"
 public_flat_rw -module "rpk_mm_accum" -var "sum_a_reg"
 public_flat_rw -module "rpk_mm_accum" -var "write_a"
 public_flat_rw -module "rpk_mm_lane" -var "product_reg"
+public_flat_rw -module "rpk_mm_quot" -var "q1_ctx_reg"
+public_flat_rw -module "rpk_mm_quot" -var "q1_valid_reg"
 public_flat_rw -module "rpk_mm_store" -var "word_reg"
 public_flat_rw -module "rpk_mm_store" -var "words"
 public_flat_rw -module "rpk_wordmac" -var "carry_word_reg"
