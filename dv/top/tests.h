@@ -21,6 +21,7 @@ const std::vector<TestCase>& ecc_test_cases();
 const std::vector<TestCase>& ecdsa_test_cases();
 const std::vector<TestCase>& welch_test_cases();
 const std::vector<TestCase>& span_test_cases();
+const std::vector<TestCase>& upset_test_cases();
 std::vector<TestCase> all_test_cases();
 
 }  // namespace rpk
