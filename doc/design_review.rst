@@ -292,7 +292,11 @@ unit it needs is not built.
        unchanged.
      - ``test-mm`` (a YB mark set while idle),
        ``test-top-private-upsets-ladder`` (the YB mark of multiplier 0 set
-       in mid-ladder ends in FAULT with cause CMD)
+       in mid-ladder ends in FAULT with cause CMD),
+       ``test-top-upsets-pending`` (bits 1 and 0 of multiplier 0's marks set
+       in the DH and RSA_PRIVATE_CRT ladders, the second campaign's flip of
+       bit 1 among them, and bit 1 cleared in P-256 ECDH, each ending in
+       FAULT with cause CMD)
    * - DR-18
      - High
      - A word bound only to its index within the output vector: an upset of
@@ -310,7 +314,10 @@ unit it needs is not built.
        onto d_p, its bank select, the operand-memory port address, the read
        bank selects), ``test-top-keys-fault-place-count`` (the write beat
        buffer's pointers and count, raised, lowered and moved, which its
-       vote corrects and reports, so the job ends with the alarm)
+       vote corrects and reports, so the job ends with the alarm),
+       ``test-top-upsets-place`` (the place queue's count and pointers and
+       their voted copies, the second campaign's flip of the count among
+       them, each ending in FAULT with cause COUNTER)
    * - X25519 check
      - High
      - The second fault campaign found an upset of multiplier 0's quotient
@@ -325,7 +332,11 @@ unit it needs is not built.
        compared with the words read back. ECDH still converts and stores
        its x after its on-curve check (README, known issues).
      - ``test-ecc`` (Curve25519 cases), ``test-top-ecc-upsets`` (a table
-       entry of the inversion and x in the file before its store)
+       entry of the inversion and x in the file before its store),
+       ``test-top-upsets-quotient`` (multiplier 0's quotient context in the
+       X25519 inversion, the campaign's flip among them, and in the P-256
+       ECDH ladder, each ending in FAULT with cause COUNTER from the low word
+       check)
    * - MM start count
      - High
      - The second fault campaign (``make faults``, seed 2, upset 517) flipped

@@ -991,8 +991,66 @@ path's queues are voted, the pending marks and the start count are held
 with their complements, and X25519 checks its inversion, conversion and
 stored result. ``test-top-keys-fault-place-count``,
 ``test-top-private-upsets-ladder``, ``test-top-private-upsets-start`` and
-``test-top-ecc-upsets`` repeat most of these upsets on the current design.
-The campaign has not been run again on it.
+``test-top-ecc-upsets`` repeat most of these upsets on the current design,
+and the targets below the other three. The campaign has not been run again
+on it.
+
+Directed upsets of the misses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three targets repeat the seed 2 misses of the place FIFO's count, of bit 1
+of MM0's pending marks and of MM0's quotient context at the campaign's
+register, bit and cycle, and flip the same registers at other points of
+their jobs. They run on the fault-injection build of the key tests
+(``$(BUILD)/top-fault``), one job a round with an inline key as in the
+campaign, but with the bench's own inputs. The rows are read from
+``dv/tests/cases/miss_upsets.txt``, and each names the job, the register and
+bits, the cycle (counted from t0, from the sequencer start or from the
+sequencer done), an optional register value that the flip then waits for,
+and the code the job must post.
+
+A round checks the model's fault-free result against OpenSSL when the
+descriptor is fetched, flips the bits, and then requires the row's code,
+the alarm with the row's cause for FAULT and no alarm otherwise, zeros over
+the destination and an unchanged pair area. A job that posts nothing within
+the rest of its schedule, four zeroization bounds and 20,000 cycles is a hang
+and fails the round. The bound checkers are turned off from the flip to the
+next reset, because the flipped register breaks the invariants they hold.
+A flip must come after the end of the fill, since a job that the alarm meets
+earlier may hold no operand bank and then writes nothing to its destination.
+
+======================== =========================================== =========
+Target                   Rows                                        Outcome
+======================== =========================================== =========
+test-top-upsets-place    RSA_PRIVATE_CRT class 1: the campaign's     FAULT,
+                         flip (count bit 3 at t0 + 9,612, in         COUNTER
+                         mid-ladder), the count raised from 0 in
+                         mid-ladder, and in the drain the count
+                         raised from 1 to 3 and to 9 and lowered
+                         from 1 and from 2 to 0, the read pointer
+                         moved by one and four entries, the write
+                         pointer by one and two, and one voted copy
+                         each of the count and both pointers
+test-top-upsets-pending  The campaign's flip (bit 1 at t0 + 31,369   FAULT,
+                         of DH_MODEXP class 1), bits 1 and 0 at the  CMD
+                         first, a middle and the last step of the
+                         DH ladder and of the RSA_PRIVATE_CRT
+                         ladder, and bit 1 cleared while its load
+                         waits in P-256 ECDH
+test-top-upsets-quotient The campaign's flip (bit 0 at t0 + 90,980   FAULT,
+                         of X25519), and flips early, in the middle  COUNTER
+                         and late in the X25519 inversion and in the
+                         P-256 ECDH ladder, each in a cycle in which
+                         the first quotient stage is valid
+======================== =========================================== =========
+
+Multiplier 0 holds no pending mark in DH_MODEXP or RSA_PRIVATE_CRT, so each
+flip there sets a mark while no load waits, as the campaign's did. A
+quotient context flipped while its stage is valid sends that row's
+quotient to the other context's product, whose dropped low word is then not
+zero. The targets take about 32 (place), 32 (pending) and 78 (quotient)
+CPU-seconds each in ``make test-top-upsets-place``, ``make
+test-top-upsets-pending`` and ``make test-top-upsets-quotient``.
 
 Coverage
 --------

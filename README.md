@@ -536,10 +536,14 @@ and see each end detected: `test-top-keys-fault-place-count` (the beat FIFO's
 count raised and lowered, its read and write pointers moved),
 `test-top-private-upsets-ladder` (bit 4 of MM0's pending marks),
 `test-top-private-upsets-start` (the start count of MM1) and
-`test-top-ecc-upsets` (field register 7 in the X25519 inversion). The place
-FIFO's count, bit 1 of the pending marks and the quotient context register
-have no directed test. The campaign itself has not been run on the current
-design, so its figure after these changes is not measured.
+`test-top-ecc-upsets` (field register 7 in the X25519 inversion).
+`test-top-upsets-place`, `test-top-upsets-pending` and
+`test-top-upsets-quotient` repeat the other three (the place FIFO's count,
+bit 1 of MM0's pending marks and MM0's quotient context) at the campaign's
+cycles, together with flips of the same registers around them, and see each
+job end in FAULT with the alarm cause of the register's check (COUNTER, CMD
+and COUNTER). The campaign itself has not been run on the current design, so
+its figure after these changes is not measured.
 
 Coverage of the shipped RTL over the tests of `make test`, each run on its
 coverage build (`make coverage` at the end of the last `make ci` run):
@@ -597,13 +601,13 @@ Each line names a feature not yet built, a missed figure or a failing test
   run of seed 1 that was stopped at 1,693 upsets with 87.4% and led to the
   DH ladder check, the place fold and the span watchdog. Each of the 15
   misses now has a change in the design (see "Fault injection" above), and
-  directed tests show most of them caught, but the campaign has not been run
-  on the current design, and the place FIFO's count, bit 1 of MM0's pending
-  marks and MM0's quotient context have no directed test. A lane product
-  upset in a group 0 row of the DH ladder had once left its job OK with the
-  correct result: its product reaches only the low word that the next row
-  drops, because that row's quotient comes from the quotient datapath's own
-  copy of the column. The low word check now raises COUNTER for it.
+  directed tests show each of them caught (with the bench's own inputs, not
+  the campaign's), but the campaign has not been run on the current design.
+  A lane product upset in a group 0 row of the DH ladder had once left its
+  job OK with the correct result: its product reaches only the low word that
+  the next row drops, because that row's quotient comes from the quotient
+  datapath's own copy of the column. The low word check now raises COUNTER
+  for it.
 - The span watchdog watches a job from its validator's start to its
   sequencer's done. A hang before the validator starts (a fill whose read
   responses never come) or after the release decision (a drain or a
