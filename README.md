@@ -648,6 +648,15 @@ Each line names a feature not yet built, a missed figure or a failing test
   complement only, so an upset there can raise STATE and still lose or
   repeat a read burst, which leaves the fill without its end. Both were
   found by reasoning, and no test upsets these registers.
+- The place queue's vote is the only guard of its count and pointers. On a
+  copy of the design built without the vote, five rows of
+  `test-top-upsets-place` (the count lowered, the read pointer moved, the
+  write pointer moved by two, all in the drain of RSA_PRIVATE_CRT) ended
+  with a record that reads OK over a wrong destination instead of
+  INTEGRITY. For the lowered count the destination and the record itself
+  were written as zeros (DONE 0, TAG 0) and the pair area went without
+  strobes. The count raised to 8 or 9 left the job without a record. In the
+  design this takes the same upset in two of the three copies.
 - BAD_NONCE is tested only with s = 0; an r of 0 cannot be constructed.
 - The verify case with x(R) at or above n runs on P-256 and P-384 only. It
   exists on P-521 too, where n is below p, but is not run there for time.
