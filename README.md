@@ -538,10 +538,14 @@ and see each end detected: `test-top-keys-fault-place-count` (the beat FIFO's
 count raised and lowered, its read and write pointers moved),
 `test-top-private-upsets-ladder` (bit 4 of MM0's pending marks),
 `test-top-private-upsets-start` (the start count of MM1) and
-`test-top-ecc-upsets` (field register 7 in the X25519 inversion). The place
-FIFO's count, bit 1 of the pending marks and the quotient context register
-have no directed test. The campaign itself has not been run on the current
-design, so its figure after these changes is not measured.
+`test-top-ecc-upsets` (field register 7 in the X25519 inversion).
+`test-top-upsets-place`, `test-top-upsets-pending` and
+`test-top-upsets-quotient` repeat the other three (the place FIFO's count,
+bit 1 of MM0's pending marks and MM0's quotient context) at the campaign's
+cycles, together with flips of the same registers around them, and see each
+job end in FAULT with the alarm cause of the register's check (COUNTER, CMD
+and COUNTER). The campaign itself has not been run on the current design, so
+its figure after these changes is not measured.
 
 Coverage of the shipped RTL over the tests of `make test`, each run on its
 coverage build (`make coverage` at the end of the last `make ci` run):
@@ -614,13 +618,13 @@ Each line names a feature not yet built, a missed figure or a failing test
   run of seed 1 that was stopped at 1,693 upsets with 87.4% and led to the
   DH ladder check, the place fold and the span watchdog. Each of the 15
   misses now has a change in the design (see "Fault injection" above), and
-  directed tests show most of them caught, but the campaign has not been run
-  on the current design, and the place FIFO's count, bit 1 of MM0's pending
-  marks and MM0's quotient context have no directed test. A lane product
-  upset in a group 0 row of the DH ladder had once left its job OK with the
-  correct result: its product reaches only the low word that the next row
-  drops, because that row's quotient comes from the quotient datapath's own
-  copy of the column. The low word check now raises COUNTER for it.
+  directed tests show each of them caught (with the bench's own inputs, not
+  the campaign's), but the campaign has not been run on the current design.
+  A lane product upset in a group 0 row of the DH ladder had once left its
+  job OK with the correct result: its product reaches only the low word that
+  the next row drops, because that row's quotient comes from the quotient
+  datapath's own copy of the column. The low word check now raises COUNTER
+  for it.
 - The span watchdog watches a job from its validator's start to its
   sequencer's done. A hang before the validator starts (a fill whose read
   responses never come) or after the release decision (a drain or a
@@ -666,6 +670,15 @@ Each line names a feature not yet built, a missed figure or a failing test
   complement only, so an upset there can raise STATE and still lose or
   repeat a read burst, which leaves the fill without its end. Both were
   found by reasoning, and no test upsets these registers.
+- The place queue's vote is the only guard of its count and pointers. On a
+  copy of the design built without the vote, five rows of
+  `test-top-upsets-place` (the count lowered, the read pointer moved, the
+  write pointer moved by two, all in the drain of RSA_PRIVATE_CRT) ended
+  with a record that reads OK over a wrong destination instead of
+  INTEGRITY. For the lowered count the destination and the record itself
+  were written as zeros (DONE 0, TAG 0) and the pair area went without
+  strobes. The count raised to 8 or 9 left the job without a record. In the
+  design this takes the same upset in two of the three copies.
 - BAD_NONCE is tested only with s = 0; an r of 0 cannot be constructed.
 - The verify case with x(R) at or above n runs on P-256 and P-384 only. It
   exists on P-521 too, where n is below p, but is not run there for time.
