@@ -342,3 +342,19 @@ unit it needs is not built.
      - ``test-mm`` (the count flipped while idle and after an issue, its
        complement flipped), ``test-top-private-upsets-start`` (the campaign's
        upset on the current design)
+   * - DMA write address
+     - High
+     - Found by reasoning. The write command's address, ring and tag, the
+       address and tag of the burst presented and the code and tag of the
+       response were single registers. One upset could send a result burst
+       into another tenant's memory, check a command against another ring's
+       window, or post a response with another job's tag or another code.
+     - Each is held three times, true, complemented and true again, read
+       through a vote, and a disagreement raises ``fault_counter`` (cause
+       COUNTER). The burst address and the response leave through the vote
+       on the register outputs. The response's valid bit joins the voted
+       control state, and its bus error mark keeps a complement and a second
+       true copy (cause STATE).
+     - ``test-top-keys-fault-place-count`` (each register flipped once
+       while in use, the job ends with FAULT and the alarm, no burst leaves
+       outside the destination)

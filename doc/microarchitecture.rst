@@ -518,6 +518,18 @@ command-first mark of each beat and the line's read bit travel as pairs. Any
 disagreement among these pulses ``fault_state``. A single upset of them therefore neither moves a beat
 nor changes the framing of a burst, and the job ends with the alarm.
 
+The write direction also keeps three copies of the command's address, ring
+and tag, of the address and tag of the burst presented, and of the code and
+tag of the response register. The burst address and the response leave
+through a vote on the register outputs, and the window check, the burst
+split and the next burst address read the command's copies through a vote
+too, so an upset copy neither moves a burst nor changes the record that the
+response posts. A disagreement pulses ``fault_counter`` while the command,
+the burst address or the response is valid. The response's valid bit is
+part of the voted control state, and the bus error mark that the responses
+of a command gather keeps a complement and a second true copy, whose
+disagreement pulses ``fault_state``.
+
 ``zeroize`` acts as a flush and clears the data registers of both directions
 in the same cycle: the packer and descriptor registers, the read and write
 beat buffers, the record registers, the read latency line, the beat assembly

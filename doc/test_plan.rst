@@ -515,10 +515,13 @@ keys-fault-place    One upset per line of ``dv/tests/cases/place_points.txt``
                     with the listed cause, zeros over the destination and no
                     key word on the bus; ``keys-fault-place-count`` does the
                     same for the write path's queue pointers and counts,
-                    control state, burst length, latency line bits and burst
-                    marks
+                    control state, burst length, latency line bits, burst
+                    marks, command and burst addresses, rings and tags and
+                    the response's code, tag, valid bit and bus error mark
                     (``place_count_points.txt``), each ending in FAULT with
-                    COUNTER or STATE
+                    COUNTER or STATE and no burst outside the destination.
+                    An upset of the response in the cycle that delivers it
+                    keeps the acknowledged result, compared with OpenSSL
 keys-zeroize-shared SLOT_ZEROIZE of slot 1, written again every 300 cycles,
                     while two rounds of RSA_PRIVATE_CRT jobs on slots 0, 2 and
                     3 copy their keys and write back their pairs: every job

@@ -75,8 +75,8 @@ module rpk_dma_wr (
   localparam [1:0] SLOT_PRIME = 2'd0;
   localparam [1:0] SLOT_FIRST = 2'd1;
   localparam [1:0] SLOT_SECOND = 2'd2;
-  localparam CTL_W = 5;
-  localparam [CTL_W-1:0] CTL_RESET = {3'b000, SLOT_PRIME};
+  localparam CTL_W = 6;
+  localparam [CTL_W-1:0] CTL_RESET = {3'b000, SLOT_PRIME, 1'b0};
 
   // command register
   reg                              cmd_valid_reg;
@@ -152,6 +152,7 @@ module rpk_dma_wr (
   wire                             aw_valid;
   wire                             rb_valid;
   wire [                      1:0] rb_slot;
+  wire                             wrr_valid_vote;
   wire                             cmd_first;
   reg                              fault_state_reg;
 
@@ -169,6 +170,36 @@ module rpk_dma_wr (
   reg  [             BURSTS_W-1:0] b_count_n_reg;
   reg  [             BURSTS_W-1:0] b_count_t_reg;
   reg                              fault_counter_reg;
+
+  // addresses, rings, tags and response codes are held the same way
+  reg  [          `RPK_RING_W-1:0] cmd_ring_n_reg;
+  reg  [          `RPK_RING_W-1:0] cmd_ring_t_reg;
+  reg  [          `RPK_AXI_AW-1:0] cmd_addr_n_reg;
+  reg  [          `RPK_AXI_AW-1:0] cmd_addr_t_reg;
+  reg  [          `RPK_SLOT_W-1:0] cmd_tag_n_reg;
+  reg  [          `RPK_SLOT_W-1:0] cmd_tag_t_reg;
+  reg  [          `RPK_AXI_AW-1:0] aw_addr_n_reg;
+  reg  [          `RPK_AXI_AW-1:0] aw_addr_t_reg;
+  reg  [          `RPK_SLOT_W-1:0] aw_tag_n_reg;
+  reg  [          `RPK_SLOT_W-1:0] aw_tag_t_reg;
+  reg  [               DERR_W-1:0] wrr_err_n_reg;
+  reg  [               DERR_W-1:0] wrr_err_t_reg;
+  reg  [          `RPK_SLOT_W-1:0] wrr_tag_n_reg;
+  reg  [          `RPK_SLOT_W-1:0] wrr_tag_t_reg;
+  reg                              b_bus_n_reg;
+  reg                              b_bus_t_reg;
+  wire [          `RPK_RING_W-1:0] cmd_ring_vote;
+  wire [          `RPK_AXI_AW-1:0] cmd_addr_vote;
+  wire [          `RPK_SLOT_W-1:0] cmd_tag_vote;
+  wire [          `RPK_AXI_AW-1:0] aw_addr_vote;
+  wire [          `RPK_SLOT_W-1:0] aw_tag_vote;
+  wire [               DERR_W-1:0] wrr_err_vote;
+  wire [          `RPK_SLOT_W-1:0] wrr_tag_vote;
+  wire                             b_bus_vote;
+  wire                             names_bad;
+  wire [          `RPK_AXI_AW-1:0] cmd_addr_next;
+  wire [               DERR_W-1:0] wrr_err_next;
+  wire                             b_bus_next;
   wire [              BEATS_W-1:0] cmd_beats_vote;
   wire [             BURSTS_W-1:0] cmd_bursts_vote;
   wire [                  LEN_W:0] rb_beats_vote;
@@ -310,8 +341,23 @@ module rpk_dma_wr (
   assign rb_burst_first_vote = (rb_burst_first_reg && !rb_burst_first_n_reg) ||
       (rb_burst_first_reg && rb_burst_first_t_reg) || (!rb_burst_first_n_reg && rb_burst_first_t_reg);
 
+  assign cmd_ring_vote = (cmd_ring_reg & ~cmd_ring_n_reg) | (cmd_ring_reg & cmd_ring_t_reg) |
+      (~cmd_ring_n_reg & cmd_ring_t_reg);
+  assign cmd_addr_vote = (cmd_addr_reg & ~cmd_addr_n_reg) | (cmd_addr_reg & cmd_addr_t_reg) |
+      (~cmd_addr_n_reg & cmd_addr_t_reg);
+  assign cmd_tag_vote = (cmd_tag_reg & ~cmd_tag_n_reg) | (cmd_tag_reg & cmd_tag_t_reg) |
+      (~cmd_tag_n_reg & cmd_tag_t_reg);
+  assign aw_addr_vote = (aw_addr_reg & ~aw_addr_n_reg) | (aw_addr_reg & aw_addr_t_reg) |
+      (~aw_addr_n_reg & aw_addr_t_reg);
+  assign aw_tag_vote = (aw_tag_reg & ~aw_tag_n_reg) | (aw_tag_reg & aw_tag_t_reg) | (~aw_tag_n_reg & aw_tag_t_reg);
+  assign wrr_err_vote = (wrr_err_reg & ~wrr_err_n_reg) | (wrr_err_reg & wrr_err_t_reg) |
+      (~wrr_err_n_reg & wrr_err_t_reg);
+  assign wrr_tag_vote = (wrr_tag_reg & ~wrr_tag_n_reg) | (wrr_tag_reg & wrr_tag_t_reg) |
+      (~wrr_tag_n_reg & wrr_tag_t_reg);
+  assign b_bus_vote = (b_bus_reg && !b_bus_n_reg) || (b_bus_reg && b_bus_t_reg) || (!b_bus_n_reg && b_bus_t_reg);
+
   assign ctl_vote = (ctl & ~ctl_n_reg) | (ctl & ctl_t_reg) | (~ctl_n_reg & ctl_t_reg);
-  assign {cmd_valid, aw_valid, rb_valid, rb_slot} = ctl_vote;
+  assign {cmd_valid, aw_valid, rb_valid, rb_slot, wrr_valid_vote} = ctl_vote;
   assign cmd_first = (cmd_first_reg && !cmd_first_n_reg) || (cmd_first_reg && cmd_first_t_reg) ||
       (!cmd_first_n_reg && cmd_first_t_reg);
 
@@ -324,12 +370,12 @@ module rpk_dma_wr (
   assign words_in = bytes_in[12:3] + {{(WORDS_W - 1) {1'b0}}, |bytes_in[2:0]};
 
   // window of the command's ring, checked once over all of its beats
-  assign ring_base = win_base[cmd_ring_reg*`RPK_AXI_AW+:`RPK_AXI_AW];
-  assign ring_limit = win_limit[cmd_ring_reg*`RPK_AXI_AW+:`RPK_AXI_AW];
-  assign last_beat_addr = cmd_addr_reg + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_vote - 1'b1, 4'h0};
+  assign ring_base = win_base[cmd_ring_vote*`RPK_AXI_AW+:`RPK_AXI_AW];
+  assign ring_limit = win_limit[cmd_ring_vote*`RPK_AXI_AW+:`RPK_AXI_AW];
+  assign last_beat_addr = cmd_addr_vote + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_vote - 1'b1, 4'h0};
 
   rpk_dma_window u_window_field (
-      .addr     (cmd_addr_reg),
+      .addr     (cmd_addr_vote),
       .bytes    (cmd_bytes_reg),
       .win_base (ring_base),
       .win_limit(ring_limit),
@@ -345,7 +391,7 @@ module rpk_dma_wr (
   );
 
   // burst split at 16 beats and at 4 KiB
-  assign to_edge = 9'd256 - {1'b0, cmd_addr_reg[11:4]};
+  assign to_edge = 9'd256 - {1'b0, cmd_addr_vote[11:4]};
   assign cap_beats = (cmd_beats_vote > {{(BEATS_W - 5) {1'b0}}, BURST_MAX}) ? BURST_MAX : cmd_beats_vote[LEN_W:0];
   assign len_beats = ({4'h0, cap_beats} > to_edge) ? to_edge[LEN_W:0] : cap_beats;
   assign last_burst = cmd_beats_vote == {{(BEATS_W - 5) {1'b0}}, len_beats};
@@ -373,15 +419,17 @@ module rpk_dma_wr (
                          {{(`RPK_AXI_DW - FIELD_W) {1'b0}}, cmd_le_reg, cmd_bank_reg, cmd_word_reg, cmd_bytes_reg}
   };
   assign end_push = (issue && last_burst) || retire;
-  assign end_s_data = retire ? {cmd_bursts_vote, retire_code, cmd_tag_reg} :
-                      {cmd_bursts_vote + 1'b1, `RPK_DERR_OK, cmd_tag_reg};
+  assign end_s_data = retire ? {cmd_bursts_vote, retire_code, cmd_tag_vote} :
+                      {cmd_bursts_vote + 1'b1, `RPK_DERR_OK, cmd_tag_vote};
 
   assign cmd_valid_next = accept || (cmd_valid && !((issue && last_burst) || retire));
+  assign cmd_addr_next = accept ? wrc_addr : cmd_addr_vote + {{(`RPK_AXI_AW - 9) {1'b0}}, len_beats, 4'h0};
 
   always @(posedge clk) begin
     if (accept) begin
       cmd_ring_reg      <= wrc_ring;
-      cmd_addr_reg      <= wrc_addr;
+      cmd_ring_n_reg    <= ~wrc_ring;
+      cmd_ring_t_reg    <= wrc_ring;
       cmd_beats_reg     <= beats_in;
       cmd_beats_n_reg   <= ~(beats_in);
       cmd_beats_t_reg   <= beats_in;
@@ -396,6 +444,8 @@ module rpk_dma_wr (
       cmd_keep_reg      <= wrc_keep;
       cmd_keep_n_reg    <= wrc_keep_n;
       cmd_tag_reg       <= wrc_tag;
+      cmd_tag_n_reg     <= ~wrc_tag;
+      cmd_tag_t_reg     <= wrc_tag;
       cmd_first_reg     <= 1'b1;
       cmd_first_n_reg   <= 1'b0;
       cmd_first_t_reg   <= 1'b1;
@@ -403,7 +453,6 @@ module rpk_dma_wr (
       cmd_bursts_n_reg  <= ~({BURSTS_W{1'b0}});
       cmd_bursts_t_reg  <= {BURSTS_W{1'b0}};
     end else if (issue) begin
-      cmd_addr_reg <= cmd_addr_reg + {{(`RPK_AXI_AW - 9) {1'b0}}, len_beats, 4'h0};
       cmd_beats_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
       cmd_beats_n_reg <= ~(cmd_beats_vote -{{(BEATS_W - 5) {1'b0}}, len_beats});
       cmd_beats_t_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
@@ -413,6 +462,14 @@ module rpk_dma_wr (
       cmd_bursts_reg <= cmd_bursts_vote + 1'b1;
       cmd_bursts_n_reg <= ~(cmd_bursts_vote + 1'b1);
       cmd_bursts_t_reg <= cmd_bursts_vote + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept || issue) begin
+      cmd_addr_reg   <= cmd_addr_next;
+      cmd_addr_n_reg <= ~cmd_addr_next;
+      cmd_addr_t_reg <= cmd_addr_next;
     end
   end
 
@@ -445,12 +502,16 @@ module rpk_dma_wr (
 
   always @(posedge clk) begin
     if (issue) begin
-      aw_addr_reg  <= cmd_addr_reg;
-      aw_len_reg   <= len_beats[LEN_W-1:0] - 1'b1;
-      aw_len_n_reg <= ~(len_beats[LEN_W-1:0] - 1'b1);
-      aw_len_t_reg <= len_beats[LEN_W-1:0] - 1'b1;
-      aw_first_reg <= cmd_first;
-      aw_tag_reg   <= cmd_tag_reg;
+      aw_addr_reg   <= cmd_addr_vote;
+      aw_addr_n_reg <= ~cmd_addr_vote;
+      aw_addr_t_reg <= cmd_addr_vote;
+      aw_len_reg    <= len_beats[LEN_W-1:0] - 1'b1;
+      aw_len_n_reg  <= ~(len_beats[LEN_W-1:0] - 1'b1);
+      aw_len_t_reg  <= len_beats[LEN_W-1:0] - 1'b1;
+      aw_first_reg  <= cmd_first;
+      aw_tag_reg    <= cmd_tag_vote;
+      aw_tag_n_reg  <= ~cmd_tag_vote;
+      aw_tag_t_reg  <= cmd_tag_vote;
     end
   end
 
@@ -485,11 +546,11 @@ module rpk_dma_wr (
     end
   end
 
-  assign m_axi_awaddr  = aw_addr_reg;
+  assign m_axi_awaddr  = aw_addr_vote;
   assign m_axi_awlen   = {{(8 - LEN_W) {1'b0}}, aw_len_vote};
   assign m_axi_awvalid = rst_n && aw_valid;
   assign wr_aw_fire    = aw_fire && aw_first_reg;
-  assign wr_aw_tag     = aw_tag_reg;
+  assign wr_aw_tag     = aw_tag_vote;
 
   rpk_fifo #(
       .WIDTH (BURST_ENTRY_W),
@@ -579,17 +640,17 @@ module rpk_dma_wr (
   end
 
   // control state, each bit with its complement
-  assign ctl = {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg};
-  assign ctl_next = {cmd_valid_next, aw_valid_next, rb_valid_next, rb_slot_next};
+  assign ctl = {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg, wrr_valid_reg};
+  assign ctl_next = {cmd_valid_next, aw_valid_next, rb_valid_next, rb_slot_next, resp_due};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg} <= CTL_RESET;
+      {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg, wrr_valid_reg} <= CTL_RESET;
       ctl_n_reg <= ~CTL_RESET;
       ctl_t_reg <= CTL_RESET;
       fault_state_reg <= 1'b0;
     end else begin
-      {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg} <= ctl_next;
+      {cmd_valid_reg, aw_valid_reg, rb_valid_reg, rb_slot_reg, wrr_valid_reg} <= ctl_next;
       ctl_n_reg <= ~ctl_next;
       ctl_t_reg <= ctl_next;
       fault_state_reg <= (ctl != ~ctl_n_reg) || (ctl != ctl_t_reg) || first_bad || data_fault_state ||
@@ -741,12 +802,15 @@ module rpk_dma_wr (
   assign resp_due         = end_m_valid && (b_count_vote == end_bursts);
 
   // a mark is the OR over the command's bursts, and its complement the AND
+  assign b_bus_next = resp_due ? (b_fire && m_axi_bresp[1]) : (b_bus_vote || m_axi_bresp[1]);
   always @(posedge clk) begin
     if (!rst_n) begin
       b_count_reg   <= {BURSTS_W{1'b0}};
       b_count_n_reg <= ~({BURSTS_W{1'b0}});
       b_count_t_reg <= {BURSTS_W{1'b0}};
       b_bus_reg     <= 1'b0;
+      b_bus_n_reg   <= 1'b1;
+      b_bus_t_reg   <= 1'b0;
       b_int_reg     <= 1'b0;
       b_int_n_reg   <= 1'b1;
       b_kill_reg    <= 1'b0;
@@ -755,7 +819,9 @@ module rpk_dma_wr (
       b_count_reg   <= {{(BURSTS_W - 1) {1'b0}}, b_fire};
       b_count_n_reg <= ~({{(BURSTS_W - 1) {1'b0}}, b_fire});
       b_count_t_reg <= {{(BURSTS_W - 1) {1'b0}}, b_fire};
-      b_bus_reg     <= b_fire && m_axi_bresp[1];
+      b_bus_reg     <= b_bus_next;
+      b_bus_n_reg   <= !b_bus_next;
+      b_bus_t_reg   <= b_bus_next;
       b_int_reg     <= b_fire && int_m_data[3];
       b_int_n_reg   <= !b_fire || int_m_data[2];
       b_kill_reg    <= b_fire && int_m_data[1];
@@ -764,7 +830,9 @@ module rpk_dma_wr (
       b_count_reg   <= b_count_vote + 1'b1;
       b_count_n_reg <= ~(b_count_vote + 1'b1);
       b_count_t_reg <= b_count_vote + 1'b1;
-      b_bus_reg     <= b_bus_reg || m_axi_bresp[1];
+      b_bus_reg     <= b_bus_next;
+      b_bus_n_reg   <= !b_bus_next;
+      b_bus_t_reg   <= b_bus_next;
       b_int_reg     <= b_int_reg || int_m_data[3];
       b_int_n_reg   <= b_int_n_reg && int_m_data[2];
       b_kill_reg    <= b_kill_reg || int_m_data[1];
@@ -774,6 +842,7 @@ module rpk_dma_wr (
 
   // rails of the marks and complements of the counters
   assign marks_bad = (b_int_reg == b_int_n_reg) || (b_kill_reg == b_kill_n_reg) ||
+      (b_bus_reg == b_bus_n_reg) || (b_bus_reg != b_bus_t_reg) ||
       (b_fire && ((int_m_data[3] == int_m_data[2]) || (int_m_data[1] == int_m_data[0])));
   assign counts_bad = (out_count_reg != ~out_count_n_reg) || (out_count_reg != out_count_t_reg) ||
       (aw_credit_reg != ~aw_credit_n_reg) || (aw_credit_reg != aw_credit_t_reg) ||
@@ -782,7 +851,17 @@ module rpk_dma_wr (
                      (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg))) ||
       (rb_valid && ((rb_beats_reg != ~rb_beats_n_reg) || (rb_beats_reg != rb_beats_t_reg))) ||
       (aw_valid && ((aw_len_reg != ~aw_len_n_reg) || (aw_len_reg != aw_len_t_reg))) ||
-      burst_fault || end_fault || int_fault || data_fault_counter || entries_bad;
+      burst_fault || end_fault || int_fault || data_fault_counter || entries_bad || names_bad;
+
+  // the copies are loaded together, so they are compared only while in use
+  assign names_bad =
+      (cmd_valid && ((cmd_ring_reg != ~cmd_ring_n_reg) || (cmd_ring_reg != cmd_ring_t_reg) ||
+                     (cmd_addr_reg != ~cmd_addr_n_reg) || (cmd_addr_reg != cmd_addr_t_reg) ||
+                     (cmd_tag_reg != ~cmd_tag_n_reg) || (cmd_tag_reg != cmd_tag_t_reg))) ||
+      (aw_valid && ((aw_addr_reg != ~aw_addr_n_reg) || (aw_addr_reg != aw_addr_t_reg) ||
+                    (aw_tag_reg != ~aw_tag_n_reg) || (aw_tag_reg != aw_tag_t_reg))) ||
+      (wrr_valid_vote && ((wrr_err_reg != ~wrr_err_n_reg) || (wrr_err_reg != wrr_err_t_reg) ||
+                          (wrr_tag_reg != ~wrr_tag_n_reg) || (wrr_tag_reg != wrr_tag_t_reg)));
 
   assign first_bad = cmd_valid && ((cmd_first_reg == cmd_first_n_reg) || (cmd_first_reg != cmd_first_t_reg));
 
@@ -801,26 +880,25 @@ module rpk_dma_wr (
 
   assign fault_counter = fault_counter_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wrr_valid_reg <= 1'b0;
-    end else begin
-      wrr_valid_reg <= resp_due;
-    end
-  end
+  // response register, its valid bit in the control state
+  assign wrr_err_next = (end_code != `RPK_DERR_OK) ? end_code :
+                        (b_int_reg || !b_int_n_reg) ? `RPK_DERR_INTEGRITY :
+                        (b_bus_vote || b_kill_reg || !b_kill_n_reg) ? `RPK_DERR_BUS : `RPK_DERR_OK;
 
   always @(posedge clk) begin
     if (resp_due) begin
-      wrr_tag_reg <= end_tag;
-      wrr_err_reg <= (end_code != `RPK_DERR_OK) ? end_code :
-                     (b_int_reg || !b_int_n_reg) ? `RPK_DERR_INTEGRITY :
-                     (b_bus_reg || b_kill_reg || !b_kill_n_reg) ? `RPK_DERR_BUS : `RPK_DERR_OK;
+      wrr_tag_reg   <= end_tag;
+      wrr_tag_n_reg <= ~end_tag;
+      wrr_tag_t_reg <= end_tag;
+      wrr_err_reg   <= wrr_err_next;
+      wrr_err_n_reg <= ~wrr_err_next;
+      wrr_err_t_reg <= wrr_err_next;
     end
   end
 
-  assign wrr_valid = wrr_valid_reg;
-  assign wrr_err = wrr_err_reg;
-  assign wrr_tag = wrr_tag_reg;
+  assign wrr_valid = wrr_valid_vote;
+  assign wrr_err = wrr_err_vote;
+  assign wrr_tag = wrr_tag_vote;
 
   assign idle = !cmd_valid && !aw_valid && (out_count_vote == {OUT_W{1'b0}}) && !burst_m_valid &&
                 !rb_valid && !data_busy && !end_m_valid;

@@ -111,6 +111,15 @@ bool read_place_points(const std::string& path, std::vector<PlacePoint>* points,
     }
     point.trigger = trigger.substr(0, equals);
     point.trigger_value = value;
+    const std::string kept = "+result";
+    if (outcome.size() > kept.size() && outcome.compare(outcome.size() - kept.size(), kept.size(), kept) == 0) {
+      point.result_kept = true;
+      outcome.resize(outcome.size() - kept.size());
+      if (outcome == "integrity") {
+        *error = where + "+result needs an alarm cause";
+        return false;
+      }
+    }
     if (outcome != "integrity" && (!parse_number(outcome, &point.cause) || point.cause == 0 || point.cause > 0xff)) {
       *error = where + "outcome '" + outcome + "' is neither integrity nor an alarm cause";
       return false;

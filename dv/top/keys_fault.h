@@ -34,13 +34,15 @@ struct ZeroizeProbe {
 };
 
 // an upset of the path by which a word reaches its place or the bus: the register and bits flipped, the
-// job's end (INTEGRITY, or FAULT with an alarm cause), the phase (run, from the end of the fill, or drain,
-// from the release) and the register and value that arm the flip once the phase has begun
+// job's end (INTEGRITY, or FAULT with an alarm cause, which keeps the result already acknowledged when the
+// cause carries +result), the phase (run, from the end of the fill, or drain, from the release) and the
+// register and value that arm the flip once the phase has begun
 struct PlacePoint {
   unsigned line = 0;
   std::string name;
   std::vector<unsigned> bits;
   unsigned cause = 0;
+  bool result_kept = false;
   std::string phase;
   std::string trigger;
   uint64_t trigger_value = 0;

@@ -127,6 +127,20 @@ public_flat_rw -module "rpk_dma_wr" -var "aw_len_reg"
 public_flat_rw -module "rpk_dma_wr" -var "aw_valid_reg"
 public_flat_rw -module "rpk_dma_wr" -var "cmd_first_reg"
 public_flat_rw -module "rpk_dma_wr" -var "cmd_valid_reg"
+public_flat_rw -module "rpk_dma_wr" -var "wrr_valid_reg"
+public_flat_rw -module "rpk_dma_wr" -var "b_bus_reg"
+
+// write path addresses, rings, tags and response codes
+public_flat_rw -module "rpk_dma_wr" -var "cmd_addr_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_addr_n_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_ring_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_tag_reg"
+public_flat_rw -module "rpk_dma_wr" -var "aw_addr_reg"
+public_flat_rw -module "rpk_dma_wr" -var "aw_addr_t_reg"
+public_flat_rw -module "rpk_dma_wr" -var "aw_tag_reg"
+public_flat_rw -module "rpk_dma_wr" -var "wrr_err_reg"
+public_flat_rw -module "rpk_dma_wr" -var "wrr_tag_reg"
+public_flat_rw -module "rpk_dma_wr" -var "wrr_tag_n_reg"
 public_flat_rw -module "rpk_dma_wr" -var "rb_burst_first_reg"
 public_flat_rw -module "rpk_dma_wr" -var "rb_slot_reg"
 public_flat_rw -module "rpk_dma_wr" -var "rb_valid_reg"

@@ -1645,7 +1645,9 @@ void keys_fault_drain(Bench& b) {
 
 // One upset of the path between a word's place in the operand memory and the arithmetic or the bus, during an
 // RSA_PRIVATE_CRT job on slot 1. The job ends with INTEGRITY, or with FAULT and the point's alarm cause, its
-// destination reads zeros, and the bench's scan of every write beat sees no key word. The bound checkers are
+// destination reads zeros, and the bench's scan of every write beat sees no key word. An upset of the result's
+// write response raises the alarm after the job has given up its bank, and such a job keeps the result that
+// OpenSSL gives, as a job that holds no bank at the alarm writes nothing more. The bound checkers are
 // turned off from the flip to the next reset, since the upsets break the handshake invariants that they hold.
 void place_round(Bench& b, const PlacePoint& point) {
   SlotModel model;
@@ -1657,7 +1659,8 @@ void place_round(Bench& b, const PlacePoint& point) {
   RsaCrtKey key(b.rng(), 1);
   if (!load_slot(b, 1, key, "key before the upset")) return;
   model.loaded(1, key);
-  SlotJob crt = place_crt(b, model, 0, 1, 1, key.random_message(b.rng()));
+  std::vector<uint8_t> message = key.random_message(b.rng());
+  SlotJob crt = place_crt(b, model, 0, 1, 1, message);
   Job* job = crt.job;
   // the rewrite sends the destination again from its first beat, so the bench counts each beat once
   WriteBeatHook watch(b, [job](uint64_t, uint64_t addr, const uint8_t*, uint16_t) {
@@ -1695,8 +1698,12 @@ void place_round(Bench& b, const PlacePoint& point) {
          (unsigned long long)(injected - job->t0), point.description.c_str());
   uint8_t code = point.cause ? kFault : kIntegrity;
   job->pred.code = code;
-  job->pred.dst_data.assign(crt.dst_bytes, 0);
-  b.reference().write(crt.dst, job->pred.dst_data);
+  if (point.result_kept) {
+    job->pred.dst_checked = false;
+  } else {
+    job->pred.dst_data.assign(crt.dst_bytes, 0);
+    b.reference().write(crt.dst, job->pred.dst_data);
+  }
 
   // the rest of the schedule, the zeroization after an alarm and the rewrite, with room to spare
   uint64_t limit = p.val + p.seq + p.drain + 4 * reg::kZeroizeBound + 20000;
@@ -1705,7 +1712,13 @@ void place_round(Bench& b, const PlacePoint& point) {
     return;
   char what[64];
   snprintf(what, sizeof what, "place point line %u", point.line);
-  expect_job(b, crt, code, {}, what);
+  if (point.result_kept) {
+    b.check(job->code == code, "%s: completed with %s, expected %s", what, code_name(job->code), code_name(code));
+    b.check(b.get(crt.dst, crt.dst_bytes) == key.sign(message), "%s: destination differs from the OpenSSL result",
+            what);
+  } else {
+    expect_job(b, crt, code, {}, what);
+  }
   if (point.cause)
     b.check(alarm.low_bits() == 1 && cause.low_bits() == point.cause, "line %u: alarm %llu cause 0x%02llx, "
             "expected the alarm with cause 0x%02x", point.line, (unsigned long long)alarm.low_bits(),

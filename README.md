@@ -634,16 +634,20 @@ Each line names a feature not yet built, a missed figure or a failing test
   faults in one word.
 - The DMA's write direction votes the pointers and counts of its queues,
   the first mark and length of each queued burst, its response entries, its
-  control state and every burst mark, so a single upset of these neither
-  moves a beat nor reframes a burst (`make
-  test-top-keys-fault-place-count`). Other write registers are single: the
-  command's address and tag, the address and tag of the burst presented, and
-  the response code and tag. An upset of one of them can write a burst to
-  another address or post a record with another tag or code. The read
-  direction votes none of its queues and holds its control state with a
-  complement only, so an upset there can raise STATE and still lose or
-  repeat a read burst, which leaves the fill without its end. Both were
-  found by reasoning, and no test upsets these registers.
+  control state and every burst mark, and also the command's address, ring
+  and tag, the address and tag of the burst presented, and the code, tag and
+  valid bit of its response register. A single upset of these neither moves
+  a beat, nor sends a burst to another address, nor posts a response with
+  another tag or code, and the job ends with the alarm (`make
+  test-top-keys-fault-place-count`). The burst's tag reaches only
+  `wr_aw_tag`, which the top leaves open. An upset of the response in the
+  cycle that delivers it raises the alarm after the job has given up its
+  bank, so the job posts FAULT and its destination keeps the checked result
+  already acknowledged, as the specification has it for a job that holds no
+  bank. The read direction votes none of its queues and holds its control
+  state with a complement only, so an upset there can raise STATE and still
+  lose or repeat a read burst, which leaves the fill without its end. This
+  was found by reasoning, and no test upsets these registers.
 - BAD_NONCE is tested only with s = 0; an r of 0 cannot be constructed.
 - The verify case with x(R) at or above n runs on P-256 and P-384 only. It
   exists on P-521 too, where n is below p, but is not run there for time.
