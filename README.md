@@ -342,10 +342,12 @@ multipliers' write-back registers, which carry the duplicated blinding
 products, and the four copies of each multiplier's X and T lane operands.
 `make synth-mm` checks the lane operand copies. The last runs found every
 copy, 21 pairs in `make synth` and 4 in `make synth-mm`. The keep lists now
-also name the multipliers' start counts and their complements, which no
-synthesis run has checked yet. They do not name the voted copies of the
-DMA's counters and write queues, so synthesis may merge the two true copies
-of such a register into one, which a single upset then changes in both.
+also name the multipliers' start counts and their complements and the
+three copies of the DMA write path's command address, ring and tag, burst
+address, response code and tag and bus error mark, which no synthesis run
+has checked yet. They do not name the voted copies of the DMA's counters and
+queues, so synthesis may merge the two true copies of such a register into
+one, which a single upset then changes in both.
 
 Layouts at 400 MHz (2,500 ps) with the slow (WC) and fast (BC) corners
 (`make pnr`, four cores). Cells are the standard cells after layout, taps
