@@ -358,3 +358,22 @@ unit it needs is not built.
      - ``test-top-keys-fault-place-count`` (each register flipped once
        while in use, the job ends with FAULT and the alarm, no burst leaves
        outside the destination)
+   * - DMA read path
+     - High
+     - Found by reasoning. The read direction voted none of its queues,
+       held its control state with a complement only and kept its command
+       and burst addresses, rings, tags and lengths, its first marks and its
+       response in single registers. One upset could read another tenant's
+       memory, skip the window check, or lose, repeat or cut short a read
+       burst, which leaves the fill without its end, a hang that the span
+       watchdog does not see.
+     - The queues vote their pointers and counts and queue every entry
+       three times apart from the data words. The control state, with the
+       response and descriptor beat valid bits, gains a second true copy and
+       a vote. The addresses, rings, tags, length, the packed beat's code and
+       tag and the response are held three times (cause COUNTER), and the
+       first, token and descriptor marks with a complement and a second true
+       copy (cause STATE).
+     - ``test-top-keys-fault-place-count`` (the fill rows, each register
+       flipped once while the message is read, the job ends with FAULT and
+       the alarm)

@@ -972,9 +972,9 @@ Code   Cause    Fault
                 complement or copy, also in the fault monitor itself
 0x02   COUNTER  Duplicated counters disagree, including the burst and beat
                 counters of the AXI4 master, the pointers, counts and
-                burst and response entries of its write queues, the
-                addresses, rings and tags of its write commands and
-                bursts and the code and tag of its write responses, and the
+                entries of its queues, the addresses, rings, tags and
+                read lengths of its commands and bursts and the codes and
+                tags of its responses, and the
                 command counters of the fill and the drain, the exponent
                 bits consumed by a ladder differ from a second read of the
                 exponent, the two formations of a blinded exponent, scalar,

@@ -489,7 +489,9 @@ complement rail all leave a syndrome and end as an integrity failure. A flush
 empties the place queue and restarts the count.
 
 The control state of both directions (command, address and reader valid bits,
-the reader's slot, the packer phase) is held with its complement, and a
+the reader's slot, the packer phase, the response and descriptor beat valid
+bits) is held with
+its complement and a second true copy and read through a vote, and a
 mismatch pulses ``fault_state``. The counters of both directions (beats and
 bursts left of the command being split, bursts outstanding, write address
 credits, read bursts received, write responses of the command and beats left
@@ -529,6 +531,20 @@ the burst address or the response is valid. The response's valid bit is
 part of the voted control state, and the bus error mark that the responses
 of a command gather keeps a complement and a second true copy, whose
 disagreement pulses ``fault_state``.
+
+The read direction is held the same way. Its context, end and beat queues
+vote their pointers and counts, and each entry is queued three times apart
+from the data words of a beat, voted at the head of its queue. The command's
+address, ring and tag, the burst's address, length and tag, the code and tag
+of the beat being packed and the response register are kept three times and
+compared while in use, with a disagreement pulsing
+``fault_counter``. The first marks of the command and of the burst
+presented, and the token and descriptor marks of the beat being packed, keep
+a complement and a second true copy and pulse ``fault_state``. A single
+upset of these therefore neither reads another address nor loses, repeats
+or cuts short a read burst, and the fill's response keeps its tag and code.
+The packer's field state (the word address, index and count, bank, byte
+order and the error and flush marks of the command) is single.
 
 ``zeroize`` acts as a flush and clears the data registers of both directions
 in the same cycle: the packer and descriptor registers, the read and write

@@ -517,7 +517,9 @@ keys-fault-place    One upset per line of ``dv/tests/cases/place_points.txt``
                     same for the write path's queue pointers and counts,
                     control state, burst length, latency line bits, burst
                     marks, command and burst addresses, rings and tags and
-                    the response's code, tag, valid bit and bus error mark
+                    the response's code, tag, valid bit and bus error mark,
+                    and in the fill the read path's queues, control state,
+                    marks, addresses, length, tags and response
                     (``place_count_points.txt``), each ending in FAULT with
                     COUNTER or STATE and no burst outside the destination.
                     An upset of the response in the cycle that delivers it
@@ -1171,7 +1173,9 @@ through the validator.
 
 Rows leave the table only when their line is gone, and then move to
 ``dv/mutants/retired.tsv`` with the reason (M03, M29 and M30, whose lines went
-when the constant unit was rebuilt and the job controller was split). Later
+when the constant unit was rebuilt and the job controller was split, M13 and
+M11, whose lines went when the DMA's burst counters and then its read control
+state were voted). Later
 draws add rows for the key store (M31 to M34), the fault monitor (M35 to
 M38), the constant unit (M39), the job drain (M40, M41), the ECC sequencer
 (M42 to M44), its microcode (M45, M46), the field register file (M47,

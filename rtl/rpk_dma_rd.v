@@ -51,11 +51,13 @@ module rpk_dma_rd (
   localparam [4:0] BURST_MAX = `RPK_AXI_MAX_BURST;
   localparam CTX_W = 1 + 1 + 1 + `RPK_OPM_AW + 13 + `RPK_SLOT_W;
   localparam END_W = BURSTS_W + 2;
-  localparam BEAT_W = 1 + 2 + 1 + 1 + 1 + CTX_W + `RPK_AXI_DW;
+  localparam META_W = 1 + 2 + 1 + 1 + 1 + CTX_W;
+  localparam BEAT_W = META_W + `RPK_AXI_DW;
+  localparam BEAT_ENTRY_W = 3 * META_W + `RPK_AXI_DW;
   localparam CTX_DEPTH = 8;
   localparam BEAT_DEPTH = 4;
-  localparam CTL_W = 5;
-  localparam [CTL_W-1:0] CTL_RESET = 5'b00100;
+  localparam CTL_W = 7;
+  localparam [CTL_W-1:0] CTL_RESET = 7'b0010000;
 
   // command register
   reg                             cmd_valid_reg;
@@ -103,9 +105,35 @@ module rpk_dma_rd (
   reg                             cs_err_reg;
   reg                             cs_flushed_reg;
 
-  // control state and its complement
+  // control state, its complement and a second true copy, read through a vote
   reg  [               CTL_W-1:0] ctl_n_reg;
+  reg  [               CTL_W-1:0] ctl_t_reg;
+  wire [               CTL_W-1:0] ctl_vote;
+  wire                            cmd_valid;
+  wire                            ar_valid;
+  wire                            first_beat;
+  wire                            pk_valid;
+  wire                            pk_phase;
+  wire                            rdr_valid_vote;
+  wire                            rdd_valid_vote;
+  wire                            rdr_valid_next;
+  wire                            rdd_valid_next;
   reg                             fault_state_reg;
+
+  // first marks of the command, the burst presented and the beat being packed, and the beat's kind
+  reg                             cmd_first_n_reg;
+  reg                             cmd_first_t_reg;
+  reg                             ar_first_n_reg;
+  reg                             ar_first_t_reg;
+  reg                             pk_token_n_reg;
+  reg                             pk_token_t_reg;
+  reg                             pk_desc_n_reg;
+  reg                             pk_desc_t_reg;
+  wire                            cmd_first;
+  wire                            ar_first;
+  wire                            pk_token;
+  wire                            pk_desc;
+  wire                            marks_bad;
 
   // each counter is held three times, true, complemented and true again, and read through a vote
   reg  [             BEATS_W-1:0] cmd_beats_n_reg;
@@ -117,6 +145,57 @@ module rpk_dma_rd (
   reg  [            BURSTS_W-1:0] done_bursts_n_reg;
   reg  [            BURSTS_W-1:0] done_bursts_t_reg;
   reg                             fault_counter_reg;
+
+  // addresses, rings, tags, lengths and response codes are held the same way
+  reg  [         `RPK_RING_W-1:0] cmd_ring_n_reg;
+  reg  [         `RPK_RING_W-1:0] cmd_ring_t_reg;
+  reg  [         `RPK_AXI_AW-1:0] cmd_addr_n_reg;
+  reg  [         `RPK_AXI_AW-1:0] cmd_addr_t_reg;
+  reg  [         `RPK_SLOT_W-1:0] cmd_tag_n_reg;
+  reg  [         `RPK_SLOT_W-1:0] cmd_tag_t_reg;
+  reg  [         `RPK_AXI_AW-1:0] ar_addr_n_reg;
+  reg  [         `RPK_AXI_AW-1:0] ar_addr_t_reg;
+  reg  [                     3:0] ar_len_n_reg;
+  reg  [                     3:0] ar_len_t_reg;
+  reg  [         `RPK_SLOT_W-1:0] ar_tag_n_reg;
+  reg  [         `RPK_SLOT_W-1:0] ar_tag_t_reg;
+  reg  [                     1:0] pk_code_n_reg;
+  reg  [                     1:0] pk_code_t_reg;
+  reg  [         `RPK_SLOT_W-1:0] pk_tag_n_reg;
+  reg  [         `RPK_SLOT_W-1:0] pk_tag_t_reg;
+  reg  [                     1:0] rdr_err_n_reg;
+  reg  [                     1:0] rdr_err_t_reg;
+  reg  [         `RPK_SLOT_W-1:0] rdr_tag_n_reg;
+  reg  [         `RPK_SLOT_W-1:0] rdr_tag_t_reg;
+  wire [         `RPK_RING_W-1:0] cmd_ring_vote;
+  wire [         `RPK_AXI_AW-1:0] cmd_addr_vote;
+  wire [         `RPK_SLOT_W-1:0] cmd_tag_vote;
+  wire [         `RPK_AXI_AW-1:0] ar_addr_vote;
+  wire [                     3:0] ar_len_vote;
+  wire [         `RPK_SLOT_W-1:0] ar_tag_vote;
+  wire [                     1:0] pk_code_vote;
+  wire [         `RPK_SLOT_W-1:0] pk_tag_vote;
+  wire [                     1:0] rdr_err_vote;
+  wire [         `RPK_SLOT_W-1:0] rdr_tag_vote;
+  wire [         `RPK_AXI_AW-1:0] cmd_addr_next;
+  wire [                     1:0] rdr_err_next;
+  wire                            names_bad;
+  wire                            entries_bad;
+  wire                            ctx_fault;
+  wire                            end_fault;
+  wire                            beat_fault;
+  wire [             3*CTX_W-1:0] ctx_m_entry;
+  wire [             3*END_W-1:0] end_m_entry;
+  wire [        BEAT_ENTRY_W-1:0] beat_m_entry;
+  wire [               CTX_W-1:0] ctx_n;
+  wire [               CTX_W-1:0] ctx_t;
+  wire [               END_W-1:0] end_n;
+  wire [               END_W-1:0] end_t;
+  wire [              META_W-1:0] meta_s_data;
+  wire [              META_W-1:0] meta;
+  wire [              META_W-1:0] meta_n;
+  wire [              META_W-1:0] meta_t;
+  wire [              META_W-1:0] meta_vote;
   wire [             BEATS_W-1:0] cmd_beats_vote;
   wire [            BURSTS_W-1:0] cmd_bursts_vote;
   wire [               OUT_W-1:0] out_count_vote;
@@ -183,9 +262,6 @@ module rpk_dma_rd (
   wire [              BEAT_W-1:0] beat_s_data;
   wire [              BEAT_W-1:0] beat_m_data;
   wire [$clog2(BEAT_DEPTH+1)-1:0] unused_beat_count;
-  wire                            unused_ctx_fault;
-  wire                            unused_end_fault;
-  wire                            unused_beat_fault;
   wire                            unused_beat_zeroize_busy;
   wire                            unused_ctx_zeroize_busy;
   wire                            unused_end_zeroize_busy;
@@ -225,19 +301,48 @@ module rpk_dma_rd (
       (~out_count_n_reg & out_count_t_reg);
   assign done_bursts_vote = (done_bursts_reg & ~done_bursts_n_reg) | (done_bursts_reg & done_bursts_t_reg) |
       (~done_bursts_n_reg & done_bursts_t_reg);
+  assign cmd_ring_vote = (cmd_ring_reg & ~cmd_ring_n_reg) | (cmd_ring_reg & cmd_ring_t_reg) |
+      (~cmd_ring_n_reg & cmd_ring_t_reg);
+  assign cmd_addr_vote = (cmd_addr_reg & ~cmd_addr_n_reg) | (cmd_addr_reg & cmd_addr_t_reg) |
+      (~cmd_addr_n_reg & cmd_addr_t_reg);
+  assign cmd_tag_vote = (cmd_tag_reg & ~cmd_tag_n_reg) | (cmd_tag_reg & cmd_tag_t_reg) |
+      (~cmd_tag_n_reg & cmd_tag_t_reg);
+  assign ar_addr_vote = (ar_addr_reg & ~ar_addr_n_reg) | (ar_addr_reg & ar_addr_t_reg) |
+      (~ar_addr_n_reg & ar_addr_t_reg);
+  assign ar_len_vote = (ar_len_reg & ~ar_len_n_reg) | (ar_len_reg & ar_len_t_reg) | (~ar_len_n_reg & ar_len_t_reg);
+  assign ar_tag_vote = (ar_tag_reg & ~ar_tag_n_reg) | (ar_tag_reg & ar_tag_t_reg) | (~ar_tag_n_reg & ar_tag_t_reg);
+  assign pk_code_vote = (pk_code_reg & ~pk_code_n_reg) | (pk_code_reg & pk_code_t_reg) |
+      (~pk_code_n_reg & pk_code_t_reg);
+  assign pk_tag_vote = (pk_tag_reg & ~pk_tag_n_reg) | (pk_tag_reg & pk_tag_t_reg) | (~pk_tag_n_reg & pk_tag_t_reg);
+  assign rdr_err_vote = (rdr_err_reg & ~rdr_err_n_reg) | (rdr_err_reg & rdr_err_t_reg) |
+      (~rdr_err_n_reg & rdr_err_t_reg);
+  assign rdr_tag_vote = (rdr_tag_reg & ~rdr_tag_n_reg) | (rdr_tag_reg & rdr_tag_t_reg) |
+      (~rdr_tag_n_reg & rdr_tag_t_reg);
+
+  assign cmd_first = (cmd_first_reg && !cmd_first_n_reg) || (cmd_first_reg && cmd_first_t_reg) ||
+      (!cmd_first_n_reg && cmd_first_t_reg);
+  assign ar_first = (ar_first_reg && !ar_first_n_reg) || (ar_first_reg && ar_first_t_reg) ||
+      (!ar_first_n_reg && ar_first_t_reg);
+  assign pk_token = (pk_token_reg && !pk_token_n_reg) || (pk_token_reg && pk_token_t_reg) ||
+      (!pk_token_n_reg && pk_token_t_reg);
+  assign pk_desc = (pk_desc_reg && !pk_desc_n_reg) || (pk_desc_reg && pk_desc_t_reg) ||
+      (!pk_desc_n_reg && pk_desc_t_reg);
+
+  assign ctl_vote = (ctl & ~ctl_n_reg) | (ctl & ctl_t_reg) | (~ctl_n_reg & ctl_t_reg);
+  assign {cmd_valid, ar_valid, first_beat, pk_valid, pk_phase, rdr_valid_vote, rdd_valid_vote} = ctl_vote;
 
   // command intake
-  assign rdc_ready = rst_n && !cmd_valid_reg;
+  assign rdc_ready = rst_n && !cmd_valid;
   assign accept = rdc_valid && rdc_ready;
   assign beats_in = rdc_bytes[12:4] + {{(BEATS_W - 1) {1'b0}}, |rdc_bytes[3:0]};
 
   // window of the command's ring, checked once over all of its beats
-  assign ring_base = win_base[cmd_ring_reg*`RPK_AXI_AW+:`RPK_AXI_AW];
-  assign ring_limit = win_limit[cmd_ring_reg*`RPK_AXI_AW+:`RPK_AXI_AW];
-  assign last_beat_addr = cmd_addr_reg + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_vote - 1'b1, 4'h0};
+  assign ring_base = win_base[cmd_ring_vote*`RPK_AXI_AW+:`RPK_AXI_AW];
+  assign ring_limit = win_limit[cmd_ring_vote*`RPK_AXI_AW+:`RPK_AXI_AW];
+  assign last_beat_addr = cmd_addr_vote + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_vote - 1'b1, 4'h0};
 
   rpk_dma_window u_window_field (
-      .addr     (cmd_addr_reg),
+      .addr     (cmd_addr_vote),
       .bytes    (cmd_bytes_reg),
       .win_base (ring_base),
       .win_limit(ring_limit),
@@ -253,34 +358,36 @@ module rpk_dma_rd (
   );
 
   // burst split at 16 beats and at 4 KiB
-  assign to_edge = 9'd256 - {1'b0, cmd_addr_reg[11:4]};
+  assign to_edge = 9'd256 - {1'b0, cmd_addr_vote[11:4]};
   assign cap_beats = (cmd_beats_vote > {{(BEATS_W - 5) {1'b0}}, BURST_MAX}) ? BURST_MAX : cmd_beats_vote[4:0];
   assign len_beats = ({4'h0, cap_beats} > to_edge) ? to_edge[4:0] : cap_beats;
   assign last_burst = cmd_beats_vote == {{(BEATS_W - 5) {1'b0}}, len_beats};
 
-  assign ar_free = !ar_valid_reg || m_axi_arready;
+  assign ar_free = !ar_valid || m_axi_arready;
   assign out_room = out_count_vote < OUT_MAX;
-  assign refuse = cmd_first_reg && !(inside_field && inside_last);
+  assign refuse = cmd_first && !(inside_field && inside_last);
 
-  assign issue = cmd_valid_reg && !drop && !refuse && ar_free && out_room && end_s_ready &&
-                 (!cmd_first_reg || ctx_s_ready);
-  assign retire = cmd_valid_reg && (drop || refuse) && end_s_ready && (!cmd_first_reg || ctx_s_ready);
-  assign retire_quiet = retire && cmd_first_reg;
+  assign issue = cmd_valid && !drop && !refuse && ar_free && out_room && end_s_ready &&
+                 (!cmd_first || ctx_s_ready);
+  assign retire = cmd_valid && (drop || refuse) && end_s_ready && (!cmd_first || ctx_s_ready);
+  assign retire_quiet = retire && cmd_first;
   assign retire_code = drop ? `RPK_DERR_BUS : `RPK_DERR_WINDOW;
 
-  assign ctx_push = (issue || retire_quiet) && cmd_first_reg;
+  assign ctx_push = (issue || retire_quiet) && cmd_first;
   assign ctx_s_data = {
-    cmd_desc_reg, cmd_le_reg, cmd_bank_reg, cmd_word_reg, cmd_bytes_reg, cmd_tag_reg
+    cmd_desc_reg, cmd_le_reg, cmd_bank_reg, cmd_word_reg, cmd_bytes_reg, cmd_tag_vote
   };
   assign end_push = (issue && last_burst) || retire;
   assign end_s_data = retire ? {cmd_bursts_vote, retire_code} : {cmd_bursts_vote + 1'b1, `RPK_DERR_OK};
 
-  assign cmd_valid_next = accept || (cmd_valid_reg && !((issue && last_burst) || retire));
+  assign cmd_valid_next = accept || (cmd_valid && !((issue && last_burst) || retire));
+  assign cmd_addr_next = accept ? rdc_addr : cmd_addr_vote + {{(`RPK_AXI_AW - 9) {1'b0}}, len_beats, 4'h0};
 
   always @(posedge clk) begin
     if (accept) begin
       cmd_ring_reg     <= rdc_ring;
-      cmd_addr_reg     <= rdc_addr;
+      cmd_ring_n_reg   <= ~rdc_ring;
+      cmd_ring_t_reg   <= rdc_ring;
       cmd_beats_reg    <= beats_in;
       cmd_beats_n_reg  <= ~(beats_in);
       cmd_beats_t_reg  <= beats_in;
@@ -290,31 +397,52 @@ module rpk_dma_rd (
       cmd_word_reg     <= rdc_word;
       cmd_le_reg       <= rdc_le;
       cmd_tag_reg      <= rdc_tag;
+      cmd_tag_n_reg    <= ~rdc_tag;
+      cmd_tag_t_reg    <= rdc_tag;
       cmd_first_reg    <= 1'b1;
+      cmd_first_n_reg  <= 1'b0;
+      cmd_first_t_reg  <= 1'b1;
       cmd_bursts_reg   <= {BURSTS_W{1'b0}};
       cmd_bursts_n_reg <= ~({BURSTS_W{1'b0}});
       cmd_bursts_t_reg <= {BURSTS_W{1'b0}};
     end else if (issue) begin
-      cmd_addr_reg <= cmd_addr_reg + {{(`RPK_AXI_AW - 9) {1'b0}}, len_beats, 4'h0};
       cmd_beats_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
       cmd_beats_n_reg <= ~(cmd_beats_vote -{{(BEATS_W - 5) {1'b0}}, len_beats});
       cmd_beats_t_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
       cmd_first_reg <= 1'b0;
+      cmd_first_n_reg <= 1'b1;
+      cmd_first_t_reg <= 1'b0;
       cmd_bursts_reg <= cmd_bursts_vote + 1'b1;
       cmd_bursts_n_reg <= ~(cmd_bursts_vote + 1'b1);
       cmd_bursts_t_reg <= cmd_bursts_vote + 1'b1;
     end
   end
 
+  always @(posedge clk) begin
+    if (accept || issue) begin
+      cmd_addr_reg   <= cmd_addr_next;
+      cmd_addr_n_reg <= ~cmd_addr_next;
+      cmd_addr_t_reg <= cmd_addr_next;
+    end
+  end
+
   // address channel
-  assign ar_valid_next = issue || (ar_valid_reg && !m_axi_arready);
+  assign ar_valid_next = issue || (ar_valid && !m_axi_arready);
 
   always @(posedge clk) begin
     if (issue) begin
-      ar_addr_reg  <= cmd_addr_reg;
-      ar_len_reg   <= len_beats[3:0] - 4'd1;
-      ar_first_reg <= cmd_first_reg;
-      ar_tag_reg   <= cmd_tag_reg;
+      ar_addr_reg    <= cmd_addr_vote;
+      ar_addr_n_reg  <= ~cmd_addr_vote;
+      ar_addr_t_reg  <= cmd_addr_vote;
+      ar_len_reg     <= len_beats[3:0] - 4'd1;
+      ar_len_n_reg   <= ~(len_beats[3:0] - 4'd1);
+      ar_len_t_reg   <= len_beats[3:0] - 4'd1;
+      ar_first_reg   <= cmd_first;
+      ar_first_n_reg <= !cmd_first;
+      ar_first_t_reg <= cmd_first;
+      ar_tag_reg     <= cmd_tag_vote;
+      ar_tag_n_reg   <= ~cmd_tag_vote;
+      ar_tag_t_reg   <= cmd_tag_vote;
     end
   end
 
@@ -334,16 +462,17 @@ module rpk_dma_rd (
     end
   end
 
-  assign m_axi_araddr  = ar_addr_reg;
-  assign m_axi_arlen   = {4'h0, ar_len_reg};
-  assign m_axi_arvalid = rst_n && ar_valid_reg;
-  assign rd_ar_fire    = m_axi_arvalid && m_axi_arready && ar_first_reg;
-  assign rd_ar_tag     = ar_tag_reg;
+  assign m_axi_araddr  = ar_addr_vote;
+  assign m_axi_arlen   = {4'h0, ar_len_vote};
+  assign m_axi_arvalid = rst_n && ar_valid;
+  assign rd_ar_fire    = m_axi_arvalid && m_axi_arready && ar_first;
+  assign rd_ar_tag     = ar_tag_vote;
 
-  // commands in flight, context from the first burst, burst count at the end
+  // commands in flight, context from the first burst, burst count at the end, each entry queued three times
   rpk_fifo #(
-      .WIDTH(CTX_W),
-      .DEPTH(CTX_DEPTH)
+      .WIDTH(3 * CTX_W),
+      .DEPTH(CTX_DEPTH),
+      .VOTE (1)
   ) u_ctx_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -352,17 +481,18 @@ module rpk_dma_rd (
       .zeroize_busy(unused_ctx_zeroize_busy),
       .s_valid     (ctx_push),
       .s_ready     (ctx_s_ready),
-      .s_data      (ctx_s_data),
+      .s_data      ({~ctx_s_data, ctx_s_data, ctx_s_data}),
       .m_valid     (ctx_m_valid),
       .m_ready     (token_push),
-      .m_data      (ctx_m_data),
+      .m_data      (ctx_m_entry),
       .count       (unused_ctx_count),
-      .fault       (unused_ctx_fault)
+      .fault       (ctx_fault)
   );
 
   rpk_fifo #(
-      .WIDTH(END_W),
-      .DEPTH(CTX_DEPTH)
+      .WIDTH(3 * END_W),
+      .DEPTH(CTX_DEPTH),
+      .VOTE (1)
   ) u_end_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -371,13 +501,20 @@ module rpk_dma_rd (
       .zeroize_busy(unused_end_zeroize_busy),
       .s_valid     (end_push),
       .s_ready     (end_s_ready),
-      .s_data      (end_s_data),
+      .s_data      ({~end_s_data, end_s_data, end_s_data}),
       .m_valid     (end_m_valid),
       .m_ready     (token_push),
-      .m_data      (end_m_data),
+      .m_data      (end_m_entry),
       .count       (unused_end_count),
-      .fault       (unused_end_fault)
+      .fault       (end_fault)
   );
+
+  assign ctx_n = ctx_m_entry[3*CTX_W-1:2*CTX_W];
+  assign ctx_t = ctx_m_entry[2*CTX_W-1:CTX_W];
+  assign ctx_m_data = (ctx_m_entry[CTX_W-1:0] & ~ctx_n) | (ctx_m_entry[CTX_W-1:0] & ctx_t) | (~ctx_n & ctx_t);
+  assign end_n = end_m_entry[3*END_W-1:2*END_W];
+  assign end_t = end_m_entry[2*END_W-1:END_W];
+  assign end_m_data = (end_m_entry[END_W-1:0] & ~end_n) | (end_m_entry[END_W-1:0] & end_t) | (~end_n & end_t);
 
   assign end_bursts = end_m_data[END_W-1:2];
   assign end_code = end_m_data[1:0];
@@ -393,11 +530,10 @@ module rpk_dma_rd (
 
   // read data that arrives after a flush is dropped, so only zeros are kept
   assign beat_data = drop ? {`RPK_AXI_DW{1'b0}} : m_axi_rdata;
-  assign beat_s_data = {
-    token_push, end_code, m_axi_rresp[1], drop, first_beat_reg, ctx_m_data, beat_data
-  };
+  assign meta_s_data = {token_push, end_code, m_axi_rresp[1], drop, first_beat, ctx_m_data};
+  assign beat_s_data = {meta_s_data, beat_data};
 
-  assign first_beat_next = token_push || (first_beat_reg && !r_fire);
+  assign first_beat_next = token_push || (first_beat && !r_fire);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -415,10 +551,12 @@ module rpk_dma_rd (
     end
   end
 
+  // the data words stay in the low bits, where zeroize clears them
   rpk_fifo #(
-      .WIDTH (BEAT_W),
+      .WIDTH (BEAT_ENTRY_W),
       .DEPTH (BEAT_DEPTH),
-      .ZERO_W(`RPK_AXI_DW)
+      .ZERO_W(`RPK_AXI_DW),
+      .VOTE  (1)
   ) u_beat_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -427,13 +565,23 @@ module rpk_dma_rd (
       .zeroize_busy(unused_beat_zeroize_busy),
       .s_valid     (beat_push),
       .s_ready     (beat_s_ready),
-      .s_data      (beat_s_data),
+      .s_data      ({~meta_s_data, meta_s_data, beat_s_data}),
       .m_valid     (beat_m_valid),
       .m_ready     (beat_pop),
-      .m_data      (beat_m_data),
+      .m_data      (beat_m_entry),
       .count       (unused_beat_count),
-      .fault       (unused_beat_fault)
+      .fault       (beat_fault)
   );
+
+  assign meta_n = beat_m_entry[BEAT_ENTRY_W-1-:META_W];
+  assign meta_t = beat_m_entry[BEAT_W+META_W-1-:META_W];
+  assign meta = beat_m_entry[BEAT_W-1-:META_W];
+  assign meta_vote = (meta & ~meta_n) | (meta & meta_t) | (~meta_n & meta_t);
+  assign beat_m_data = {meta_vote, beat_m_entry[`RPK_AXI_DW-1:0]};
+
+  assign entries_bad = (ctx_m_valid && ((ctx_m_entry[CTX_W-1:0] != ~ctx_n) || (ctx_m_entry[CTX_W-1:0] != ctx_t))) ||
+      (end_m_valid && ((end_m_entry[END_W-1:0] != ~end_n) || (end_m_entry[END_W-1:0] != end_t))) ||
+      (beat_m_valid && ((meta != ~meta_n) || (meta != meta_t)));
 
   assign {bf_token, bf_code, bf_err, bf_flushed, bf_first, bf_desc, bf_le, bf_bank, bf_word,
           bf_bytes, bf_tag, bf_data} = beat_m_data;
@@ -464,15 +612,15 @@ module rpk_dma_rd (
     endcase
   end
 
-  assign packed_word = pk_phase_reg ? packed_hi : packed_lo;
-  assign pk_field = pk_valid_reg && !pk_token_reg && !pk_desc_reg;
+  assign packed_word = pk_phase ? packed_hi : packed_lo;
+  assign pk_field = pk_valid && !pk_token && !pk_desc;
   assign pk_word_in = cs_index_reg < cs_words_reg;
   // a flush stops operand memory writes at once, so zeroization is not undone
   assign pk_write = pk_field && pk_word_in && !pk_flushed_reg && !drop;
   assign pk_zero = cs_err_reg || pk_err_reg;
   assign pk_step = pk_field && (!pk_write || fill_gnt);
-  assign pk_done = (pk_valid_reg && (pk_token_reg || pk_desc_reg)) || (pk_step && pk_phase_reg);
-  assign beat_pop = beat_m_valid && (!pk_valid_reg || pk_done);
+  assign pk_done = (pk_valid && (pk_token || pk_desc)) || (pk_step && pk_phase);
+  assign beat_pop = beat_m_valid && (!pk_valid || pk_done);
 
   // a little-endian field's top word may hold padding from the beat
   assign fill_req = pk_write;
@@ -482,17 +630,25 @@ module rpk_dma_rd (
                      (cs_le_reg && (cs_index_reg == cs_words_reg - 1'b1)) ? (packed_word & top_mask) :
                      packed_word;
 
-  assign pk_valid_next = beat_pop || (pk_valid_reg && !pk_done);
-  assign pk_phase_next = pk_phase_reg ^ pk_step;
+  assign pk_valid_next = beat_pop || (pk_valid && !pk_done);
+  assign pk_phase_next = pk_phase ^ pk_step;
 
   always @(posedge clk) begin
     if (beat_pop) begin
       pk_token_reg   <= bf_token;
+      pk_token_n_reg <= !bf_token;
+      pk_token_t_reg <= bf_token;
       pk_code_reg    <= bf_code;
+      pk_code_n_reg  <= ~bf_code;
+      pk_code_t_reg  <= bf_code;
       pk_err_reg     <= bf_err;
       pk_flushed_reg <= bf_flushed;
       pk_desc_reg    <= bf_desc;
+      pk_desc_n_reg  <= !bf_desc;
+      pk_desc_t_reg  <= bf_desc;
       pk_tag_reg     <= bf_tag;
+      pk_tag_n_reg   <= ~bf_tag;
+      pk_tag_t_reg   <= bf_tag;
     end
   end
 
@@ -504,21 +660,35 @@ module rpk_dma_rd (
     end
   end
 
-  // control state, each bit with its complement
-  assign ctl = {cmd_valid_reg, ar_valid_reg, first_beat_reg, pk_valid_reg, pk_phase_reg};
-  assign ctl_next = {cmd_valid_next, ar_valid_next, first_beat_next, pk_valid_next, pk_phase_next};
+  // control state, the response and descriptor valid bits included
+  assign rdr_valid_next = pk_valid && pk_token;
+  assign rdd_valid_next = pk_valid && !pk_token && pk_desc && !pk_flushed_reg;
+  assign ctl = {cmd_valid_reg, ar_valid_reg, first_beat_reg, pk_valid_reg, pk_phase_reg, rdr_valid_reg, rdd_valid_reg};
+  assign ctl_next = {
+    cmd_valid_next, ar_valid_next, first_beat_next, pk_valid_next, pk_phase_next, rdr_valid_next, rdd_valid_next
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      {cmd_valid_reg, ar_valid_reg, first_beat_reg, pk_valid_reg, pk_phase_reg} <= CTL_RESET;
+      {cmd_valid_reg, ar_valid_reg, first_beat_reg, pk_valid_reg, pk_phase_reg, rdr_valid_reg, rdd_valid_reg} <=
+          CTL_RESET;
       ctl_n_reg <= ~CTL_RESET;
+      ctl_t_reg <= CTL_RESET;
       fault_state_reg <= 1'b0;
     end else begin
-      {cmd_valid_reg, ar_valid_reg, first_beat_reg, pk_valid_reg, pk_phase_reg} <= ctl_next;
+      {cmd_valid_reg, ar_valid_reg, first_beat_reg, pk_valid_reg, pk_phase_reg, rdr_valid_reg, rdd_valid_reg} <=
+          ctl_next;
       ctl_n_reg <= ~ctl_next;
-      fault_state_reg <= ctl != ~ctl_n_reg;
+      ctl_t_reg <= ctl_next;
+      fault_state_reg <= (ctl != ~ctl_n_reg) || (ctl != ctl_t_reg) || marks_bad;
     end
   end
+
+  // marks are compared while their command, burst or beat is held
+  assign marks_bad = (cmd_valid && ((cmd_first_reg == cmd_first_n_reg) || (cmd_first_reg != cmd_first_t_reg))) ||
+      (ar_valid && ((ar_first_reg == ar_first_n_reg) || (ar_first_reg != ar_first_t_reg))) ||
+      (pk_valid && ((pk_token_reg == pk_token_n_reg) || (pk_token_reg != pk_token_t_reg) ||
+                    (pk_desc_reg == pk_desc_n_reg) || (pk_desc_reg != pk_desc_t_reg)));
 
   assign fault_state = fault_state_reg;
 
@@ -528,10 +698,23 @@ module rpk_dma_rd (
     end else begin
       fault_counter_reg <= (out_count_reg != ~out_count_n_reg) || (out_count_reg != out_count_t_reg) ||
           (done_bursts_reg != ~done_bursts_n_reg) || (done_bursts_reg != done_bursts_t_reg) ||
-          (cmd_valid_reg && ((cmd_beats_reg != ~cmd_beats_n_reg) || (cmd_beats_reg != cmd_beats_t_reg) ||
-                             (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg)));
+          (cmd_valid && ((cmd_beats_reg != ~cmd_beats_n_reg) || (cmd_beats_reg != cmd_beats_t_reg) ||
+                         (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg))) ||
+          ctx_fault || end_fault || beat_fault || entries_bad || names_bad;
     end
   end
+
+  assign names_bad =
+      (cmd_valid && ((cmd_ring_reg != ~cmd_ring_n_reg) || (cmd_ring_reg != cmd_ring_t_reg) ||
+                     (cmd_addr_reg != ~cmd_addr_n_reg) || (cmd_addr_reg != cmd_addr_t_reg) ||
+                     (cmd_tag_reg != ~cmd_tag_n_reg) || (cmd_tag_reg != cmd_tag_t_reg))) ||
+      (ar_valid && ((ar_addr_reg != ~ar_addr_n_reg) || (ar_addr_reg != ar_addr_t_reg) ||
+                    (ar_len_reg != ~ar_len_n_reg) || (ar_len_reg != ar_len_t_reg) ||
+                    (ar_tag_reg != ~ar_tag_n_reg) || (ar_tag_reg != ar_tag_t_reg))) ||
+      (pk_valid && ((pk_code_reg != ~pk_code_n_reg) || (pk_code_reg != pk_code_t_reg) ||
+                    (pk_tag_reg != ~pk_tag_n_reg) || (pk_tag_reg != pk_tag_t_reg))) ||
+      (rdr_valid_vote && ((rdr_err_reg != ~rdr_err_n_reg) || (rdr_err_reg != rdr_err_t_reg) ||
+                          (rdr_tag_reg != ~rdr_tag_n_reg) || (rdr_tag_reg != rdr_tag_t_reg)));
 
   assign fault_counter = fault_counter_reg;
 
@@ -544,7 +727,7 @@ module rpk_dma_rd (
       if (beat_pop && bf_first) begin
         cs_err_reg     <= 1'b0;
         cs_flushed_reg <= 1'b0;
-      end else if (pk_valid_reg && pk_token_reg) begin
+      end else if (pk_valid && pk_token) begin
         cs_err_reg     <= 1'b0;
         cs_flushed_reg <= 1'b0;
       end else if (pk_done) begin
@@ -574,36 +757,32 @@ module rpk_dma_rd (
   end
 
   // responses and descriptor beats
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rdr_valid_reg <= 1'b0;
-      rdd_valid_reg <= 1'b0;
-    end else begin
-      rdr_valid_reg <= pk_valid_reg && pk_token_reg;
-      rdd_valid_reg <= pk_valid_reg && !pk_token_reg && pk_desc_reg && !pk_flushed_reg;
-    end
-  end
+  assign rdr_err_next = (pk_code_vote != `RPK_DERR_OK) ? pk_code_vote :
+                        (cs_err_reg || cs_flushed_reg) ? `RPK_DERR_BUS : `RPK_DERR_OK;
 
   always @(posedge clk) begin
-    if (pk_valid_reg && pk_token_reg) begin
-      rdr_tag_reg <= pk_tag_reg;
-      rdr_err_reg <= (pk_code_reg != `RPK_DERR_OK) ? pk_code_reg :
-                     (cs_err_reg || cs_flushed_reg) ? `RPK_DERR_BUS : `RPK_DERR_OK;
+    if (pk_valid && pk_token) begin
+      rdr_tag_reg   <= pk_tag_vote;
+      rdr_tag_n_reg <= ~pk_tag_vote;
+      rdr_tag_t_reg <= pk_tag_vote;
+      rdr_err_reg   <= rdr_err_next;
+      rdr_err_n_reg <= ~rdr_err_next;
+      rdr_err_t_reg <= rdr_err_next;
     end
     if (zeroize) begin
       rdd_data_reg <= {`RPK_AXI_DW{1'b0}};
-    end else if (pk_valid_reg && pk_desc_reg) begin
+    end else if (pk_valid && pk_desc) begin
       rdd_data_reg <= pk_zero ? {`RPK_AXI_DW{1'b0}} : pk_data_reg;
     end
   end
 
-  assign rdr_valid = rdr_valid_reg;
-  assign rdr_err = rdr_err_reg;
-  assign rdr_tag = rdr_tag_reg;
-  assign rdd_valid = rdd_valid_reg;
+  assign rdr_valid = rdr_valid_vote;
+  assign rdr_err = rdr_err_vote;
+  assign rdr_tag = rdr_tag_vote;
+  assign rdd_valid = rdd_valid_vote;
   assign rdd_data = rdd_data_reg;
 
-  assign idle = !cmd_valid_reg && !ar_valid_reg && (out_count_vote == {OUT_W{1'b0}}) &&
-                !ctx_m_valid && !end_m_valid && !beat_m_valid && !pk_valid_reg;
+  assign idle = !cmd_valid && !ar_valid && (out_count_vote == {OUT_W{1'b0}}) &&
+                !ctx_m_valid && !end_m_valid && !beat_m_valid && !pk_valid;
 
 endmodule

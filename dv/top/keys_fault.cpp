@@ -99,7 +99,7 @@ bool read_place_points(const std::string& path, std::vector<PlacePoint>* points,
       *error = where + "expected a name, bits, an outcome, a phase and a trigger";
       return false;
     }
-    if (point.phase != "run" && point.phase != "drain") {
+    if (point.phase != "fill" && point.phase != "run" && point.phase != "drain") {
       *error = where + "unknown phase '" + point.phase + "'";
       return false;
     }

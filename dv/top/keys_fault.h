@@ -35,8 +35,9 @@ struct ZeroizeProbe {
 
 // an upset of the path by which a word reaches its place or the bus: the register and bits flipped, the
 // job's end (INTEGRITY, or FAULT with an alarm cause, which keeps the result already acknowledged when the
-// cause carries +result), the phase (run, from the end of the fill, or drain, from the release) and the
-// register and value that arm the flip once the phase has begun
+// cause carries +result), the phase (fill, from the first operand read command that the DMA takes, run, from the
+// end of the fill, or drain, from the release) and the register and value that arm the flip once the phase has
+// begun
 struct PlacePoint {
   unsigned line = 0;
   std::string name;

@@ -149,6 +149,29 @@ public_flat_rw -module "rpk_dma_wr_data" -var "dl_valid_reg"
 public_flat_rw -module "rpk_dma_wr_data" -var "w_last_reg"
 public_flat_rw -module "rpk_dma_wr_data" -var "w_valid_reg"
 
+// read path control, marks, addresses, tags and response
+public_flat_rw -module "rpk_dma_rd" -var "cmd_valid_reg"
+public_flat_rw -module "rpk_dma_rd" -var "ar_valid_reg"
+public_flat_rw -module "rpk_dma_rd" -var "first_beat_reg"
+public_flat_rw -module "rpk_dma_rd" -var "pk_valid_reg"
+public_flat_rw -module "rpk_dma_rd" -var "pk_phase_reg"
+public_flat_rw -module "rpk_dma_rd" -var "rdr_valid_reg"
+public_flat_rw -module "rpk_dma_rd" -var "rdd_valid_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_first_reg"
+public_flat_rw -module "rpk_dma_rd" -var "ar_first_reg"
+public_flat_rw -module "rpk_dma_rd" -var "pk_token_reg"
+public_flat_rw -module "rpk_dma_rd" -var "pk_desc_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_addr_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_ring_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_tag_reg"
+public_flat_rw -module "rpk_dma_rd" -var "ar_addr_reg"
+public_flat_rw -module "rpk_dma_rd" -var "ar_len_reg"
+public_flat_rw -module "rpk_dma_rd" -var "ar_tag_reg"
+public_flat_rw -module "rpk_dma_rd" -var "pk_code_reg"
+public_flat_rw -module "rpk_dma_rd" -var "pk_tag_reg"
+public_flat_rw -module "rpk_dma_rd" -var "rdr_err_reg"
+public_flat_rw -module "rpk_dma_rd" -var "rdr_tag_reg"
+
 // multiplier pipeline marks and start count
 public_flat_rw -module "rpk_mm" -var "pipe_group"
 public_flat_rw -module "rpk_mm" -var "pipe_last_row"

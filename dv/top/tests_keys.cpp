@@ -1681,9 +1681,17 @@ void place_round(Bench& b, const PlacePoint& point) {
   if (!b.check(b.wait_until([&] { return job->fetched; }, 4000), "line %u: job never fetched", point.line)) return;
   const JobPrediction& p = job->pred;
   bool drain = point.phase == "drain";
-  uint64_t start = job->t0 + p.fill + (drain ? p.val + p.seq : 0);
+  bool fill = point.phase == "fill";
+  uint64_t start = job->t0 + (fill ? 0 : p.fill + (drain ? p.val + p.seq : 0));
   if (start > b.cycle()) b.tick(unsigned(start - b.cycle()));
-  uint64_t window = drain ? p.drain + 1000 : p.val + p.seq;
+  // the descriptor is read and decoded before the DMA takes the job's first operand read
+  Signal read_taken;
+  if (fill) {
+    if (!b.check(read_taken.resolve("u_dma.u_rd.cmd_valid_reg"), "read command valid does not resolve")) return;
+    bool taken = b.wait_until([&] { return read_taken.low_bits() == 1; }, p.fill);
+    if (!b.check(taken, "line %u: no operand read taken in the fill", point.line)) return;
+  }
+  uint64_t window = drain ? p.drain + 1000 : fill ? p.fill : p.val + p.seq;
   bool armed = b.wait_until([&] { return trigger.low_bits() == point.trigger_value; }, window);
   if (!b.check(armed, "line %u: %s never read %llu in the %s phase", point.line, point.trigger.c_str(),
                (unsigned long long)point.trigger_value, point.phase.c_str()))

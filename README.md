@@ -646,10 +646,17 @@ Each line names a feature not yet built, a missed figure or a failing test
   cycle that delivers it raises the alarm after the job has given up its
   bank, so the job posts FAULT and its destination keeps the checked result
   already acknowledged, as the specification has it for a job that holds no
-  bank. The read direction votes none of its queues and holds its control
-  state with a complement only, so an upset there can raise STATE and still
-  lose or repeat a read burst, which leaves the fill without its end. This
-  was found by reasoning, and no test upsets these registers.
+  bank. The read direction votes its control state, the pointers, counts
+  and entries of its context, end and beat queues (all but the data words),
+  the command's address, ring and tag, the burst's address, length and tag,
+  the first, token and descriptor marks and the response, so a single upset
+  of these neither reads another address nor loses, repeats or cuts short a
+  read burst, and the job ends with the alarm (the fill rows of the same
+  test). The packer's field state is single: the word address, index and
+  count, bank and byte order of the command being packed, and its error
+  and flush marks. An upset there can write a word of the fill to another
+  place in the job's bank or leave one unwritten, and can turn a bus error
+  into OK, which was found by reasoning and is not tested.
 - BAD_NONCE is tested only with s = 0; an r of 0 cannot be constructed.
 - The verify case with x(R) at or above n runs on P-256 and P-384 only. It
   exists on P-521 too, where n is below p, but is not run there for time.
