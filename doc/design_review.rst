@@ -377,3 +377,19 @@ unit it needs is not built.
      - ``test-top-keys-fault-place-count`` (the fill rows, each register
        flipped once while the message is read, the job ends with FAULT and
        the alarm)
+   * - DMA flush hold
+     - Medium
+     - Found by reasoning. The register that holds a flush or zeroize until
+       the master is idle was single, and the request became a pair only at
+       the last register before the write data. An upset that cleared it
+       could send an aborted job's beats with their strobes on, writing a
+       checked result or zeros over a destination, and one that set it
+       flushed a result without an alarm.
+     - The hold register keeps a complement that follows the complement
+       rail of the request, either rail is obeyed, the last register takes
+       both rails as its flush pair, and a split hold pair raises STATE.
+       The engine abort stays one register with its parity copy (README,
+       known issues).
+     - ``test-top-keys-fault-place-count`` (the hold set and its complement
+       cleared in mid-drain), ``test-dma`` (no state fault through flushes
+       and zeroizes)

@@ -546,6 +546,14 @@ or cuts short a read burst, and the fill's response keeps its tag and code.
 The packer's field state (the word address, index and count, bank, byte
 order and the error and flush marks of the command) is single.
 
+A flush or zeroize is held until the master is idle. The request is formed
+as a true rail (flush, zeroize or the hold register) and a complement rail
+(neither flush nor zeroize, and the hold register's complement), and the
+hold register and its complement each follow their own rail. Both
+directions obey either rail, the last register before the write data takes
+the request and the complement rail as its flush pair, and a hold pair that
+is not complementary pulses ``fault_state``.
+
 ``zeroize`` acts as a flush and clears the data registers of both directions
 in the same cycle: the packer and descriptor registers, the read and write
 beat buffers, the record registers, the read latency line, the beat assembly

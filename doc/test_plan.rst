@@ -518,8 +518,9 @@ keys-fault-place    One upset per line of ``dv/tests/cases/place_points.txt``
                     control state, burst length, latency line bits, burst
                     marks, command and burst addresses, rings and tags and
                     the response's code, tag, valid bit and bus error mark,
-                    and in the fill the read path's queues, control state,
-                    marks, addresses, length, tags and response
+                    the flush hold and its complement, and in the fill the
+                    read path's queues, control state, marks, addresses,
+                    length, tags and response
                     (``place_count_points.txt``), each ending in FAULT with
                     COUNTER or STATE and no burst outside the destination.
                     An upset of the response in the cycle that delivers it

@@ -96,8 +96,12 @@ module rpk_dma (
   localparam [1:0] AXI_INCR = 2'd1;
 
   reg                     hold_reg;
+  reg                     hold_n_reg;
+  reg                     hold_fault_reg;
 
   wire                    drop;
+  wire                    drop_t;
+  wire                    drop_n;
   wire                    rd_fault_state;
   wire                    wr_fault_state;
   wire                    rd_fault_counter;
@@ -116,17 +120,25 @@ module rpk_dma (
   wire [`RPK_AXI_IDW-1:0] unused_bid;
   wire [`RPK_AXI_IDW-1:0] unused_rid;
 
-  // a flush or zeroize holds until everything issued before it has completed
-  assign drop = flush || zeroize || hold_reg;
-  assign fault_state = rd_fault_state || wr_fault_state;
+  // A flush or zeroize holds until everything issued before it has completed.
+  // The hold is kept with a complement that follows its own rail, and either
+  // rail that asks for the drop is obeyed.
+  assign drop_t = flush || zeroize || hold_reg;
+  assign drop_n = !flush && !zeroize && hold_n_reg;
+  assign drop = drop_t || !drop_n;
+  assign fault_state = rd_fault_state || wr_fault_state || hold_fault_reg;
   assign fault_counter = rd_fault_counter || wr_fault_counter;
   assign idle = rd_idle && wr_idle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hold_reg <= 1'b0;
+      hold_reg       <= 1'b0;
+      hold_n_reg     <= 1'b1;
+      hold_fault_reg <= 1'b0;
     end else begin
-      hold_reg <= drop && !idle;
+      hold_reg       <= drop_t && !idle;
+      hold_n_reg     <= drop_n || idle;
+      hold_fault_reg <= hold_reg == hold_n_reg;
     end
   end
 
@@ -191,6 +203,7 @@ module rpk_dma (
       .clk          (clk),
       .rst_n        (rst_n),
       .drop         (drop),
+      .drop_n       (drop_n),
       .zeroize      (zeroize),
       .win_base     (win_base),
       .win_limit    (win_limit),

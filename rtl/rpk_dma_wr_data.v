@@ -4,6 +4,7 @@ module rpk_dma_wr_data (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   drop,
+    input  wire                   drop_n,
     input  wire                   zeroize,
     input  wire                   slot_fire,
     input  wire                   slot_first,
@@ -474,7 +475,7 @@ module rpk_dma_wr_data (
        w_last_reg, w_burst_first_reg, w_cmd_first_reg, w_kind_reg, w_kind_n_reg, w_keep_reg, w_keep_n_reg,
        w_gate_reg, w_gate_n_reg, w_pad_reg, w_le_reg} <= beat_m_data[BEAT_W-1:CODES_W];
       w_kill_reg <= drop;
-      w_kill_n_reg <= !drop;
+      w_kill_n_reg <= drop_n;
     end
   end
 

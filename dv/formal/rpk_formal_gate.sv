@@ -80,6 +80,7 @@ module rpk_formal_gate (
       .clk               (clk),
       .rst_n             (rst_n),
       .drop              (drop),
+      .drop_n            (!drop),
       .zeroize           (zeroize),
       .slot_fire         (slot_fire),
       .slot_first        (slot_first),

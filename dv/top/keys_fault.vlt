@@ -149,6 +149,10 @@ public_flat_rw -module "rpk_dma_wr_data" -var "dl_valid_reg"
 public_flat_rw -module "rpk_dma_wr_data" -var "w_last_reg"
 public_flat_rw -module "rpk_dma_wr_data" -var "w_valid_reg"
 
+// flush hold and its complement
+public_flat_rw -module "rpk_dma" -var "hold_reg"
+public_flat_rw -module "rpk_dma" -var "hold_n_reg"
+
 // read path control, marks, addresses, tags and response
 public_flat_rw -module "rpk_dma_rd" -var "cmd_valid_reg"
 public_flat_rw -module "rpk_dma_rd" -var "ar_valid_reg"

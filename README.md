@@ -343,9 +343,9 @@ products, and the four copies of each multiplier's X and T lane operands.
 `make synth-mm` checks the lane operand copies. The last runs found every
 copy, 21 pairs in `make synth` and 4 in `make synth-mm`. The keep lists now
 also name the multipliers' start counts and their complements and the
-three copies of the DMA write path's command address, ring and tag, burst
-address, response code and tag and bus error mark, which no synthesis run
-has checked yet. They do not name the voted copies of the DMA's counters and
+three copies of the DMA's command and burst addresses, rings, tags and
+read lengths and of its response codes and tags, which no synthesis run has
+checked yet. They do not name the voted copies of the DMA's counters and
 queues, so synthesis may merge the two true copies of such a register into
 one, which a single upset then changes in both.
 
@@ -733,13 +733,22 @@ Each line names a feature not yet built, a missed figure or a failing test
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS
   or INTEGRITY of the destination is known, so a slot pair can advance where
   an inline pair would stay.
-- The flush request of the DMA (`drop`, from the engine abort, the
-  zeroize and the register that holds it until the master is idle) is
-  single-rail up to the last register before the write data, where it
-  becomes a pair. An upset of it before that point can send an aborted job's
-  beats with their strobes on, which writes a checked result or zeros over a
-  destination but never over a pair area, whose keep pair still holds the
-  strobes off.
+- The flush request of the DMA (`drop`) comes from the engine abort, the
+  zeroize and the register that holds it until the master is idle. The hold
+  register keeps a complement that follows its own rail, so the request
+  reaches the last register before the write data as a true and a
+  complement rail, either of which is obeyed, and a hold pair that splits
+  raises STATE (`make test-top-keys-fault-place-count`). The zeroize is the
+  OR of the fault monitor's two rails, so no single upset lowers it. The
+  engine abort is one register of the register file with a parity copy. An
+  upset that clears it during an abort raises PARITY, and the zeroize of
+  the alarm takes over the flush two cycles later, but in those two cycles
+  the DMA can issue a burst and load beats with their strobes on, which
+  writes a checked result or zeros over a destination but never over a pair
+  area, whose keep pair still holds the strobes off. The parity copy is not
+  taken as the complement rail, because an upset of it would then hold the
+  flush until reset and keep the failed jobs from writing zeros and posting
+  FAULT. This was found by reasoning and is not tested.
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a
   write beat already presented on the bus within it.
 - Synthesis keeps both copies of every listed register pair (`make synth`),
