@@ -120,7 +120,7 @@ module rpk_dma_rd (
   wire                            rdd_valid_next;
   reg                             fault_state_reg;
 
-  // first marks of the command, the burst presented and the beat being packed, and the beat's kind
+  // first marks of the command and the burst presented, token and descriptor marks of the packed beat
   reg                             cmd_first_n_reg;
   reg                             cmd_first_t_reg;
   reg                             ar_first_n_reg;
