@@ -646,7 +646,13 @@ Each line names a feature not yet built, a missed figure or a failing test
   cycle that delivers it raises the alarm after the job has given up its
   bank, so the job posts FAULT and its destination keeps the checked result
   already acknowledged, as the specification has it for a job that holds no
-  bank. The read direction votes its control state, the pointers, counts
+  bank. The write command's byte count, first word, bank and byte order and
+  the reader's field state stay single. The place check ends an upset of the
+  word, bank or order, or of a byte count that changes the number of words,
+  with INTEGRITY, but a byte count that changes only within the last word
+  can move the strobes of the command's last beat by a few bytes, which was
+  found by reasoning and is not tested. The read direction votes its
+  control state, the pointers, counts
   and entries of its context, end and beat queues (all but the data words),
   the command's address, ring and tag, the burst's address, length and tag,
   the first, token and descriptor marks and the response, so a single upset
