@@ -377,3 +377,54 @@ unit it needs is not built.
      - ``test-mm`` (the count flipped while idle and after an issue, its
        complement flipped), ``test-top-private-upsets-start`` (the campaign's
        upset on the current design)
+   * - DMA write address
+     - High
+     - Found by reasoning. The write command's address, ring and tag, the
+       address and tag of the burst presented and the code and tag of the
+       response were single registers. One upset could send a result burst
+       into another tenant's memory, check a command against another ring's
+       window, or post a response with another job's tag or another code.
+     - Each is held three times, true, complemented and true again, read
+       through a vote, and a disagreement raises ``fault_counter`` (cause
+       COUNTER). The burst address and the response leave through the vote
+       on the register outputs. The response's valid bit joins the voted
+       control state, and its bus error mark keeps a complement and a second
+       true copy (cause STATE).
+     - ``test-top-keys-fault-place-count`` (each register flipped once
+       while in use, the job ends with FAULT and the alarm, no burst leaves
+       outside the destination)
+   * - DMA read path
+     - High
+     - Found by reasoning. The read direction voted none of its queues,
+       held its control state with a complement only and kept its command
+       and burst addresses, rings, tags and lengths, its first marks and its
+       response in single registers. One upset could read another tenant's
+       memory, skip the window check, or lose, repeat or cut short a read
+       burst, which leaves the fill without its end, a hang that the span
+       watchdog does not see.
+     - The queues vote their pointers and counts and queue every entry
+       three times apart from the data words. The control state, with the
+       response and descriptor beat valid bits, gains a second true copy and
+       a vote. The addresses, rings, tags, length, the packed beat's code and
+       tag and the response are held three times (cause COUNTER), and the
+       first, token and descriptor marks with a complement and a second true
+       copy (cause STATE).
+     - ``test-top-keys-fault-place-count`` (the fill rows, each register
+       flipped once while the message is read, the job ends with FAULT and
+       the alarm)
+   * - DMA flush hold
+     - Medium
+     - Found by reasoning. The register that holds a flush or zeroize until
+       the master is idle was single, and the request became a pair only at
+       the last register before the write data. An upset that cleared it
+       could send an aborted job's beats with their strobes on, writing a
+       checked result or zeros over a destination, and one that set it
+       flushed a result without an alarm.
+     - The hold register keeps a complement that follows the complement
+       rail of the request, either rail is obeyed, the last register takes
+       both rails as its flush pair, and a split hold pair raises STATE.
+       The engine abort stays one register with its parity copy (README,
+       known issues).
+     - ``test-top-keys-fault-place-count`` (the hold set and its complement
+       cleared in mid-drain), ``test-dma`` (no state fault through flushes
+       and zeroizes)

@@ -343,11 +343,12 @@ multipliers' write-back registers, which carry the duplicated blinding
 products, and the four copies of each multiplier's X and T lane operands.
 `make synth-mm` checks the lane operand copies. The last runs found every
 copy, 21 pairs in `make synth` and 4 in `make synth-mm`. The keep lists now
-also name the multipliers' start counts and the key store's two refusals,
-each with its complement, which no synthesis run has checked yet. They do
-not name the voted copies of the DMA's counters and write queues, so
-synthesis may merge the two true copies of such a register into one, which a
-single upset then changes in both.
+also name the multipliers' start counts, the key store's two refusals, each
+with its complement, and the three copies of the DMA's command and burst
+addresses, rings, tags and read lengths and of its response codes and tags,
+which no synthesis run has checked yet. They do not name the voted copies of
+the DMA's counters and queues, so synthesis may merge the two true copies of
+such a register into one, which a single upset then changes in both.
 
 Layouts at 400 MHz (2,500 ps) with the slow (WC) and fast (BC) corners
 (`make pnr`, four cores). Cells are the standard cells after layout, taps
@@ -660,16 +661,33 @@ Each line names a feature not yet built, a missed figure or a failing test
   faults in one word.
 - The DMA's write direction votes the pointers and counts of its queues,
   the first mark and length of each queued burst, its response entries, its
-  control state and every burst mark, so a single upset of these neither
-  moves a beat nor reframes a burst (`make
-  test-top-keys-fault-place-count`). Other write registers are single: the
-  command's address and tag, the address and tag of the burst presented, and
-  the response code and tag. An upset of one of them can write a burst to
-  another address or post a record with another tag or code. The read
-  direction votes none of its queues and holds its control state with a
-  complement only, so an upset there can raise STATE and still lose or
-  repeat a read burst, which leaves the fill without its end. Both were
-  found by reasoning, and no test upsets these registers.
+  control state and every burst mark, and also the command's address, ring
+  and tag, the address and tag of the burst presented, and the code, tag and
+  valid bit of its response register. A single upset of these neither moves
+  a beat, nor sends a burst to another address, nor posts a response with
+  another tag or code, and the job ends with the alarm (`make
+  test-top-keys-fault-place-count`). The burst's tag reaches only
+  `wr_aw_tag`, which the top leaves open. An upset of the response in the
+  cycle that delivers it raises the alarm after the job has given up its
+  bank, so the job posts FAULT and its destination keeps the checked result
+  already acknowledged, as the specification has it for a job that holds no
+  bank. The write command's byte count, first word, bank and byte order and
+  the reader's field state stay single. The place check ends an upset of the
+  word, bank or order, or of a byte count that changes the number of words,
+  with INTEGRITY, but a byte count that changes only within the last word
+  can move the strobes of the command's last beat by a few bytes, which was
+  found by reasoning and is not tested. The read direction votes its
+  control state, the pointers, counts
+  and entries of its context, end and beat queues (all but the data words),
+  the command's address, ring and tag, the burst's address, length and tag,
+  the first, token and descriptor marks and the response, so a single upset
+  of these neither reads another address nor loses, repeats or cuts short a
+  read burst, and the job ends with the alarm (the fill rows of the same
+  test). The packer's field state is single: the word address, index and
+  count, bank and byte order of the command being packed, and its error
+  and flush marks. An upset there can write a word of the fill to another
+  place in the job's bank or leave one unwritten, and can turn a bus error
+  into OK, which was found by reasoning and is not tested.
 - The place queue's vote is the only guard of its count and pointers. On a
   copy of the design built without the vote, five rows of
   `test-top-upsets-place` (the count lowered, the read pointer moved, the
@@ -752,13 +770,22 @@ Each line names a feature not yet built, a missed figure or a failing test
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS
   or INTEGRITY of the destination is known, so a slot pair can advance where
   an inline pair would stay.
-- The flush request of the DMA (`drop`, from the engine abort, the
-  zeroize and the register that holds it until the master is idle) is
-  single-rail up to the last register before the write data, where it
-  becomes a pair. An upset of it before that point can send an aborted job's
-  beats with their strobes on, which writes a checked result or zeros over a
-  destination but never over a pair area, whose keep pair still holds the
-  strobes off.
+- The flush request of the DMA (`drop`) comes from the engine abort, the
+  zeroize and the register that holds it until the master is idle. The hold
+  register keeps a complement that follows its own rail, so the request
+  reaches the last register before the write data as a true and a
+  complement rail, either of which is obeyed, and a hold pair that splits
+  raises STATE (`make test-top-keys-fault-place-count`). The zeroize is the
+  OR of the fault monitor's two rails, so no single upset lowers it. The
+  engine abort is one register of the register file with a parity copy. An
+  upset that clears it during an abort raises PARITY, and the zeroize of
+  the alarm takes over the flush two cycles later, but in those two cycles
+  the DMA can issue a burst and load beats with their strobes on, which
+  writes a checked result or zeros over a destination but never over a pair
+  area, whose keep pair still holds the strobes off. The parity copy is not
+  taken as the complement rail, because an upset of it would then hold the
+  flush until reset and keep the failed jobs from writing zeros and posting
+  FAULT. This was found by reasoning and is not tested.
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a
   write beat already presented on the bus within it.
 - Synthesis keeps both copies of every listed register pair (`make synth`),
