@@ -441,7 +441,9 @@ F is the curve's field length. ECDH is rejected with BAD_POINT when x or y is
 at or above p or Q is not on the curve (the point at infinity has no affine
 encoding and is never on it), and with BAD_SCALAR when d is 0 or at or above
 n, in this order. The result point is checked to lie on the curve before
-release, and a job whose check fails ends with CHECK_FAILED.
+release. Its x is then stored, read back and compared with x formed again
+on the other multiplier, and x Z must equal X of the ladder's result. A job
+whose check fails ends with CHECK_FAILED.
 
 X25519 follows RFC 7748, section 5: the top bit of u is ignored, a u at or
 above p is reduced modulo p, and k is clamped. No input is rejected. Low-order
@@ -848,7 +850,7 @@ which is fixed per opcode and curve:
 =============== ======== ======== ========= ==========
 Opcode          P-256    P-384    P-521     Curve25519
 =============== ======== ======== ========= ==========
-ECDH            103,029  233,636  413,675   .
+ECDH            103,044  233,655  413,699   .
 X25519          .        .        .         101,796
 ECDSA_SIGN      104,663  235,282  415,345   .
 ECDSA_VERIFY    207,118  468,194  827,050   .

@@ -1476,6 +1476,12 @@ ECDH runs in this order:
 7. Z0^(p-2) by the p chain on both contexts of MM0, x and y by one product, the on-curve
    check of the result (result group), the product with ``cmd_yone`` and STM
    of x into RES.
+8. LDM of x back from RES. Multiplier 1 forms x Z0 in context A and x with
+   ``cmd_yone`` in context B from x and Z0 of the file, and CMP x Z0 = X0 and
+   CMP of its conversion with the words read back (both in the result group)
+   end the job. An upset of x after the on-curve check fails the first, and
+   one of the first conversion, of x before its STM or of the STM's buffer
+   the second.
 
 Every product runs on two contexts that the program has loaded. Where a
 product needs one context, the other gets the same operands, so no
@@ -1660,9 +1666,9 @@ Measured with ``make ecc-step``:
 ============ ========= ============ ==========
 Curve        T_SEQ     Ladder steps Step
 ============ ========= ============ ==========
-P-256        103,029   320          288
-P-384        233,636   512          410
-P-521        413,675   640          574
+P-256        103,044   320          288
+P-384        233,655   512          410
+P-521        413,699   640          574
 Curve25519   101,796   576          156
 ============ ========= ============ ==========
 

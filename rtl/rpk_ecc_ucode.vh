@@ -282,12 +282,12 @@
   localparam [4:0] TR = 5'd26;
   localparam [4:0] REL = 5'd27;
 
-  // x25519: copies of X0 and Z0 before the relation check, and the checks of x
-  localparam [4:0] XC = 5'd29;
-  localparam [4:0] ZC = 5'd31;
+  // checks of x in ecdh and x25519, and the x25519 copies of X0 and Z0 before its relation check
   localparam [4:0] XB = 5'd28;
   localparam [4:0] CX = 5'd15;
   localparam [4:0] CO = 5'd16;
+  localparam [4:0] XC = 5'd29;
+  localparam [4:0] ZC = 5'd31;
 
   // ecdsa_sign before the ladder: digest, nonce and range of d
   localparam [4:0] SWN = 5'd11;

@@ -72,7 +72,7 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd41: body = ldm(RZ, ENT_Z, LEN_M) | after(W_AL0);
       PC_ECDH + 9'd42: body = ldc(BL, `RPK_EK_BLIND) | length(LEN_BLIND);
       PC_ECDH + 9'd43: body = stm(BL, SCR_BLIND, LEN_BLIND);
-      PC_ECDH + 9'd44: body = call(PC_ECDH + 10'd201, PC_ECDH + 10'd206) | after(W_FX | W_AL0);
+      PC_ECDH + 9'd44: body = call(PC_ECDH + 10'd207, PC_ECDH + 10'd212) | after(W_FX | W_AL0);
 
       // start point P = (x z, y z, z) into R0 beside the fixed-length scalar k' + pad, whose
       // bit L stands for the ladder's first step
@@ -285,15 +285,28 @@ module rpk_ecc_ucode_ecdh (
       // out of the montgomery domain into RES
       PC_ECDH + 9'd197: body = load(1'b0, XA, ST_XA);
       PC_ECDH + 9'd198: body = mul(MM0, XO, 5'd0, CAP_A) | yone(2'b01) | after(W_FLD);
-      PC_ECDH + 9'd199: body = stm(XO, RES, LEN_M) | after(W_MM0);
-      PC_ECDH + 9'd200: body = ctl(`RPK_ECTL_END) | after(W_ALL);
+
+      // x checked on MM1 as x Z0 = X0 and x / R against the stored words read back. The
+      // on-curve check reads x for the last time before its conversion, so only x Z0 sees
+      // an upset of x in the file between the two. The ECDSA calls exit at word 199, so this
+      // runs in ECDH alone.
+      PC_ECDH + 9'd199: body = load(1'b1, XA, ST_X);
+      PC_ECDH + 9'd200: body = load(1'b1, Z0, ST_Y);
+      PC_ECDH + 9'd201: body = mul(MM1, CX, CO, CAP_AB) | yone(2'b10) | after(W_FLD);
+      PC_ECDH + 9'd202: body = stm(XO, RES, LEN_M) | after(W_MM0);
+      PC_ECDH + 9'd203: body = ldm(XB, RES, LEN_M);
+      PC_ECDH + 9'd204:
+      body = fl(FL0, CMP, 5'd0, CX, X0) | check(`RPK_ECHK_RESULT, `RPK_ECOND_EQ) | after(W_MM1);
+      PC_ECDH + 9'd205:
+      body = fl(FL1, CMP, 5'd0, CO, XB) | check(`RPK_ECHK_RESULT, `RPK_ECOND_EQ) | after(W_FX);
+      PC_ECDH + 9'd206: body = ctl(`RPK_ECTL_END) | after(W_ALL);
 
       // k' = d + r n twice, compared before the ladder
-      PC_ECDH + 9'd201: body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K);
-      PC_ECDH + 9'd202: body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K2);
-      PC_ECDH + 9'd203: body = ldm(KF1, SCR_K, LEN_BLINDED) | after(W_CONST);
-      PC_ECDH + 9'd204: body = ldm(KF2, SCR_K2, LEN_BLINDED);
-      PC_ECDH + 9'd205:
+      PC_ECDH + 9'd207: body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K);
+      PC_ECDH + 9'd208: body = arith(CONST, WMAC, LEN_BLIND, SCR_BLIND, SCR_D, ENT, SCR_K2);
+      PC_ECDH + 9'd209: body = ldm(KF1, SCR_K, LEN_BLINDED) | after(W_CONST);
+      PC_ECDH + 9'd210: body = ldm(KF2, SCR_K2, LEN_BLINDED);
+      PC_ECDH + 9'd211:
       body = fl(FL0, CMP, 5'd0, KF1, KF2) | length(LEN_BLINDED) |
           check(`RPK_ECHK_NONE, `RPK_ECOND_SAME) | after(W_FX);
       default: body = {W{1'b0}};

@@ -11,9 +11,9 @@ module rpk_job_spans (
   localparam CLASSES = 8;
 
   // T_SEQ of the ECC sequencer, as the specification's table gives it
-  localparam [W-1:0] T_SEQ_ECDH_P256 = 24'd103029;
-  localparam [W-1:0] T_SEQ_ECDH_P384 = 24'd233636;
-  localparam [W-1:0] T_SEQ_ECDH_P521 = 24'd413675;
+  localparam [W-1:0] T_SEQ_ECDH_P256 = 24'd103044;
+  localparam [W-1:0] T_SEQ_ECDH_P384 = 24'd233655;
+  localparam [W-1:0] T_SEQ_ECDH_P521 = 24'd413699;
   localparam [W-1:0] T_SEQ_X25519 = 24'd101796;
   localparam [W-1:0] T_SEQ_SIGN_P256 = 24'd104663;
   localparam [W-1:0] T_SEQ_SIGN_P384 = 24'd235282;

@@ -73,8 +73,9 @@ and P-521, and X25519, with the key store and the fault monitor.
   bits and formed twice, a random projective Z, a regular Montgomery ladder
   on projective points with the complete formulas for a = -3 over a scalar
   whose top set bit is at a fixed position, started from (P, 2P), Fermat
-  inversion by a fixed chain of the curve table and the on-curve check of
-  the result.
+  inversion by a fixed chain of the curve table, the on-curve check of the
+  result, and checks on multiplier 1 of x Z = X and of the stored x read
+  back.
 - X25519 with RFC 7748 clamping and little-endian fields, the scalar blinded
   by 8 r l l' so that twist and low-order inputs keep the RFC 7748 result and
   formed twice, a random Z, the x-only ladder over a scalar of fixed length
@@ -413,10 +414,10 @@ model's prediction) and the sequencer's own figures (`make ecc-step`):
 
 | Job | Span | T_SEQ | Ladder steps | Cycles a step |
 |---|---|---|---|---|
-| ECDH P-256 | 103,310 | 103,029 | 320 | 288 |
-| ECDH P-384 | 233,925 | 233,636 | 512 | 410 |
-| ECDH P-521 | 413,980 | 413,675 | 640 | 574 |
-| X25519 | not measured | 101,796 | 576 | 156 |
+| ECDH P-256 | 103,325 | 103,044 | 320 | 288 |
+| ECDH P-384 | 233,944 | 233,655 | 512 | 410 |
+| ECDH P-521 | 414,004 | 413,699 | 640 | 574 |
+| X25519 | 102,073 | 101,796 | 576 | 156 |
 | ECDSA_SIGN P-256 | 104,944 | 104,663 | 320 | 288 |
 | ECDSA_SIGN P-384 | 235,571 | 235,282 | 512 | 410 |
 | ECDSA_SIGN P-521 | 415,650 | 415,345 | 640 | 574 |
@@ -424,8 +425,7 @@ model's prediction) and the sequencer's own figures (`make ecc-step`):
 | ECDSA_VERIFY P-384 | 468,489 | 468,194 | 1,024 | 410 |
 | ECDSA_VERIFY P-521 | 827,365 | 827,050 | 1,280 | 574 |
 
-The X25519 span has not been measured since the checks of its result added
-21 cycles to T_SEQ. The ECDSA spans are those of `make ecdsa-cycles`. The plan's P-256 ladder
+The ECDSA spans are those of `make ecdsa-cycles`. The plan's P-256 ladder
 step is 215 cycles; the measured step is 288. A P-256 signature takes
 104,944 cycles against the requirement of at most 90,000, which is missed
 (see the known issues).
@@ -668,7 +668,7 @@ Each line names a feature not yet built, a missed figure or a failing test
   rules, at 288 and 308 cycles for two orders, and was not built. Reaching
   215 cycles needs the multipliers to start a product whose result moves
   about every 24 cycles, as MUL_OUT products do, which the arithmetic
-  complex does not offer. ECDH on P-256 therefore takes 103,310 cycles (`make
+  complex does not offer. ECDH on P-256 therefore takes 103,325 cycles (`make
   ecc-cycles`). The X25519 step, bound by its chain of three dependent
   products, takes 156.
 - The field register file is flops with a write port per writer and a read
