@@ -249,8 +249,12 @@ test-top-ecc-upsets                 One flip per line of
                                     P-256 ECDH or an X25519 job: the ladder,
                                     the word multiply-accumulate during
                                     each formation of the blinded scalar,
-                                    and for X25519 a table entry of the
-                                    inversion and x before its store
+                                    for X25519 a table entry of the
+                                    inversion and x before its store, and
+                                    for ECDH x after the on-curve check,
+                                    the conversion product, x before its
+                                    store and the store buffer, each
+                                    ending with CHECK_FAILED and zeros
 test-top-ecc-trace                  P-256 ECDH with d = 1, n - 1 and a
                                     random d, X25519 with k = 0 and all ones
                                     before clamping and a random k: the same

@@ -69,6 +69,7 @@ public_flat_rw -module "rpk_eccseq_bits" -var "used_reg"
 public_flat_rw -module "rpk_eccseq_bits" -var "word_f_reg"
 public_flat_rw -module "rpk_eccseq_bits" -var "word_t_reg"
 public_flat_rw -module "rpk_ecc_frf_store" -var "value_reg"
+public_flat_rw -module "rpk_ecc_frf_xfer" -var "buf_reg"
 
 // key store
 public_flat_rw -module "rpk_keystore" -var "sel_reg"
