@@ -322,10 +322,38 @@ unit it needs is not built.
      - X0 and Z0 are copied before the relation check reads them. After the
        conversion x is stored and read back, and multiplier 1 forms x Z0
        from the copy, compared with the copy of X0, and converts x again,
-       compared with the words read back. ECDH still converts and stores
-       its x after its on-curve check (README, known issues).
+       compared with the words read back. ECDH has the same checks of its
+       x (row ECDH check).
      - ``test-ecc`` (Curve25519 cases), ``test-top-ecc-upsets`` (a table
        entry of the inversion and x in the file before its store)
+   * - ECDH check
+     - High
+     - Found by reasoning after the X25519 check. ECDH converted its affine
+       x out of the Montgomery domain and stored it after the on-curve check
+       of the result, and nothing read x, the conversion or the store again.
+       A one-bit upset of x in the file after the check's last read, of the
+       conversion product on multiplier 0, of x in the file before its STM
+       or of the transfer unit's buffer during the STM gave a wrong shared
+       secret with OK.
+     - x is stored into RES and read back. Multiplier 1 takes x and Z0 of the
+       ladder's result, forms x Z0 in context A, compared with X0, and converts
+       x again in context B, compared with the words read back. Both compares
+       are in the result group. The second context comes with the product, so
+       the check costs one product on the idle multiplier, an LDM and two CMP,
+       15 cycles of T_SEQ on P-256 (``make ecc-step``), where a second on-curve
+       check of the converted x would need three more products. An upset of x
+       after the on-curve check reaches both conversions alike, and only x Z0 =
+       X0 sees it. An upset of the first conversion, of x in the file before
+       the STM or of the STM's buffer leaves RES different from the second
+       conversion. An upset of X0 or Z0, of the second conversion or of the
+       words read back fails a compare and the job with it. Upsets before the
+       on-curve check are left to that check. ECDSA_SIGN shares the ladder but
+       not this code. Its r is formed by two conversions on multiplier 0 and
+       checked by the second on-curve check and by the r read back, so it was
+       left unchanged.
+     - ``test-ecc`` (P-256 cases), ``test-ecc-wide``,
+       ``test-top-ecc-upsets`` (x after the on-curve check, the conversion
+       product, x before its store and the STM buffer)
    * - MM start count
      - High
      - The second fault campaign (``make faults``, seed 2, upset 517) flipped
