@@ -51,6 +51,7 @@ if {[file exists $keep_list]} {
   foreach line [split [read $fh] "\n"] {
     if {$line eq "" || [string match #* $line]} continue
     foreach name $line {
+      if {[string is integer -strict $name]} continue
       set cells [get_cells [list "$name\[*" "$name\$*"]]
       if {[llength $cells] == 0} {
         error "keep list: no register $name"

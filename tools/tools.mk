@@ -25,6 +25,8 @@ synth-ecc:
 	@mkdir -p $(SYN_BUILD)
 	set -o pipefail; TMPDIR=/tmp $(GATESYN) tools/synth.tcl rpk_ecc $(RTL)/rpk_ecc.f syn/rpk_ecc.sdc $(SYN_BUILD) \
 	  2>&1 | tee $(SYN_BUILD)/rpk_ecc.log
+	set -o pipefail; bash tools/check_keep.sh tools/keep_rpk_ecc.txt $(SYN_BUILD)/rpk_ecc.v \
+	  2>&1 | tee $(SYN_BUILD)/rpk_ecc_keep.log
 
 synth:
 	@mkdir -p $(SYN_BUILD)
