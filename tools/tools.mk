@@ -36,17 +36,17 @@ synth:
 	  2>&1 | tee $(SYN_BUILD)/rpk_top_keep.log
 
 # the top-level harness built by the team simulator's Verilator-compatible front end
-POPPY_BUILD := $(BUILD)/poppy
-TOP_TESTS   += test-top-poppy
+POPPY_BUILD := $(BUILD)/second-sim
+TOP_TESTS   += test-top-second-sim
 # the team simulator counts no coverage, so its build has none
-COVERAGE_NONE += test-top-poppy
+COVERAGE_NONE += test-top-second-sim
 
-.PHONY: test-top-poppy test-top-poppy-long
-test-top-poppy:
+.PHONY: test-top-second-sim test-top-second-sim-long
+test-top-second-sim:
 	$(MAKE) --no-print-directory TOP_SIM="$(POPPY) verilate" BUILD=$(POPPY_BUILD) COVERAGE= \
 	  test-top-rsa-malformed
 
 # both RSA_PUBLIC tests of chosen and rejected operands, outside make ci
-test-top-poppy-long:
+test-top-second-sim-long:
 	$(MAKE) --no-print-directory TOP_SIM="$(POPPY) verilate" BUILD=$(POPPY_BUILD) COVERAGE= \
 	  test-top-rsa-chosen test-top-rsa-malformed
