@@ -311,19 +311,22 @@ clock in the constraints is unchanged.
 
 | Target | Unit | Cells | Registers | Area (um^2) | Worst slack | Worst path of the report |
 |---|---|---|---|---|---|---|
-| `make synth-mm` | Multiplier | 444,324 | 76,861 | 65,265 | +2.5 ps | quotient datapath, `quot_x_reg` into `u_quot.xy0_reg` |
-| `make synth-ecc` | ECC complex | 294,548 | 34,852 | 41,661 | +264.0 ps | input `unit_done` through the fetch and the microcode ROM into the parity bit of `u_seq.ir_reg` |
-| `make synth` | Whole instance | 1,383,909 | 233,123 | 229,080 | +61.5 ps | MM0's quotient datapath, `quot_x_reg` into `u_quot.xy0_reg` |
+| `make synth-mm` | Multiplier | 445,129 | 76,871 | 65,493 | -8.3 ps | input `cmd_m` through the command's load and issue checks into `u_ctrl.load_cycle_reg` |
+| `make synth-ecc` | ECC complex | 300,334 | 35,001 | 42,309 | +350.2 ps | field lane 0's `done_reg` through the fetch and the microcode ROM into the parity bit of `u_seq.ir_reg` |
+| `make synth` | Whole instance | 1,411,073 | 234,344 | 231,964 | +34.9 ps | MM0's quotient datapath, `quot_t_reg` into `u_quot.tn0_reg` |
 
-The estimate of the layout, with the derate, meets the clock with 10 ps to
-spare for `make synth-mm`, 54 ps for `make synth-ecc` and 0 ps for `make
-synth`. The figures were measured on the RTL with the span watchdog and the
-place fold, before the votes of the DMA's write path, the multipliers' low
-word check, pending marks and start count with their complements, the
-second formation of c' and the X25519 result checks, which have not been
-synthesized. None of the 20 worst endpoints of `make synth` lies in the span
-watchdog, the place fold or the DMA. The ECC complex alone is timed with its
-ports at the constraints' input and output delays of 500 ps.
+The estimate of the layout, with the derate, meets the clock with 39 ps to
+spare for `make synth-mm`, 57 ps for `make synth-ecc` and 7 ps for `make
+synth`. The figures were measured on the current RTL, with the keep lists
+that name every duplicated, voted and complemented register. Synthesis took
+1.8 minutes and at most 1.6 GB for `make synth-mm`, 1.6 minutes and 1.5 GB
+for `make synth-ecc` and 10.1 minutes and 5.2 GB for `make synth`, on four
+threads of a shared machine. The 20 worst endpoints of `make synth` all lie
+in the two multipliers, and the 20 worst of `make synth-mm` all start at its
+input `cmd_m`. The multiplier and the ECC complex alone are timed with their
+ports at the constraints' input and output delays of 500 ps, so the one
+negative figure, on a port path of `make synth-mm`, has no counterpart in
+the whole instance (see the known issues).
 
 Before the lane operand copies and the derate, `make synth-mm` gave 422,162
 cells and 62,944 um^2 with a worst slack of -193.0 ps (`u_quot.w_carry_reg`
@@ -335,17 +338,19 @@ gave +41.4 ps (441,561 cells and 65,048 um^2) and `make synth` -84.1 ps
 (1,375,194 cells and 228,645 um^2, nine endpoints short, all in MM1's
 `g_lane[0].u_tn.tile_reg` behind `op_t_reg`).
 
-`make synth` also checks the netlist for both copies of every kept register
-pair: the fault monitor's registers and their complements, the release gate
-pairs, the span watchdog's phase and its complement, the swap rails, the two
-multipliers' write-back registers, which carry the duplicated blinding
-products, and the four copies of each multiplier's X and T lane operands.
-`make synth-mm` checks the lane operand copies. The last runs found every
-copy, 21 pairs in `make synth` and 4 in `make synth-mm`. The keep lists now
-also name the multipliers' start counts and their complements, which no
-synthesis run has checked yet. They do not name the voted copies of the
-DMA's counters and write queues, so synthesis may merge the two true copies
-of such a register into one, which a single upset then changes in both.
+Each synthesis target checks the netlist for every copy of the registers
+that its keep list names: the fault monitor's registers and their
+complements, the release gate pairs, the span watchdog's phase, the swap
+rails, the two multipliers' write-back registers, which carry the
+duplicated blinding products, the four copies of each multiplier's X and T
+lane operands, the multipliers' start counts and pending marks, the
+complemented state of the sequencers, the validator, the descriptor fetch,
+the job table and the key store, the voted fill and drain counters, and the
+DMA's complemented and voted registers and queue entries. The last runs
+found every copy, on 129 lines in `make synth`, 9 in `make synth-mm` and 13
+in `make synth-ecc`. Without these lines synthesis joins true copies: in a
+run of the synthesis script on the DMA alone it kept one copy of each
+response queue entry and one of the three copies of four write marks.
 
 Layouts at 400 MHz (2,500 ps) with the slow (WC) and fast (BC) corners
 (`make pnr`, four cores). Cells are the standard cells after layout, taps
@@ -394,18 +399,19 @@ check fails:
 | `rpk_mm` unit by unit, each synthesized alone: `rpk_mm_ctrl` (2,367 cells), `rpk_mm_store` (16,757), `rpk_mm_lane` (9,266), `rpk_mm_accum` (35,528), `rpk_mm_quot` (52,276), `rpk_mm_fin` (72,558), and the top with these six as boxes (63,360) | `make equiv-units-rpk_mm` | all seven proved |
 
 Gate-level reset (`make test-gate-reset`): the netlist of `make synth`
-(1,383,909 cells) starts from unknown values in four states, is held in
+(1,411,073 cells) starts from unknown values in four states, is held in
 reset for 16 cycles with idle inputs, and is checked for 2,200 cycles. It
 passes, with every control output known in every cycle and the alarm low, in
-30 s and 2.1 GB. Run by hand with the reset never asserted, the same test
-fails with every control output unknown.
+29 s and 2.3 GB. Run by hand on the netlist before the current keep lists,
+with the reset never asserted, the same test failed with every control
+output unknown.
 
 The top-level cases run on the netlist rewritten with each cell as the
 function of its Liberty entry and the inverters and buffers of internal nets
 folded into their readers (`dv/gate/flatten_netlist.py`). `make
 test-gate-cells` compares that rewrite with the kit's model for each of the
 90 cell types of the netlist of `make synth`, over every input value of a
-combinational cell and 64 clocks of random data for a flip-flop (2,714
+combinational cell and 64 clocks of random data for a flip-flop (2,734
 vectors), and passes.
 
 ECC spans with one job in flight (`make ecc-cycles`, each equal to the
@@ -649,10 +655,10 @@ Each line names a feature not yet built, a missed figure or a failing test
   exists on P-521 too, where n is below p, but is not run there for time.
 - `make synth-ecc` synthesizes the ECC complex alone. Its worst path is the
   one from the microcode ROM to its parity check that a run by hand had seen
-  miss, from the input `unit_done` through the fetch into the parity bit of
-  `u_seq.ir_reg`. It meets the clock by 264.0 ps with the synthesis derate on
-  the current RTL. No run of this target without the derate has been made, so
-  its margin without it is not known.
+  miss, now from field lane 0's `done_reg` through the fetch into the parity
+  bit of `u_seq.ir_reg`. It meets the clock by 350.2 ps with the synthesis
+  derate. No run of this target without the derate has been made, so its
+  margin without it is not known.
 - The P-256 ladder step takes 288 cycles against the plan's 215 (`make
   ecc-step`). Every product of the step moves its result to the field
   register file, and such a product reports done 37 cycles after its issue
@@ -687,16 +693,25 @@ Each line names a feature not yet built, a missed figure or a failing test
 - The path report meets 400 MHz only with the synthesis derate of 15% on the
   layout estimate (`tools/synth.tcl`). Without it, the multiplier alone still
   missed by 146.6 ps after the lane operand copies (`make synth-mm`), and with
-  a derate of a tenth the whole instance missed by 84.1 ps (`make synth`). The
-  margins are small: 2.5 ps for `make synth-mm` and 61.5 ps for `make synth`.
-  The synthesizer's choices move from run to run, so a small change elsewhere
-  can take either below zero. The quotient datapath's carry word, the constant
-  unit's word multiply and the lane's 128-bit product add are unchanged. The
-  worst path of both targets lies on the quotient's own copy of X
-  (`quot_x_reg` into `u_quot.xy0_reg`), and the constant unit's word multiply
-  is fourth in `make synth` at +72.3 ps. The lane operand copies cost about
+  a derate of a tenth the whole instance missed by 84.1 ps (`make synth`),
+  both on earlier RTL. The margin of `make synth` is small, 34.9 ps, and the
+  synthesizer's choices move from run to run, so a small change elsewhere
+  can take it below zero. Its worst path lies in MM0's quotient datapath,
+  from the quotient's own copy of T (`quot_t_reg`) into `u_quot.tn0_reg`.
+  The quotient datapath's carry word, the constant unit's word multiply and
+  the lane's 128-bit product add are unchanged, and the word multiply is no
+  longer among the 20 worst endpoints. The lane operand copies cost about
   21,000 cells and 2,300 um^2 a multiplier, because each copy gets its own
   select of the X or T word.
+- `make synth-mm` misses the clock by 8.3 ps on one endpoint. The path
+  starts at the input `cmd_m`, timed at the constraints' input delay of
+  500 ps, runs through the load and issue checks of a new command into the
+  load accept, which drives 40 loads, and ends at `u_ctrl.load_cycle_reg[0]`.
+  The other bits of that register meet by 7.8 ps. In the whole instance the
+  path is not among the 20 worst endpoints, which all meet by 34.9 ps or more
+  (`make synth`). The RTL was left unchanged. The path holds no register
+  before its end, so a copy of one cannot shorten it, and registering the
+  command would add a cycle to every product.
 - The m=4 dependent product takes 34 cycles against the plan's 30 or less
   (`make mm-figures`). The product latency, which fixes it, is unchanged: its
   first quotient needs word 0 of the previous result, which is final only a
@@ -729,11 +744,16 @@ Each line names a feature not yet built, a missed figure or a failing test
   strobes off.
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a
   write beat already presented on the bus within it.
-- Synthesis keeps both copies of every listed register pair (`make synth`),
-  but reports that the fault monitor's complemented cause and two more kept
-  copies share gates before their inputs, and that its search for shared
-  gates was cut short for the multipliers' swap rails and seven more, so one
-  upset there can reach both copies.
+- Synthesis keeps every copy of every listed register (`make synth`), but
+  reports that the copies of the second modular lane's swap rail and 20 more
+  share gates before their inputs, and that its search for shared gates was
+  cut short for the first multiplier's next swap rail and 105 more, so one
+  upset there can reach more than one copy. `make synth-ecc` reports shared
+  gates for the second field lane's swap rail and two more. The report names
+  only the first register of each group, so the others are not known by
+  name. Its self-check of `make synth` proved the netlist step by step except
+  for 622 of 11,986 word rewrites, which it only simulated, and no
+  equivalence check of the whole instance has been run.
 - The operand-memory port of the arithmetic unit is not proved to serve one
   client a cycle. The sequencers' programs overlap some memory commands with
   the product phase of a multiplier by its fixed latency instead of a wait,
