@@ -412,7 +412,8 @@ folded into their readers (`dv/gate/flatten_netlist.py`). `make
 test-gate-cells` compares that rewrite with the kit's model for each of the
 90 cell types of the netlist of `make synth`, over every input value of a
 combinational cell and 64 clocks of random data for a flip-flop (2,734
-vectors), and passes.
+vectors), and passes. Both top-level cases fail on the rewritten netlist
+(see the known issues).
 
 ECC spans with one job in flight (`make ecc-cycles`, each equal to the
 model's prediction) and the sequencer's own figures (`make ecc-step`):
@@ -815,22 +816,24 @@ Each line names a feature not yet built, a missed figure or a failing test
   the netlist that synthesis of the whole multiplier writes.
 - The top-level cases on the netlist (`make test-gate-crt-class-1` and `make
   test-gate-ecc-ecdh-p256`, three RSA_PRIVATE_CRT jobs at class 1 and one ECDH
-  job on P-256) have not run, because their build does not fit in the 8 GB
-  that a shared machine of 24 GiB gives it. With the cells as instances of the
-  kit's models, the simulator's Verilator-compatible front end was stopped at
-  8.4 GB after seven minutes. With the netlist rewritten into the cells'
-  Liberty functions (`dv/gate/flatten_netlist.py`), the front end reaches the
-  harness compile in under a minute, but the simulator goes on growing while
-  it builds its model. It was stopped at 7.1 GB of its own (`/usr/bin/time
-  -v`) after two minutes, and at 7.45 GB after five with the flip-flops in one
-  always block and the 309,795 inverters and buffers of internal nets folded
-  into their readers. The runs are listed in
-  [tools/README.rst](tools/README.rst). The unit harnesses of the multiplier
-  and the key store read internal signals, so they do not run on a netlist
-  either. Both cases pass on the RTL model of the top-level harness
-  (`+test=crt-class-1` and `+test=ecc-ecdh-p256`, seed 1), also when it is
-  built as the gate-level one is, with the stand-in for the key store peek.
-  Neither is in `make test`.
+  job on P-256) fail. Their build of the netlist of `make synth`, rewritten
+  into the cells' Liberty functions with the inverters and buffers of
+  internal nets folded into their readers (`dv/gate/flatten_netlist.py`),
+  ran to its end in 4.7 minutes at 9.0 GB when it was given 12 GB. Earlier
+  attempts within 8 GB were stopped. In both cases the netlist raises the
+  alarm with cause ECC about 200 to 250 cycles into the first job (cycle
+  2,348 of the CRT case and 2,302 of the ECDH case, seed 1), and the job
+  completes with FAULT. Both cases pass on the RTL built the same way. With
+  single units synthesized alone and put into the RTL in place of their
+  source, the ECDH case passed for every unit tried, the arithmetic complex
+  the DMA and the ECC complex included, so the fault lies in the
+  netlist of the whole instance, whose synthesis only simulated 622 of its
+  11,986 word rewrites instead of proving them, or in the rewrite of that
+  netlist. It is not found yet. The runs are listed in
+  [tools/README.rst](tools/README.rst), and both targets are listed in
+  `dv/known_failures.txt`. The unit harnesses of the multiplier and the key
+  store read internal signals, so they do not run on a netlist either.
+  Neither case is in `make test`.
 - `make ci` misses its CPU aim. Its last run here (`.ci/run` on a clean
   clone with an empty HOME, eight cores) took 49.6 minutes and 355
   CPU-minutes of user time, against the aim of thirty minutes and about 180
