@@ -319,8 +319,11 @@ clock in the constraints is unchanged.
 
 The estimate of the layout, with the derate, meets the clock with 39 ps to
 spare for `make synth-mm`, 57 ps for `make synth-ecc` and 7 ps for `make
-synth`. The figures were measured on the current RTL, with the keep lists
-that name every duplicated, voted and complemented register. Synthesis took
+synth`. The figures were measured on the RTL of commit 7fbc0d0, with keep
+lists that named every duplicated, voted and complemented register it had.
+The DMA's voted addresses, tags and read path, the key store's complemented
+refusals, c' formed on lane 1 and the ECDH result check came after that run
+and have not been synthesized. Synthesis took
 1.8 minutes and at most 1.6 GB for `make synth-mm`, 1.6 minutes and 1.5 GB
 for `make synth-ecc` and 10.1 minutes and 5.2 GB for `make synth`, on four
 threads of a shared machine. The 20 worst endpoints of `make synth` all lie
