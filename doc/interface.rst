@@ -1029,9 +1029,13 @@ Once the zeroization has ended and the master is idle, each job that holds
 an operand bank writes zeros over its whole destination, so a job that was
 draining its result rewrites its destination with zeros from its first beat.
 The pair area is not written again. Each job in flight then posts FAULT. A
-job that held no bank writes nothing to its destination. No descriptor is
-fetched and no job is dispatched until reset, and STATUS.DMA_IDLE is set once
-no transaction is outstanding.
+job that held no bank when the alarm rose writes nothing to its destination.
+The drain sees a write response two cycles after the bus, so a job whose last
+write response of its result and pair area came three or more cycles before
+the alarm rose has given up its bank. Such a job posts FAULT and leaves its
+destination and pair area as written, with the checked result and the
+refreshed pair. No descriptor is fetched and no job is dispatched until reset,
+and STATUS.DMA_IDLE is set once no transaction is outstanding.
 
 Leakage probe
 -------------
