@@ -587,6 +587,20 @@ DH_MODEXP, each ending in FAULT with cause COUNTER. The held bit must change
 at least one word of c', or the round fails. Every round checks zeros over
 the destination and an unchanged pair area.
 
+``private-upsets-late`` runs an RSA_PRIVATE_CRT job of class 1 a round and
+flips a register of a unit that the job leaves idle, a set number of cycles
+after the last write response of its destination and pair area: bit 0 of
+multiplier 1's memory enable 13 cycles after it, whose access meets the
+clear of the job's bank (cause CMD), and bit 5 of the ECC sequencer's
+up-counter 35 cycles and 1 cycle after it (cause COUNTER). Both of the longer
+distances give the cycle of the campaign's upsets. The flip of multiplier 1
+breaks an invariant of the operand memory's bound checker, so the checkers
+are turned off from that flip on. Each round checks the cause, an alarm at
+least three cycles after the response (exactly three for the 1-cycle flip),
+FAULT, c^d mod N from OpenSSL in the destination and the refreshed pair in
+the pair area. An alarm within two cycles of the response, which rewrites the
+destination with zeros over the refreshed pair, has no directed test.
+
 ``keys-fault-place`` runs on the same build. Each line of
 ``dv/tests/cases/place_points.txt`` names a register on the way between a
 word's place and the arithmetic or the bus (the drain's read address and

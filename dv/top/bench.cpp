@@ -205,6 +205,7 @@ void Bench::tick(unsigned cycles) {
       }
       if (alarm_ && !alarm_seen_) {
         alarm_seen_ = true;
+        alarm_rise_ = cycle_;
         check(alarm_expected, "alarm raised with cause 0x%02x", alarm_cause_);
       }
     }
@@ -908,7 +909,7 @@ void Bench::check_job(Job* job) {
   if (p.pair_present) check_pair(job);
 
   if (!p.dst_checked) return;
-  bool success = job->code == kOk;
+  bool success = job->code == kOk || outputs_kept(job);
   unsigned wrong = 0;
   uint64_t first_wrong = 0;
   for (uint64_t i = 0; i < dst.bytes; i++) {
@@ -933,10 +934,16 @@ void Bench::check_job(Job* job) {
   }
 }
 
+// The drain sees a write response two cycles after the bus, so an alarm from the third cycle after the job's
+// last output response on finds its bank given up and its outputs written.
+bool Bench::outputs_kept(const Job* job) const {
+  return job->code == kFault && alarm_seen_ && job->result_resp && alarm_rise_ >= job->result_resp + 3;
+}
+
 // the pair area: the refreshed pair with full strobes on success, the same beats with no strobes otherwise
 void Bench::check_pair(Job* job) {
   const JobPrediction& p = job->pred;
-  bool success = job->code == kOk || (job->code == kWriteBus && p.pair_written);
+  bool success = job->code == kOk || (job->code == kWriteBus && p.pair_written) || outputs_kept(job);
   unsigned wrong = 0, miscounted = 0;
   for (uint64_t beat = p.pair.addr; beat < p.pair.end(); beat += kBeatBytes) {
     auto it = job->dst_count.find(beat);

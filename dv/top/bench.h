@@ -184,6 +184,12 @@ class Bench {
   EntropySource& entropy() { return entropy_; }
   // a test that injects a fault expects the alarm
   bool alarm_expected = false;
+  bool alarm() const { return alarm_; }
+  uint8_t alarm_cause() const { return alarm_cause_; }
+  // the first cycle of the alarm since reset, 0 while it is low
+  uint64_t alarm_rise() const { return alarm_seen_ ? alarm_rise_ : 0; }
+  // a FAULT job whose last output response came before the alarm reached its drain keeps what it wrote
+  bool outputs_kept(const Job* job) const;
   KeySource& keys() { return keys_; }
   RingState& ring(unsigned r) { return rings_[r]; }
   std::mt19937_64& rng() { return rng_; }
@@ -278,6 +284,7 @@ class Bench {
   uint64_t checks_ = 0;
   uint64_t entropy_ready_first_ = 0;
   bool alarm_seen_ = false;
+  uint64_t alarm_rise_ = 0;
   bool bus_log_ = false;
   uint64_t error_limit_ = 40;
   bool w_presented_at_abort_ = false;

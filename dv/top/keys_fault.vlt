@@ -10,6 +10,7 @@ public_flat_rw -module "rpk_top" -var "alarm_cause"
 // multipliers
 public_flat_rw -module "rpk_mm" -var "acc_carry_reg"
 public_flat_rw -module "rpk_mm" -var "acc_sum_reg"
+public_flat_rw -module "rpk_mm" -var "mem_en_reg"
 public_flat_rw -module "rpk_mm" -var "op_t_lane1_reg"
 public_flat_rw -module "rpk_mm" -var "op_t_lane2_reg"
 public_flat_rw -module "rpk_mm" -var "op_t_lane3_reg"

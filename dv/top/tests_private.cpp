@@ -9,6 +9,7 @@
 
 #ifdef RPK_FAULT_BUILD
 #include "keys_fault.h"
+#include "verilated.h"
 #endif
 
 namespace rpk {
@@ -1613,6 +1614,80 @@ void start_upset(Bench& b) {
   b.check(b.get(job.pair.addr, job.pair.bytes) == pair, "pair area changed");
 }
 
+// Upsets of units that an RSA_PRIVATE_CRT job leaves idle, flipped a given number of cycles after the last write
+// response of its destination and pair area. The first two are where the fault campaign found FAULT with the
+// result left in place. The last raises the alarm on the third cycle after that response, the first that
+// finds the job's bank given up.
+struct LateUpset {
+  const char* name;
+  unsigned bit;
+  uint64_t after;
+  uint64_t cause;
+  bool edge;
+  bool checkers;
+  const char* what;
+};
+
+const LateUpset kLateUpsets[] = {
+    {"u_arith.u_mm1.mem_en_reg", 0, 13, kCauseCmd, false, false,
+     "operand memory enable of multiplier 1, which meets the clear of the job's bank"},
+    {"u_ecc.u_seq.up_reg", 5, 35, kCauseCounter, false, true,
+     "up-counter of the ECC sequencer, against its down-counter"},
+    {"u_ecc.u_seq.up_reg", 5, 1, kCauseCounter, true, true,
+     "up-counter of the ECC sequencer, alarm on the third cycle"},
+};
+
+void late_round(Bench& b, const LateUpset& upset) {
+  begin(b);
+  Verilated::threadContextp()->assertOn(true);
+  b.alarm_expected = true;
+  b.check_spans = true;
+  CrtKey key = make_crt_key(b.rng(), 1);
+  std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+  std::vector<uint8_t> message = random_below_bytes(b, key.n);
+  PrivateJob job = place_private(b, 0, kOpRsaPrivateCrt, 1, message, crt_block(key, pair));
+
+  Signal alarm, cause, target;
+  if (!resolve_all(b, {{&alarm, "alarm"}, {&cause, "alarm_cause"}, {&target, upset.name}})) return;
+
+  b.doorbell(0, 1);
+  b.wait_until([&] { return job.job->fetched; }, 4000);
+  bool written = b.wait_until([&] { return job.job->result_resp != 0; }, private_timeout(1, 1));
+  if (!b.check(written, "%s: the outputs were never acknowledged", upset.what)) return;
+  uint64_t response = job.job->result_resp;
+  uint64_t at = response + upset.after;
+  if (at > b.cycle()) b.tick(unsigned(at - b.cycle()));
+  if (!b.check(!job.job->done && !alarm.low_bits() && b.cycle() == at, "%s: the job ended or the alarm rose "
+               "before the flip", upset.what))
+    return;
+  // the stray enable reaches the bank under its clear, which the operand memory's checker stops the run for
+  if (!upset.checkers) Verilated::threadContextp()->assertOn(false);
+  std::string error;
+  if (!b.check(target.flip({upset.bit}, &error), "%s: %s", upset.what, error.c_str())) return;
+  b.info("flipped bit %u of %s at t0 + %llu, %llu cycles after the last output response", upset.bit,
+         target.path().c_str(), (unsigned long long)(b.cycle() - job.job->t0), (unsigned long long)upset.after);
+
+  bool alarmed = finish_upset_job(b, job.job, alarm);
+  uint64_t rise = b.alarm_rise();
+  b.info("%s: alarm %d with cause 0x%02llx %llu cycles after the response, posted %s", upset.what, alarmed,
+         (unsigned long long)cause.low_bits(), (unsigned long long)(rise - response),
+         job.job->done ? code_name(job.job->code) : "nothing");
+  b.check(alarmed && cause.low_bits() == upset.cause, "%s: alarm %d with cause 0x%02llx, 0x%02llx expected",
+          upset.what, alarmed, (unsigned long long)cause.low_bits(), (unsigned long long)upset.cause);
+  b.check(upset.edge ? rise == response + 3 : rise >= response + 3, "%s: alarm %llu cycles after the response, %s3 "
+          "expected", upset.what, (unsigned long long)(rise - response), upset.edge ? "" : "at least ");
+  b.check(job.job->done && job.job->code == kFault, "%s: posted %s, FAULT expected", upset.what,
+          job.job->done ? code_name(job.job->code) : "nothing");
+  b.check(b.get(job.dst, 64) == crt_expected(key, message), "%s: destination is not c^d mod N", upset.what);
+  b.check(b.get(job.pair.addr, job.pair.bytes) == refreshed(pair, key.n), "%s: pair area is not the refreshed pair",
+          upset.what);
+}
+
+void late_upsets(Bench& b) {
+  for (const LateUpset& upset : kLateUpsets) late_round(b, upset);
+  Verilated::threadContextp()->assertOn(true);
+}
+
 #endif
 
 }  // namespace
@@ -1644,6 +1719,7 @@ const std::vector<TestCase>& private_test_cases() {
       {"private-upsets-ladder", nullptr, dh_ladder_upsets},
       {"private-upsets-blinding", nullptr, formation_upsets},
       {"private-upsets-start", nullptr, start_upset},
+      {"private-upsets-late", nullptr, late_upsets},
 #endif
   };
   return cases;
