@@ -946,11 +946,21 @@ Verdict    Outcome of the upset
 Unchanged  OK, with the destination fields and the pair area equal to the
            fault-free run
 Detected   An error code (FAULT after the alarm, or a check's code), zeros
-           in every destination byte, and the pair area as before the job
+           in every destination byte, and the pair area as before the job,
+           or FAULT with the destination fields and the pair area equal to
+           the fault-free run when the alarm rose after the job had given up
+           its operand bank
 Missed     OK with another destination or pair, an error with a non-zero
            destination byte or a changed pair area, or no completion within
            the bound (a hang, which is never a detection)
 ========== ================================================================
+
+The second kind of detection is the specified end of a job that has given up
+its operand bank when the alarm rises (see "Reset, zeroization and
+interrupts" in the interface specification). The fault is flagged and no
+wrong data is left, so it counts as detected. The cycles of the alarm's rise
+and of the last response are the bench's own, and the alarm cause column of
+the lists is the bench's sample of ``alarm_cause``.
 
 The figure is the detected upsets over those that changed the outcome
 (detected and missed), against the requirement's 99.5%. Each process writes
@@ -964,8 +974,10 @@ target. ``make faults FAULTS_SEED=N`` runs another seed.
 own build, checks the machinery in about ten seconds: 20 upsets on RSA_PRIVATE_CRT class 1, a flip of bit 0 of the
 exponentiation sequencer's state register in the middle of the job, which
 must not come out unchanged, and the verdicts of made-up outcomes (a changed
-result byte with OK, zeros with CHECK_FAILED, FAULT with the result left, a
-hang, and a changed pair after an error).
+result byte with OK, zeros with CHECK_FAILED, FAULT with the result left and
+no alarm, a hang, FAULT over the fault-free outputs with the alarm three
+cycles after the last response (detected) and two cycles after it (missed),
+the same with a changed result byte, and a changed pair after an error).
 
 Results
 ~~~~~~~

@@ -188,18 +188,6 @@ bool flip(const std::string& path, unsigned bit, std::string* error) {
   return true;
 }
 
-uint64_t pin(const char* name) {
-  for (std::string prefix : {"TOP.rpk_top.", "TOP."}) {
-    vpiHandle h = handle_of(prefix + name);
-    if (!h) continue;
-    s_vpi_value value;
-    value.format = vpiIntVal;
-    vpi_get_value(h, &value);
-    return uint64_t(value.value.integer);
-  }
-  return ~uint64_t(0);
-}
-
 // inputs and OpenSSL results of one job, made once per kind from the campaign seed
 struct Inputs {
   Kind kind;
@@ -362,6 +350,8 @@ struct Outcome {
   uint64_t cause = 0;
   uint64_t t0 = 0;
   uint64_t end = 0;
+  uint64_t alarm_rise = 0;
+  uint64_t outputs_resp = 0;
   uint64_t errors = 0;
   Bytes dst, pair, pair_before;
   std::string failure;
@@ -406,6 +396,14 @@ Verdict classify(const Inputs& in, const Expected& expected, const Outcome& seen
     }
     *reason = fields != expected.fields ? "wrong result with OK" : "wrong pair with OK";
     return Verdict::kMissed;
+  }
+  // An alarm from the third cycle after the last response of the destination and pair area finds the job's
+  // bank given up, and the job posts FAULT over the outputs it wrote. With the fault-free outputs that is
+  // the specified end, so the upset counts as detected.
+  bool late = seen.alarm_rise && seen.outputs_resp && seen.alarm_rise >= seen.outputs_resp + 3;
+  if (seen.code == kFault && late && fields == expected.fields && seen.pair == expected.pair) {
+    *reason = "FAULT after the outputs were written";
+    return Verdict::kDetected;
   }
   if (!all_zero(fields, fields.size())) {
     *reason = "destination not zeroed after " + std::string(code_name(seen.code));
@@ -500,8 +498,10 @@ Outcome finish(const Inputs& in, Run* run, uint64_t timeout) {
   out.dst = b.get(run->dst, in.dst_region);
   out.pair_before = run->pair_before;
   if (run->pair.bytes) out.pair = b.get(run->pair.addr, run->pair.bytes);
-  out.alarm = pin("alarm") == 1;
-  out.cause = pin("alarm_cause");
+  out.alarm = b.alarm();
+  out.cause = b.alarm_cause();
+  out.alarm_rise = b.alarm_rise();
+  out.outputs_resp = run->job->result_resp;
   out.errors = b.errors() - run->errors_before;
   return out;
 }
@@ -523,9 +523,10 @@ Bytes unhex(const std::string& text) {
 }
 
 std::string encode(const Outcome& o) {
-  char head[160];
-  snprintf(head, sizeof head, "%d %d %u %d %llu %llu %llu %llu ", int(o.finished), int(o.done), unsigned(o.code),
-           int(o.alarm), (unsigned long long)o.cause, (unsigned long long)o.t0, (unsigned long long)o.end,
+  char head[200];
+  snprintf(head, sizeof head, "%d %d %u %d %llu %llu %llu %llu %llu %llu ", int(o.finished), int(o.done),
+           unsigned(o.code), int(o.alarm), (unsigned long long)o.cause, (unsigned long long)o.t0,
+           (unsigned long long)o.end, (unsigned long long)o.alarm_rise, (unsigned long long)o.outputs_resp,
            (unsigned long long)o.errors);
   return head + hex(o.dst) + " " + hex(o.pair) + " " + hex(o.pair_before) + " " + o.failure;
 }
@@ -534,9 +535,11 @@ bool decode(const std::string& text, Outcome* o) {
   std::istringstream in(text);
   int finished = 0, done = 0, alarm = 0;
   unsigned code = 0;
-  unsigned long long cause = 0, t0 = 0, end = 0, errors = 0;
+  unsigned long long cause = 0, t0 = 0, end = 0, rise = 0, outputs = 0, errors = 0;
   std::string dst, pair, before;
-  if (!(in >> finished >> done >> code >> alarm >> cause >> t0 >> end >> errors >> dst >> pair >> before)) return false;
+  if (!(in >> finished >> done >> code >> alarm >> cause >> t0 >> end >> rise >> outputs >> errors >> dst >> pair >>
+        before))
+    return false;
   o->finished = finished;
   o->done = done;
   o->code = uint8_t(code);
@@ -544,6 +547,8 @@ bool decode(const std::string& text, Outcome* o) {
   o->cause = cause;
   o->t0 = t0;
   o->end = end;
+  o->alarm_rise = rise;
+  o->outputs_resp = outputs;
   o->errors = errors;
   o->dst = unhex(dst);
   o->pair = unhex(pair);
@@ -753,6 +758,16 @@ unsigned classifier_errors(const Inputs& in, const Outcome& ref) {
   Outcome hung = ref;
   hung.finished = false;
   errors += classify(in, expected, hung, &reason) != Verdict::kMissed;
+  // FAULT over the written outputs, with the alarm on the first cycle that leaves them and on the cycle before
+  Outcome late = leaked;
+  late.alarm = true;
+  late.alarm_rise = ref.outputs_resp + 3;
+  errors += classify(in, expected, late, &reason) != Verdict::kDetected;
+  late.alarm_rise--;
+  errors += classify(in, expected, late, &reason) != Verdict::kMissed;
+  late.alarm_rise++;
+  late.dst[0] ^= 1;
+  errors += classify(in, expected, late, &reason) != Verdict::kMissed;
   errors += classify(in, expected, ref, &reason) != Verdict::kUnchanged;
   if (!ref.pair.empty()) {
     Outcome pair = zeroed;
