@@ -366,3 +366,22 @@ unit it needs is not built.
      - ``test-mm`` (the count flipped while idle and after an issue, its
        complement flipped), ``test-top-private-upsets-start`` (the campaign's
        upset on the current design)
+   * - Late alarm
+     - Low
+     - Seed 2 of the fault campaign on commit 7fbc0d0 flipped bit 0 of
+       multiplier 1's memory enable (upset 134) and bit 5 of the ECC
+       sequencer's up-counter (upset 4511) 13 and 35 cycles after the last
+       write response of an RSA_PRIVATE_CRT job's destination and pair area.
+       The stray enable met the clear of the job's bank (CMD) and the counter
+       its down-counter (COUNTER). The job had given up its bank, so it posted
+       FAULT over the checked result and the refreshed pair, and the campaign
+       counted that as missed because the destination was not zero. The
+       specification did not say what such a job leaves.
+     - The specification now states that a job whose last output response
+       came three or more cycles before the alarm posts FAULT and leaves its
+       outputs as written. The campaign counts that end as detected when
+       the outputs equal the fault-free run, and the bench expects it. The
+       design is unchanged.
+     - ``test-top-private-upsets-late`` (both upsets at the campaign's cycles
+       and the alarm on the third cycle), ``test-top-faults-short`` (the
+       classifier on made-up outcomes)

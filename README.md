@@ -666,6 +666,15 @@ Each line names a feature not yet built, a missed figure or a failing test
   complement only, so an upset there can raise STATE and still lose or
   repeat a read burst, which leaves the fill without its end. Both were
   found by reasoning, and no test upsets these registers.
+- An alarm that rises one or two cycles after a job's last write response
+  of its destination and pair area still finds the job draining. Its
+  destination is rewritten with zeros and its pair area keeps the refreshed
+  pair, which the specification allows. The fault campaign counts that end
+  as missed (pair area changed), and the bench expects the pair's beats
+  without strobes after FAULT, so both are stricter than the specification
+  there. This was found by reasoning from the RTL, and no test raises the
+  alarm in that window. `make test-top-private-upsets-late` covers the
+  alarm from the third cycle on, where the job keeps its outputs.
 - BAD_NONCE is tested only with s = 0; an r of 0 cannot be constructed.
 - The verify case with x(R) at or above n runs on P-256 and P-384 only. It
   exists on P-521 too, where n is below p, but is not run there for time.
