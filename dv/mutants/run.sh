@@ -23,6 +23,9 @@ build_jobs=${MUTANT_BUILD_JOBS:-1}
 mkdir -p "$work"
 # the copies are built without coverage and leave no coverage data
 unset RPK_COVERAGE_DIR
+# the unit, sequencer and top-level harnesses stop at their first failed
+# check, which decides the kill; a survivor still runs every case
+export RPK_FIRST_FAIL=1
 
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then

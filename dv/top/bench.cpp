@@ -66,6 +66,12 @@ bool Bench::check(bool condition, const char* format, ...) {
     fprintf(stdout, "\n");
     va_end(args);
   }
+  // a mutant run sets RPK_FIRST_FAIL: its verdict is known at the first failure
+  if (getenv("RPK_FIRST_FAIL")) {
+    fprintf(stdout, "FAIL: stopped at the first failed check (RPK_FIRST_FAIL)\n");
+    fflush(stdout);
+    std::_Exit(1);
+  }
   return false;
 }
 

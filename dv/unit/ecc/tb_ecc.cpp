@@ -534,6 +534,11 @@ class Checker {
     if (!ok) {
       failures_.push_back({j.name, what});
       printf("FAIL %s: %s\n", j.name.c_str(), what.c_str());
+      // a mutant run sets RPK_FIRST_FAIL: its verdict is known at the first failure
+      if (getenv("RPK_FIRST_FAIL")) {
+        fflush(stdout);
+        std::_Exit(1);
+      }
     }
   }
   long checks() const { return checks_; }

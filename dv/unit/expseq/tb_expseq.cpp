@@ -15,6 +15,14 @@
 #include "Vtb_expseq___024root.h"
 #include "verilated.h"
 
+// a mutant run sets RPK_FIRST_FAIL: its verdict is known at the first failure
+static void stopAtFirstFailure() {
+  if (!getenv("RPK_FIRST_FAIL")) return;
+  printf("FAIL: stopped at the first failure (RPK_FIRST_FAIL)\n");
+  fflush(stdout);
+  std::_Exit(1);
+}
+
 namespace {
 
 // layout and codes of the public job
@@ -752,6 +760,7 @@ class PrivateSuite {
       for (int i = 0; i < 7; ++i) printf(" %02x", r->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__code_reg[i]);
       printf(", bad %d\n", r->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__bad_reg);
       for (const auto& pr : problems) printf("    %s\n", pr.c_str());
+      stopAtFirstFailure();
     }
     fflush(stdout);
     if (!want.expect_finish) bench_.reset();
@@ -1307,6 +1316,7 @@ int main(int argc, char** argv) {
       ++failed;
       printf("FAIL L=%d %s\n", j.cls, j.name.c_str());
       for (const auto& p : problems) printf("    %s\n", p.c_str());
+      stopAtFirstFailure();
     }
     fflush(stdout);
   }
@@ -1325,6 +1335,7 @@ int main(int argc, char** argv) {
       ++failed;
       printf("FAIL fault %s\n", name);
       for (const auto& p : problems) printf("    %s\n", p.c_str());
+      stopAtFirstFailure();
     }
     fflush(stdout);
   };
