@@ -25,6 +25,10 @@ VFLAGS     := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-s
               -x-assign unique -x-initial unique -I$(RTL) -O2 --output-groups 0 \
               -CFLAGS "-std=c++17" -LDFLAGS "-lcrypto" \
               -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0
+# models whose tests run for seconds compile at QUICK_OPT, since at SIM_OPT their compile takes
+# more CPU than their runs save
+QUICK_OPT  ?= -O0
+VFLAGS_QUICK = $(subst OPT_FAST=$(SIM_OPT),OPT_FAST=$(QUICK_OPT),$(VFLAGS))
 
 # every test model counts line, branch and cover-point coverage, and each run
 # writes its own data under build/coverage; COVERAGE= builds the models without

@@ -6,12 +6,13 @@ TEST_PREREQS += $(TOPFAULT_BIN)
 
 # The injections reach state registers by their flat names, so every module is inlined. The
 # flat model is built without coverage, whose code makes its one large file take many minutes
-# to compile; the top-level models count the same lines.
+# to compile; the top-level models count the same lines. Its two tests run for seconds, so it
+# compiles at QUICK_OPT.
 COVERAGE_NONE += test-topfault test-topfault-gate
 $(TOPFAULT_BIN): dv/unit/topfault/tb_topfault.cpp dv/unit/topfault/tb_topfault.vlt $(TOPFAULT_RTL) \
                  $(wildcard dv/checkers/*.sv) rtl/rpk_defs.vh rtl/rpk_top.f rtl/macros.f
 	@mkdir -p $(BUILD)/topfault
-	$(VERILATOR) $(VFLAGS) --flatten -Mdir $(BUILD)/topfault -o Vtopfault \
+	$(VERILATOR) $(VFLAGS_QUICK) --flatten -Mdir $(BUILD)/topfault -o Vtopfault \
 	  dv/unit/topfault/tb_topfault.vlt -f rtl/rpk_top.f -f rtl/macros.f --top-module rpk_top \
 	  $(wildcard dv/checkers/*.sv) \
 	  dv/unit/topfault/tb_topfault.cpp
