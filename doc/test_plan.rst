@@ -75,7 +75,10 @@ test-regs          Every register's reset value and access type, SLVERR
                    reset in mid-transaction
 test-sched         Weighted round-robin shares under saturation and the grant
                    order
-test-topsmoke      One RSA_PUBLIC job end to end with its exact span
+test-topsmoke      One RSA_PUBLIC job end to end with its exact span, then
+                   ECDH on P-256 (twice) and P-384 and one X25519 job, each
+                   with its span. ``test-topsmoke-full``, outside ``make
+                   test``, adds P-521 and second P-384 and X25519 jobs
 test-keystore      Loads of every type and class, refused loads, slot and
                    engine zeroize within their bounds, key commands, pair
                    commit and drop, the lock, copies and write-backs of slots
@@ -142,17 +145,25 @@ test-top-crt-classes, -large        Classes 1 to 6 and 7 to 8, pairs
                                     test``)
 test-top-crt-target                 One RSA-2048 CRT job alone, its span
                                     against the required 180,000 cycles
-test-top-crt-chosen                 Messages -1, R^-1, all ones and near zero
+test-top-crt-chosen, -full          Messages -1, R^-1, all ones and near zero
                                     in the Montgomery domain, chosen A_M, zero
                                     runs in d_p, d_q and the message, p < q,
-                                    a 2,047-bit modulus in class 4
-test-top-crt-malformed              Every public code and the order, secret
+                                    a 2,047-bit modulus in class 4 with five
+                                    of the nine messages (all nine in
+                                    ``-full``, outside ``make test``)
+test-top-crt-malformed, -full       Every public code and the order, secret
                                     checks and an inconsistent pair giving
-                                    CHECK_FAILED, all with a valid job's span
+                                    CHECK_FAILED, all with a valid job's span,
+                                    at class 1, and the first case of each
+                                    code at class 2 (every case in ``-full``,
+                                    outside ``make test``)
 test-top-dh-classes, -5             Classes 1 to 4 and 5 (``-5`` outside
                                     ``make test``)
-test-top-dh-malformed               Public codes, secret checks, the pair
-                                    half updated by a cut-short write
+test-top-dh-malformed, -full        Public codes, secret checks, the pair
+                                    half updated by a cut-short write, at
+                                    class 1, and the first case of each code
+                                    at class 2 (every case in ``-full``,
+                                    outside ``make test``)
 test-top-private-retry              READ_BUS on the message, key and pair,
                                     the old pair kept, a retry refreshing it
 test-top-private-pair-cut           SLVERR on the last pair burst of an
@@ -199,9 +210,14 @@ test-top-ecc-model                  Model against ``EC_POINT_mul``, the EVP
                                     primes l and l' with
                                     8 l + 4 l' = 2 (p + 1), the fill, drain
                                     and entropy terms, no design
-test-top-ecc-ecdh                   P-256, P-384 and P-521 with random d and
-                                    peer points, inline and slot keys
-test-top-ecc-x25519                 Random k and u, inline and slot keys, the
+test-top-ecc-ecdh, -full            P-256, P-384 and P-521 with random d and
+                                    peer points, one job with an inline and
+                                    one with a slot key per curve (two each
+                                    on P-256 in ``-full``, outside ``make
+                                    test``)
+test-top-ecc-x25519, -full          Random k and u, one job with an inline
+                                    and one with a slot key (three and two in
+                                    ``-full``, outside ``make test``), the
                                     RFC 7748 vectors of sections 5.2 and 6.1
                                     (``rfc7748_vectors.txt`` in
                                     ``dv/tests/cases``), bit 255 of u set,
@@ -215,8 +231,10 @@ test-top-ecc-reject                 P-256: x = p, y = p, x all ones, Q off
                                     p, p + 1, 2^255 + 1 and the two points of
                                     order 8 (CHECK_FAILED with zeros), a
                                     random u. Equal spans
-test-top-ecc-reject-wide            P-384 and P-521: Q off the curve, x at or
-                                    above p inside the field bytes, d = n
+test-top-ecc-reject-wide, -full     P-384 and P-521: x at or above p inside
+                                    the field bytes, d = n, and Q off the
+                                    curve with an inline key in ``-full``
+                                    (outside ``make test``)
 test-top-ecc-spans                  Per curve a rejected input with a slot
                                     key and a slot of another curve
                                     (KEY_SLOT), and for P-256 and X25519 also
@@ -338,18 +356,24 @@ test-top-ecdsa-sign-p521            The same on P-521, one each, outside
                                     ``make test``
 test-top-ecdsa-sign-target          One P-256 signature alone, its span
                                     against the required 90,000 cycles
-test-top-ecdsa-verify               P-256: two OpenSSL signatures (OK), a
-                                    flipped bit in r, s, the digest and its
-                                    low 7 bits (BAD_SIGNATURE), in y of Q
-                                    (BAD_POINT), another key's Q, x(R) in
-                                    [n, p) with r = x(R) - n (OK) and with
-                                    r = x(R) (BAD_SIGNATURE)
-test-top-ecdsa-verify-reject        P-256: r or s of 0 and n
-                                    (BAD_SIGNATURE), x or y of Q at p, Q off
-                                    the curve with r = 0 (BAD_POINT first)
-test-top-ecdsa-verify-p384          P-384: OK, flipped bits in the digest
-                                    and Q, s = n, and both x(R) in [n, p)
-                                    cases
+test-top-ecdsa-verify, -full        P-256: an OpenSSL signature (OK), a
+                                    flipped bit in r, s and the digest
+                                    (BAD_SIGNATURE), in y of Q (BAD_POINT),
+                                    another key's Q, x(R) in [n, p) with
+                                    r = x(R) - n (OK) and with r = x(R)
+                                    (BAD_SIGNATURE). ``-full``, outside
+                                    ``make test``, adds a second signature
+                                    and a flipped bit among the digest's low
+                                    7 bits
+test-top-ecdsa-verify-reject, -full P-256: r = 0 and s = n (BAD_SIGNATURE),
+                                    x or y of Q at p, Q off the curve with
+                                    r = 0 (BAD_POINT first). ``-full``,
+                                    outside ``make test``, adds s = 0 and
+                                    r = n
+test-top-ecdsa-verify-p384, -full   P-384: a flipped bit in Q, s = n, and
+                                    both x(R) in [n, p) cases. ``-full``,
+                                    outside ``make test``, adds OK and a
+                                    flipped bit in the digest
 test-top-ecdsa-verify-p521          P-521: OK, a flipped bit in the digest
                                     and one among its low 7 bits (OK, below
                                     e), outside ``make test``

@@ -7,6 +7,10 @@ TOP_CASES   += ecdsa-model ecdsa-sign ecdsa-sign-p521 ecdsa-verify ecdsa-verify-
 TOP_CASES   += ecdsa-sign-target
 # P-521 at the top level takes minutes, so it runs with the long runs, outside make ci
 TOP_LONG    += ecdsa-sign-p521 ecdsa-verify-p521 ecdsa-edges-p521
+# the second valid signature, the low digest bits, s = 0 and r = n on P-256, and the valid and digest
+# cases on P-384
+TOP_CASES   += ecdsa-verify-full ecdsa-verify-reject-full ecdsa-verify-p384-full
+TOP_LONG    += ecdsa-verify-full ecdsa-verify-reject-full ecdsa-verify-p384-full
 
 # queued random runs take minutes, so they stay out of the test list
 ECDSA_RANDOM_SEEDS := 1 2

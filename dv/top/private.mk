@@ -3,6 +3,10 @@ TOP_CASES += private-model private-decode crt-classes crt-classes-large crt-chos
 
 TOP_CASES += private-entropy-fail crt-target
 
+# every malformed case at class 2 and every chosen message on the short modulus, outside make ci
+TOP_CASES += crt-chosen-full crt-malformed-full dh-malformed-full
+TOP_LONG  += crt-chosen-full crt-malformed-full dh-malformed-full
+
 # DH at classes 6 to 8 and the random runs take minutes, so they stay out of the test list
 PRIVATE_LONG := dh-classes-large
 PRIVATE_RANDOM_SEEDS := 1 2 3 4

@@ -14,13 +14,14 @@ TOP_HARNESS  := dv/top/main.cpp dv/top/tests.cpp dv/top/jobs.cpp dv/top/bench.cp
 TOP_HEADERS  := $(wildcard dv/top/*.h dv/model/*.h)
 TOP_RTL      := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/rpk_top.f rtl/macros.f 2>/dev/null)
 
-TOP_CASES    := rsa-classes rsa-chosen rsa-malformed decoder bus-errors desc-bus rings interrupts ordering \
+TOP_CASES    := rsa-classes rsa-chosen rsa-malformed decoder decoder-all-classes bus-errors desc-bus rings interrupts ordering \
                 overlap-windows wrr-partial wrr-midrun engine-abort-reenable errcnt-clear chained-overlap \
                 entropy-scan back-to-back reset-midjob \
                 chained latency ring-abort engine-abort reset registers ports
 TOP_MIX_SEEDS := 1 2
-# cases of TOP_CASES that run with the long runs, outside make ci
-TOP_LONG     :=
+# cases of TOP_CASES that run with the long runs, outside make ci: the empty slots of
+# classes 3 to 8 in the decoder's test
+TOP_LONG     := decoder-all-classes
 # more seeds of the random mix, outside make ci
 TOP_MIX_LONG_SEEDS := 3 4
 LONG_TESTS   += $(addprefix test-top-random-mix-,$(TOP_MIX_LONG_SEEDS))

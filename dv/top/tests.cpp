@@ -196,7 +196,7 @@ void rsa_malformed(Bench& b) {
 }
 
 // descriptor decode errors end early with the same span
-void decoder(Bench& b) {
+void decoder(Bench& b, unsigned last_class) {
   start(b);
   const RingSetup& ring = b.ring(0).setup;
   struct Case {
@@ -305,7 +305,7 @@ void decoder(Bench& b) {
   }
 
   // a job on an empty slot passes decode and fails at its key copy after the full schedule
-  for (uint8_t cls = 1; cls <= 8; cls++) {
+  for (uint8_t cls = 1; cls <= last_class; cls++) {
     Descriptor d = base;
     d.opcode = kOpRsaPrivateCrt;
     d.cls = cls;
@@ -1469,7 +1469,8 @@ const std::vector<TestCase>& test_cases() {
       {"rsa-classes", nullptr, rsa_classes},
       {"rsa-chosen", nullptr, rsa_chosen},
       {"rsa-malformed", nullptr, rsa_malformed},
-      {"decoder", nullptr, decoder},
+      {"decoder", nullptr, [](Bench& b) { decoder(b, 2); }},
+      {"decoder-all-classes", nullptr, [](Bench& b) { decoder(b, 8); }},
       {"bus-errors", nullptr, bus_errors},
       {"desc-bus", nullptr, desc_bus},
       {"rings", nullptr, rings},

@@ -665,12 +665,14 @@ void ecc_model(Bench& b) {
 }
 
 // ECDH at every curve, inline and slot keys, against EC_POINT_mul
-void ecc_ecdh(Bench& b) {
+void ecc_ecdh(Bench& b, bool full) {
   b.keys().seed(b.rng()());
   begin(b);
   SpanBook book;
+  // one random job a curve inline and one from a slot, ecc-ecdh-full two of each on P-256
+  unsigned p256_jobs = full ? 2u : 1u;
   for (uint8_t c = 1; c <= 3; c++) {
-    for (unsigned i = 0; i < (c == 1 ? 2u : 1u); i++) {
+    for (unsigned i = 0; i < (c == 1 ? p256_jobs : 1u); i++) {
       Point q = random_point(b, c);
       Bytes d = random_scalar(b, c);
       EccJob job = place_ecdh(b, 0, c, q, d, 0, kOk, std::string("ECDH inline ") + curve_name(c));
@@ -680,7 +682,7 @@ void ecc_ecdh(Bench& b) {
     Bytes d = random_scalar(b, c);
     uint8_t s = uint8_t(c - 1);
     if (!load_scalar(b, s, c, key_words(c, d), "ECDH scalar")) continue;
-    for (unsigned i = 0; i < (c == 1 ? 2u : 1u); i++) {
+    for (unsigned i = 0; i < (c == 1 ? p256_jobs : 1u); i++) {
       Point q = random_point(b, c);
       EccJob job = place_ecdh(b, 0, c, q, {}, s, kOk, std::string("ECDH slot ") + curve_name(c));
       job.result = openssl_ecdh(c, q, d);
@@ -706,11 +708,12 @@ void ecc_ecdh_p256(Bench& b) {
 }
 
 // X25519 against EVP derive and the RFC 7748 vectors, inline and slot keys
-void ecc_x25519(Bench& b) {
+void ecc_x25519(Bench& b, bool full) {
   b.keys().seed(b.rng()());
   begin(b);
   SpanBook book;
-  for (unsigned i = 0; i < 3; i++) {
+  // one random job inline and one from the slot, ecc-x25519-full three and two
+  for (unsigned i = 0; i < (full ? 3u : 1u); i++) {
     Bytes k = random_bytes(b, 32), u = random_u(b);
     EccJob job = place_x25519(b, 0, u, k, 0, kOk, "X25519 inline");
     job.result = openssl_x25519(k, u);
@@ -740,7 +743,7 @@ void ecc_x25519(Bench& b) {
 
   Bytes slot_k = random_bytes(b, 32);
   if (load_scalar(b, 3, 4, key_words(4, slot_k), "X25519 scalar")) {
-    for (unsigned i = 0; i < 2; i++) {
+    for (unsigned i = 0; i < (full ? 2u : 1u); i++) {
       Bytes peer = random_u(b);
       EccJob job = place_x25519(b, 0, peer, {}, 3, kOk, "X25519 slot");
       job.result = openssl_x25519(slot_k, peer);
@@ -752,7 +755,7 @@ void ecc_x25519(Bench& b) {
 }
 
 // public rejections and their codes, low-order u, and valid edge scalars, with equal spans
-void ecc_reject(Bench& b, const std::set<uint8_t>& curves) {
+void ecc_reject(Bench& b, const std::set<uint8_t>& curves, bool full = true) {
   begin(b);
   SpanBook book;
   for (uint8_t c = 1; c <= 3; c++) {
@@ -794,6 +797,8 @@ void ecc_reject(Bench& b, const std::set<uint8_t>& curves) {
       cases = {{{q.x, add_small(q.y, 1)}, d, kBadPoint, "Q off the curve"},
                {q, n, kBadScalar, "d = n"},
                {{beyond, q.y}, d, kBadPoint, "x at or above p, inside the field bytes"}};
+      // test-top-ecc-spans rejects a point off the curve with a slot key on these curves
+      if (!full) cases.erase(cases.begin());
     }
     for (const Case& test : cases) {
       EccJob job = place_ecdh(b, 0, c, test.q, test.d, 0, test.code,
@@ -1540,11 +1545,14 @@ void ecc_trace(Bench& b) {
 const std::vector<TestCase>& ecc_test_cases() {
   static const std::vector<TestCase> cases = {
       {"ecc-model", nullptr, ecc_model},
-      {"ecc-ecdh", nullptr, ecc_ecdh},
+      {"ecc-ecdh", nullptr, [](Bench& b) { ecc_ecdh(b, false); }},
+      {"ecc-ecdh-full", nullptr, [](Bench& b) { ecc_ecdh(b, true); }},
       {"ecc-ecdh-p256", nullptr, ecc_ecdh_p256},
-      {"ecc-x25519", nullptr, ecc_x25519},
+      {"ecc-x25519", nullptr, [](Bench& b) { ecc_x25519(b, false); }},
+      {"ecc-x25519-full", nullptr, [](Bench& b) { ecc_x25519(b, true); }},
       {"ecc-reject", nullptr, [](Bench& b) { ecc_reject(b, {1, 4}); }},
-      {"ecc-reject-wide", nullptr, [](Bench& b) { ecc_reject(b, {2, 3}); }},
+      {"ecc-reject-wide", nullptr, [](Bench& b) { ecc_reject(b, {2, 3}, false); }},
+      {"ecc-reject-wide-full", nullptr, [](Bench& b) { ecc_reject(b, {2, 3}); }},
       {"ecc-spans", nullptr, ecc_spans},
       {"ecc-entropy", [](BenchOptions& options) { options.entropy_stall = 1.0; }, ecc_entropy},
       {"ecc-bus", nullptr, ecc_bus},

@@ -1422,12 +1422,18 @@ const std::vector<TestCase>& ecdsa_test_cases() {
       {"ecdsa-sign", nullptr, [](Bench& b) { ecdsa_sign(b, {1, 2}); }},
       {"ecdsa-sign-p521", nullptr, [](Bench& b) { ecdsa_sign(b, {3}); }},
       {"ecdsa-verify", nullptr,
+       [](Bench& b) { ecdsa_verify(b, {{1, {"ok", "r", "s", "e", "q", "other-q", "xr-high", "xr-high-r"}}}); }},
+      {"ecdsa-verify-full", nullptr,
        [](Bench& b) {
          ecdsa_verify(b, {{1, {"ok", "ok2", "r", "s", "e", "e-low", "q", "other-q", "xr-high", "xr-high-r"}}});
        }},
       {"ecdsa-verify-reject", nullptr,
+       [](Bench& b) { ecdsa_verify(b, {{1, {"r0", "sn", "xp", "yp", "off-r0"}}}); }},
+      {"ecdsa-verify-reject-full", nullptr,
        [](Bench& b) { ecdsa_verify(b, {{1, {"r0", "s0", "rn", "sn", "xp", "yp", "off-r0"}}}); }},
       {"ecdsa-verify-p384", nullptr,
+       [](Bench& b) { ecdsa_verify(b, {{2, {"q", "sn", "xr-high", "xr-high-r"}}}); }},
+      {"ecdsa-verify-p384-full", nullptr,
        [](Bench& b) { ecdsa_verify(b, {{2, {"ok", "e", "q", "sn", "xr-high", "xr-high-r"}}}); }},
       {"ecdsa-verify-p521", nullptr, [](Bench& b) { ecdsa_verify(b, {{3, {"ok", "e", "e-low"}}}); }},
       {"ecdsa-edges", nullptr, [](Bench& b) { ecdsa_edges(b, 1); }},

@@ -206,7 +206,7 @@ void dh_classes(Bench& b, unsigned first_class, unsigned last_class) {
 }
 
 // chosen messages, pairs and keys, one span per class
-void crt_chosen(Bench& b) {
+void crt_chosen(Bench& b, bool full) {
   begin(b);
   for (unsigned cls : {1u, 4u}) {
     std::set<uint64_t> spans;
@@ -235,15 +235,17 @@ void crt_chosen(Bench& b) {
       BN_set_bit(runs, 0);
       std::vector<uint8_t> minus_one = add_word(key.n, -1);
       messages.push_back({"N-1", minus_one});
-      if (cls == 1 || chosen.options.short_modulus) {
+      // the short modulus at class 4 runs five of the nine messages, crt-chosen-full all nine
+      bool all_messages = cls == 1 || (full && chosen.options.short_modulus);
+      if (all_messages || chosen.options.short_modulus) {
         messages.push_back({"R^-1", mont_out(word_bytes(1, bytes))});
-        messages.push_back({"2 R^-1", mont_out(word_bytes(2, bytes))});
+        if (all_messages) messages.push_back({"2 R^-1", mont_out(word_bytes(2, bytes))});
         messages.push_back({"-R^-1", mont_out(minus_one)});
-        messages.push_back({"all ones R^-1", mont_out(value_bytes(ones, bytes))});
+        if (all_messages) messages.push_back({"all ones R^-1", mont_out(value_bytes(ones, bytes))});
         messages.push_back({"all ones", value_bytes(ones, bytes)});
-        messages.push_back({"zero run", value_bytes(runs, bytes)});
+        if (all_messages) messages.push_back({"zero run", value_bytes(runs, bytes)});
         messages.push_back({"0", word_bytes(0, bytes)});
-        messages.push_back({"1", word_bytes(1, bytes)});
+        if (all_messages) messages.push_back({"1", word_bytes(1, bytes)});
       }
       if (cls == 4 && !chosen.options.short_modulus) messages.resize(1);
 
@@ -450,13 +452,16 @@ void note_released(Bench& b, const CrtKey& key, const std::vector<uint8_t>& mess
 }
 
 // public checks give their code, secret checks CHECK_FAILED, all with the span of a valid job
-void crt_malformed(Bench& b) {
+void crt_malformed(Bench& b, bool full) {
   begin(b);
   for (unsigned cls : {1u, 2u}) {
     CrtKey key = make_crt_key(b.rng(), cls);
     std::vector<uint8_t> good = crt_block(key, crt_pair_random(b.rng(), key));
     std::set<uint64_t> spans;
+    // class 2 runs the first case of each code, crt-malformed-full every case
+    std::set<uint8_t> codes;
     for (const PrivateCase& c : crt_cases(b, key, good, random_below_bytes(b, key.n))) {
+      if (!codes.insert(c.code).second && cls == 2 && !full) continue;
       PrivateJob job = place_private(b, 0, kOpRsaPrivateCrt, cls, c.input, c.block);
       run(b, 0, 1, private_timeout(cls, 1));
       expect_outcome(b, job, c.code, c.code == kOk ? crt_expected(key, c.input) : std::vector<uint8_t>(),
@@ -469,14 +474,17 @@ void crt_malformed(Bench& b) {
   final_checks(b);
 }
 
-void dh_malformed(Bench& b) {
+void dh_malformed(Bench& b, bool full) {
   begin(b);
   for (unsigned cls : {1u, 2u}) {
     DhKey key = make_dh_key(b.rng(), cls);
     if (!b.check(!key.prime.empty(), "class %u: no prime in dv/tests/cases/dh_primes.txt", cls)) continue;
     BIGNUM* r = dh_blinding(b, key);
     std::set<uint64_t> spans;
+    // class 2 runs the first case of each code, dh-malformed-full every case
+    std::set<uint8_t> codes;
     for (const PrivateCase& c : dh_cases(b, key, r, random_below_bytes(b, key.prime))) {
+      if (!codes.insert(c.code).second && cls == 2 && !full) continue;
       PrivateJob job = place_private(b, 0, kOpDhModexp, cls, c.input, c.block);
       run(b, 0, 1, private_timeout(cls, 1));
       // the refused wide x runs with another P-sized key, its pair is still compared bytewise
@@ -1562,14 +1570,17 @@ const std::vector<TestCase>& private_test_cases() {
       {"crt-classes", nullptr, [](Bench& b) { crt_classes(b, 1, 6); }},
       {"crt-classes-large", nullptr, [](Bench& b) { crt_classes(b, 7, 8); }},
       {"crt-class-1", nullptr, [](Bench& b) { crt_classes(b, 1, 1); }},
-      {"crt-chosen", nullptr, crt_chosen},
-      {"crt-malformed", nullptr, crt_malformed},
+      {"crt-chosen", nullptr, [](Bench& b) { crt_chosen(b, false); }},
+      {"crt-chosen-full", nullptr, [](Bench& b) { crt_chosen(b, true); }},
+      {"crt-malformed", nullptr, [](Bench& b) { crt_malformed(b, false); }},
+      {"crt-malformed-full", nullptr, [](Bench& b) { crt_malformed(b, true); }},
       {"private-model", nullptr, private_model},
       {"private-decode", nullptr, private_decode},
       {"dh-classes", nullptr, [](Bench& b) { dh_classes(b, 1, 4); }},
       {"dh-classes-5", nullptr, [](Bench& b) { dh_classes(b, 5, 5); }},
       {"dh-classes-large", nullptr, [](Bench& b) { dh_classes(b, 6, 8); }},
-      {"dh-malformed", nullptr, dh_malformed},
+      {"dh-malformed", nullptr, [](Bench& b) { dh_malformed(b, false); }},
+      {"dh-malformed-full", nullptr, [](Bench& b) { dh_malformed(b, true); }},
       {"private-retry", nullptr, private_retry},
       {"private-pair-cut", nullptr, private_pair_cut},
       {"private-entropy", [](BenchOptions& options) { options.entropy_stall = 1.0; }, private_entropy},

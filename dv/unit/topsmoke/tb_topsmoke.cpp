@@ -491,13 +491,14 @@ int main(int argc, char** argv) {
   // ECC jobs with inline keys, one at a time
   std::srand(7);
   std::vector<EccJob> ecc;
-  // P-521 runs once, as its ladder is the longest
-  for (int c = 1; c <= 3; ++c) {
+  // P-256 twice, P-384 and X25519 once; +full adds P-521 and second jobs on P-384 and X25519
+  const bool full = Verilated::commandArgsPlusMatch("full")[0] != '\0';
+  for (int c = 1; c <= (full ? 3 : 2); ++c) {
     ecc.push_back(ecdh_job(c, false));
-    if (c < 3) ecc.push_back(ecdh_job(c, true));
+    if (c == 1 || (full && c < 3)) ecc.push_back(ecdh_job(c, true));
   }
   ecc.push_back(x25519_job());
-  ecc.push_back(x25519_job());
+  if (full) ecc.push_back(x25519_job());
   std::map<int, long> ecc_spans;
   std::map<std::pair<int, int>, long> t_seq = spec_t_seq("doc/interface.rst");
   for (size_t i = 0; i < ecc.size(); ++i) {

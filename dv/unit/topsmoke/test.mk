@@ -12,6 +12,11 @@ $(TOPSMOKE_BIN): $(TOPSMOKE_MODEL)/Vrpk_top dv/unit/topsmoke/tb_topsmoke.cpp dv/
 	  OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 TOPSMOKE_SOURCE=$(ROOT)/dv/unit/topsmoke/tb_topsmoke.cpp \
 	  TOPSMOKE_BIN=$@ $@
 
-.PHONY: test-topsmoke
+.PHONY: test-topsmoke test-topsmoke-full
 test-topsmoke: $(TOPSMOKE_BIN)
 	$(TOPSMOKE_BIN) +verilator+rand+reset+2 +verilator+seed+11
+
+# P-521 and second jobs on P-384 and X25519 as well, outside make ci
+LONG_TESTS += test-topsmoke-full
+test-topsmoke-full: $(TOPSMOKE_BIN)
+	$(TOPSMOKE_BIN) +verilator+rand+reset+2 +verilator+seed+11 +full
