@@ -235,13 +235,15 @@ test-top-ecc-reject-wide, -full     P-384 and P-521: x at or above p inside
                                     the field bytes, d = n, and Q off the
                                     curve with an inline key in ``-full``
                                     (outside ``make test``)
-test-top-ecc-spans                  Per curve a rejected input with a slot
-                                    key and a slot of another curve
-                                    (KEY_SLOT), and for P-256 and X25519 also
-                                    valid inputs with both key sources, a
-                                    rejected input with an inline key and a
-                                    slot scalar of n: one span per opcode and
-                                    curve
+test-top-ecc-spans, -full           Per curve a rejected input with a slot
+                                    key, and for P-256 and X25519 also a slot
+                                    of another curve (KEY_SLOT), valid inputs
+                                    with both key sources, a rejected input
+                                    with an inline key and a slot scalar of
+                                    n: one span per opcode and curve.
+                                    ``-full``, outside ``make test``, adds
+                                    the slot of another curve on P-384 and
+                                    P-521
 test-top-ecc-entropy                A silent DRBG gives ENTROPY_STALL with
                                     zeros, RSA_PUBLIC passes, then retries
 test-top-ecc-bus                    SLVERR on y, DECERR on k, SLVERR on d

@@ -1,9 +1,10 @@
 # ECDH and X25519 at the top level
 TOP_HARNESS += dv/top/tests_ecc.cpp
 TOP_CASES   += ecc-model ecc-ecdh ecc-x25519 ecc-reject ecc-reject-wide ecc-spans ecc-entropy ecc-bus ecc-slots ecc-aborts ecc-scan
-# second random jobs, and inline points off the curve on P-384 and P-521, outside make ci
-TOP_CASES   += ecc-ecdh-full ecc-x25519-full ecc-reject-wide-full
-TOP_LONG    += ecc-ecdh-full ecc-x25519-full ecc-reject-wide-full
+# second random jobs, and inline points off the curve and slots of another curve on P-384 and
+# P-521, outside make ci
+TOP_CASES   += ecc-ecdh-full ecc-x25519-full ecc-reject-wide-full ecc-spans-full
+TOP_LONG    += ecc-ecdh-full ecc-x25519-full ecc-reject-wide-full ecc-spans-full
 
 # random queued runs take minutes, so they stay out of the test list
 ECC_RANDOM_SEEDS := 1 2

@@ -831,7 +831,7 @@ void ecc_reject(Bench& b, const std::set<uint8_t>& curves, bool full = true) {
 }
 
 // per curve: valid and rejected inputs with inline and slot keys, and a slot of another curve
-void ecc_spans(Bench& b) {
+void ecc_spans(Bench& b, bool full) {
   b.keys().seed(b.rng()());
   begin(b);
   SpanBook book;
@@ -874,8 +874,11 @@ void ecc_spans(Bench& b) {
     }
     jobs.push_back(job_for({}, s, true, rejected, "rejected, slot key"));
     run_alone(b, jobs.back(), &book);
-    jobs.push_back(job_for({}, other, false, kKeySlot, "slot of another curve"));
-    run_alone(b, jobs.back(), &book);
+    // the slot of another curve on P-384 and P-521 runs in ecc-spans-full
+    if (!wide || full) {
+      jobs.push_back(job_for({}, other, false, kKeySlot, "slot of another curve"));
+      run_alone(b, jobs.back(), &book);
+    }
     if (c == 1) {
       // a slot scalar of n is refused by the scalar check
       if (load_scalar(b, s, c, key_words(c, order_of(c)), "scalar n")) {
@@ -1553,7 +1556,8 @@ const std::vector<TestCase>& ecc_test_cases() {
       {"ecc-reject", nullptr, [](Bench& b) { ecc_reject(b, {1, 4}); }},
       {"ecc-reject-wide", nullptr, [](Bench& b) { ecc_reject(b, {2, 3}, false); }},
       {"ecc-reject-wide-full", nullptr, [](Bench& b) { ecc_reject(b, {2, 3}); }},
-      {"ecc-spans", nullptr, ecc_spans},
+      {"ecc-spans", nullptr, [](Bench& b) { ecc_spans(b, false); }},
+      {"ecc-spans-full", nullptr, [](Bench& b) { ecc_spans(b, true); }},
       {"ecc-entropy", [](BenchOptions& options) { options.entropy_stall = 1.0; }, ecc_entropy},
       {"ecc-bus", nullptr, ecc_bus},
       {"ecc-slots", nullptr, ecc_slots},
