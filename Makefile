@@ -27,7 +27,7 @@ VFLAGS     := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-s
               -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0
 # models whose tests run for seconds compile at QUICK_OPT, since at SIM_OPT their compile takes
 # more CPU than their runs save
-QUICK_OPT  ?= -O0
+QUICK_OPT  ?= -O1
 VFLAGS_QUICK = $(subst OPT_FAST=$(SIM_OPT),OPT_FAST=$(QUICK_OPT),$(VFLAGS))
 
 # every test model counts line, branch and cover-point coverage, and each run
