@@ -170,49 +170,46 @@ eight cores. `dv/run_tests.sh` writes each target's wall and CPU seconds to
 `build/logs/prereqs.cpu`, and ends with the CPU seconds of all targets. It
 starts the longest targets first, by their wall seconds in the last run, or in
 a fresh clone by those of `dv/test_seconds.txt`, which `dv/test_seconds.sh`
-writes from the logs of a run. The last run of `.ci/run` here, on eight cores:
+writes from the logs of a run. The last run of `.ci/run` here, under
+`/usr/bin/time -v` on eight cores that a fault campaign of eight processes
+and other builds kept at a load of 10 to 35, in which every target but the
+known failure passed, `make coverage` among them, took:
 
 | Part of `make ci` | CPU-minutes | Wall |
 |---|---|---|
-| Shared test models (the two top-level coverage models and the unit benches) | 87 | 25 minutes |
-| `make mutants` | 97 | 27 minutes, beside the models |
-| Unit and top-level tests, lint, elaboration, formal and coverage | 176 | 25 minutes |
-| All of `.ci/run` (user time) | 355 | 49.6 minutes |
+| Shared test models (the two top-level coverage models, the flat fault model and the unit benches) | 22.9 | 26.6 minutes |
+| `make mutants` | 24.9 | 28.4 minutes, beside the models |
+| Unit and top-level tests, lint, elaboration, formal and coverage | 119.1 | 26.7 minutes, after the models |
+| All of `.ci/run` (user time) | 163.0 | 53.3 minutes |
 
-The parts count user and system time, the total user time alone. The aim is
-missed (see the known issues). The top-level tests and `test-topsmoke` share
-one coverage model, `build/top`, and the smoke harness is linked against its
-objects. The tests that write registers through VPI share a second one,
-`build/top-fault`, in which only the signals listed in
-`dv/top/keys_fault.vlt` are public. Every test model compiles its run-once
-code (constructors, coverage points and the initial settle) at -O0 and the
-rest at `SIM_OPT`, and the simulator is told not to join a model's C++
-files. The campaigns' own builds of the top (`build/welch`, `build/faults`)
-are not built by `make ci`. The mutant copies are built without coverage and
-at -O1, copies built side by side compile each unchanged object once, and a
-mutant named in `dv/mutants/first.tsv` runs that shorter test ahead of its
-row's test.
+The parts count user and system time, the total user time alone. On a
+machine that busy the wall times are long and the CPU figures somewhat high.
+The largest targets were `test-expseq` (334 CPU-seconds, its own model build
+included), `test-ecc` (328), `test-top-keys-pair-refused` (308), `test-ecdsa`
+(305) and `test-ecdsa-verify` (297), and the largest mutant rows M42 (166),
+M28 (153) and M46 (120). `make formal` took 85 CPU-seconds, nearly all of
+them in the pdr proofs of `gate_beats` and `order`, which have no depth to
+lower.
 
-`make mutants JOBS=3` (with `MUTANT_TIMEOUT=7200`, under nice, on this
-eight-core machine at a load of about 30 from other work) gave these CPU
-seconds per row, each row's copy included: 78 for M04, 57 for M06, 12 for
-M18 and 29 for M33 (eqy), 90 for M09 (the miter), 266 for M28, the first
-top-level row, which compiled the shared top-level model, and 6 to 120 for
-the 13 unit rows that ended (M15's `test-expseq` the largest). That run was
-stopped after 41 minutes with 19 of the 47 rows done and 1,218 CPU-seconds
-spent, so the CPU of the whole target after these changes is not measured,
-and the table's 97 CPU-minutes are from before them.
-
-`make ci` has not been run since these changes. The parts below were measured
-here with `/usr/bin/time`, at `JOBS=3` on a machine shared with other jobs.
-
-| Target | CPU seconds | In the run above |
-|---|---|---|
-| `build/top/Vrpk_top` (the shared top model) | 562 | not measured apart |
-| `build/top-fault/Vrpk_top` | 604 | not measured apart |
-| `test-topsmoke`, with the link of its harness | 174 | 1,188, with a build of its own |
-| The 13 tests on `build/top-fault` | 410 | 979 |
-| `test-top-crt-target` (mean of three runs, side by side with the model of the run above) | 24.1 | 23.6 on that model |
+The top-level tests and `test-topsmoke` share one coverage model,
+`build/top`, and the smoke harness is linked against its objects. The tests
+that write registers through VPI share a second one, `build/top-fault`, in
+which only the signals listed in `dv/top/keys_fault.vlt` are public. Every
+test model compiles its run-once code (constructors, coverage points and the
+initial settle) at -O0 and the rest at `SIM_OPT` (-O2), and the simulator is
+told not to join a model's C++ files. The flat model of `test-topfault` and
+the arithmetic unit's model, whose tests run for seconds, compile at
+`QUICK_OPT` (-O1), which took their builds from 275 and 112 CPU-seconds to
+90 and 79 (`/usr/bin/time` around each model's make target) at a few seconds
+more of run. The campaigns' own builds of the top
+(`build/welch`, `build/faults`) are not built by `make ci`. The mutant copies
+are built without coverage and at -O1, copies built side by side compile
+each unchanged object once, and a mutant named in `dv/mutants/first.tsv`
+runs that shorter test ahead of its row's test. In a mutant run
+(`RPK_FIRST_FAIL` set) the top-level, ECC and sequencer harnesses stop at
+their first failed check, which decides the kill, so a killed row no longer
+runs its remaining cases. The repeated cases that left `make ci` are listed
+below.
 
 ### Runs outside make ci
 
@@ -229,6 +226,16 @@ longer run in `make ci`:
 | `test-top-keys-random-2` to `-5` | slot-key jobs beside zeroizations, loads and ring aborts on seeds 2 to 5 | seed 1 |
 | `test-top-welch-short` | 40 jobs through the leakage campaign's probe and analysis, on the campaign's build | nothing, as it checks the campaign's machinery |
 | `test-top-faults-short` | a short fault campaign on its own build | nothing, as it checks the campaign's machinery |
+| `test-top-decoder-all-classes` | RSA_PRIVATE_CRT from an empty slot (KEY_SLOT after the full span) at classes 1 to 8 | `test-top-decoder` at classes 1 and 2, and `test-top-crt-classes` for the spans of classes 1 to 6 |
+| `test-top-crt-chosen-full` | 2 R^-1, all ones R^-1, a zero run and 1 as messages on the 2,047-bit modulus | `test-top-crt-chosen` (these messages at class 1, five others on the short modulus) |
+| `test-top-crt-malformed-full`, `test-top-dh-malformed-full` | every malformed case at class 2 | the same tests (every case at class 1, the first case of each code at class 2) |
+| `test-top-ecc-ecdh-full`, `test-top-ecc-x25519-full` | a second P-256 job with each key source, two more random X25519 inline jobs and a second from the slot | the same tests (one random job with each key source per curve) |
+| `test-top-ecc-reject-wide-full` | a point off the curve with an inline key on P-384 and P-521 | `test-top-ecc-spans` (off the curve with a slot key on both) |
+| `test-top-ecc-spans-full` | KEY_SLOT from a slot of another curve on P-384 and P-521 | the same test on P-256 and X25519, with the span of every curve |
+| `test-top-ecdsa-verify-full` | a second OpenSSL signature and a flipped bit among the digest's low 7 bits on P-256 | the same test (one signature, a flipped digest bit) |
+| `test-top-ecdsa-verify-reject-full` | s = 0 and r = n on P-256 | `test-top-ecdsa-verify-reject` (r = 0, s = n) and `test-ecdsa-verify` (all four in the unit bench) |
+| `test-top-ecdsa-verify-p384-full` | a valid signature and a flipped digest bit on P-384 | `test-top-ecdsa-verify-p384` (OK and BAD_SIGNATURE with x(R) in [n, p)) |
+| `test-topsmoke-full` | ECDH on P-521 and second P-384 and X25519 jobs in the smoke harness | `test-topsmoke` (P-256 twice, P-384 and X25519) and `test-top-ecc-ecdh` (P-521) |
 
 It also runs the long runs that were already outside `make ci`:
 `test-ecc-long` (every ECC case of the unit bench on every curve, about 15
@@ -811,20 +818,14 @@ Each line names a feature not yet built, a missed figure or a failing test
   (`+test=crt-class-1` and `+test=ecc-ecdh-p256`, seed 1), also when it is
   built as the gate-level one is, with the stand-in for the key store peek.
   Neither is in `make test`.
-- `make ci` misses its CPU aim. Its last run here (`.ci/run` on a clean
-  clone with an empty HOME, eight cores) took 49.6 minutes and 355
-  CPU-minutes of user time, against the aim of thirty minutes and about 180
-  CPU-minutes: 87 for the shared test models, 97 for the mutants and the rest
-  for the tests. A two-core machine is not measured; at this CPU time it
-  would need about three hours, beyond CI's 120 minutes. The shared models
-  wait on one large C++ file of the coverage build, so the tests start after
-  25 minutes. The model builds have since been cut (see the CPU budget), but
-  `make ci` has not been run again. In that run the test targets took about
-  155 CPU-minutes without the build inside `test-topsmoke`, which with the
-  mutants' 97 is well above the aim by itself. The longest
-  (`test-expseq`, `test-top-decoder`, `test-top-dh-malformed`,
-  `test-top-ecdsa-verify-p384` and `test-top-crt-chosen`, each over 350
-  CPU-seconds) run their full cases in `make ci`.
+- `make ci` meets its CPU aim with little room. Its last run here
+  (`.ci/run` on eight cores shared with a fault campaign) took 163
+  CPU-minutes of user time against about 180, but 53 minutes of wall
+  against the aim of thirty, because the machine ran at a load of 10 to 35.
+  A two-core machine is not measured. At this CPU time it would need at
+  least 82 minutes, and the top-level coverage model, whose build takes
+  about 6 CPU-minutes, holds back every top-level test. Tests added to
+  `make test` spend the remaining margin of about 17 CPU-minutes.
 - `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY
   and the edge digests on P-521 at the top level, or the short runs of the
   leakage and fault campaigns, and nothing shorter in it checks them. They
