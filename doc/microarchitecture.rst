@@ -258,6 +258,15 @@ its complement, and the two are compared every cycle. A mismatch pulses
 that no product asked for, or moves a product's rows, and the product's
 result is then wrong without any other sign.
 
+A product's operation and its write-back cycle are held with their
+complements in each of the three stages of the controller: from the issue to
+the first row, through the rows, and from the last row to the done. Each
+pair is compared every cycle, and a mismatch raises ``fault_cmd`` from the
+next cycle until the zeroization. An upset of either field can keep a ladder
+step from writing back, and a step that writes nothing leaves R1 = R0 b' in
+place whenever its swap bit is clear, so the ladder check does not see it.
+Both pairs are loaded and cleared together, by reset and by zeroization.
+
 Operand copies
 ~~~~~~~~~~~~~~
 

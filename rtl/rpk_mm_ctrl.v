@@ -108,6 +108,7 @@ module rpk_mm_ctrl (
   reg out_last_reg;
   reg ladder_last_reg;
   reg fault_cmd_reg;
+  reg fault_held_reg;
   reg [2:0] start_count_reg;
   reg [2:0] start_count_n_reg;
   reg load_on_reg;
@@ -216,6 +217,7 @@ module rpk_mm_ctrl (
 
   // product accepted, waiting for its first row
   reg     [`RPK_CMDOP_W-1:0] next_op_reg;
+  reg     [`RPK_CMDOP_W-1:0] next_op_n_reg;
   reg     [             5:0] next_m_reg;
   reg     [ `RPK_OPM_AW-1:0] next_b_reg;
   reg     [ `RPK_OPM_AW-1:0] next_d_reg;
@@ -226,6 +228,7 @@ module rpk_mm_ctrl (
   reg     [             5:0] next_period_reg;
   reg     [       CYC_W-1:0] next_span_reg;
   reg     [       CYC_W-1:0] next_t_mul_reg;
+  reg     [       CYC_W-1:0] next_t_mul_n_reg;
   reg     [       CYC_W-1:0] next_end_reg;
   reg     [            63:0] next_word_mask_reg;
   reg                        start_b_reg;
@@ -233,7 +236,6 @@ module rpk_mm_ctrl (
   integer                    j;
   always @(posedge clk) begin
     if (!rst_n) begin
-      next_op_reg        <= `RPK_MM_MUL;
       next_m_reg         <= 6'd0;
       next_b_reg         <= {`RPK_OPM_AW{1'b0}};
       next_d_reg         <= {`RPK_OPM_AW{1'b0}};
@@ -243,11 +245,9 @@ module rpk_mm_ctrl (
       next_groups_reg    <= 5'd0;
       next_period_reg    <= 6'd0;
       next_span_reg      <= {CYC_W{1'b0}};
-      next_t_mul_reg     <= {CYC_W{1'b0}};
       next_end_reg       <= {CYC_W{1'b0}};
       next_word_mask_reg <= 64'd0;
     end else if (accept_product) begin
-      next_op_reg     <= cmd_op;
       next_m_reg      <= cmd_m[5:0];
       next_b_reg      <= cmd_b;
       next_d_reg      <= cmd_d;
@@ -257,9 +257,26 @@ module rpk_mm_ctrl (
       next_groups_reg <= in_groups[4:0];
       next_period_reg <= in_period[5:0];
       next_span_reg   <= in_span;
-      next_t_mul_reg  <= in_t_mul;
       next_end_reg    <= in_end;
       for (j = 0; j < 64; j = j + 1) next_word_mask_reg[j] <= j < cmd_m;
+    end
+  end
+
+  // the operation and the write-back cycle are held with their complements
+  // at every stage, because an upset of either can drop the write-back of a
+  // ladder step, and a dropped step keeps R1 = R0 b for the ladder check.
+  // A disagreement is raised as fault_cmd until the zeroization
+  always @(posedge clk) begin
+    if (!rst_n || zeroize) begin
+      next_op_reg      <= `RPK_MM_MUL;
+      next_op_n_reg    <= ~`RPK_MM_MUL;
+      next_t_mul_reg   <= {CYC_W{1'b0}};
+      next_t_mul_n_reg <= {CYC_W{1'b1}};
+    end else if (accept_product) begin
+      next_op_reg      <= cmd_op;
+      next_op_n_reg    <= ~cmd_op;
+      next_t_mul_reg   <= in_t_mul;
+      next_t_mul_n_reg <= ~in_t_mul;
     end
   end
 
@@ -293,6 +310,7 @@ module rpk_mm_ctrl (
 
   // row schedule, 2c issue slots and then idle up to the row period P
   reg  [`RPK_CMDOP_W-1:0] row_op_reg;
+  reg  [`RPK_CMDOP_W-1:0] row_op_n_reg;
   reg  [             5:0] row_m_reg;
   reg  [ `RPK_OPM_AW-1:0] row_b_reg;
   reg  [ `RPK_OPM_AW-1:0] row_d_reg;
@@ -303,6 +321,7 @@ module rpk_mm_ctrl (
   reg  [             5:0] row_period_reg;
   reg  [       CYC_W-1:0] row_span_reg;
   reg  [       CYC_W-1:0] row_t_mul_reg;
+  reg  [       CYC_W-1:0] row_t_mul_n_reg;
   reg  [       CYC_W-1:0] row_end_reg;
   reg  [            63:0] row_word_mask_reg;
   reg                     sched_on_reg;
@@ -314,7 +333,6 @@ module rpk_mm_ctrl (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      row_op_reg        <= `RPK_MM_MUL;
       row_m_reg         <= 6'd0;
       row_b_reg         <= {`RPK_OPM_AW{1'b0}};
       row_d_reg         <= {`RPK_OPM_AW{1'b0}};
@@ -324,11 +342,9 @@ module rpk_mm_ctrl (
       row_groups_reg    <= 5'd0;
       row_period_reg    <= 6'd0;
       row_span_reg      <= {CYC_W{1'b0}};
-      row_t_mul_reg     <= {CYC_W{1'b0}};
       row_end_reg       <= {CYC_W{1'b0}};
       row_word_mask_reg <= 64'd0;
     end else if (row_begin) begin
-      row_op_reg        <= next_op_reg;
       row_m_reg         <= next_m_reg;
       row_b_reg         <= next_b_reg;
       row_d_reg         <= next_d_reg;
@@ -338,9 +354,22 @@ module rpk_mm_ctrl (
       row_groups_reg    <= next_groups_reg;
       row_period_reg    <= next_period_reg;
       row_span_reg      <= next_span_reg;
-      row_t_mul_reg     <= next_t_mul_reg;
       row_end_reg       <= next_end_reg;
       row_word_mask_reg <= next_word_mask_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || zeroize) begin
+      row_op_reg      <= `RPK_MM_MUL;
+      row_op_n_reg    <= ~`RPK_MM_MUL;
+      row_t_mul_reg   <= {CYC_W{1'b0}};
+      row_t_mul_n_reg <= {CYC_W{1'b1}};
+    end else if (row_begin) begin
+      row_op_reg      <= next_op_reg;
+      row_op_n_reg    <= next_op_n_reg;
+      row_t_mul_reg   <= next_t_mul_reg;
+      row_t_mul_n_reg <= next_t_mul_n_reg;
     end
   end
 
@@ -383,6 +412,8 @@ module rpk_mm_ctrl (
   reg [CYC_W-1:0] cycle_reg;
   reg [CYC_W-1:0] end_reg;
   reg [CYC_W-1:0] t_mul_reg;
+  reg [`RPK_CMDOP_W-1:0] op_n_reg;
+  reg [CYC_W-1:0] t_mul_n_reg;
   reg [5:0] m_reg;
   reg [`RPK_OPM_AW-1:0] b_reg;
   reg [`RPK_OPM_AW-1:0] d_reg;
@@ -406,7 +437,6 @@ module rpk_mm_ctrl (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      op_reg        <= `RPK_MM_MUL;
       m_reg         <= 6'd0;
       b_reg         <= {`RPK_OPM_AW{1'b0}};
       d_reg         <= {`RPK_OPM_AW{1'b0}};
@@ -414,10 +444,8 @@ module rpk_mm_ctrl (
       swap_t_reg    <= 1'b0;
       swap_f_reg    <= 1'b1;
       end_reg       <= {CYC_W{1'b0}};
-      t_mul_reg     <= {CYC_W{1'b0}};
       word_mask_reg <= 64'd0;
     end else if (tail_begin) begin
-      op_reg        <= row_op_reg;
       m_reg         <= row_m_reg;
       b_reg         <= row_b_reg;
       d_reg         <= row_d_reg;
@@ -425,9 +453,32 @@ module rpk_mm_ctrl (
       swap_t_reg    <= row_swap_t_reg;
       swap_f_reg    <= row_swap_f_reg;
       end_reg       <= row_end_reg;
-      t_mul_reg     <= row_t_mul_reg;
       word_mask_reg <= row_word_mask_reg;
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || zeroize) begin
+      op_reg      <= `RPK_MM_MUL;
+      op_n_reg    <= ~`RPK_MM_MUL;
+      t_mul_reg   <= {CYC_W{1'b0}};
+      t_mul_n_reg <= {CYC_W{1'b1}};
+    end else if (tail_begin) begin
+      op_reg      <= row_op_reg;
+      op_n_reg    <= row_op_n_reg;
+      t_mul_reg   <= row_t_mul_reg;
+      t_mul_n_reg <= row_t_mul_n_reg;
+    end
+  end
+
+  // held fields against their complements
+  wire held_mismatch = (next_op_reg != ~next_op_n_reg) || (row_op_reg != ~row_op_n_reg) ||
+                       (op_reg != ~op_n_reg) || (next_t_mul_reg != ~next_t_mul_n_reg) ||
+                       (row_t_mul_reg != ~row_t_mul_n_reg) || (t_mul_reg != ~t_mul_n_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || zeroize) fault_held_reg <= 1'b0;
+    else fault_held_reg <= held_mismatch;
   end
 
   wire writes_back = busy_reg && (op_reg == `RPK_MM_MUL || op_reg == `RPK_MM_LADDER);
@@ -492,7 +543,7 @@ module rpk_mm_ctrl (
   assign copy_valid   = row_begin;
   assign busy         = product_live || load_on_reg;
   assign done         = finish || load_finish;
-  assign fault_cmd    = fault_cmd_reg;
+  assign fault_cmd    = fault_cmd_reg || fault_held_reg;
   assign xin_accept   = xin_valid && xin_ok;
 
 endmodule

@@ -20,6 +20,8 @@ module rpk_mm_chk (
     input logic                    fault_cmd,
     input logic                    fault_pending,
     input logic                    start_mismatch,
+    input logic                    held_mismatch,
+    input logic                    fault_held,
     input logic                    zeroize,
     input logic                    zeroize_busy
 );
@@ -175,9 +177,13 @@ module rpk_mm_chk (
   a_cmd_fault_cause :
   assert property (@(posedge clk) disable iff (!rst_n || zeroize)
                    fault_cmd |-> $past(cmd_valid && !accepted) || $past(xin_valid && !xin_ok) ||
-                                 $past(start_mismatch) || fault_pending);
+                                 $past(start_mismatch) || fault_pending || fault_held);
   a_start_fault :
   assert property (@(posedge clk) disable iff (!rst_n || zeroize) start_mismatch |=> fault_cmd);
+  a_held_fault :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) held_mismatch |=> fault_cmd);
+  a_held_cause :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) fault_held |-> $past(held_mismatch));
   a_xin_rule :
   assert property (@(posedge clk) disable iff (!rst_n || zeroize) xin_valid && !xin_ok |=> fault_cmd);
 
@@ -221,6 +227,8 @@ bind rpk_mm rpk_mm_chk u_mm_chk (
     .fault_cmd     (fault_cmd),
     .fault_pending (fault_pending_reg),
     .start_mismatch(u_ctrl.start_count_reg != ~u_ctrl.start_count_n_reg),
+    .held_mismatch (u_ctrl.held_mismatch),
+    .fault_held    (u_ctrl.fault_held_reg),
     .zeroize       (zeroize),
     .zeroize_busy  (zeroize_busy)
 );

@@ -183,6 +183,8 @@ struct Bench {
   long forwarded = 0;
   std::map<int, long> seen_t_mul;
   long fault_cmd_cycle = -1;
+  // a fault that holds from fault_cmd_cycle up to this cycle
+  long fault_cmd_until = -1;
   bool swap_fault_expected = false;
   long swap_window_end = -1;
   int swap_faults_seen = 0;
@@ -282,7 +284,8 @@ struct Bench {
                  cycle);
     pending = !inflight.empty();
 
-    score.expect(top->fault_cmd == (cycle == fault_cmd_cycle), "fault_cmd pulse", cycle);
+    bool fault_due = cycle == fault_cmd_cycle || (cycle > fault_cmd_cycle && cycle <= fault_cmd_until);
+    score.expect(top->fault_cmd == fault_due, "fault_cmd pulse", cycle);
 
     if (top->fault_low) {
       low_faults_seen++;
@@ -906,6 +909,68 @@ void run_start_upsets(Bench& b, int m) {
   start_upset(b, m, true, true);
 }
 
+// The operation and the write-back cycle of a product are held with their
+// complements while it waits for its rows, while its rows issue and in its
+// tail. A flip of any bit of either copy raises fault_cmd in the next cycle
+// and holds it until the zeroization that the alarm brings
+enum Stage { kNext, kRow, kTail };
+
+void held_upset(Bench& b, int m, int op, Stage stage, bool complement, bool write_back, int bit) {
+  Vec nv = random_modulus(m);
+  b.modulus(nv, m);
+  b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
+  b.product(op, m, 0, op == LADDER, op != LADDER, 1200, 1300, false);
+
+  Vrpk_mm___024root* r = b.top->rootp;
+  if (stage == kRow)
+    while (!r->rpk_mm__DOT__u_ctrl__DOT__sched_on_reg) b.tick();
+  if (stage == kTail)
+    while (!r->rpk_mm__DOT__u_ctrl__DOT__busy_reg) b.tick();
+  CData* ops[3][2] = {{&r->rpk_mm__DOT__u_ctrl__DOT__next_op_reg, &r->rpk_mm__DOT__u_ctrl__DOT__next_op_n_reg},
+                      {&r->rpk_mm__DOT__u_ctrl__DOT__row_op_reg, &r->rpk_mm__DOT__u_ctrl__DOT__row_op_n_reg},
+                      {&r->rpk_mm__DOT__u_ctrl__DOT__op_reg, &r->rpk_mm__DOT__u_ctrl__DOT__op_n_reg}};
+  SData* cycles[3][2] = {
+      {&r->rpk_mm__DOT__u_ctrl__DOT__next_t_mul_reg, &r->rpk_mm__DOT__u_ctrl__DOT__next_t_mul_n_reg},
+      {&r->rpk_mm__DOT__u_ctrl__DOT__row_t_mul_reg, &r->rpk_mm__DOT__u_ctrl__DOT__row_t_mul_n_reg},
+      {&r->rpk_mm__DOT__u_ctrl__DOT__t_mul_reg, &r->rpk_mm__DOT__u_ctrl__DOT__t_mul_n_reg}};
+  if (write_back)
+    *cycles[stage][complement] ^= static_cast<SData>(1u << bit);
+  else
+    *ops[stage][complement] ^= static_cast<CData>(1u << bit);
+
+  b.fault_cmd_cycle = b.cycle + 1;
+  b.fault_cmd_until = b.cycle + 3;
+  b.tick();
+  b.tick();
+  b.tick();
+  b.top->zeroize = 1;
+  b.forget_commands();
+  b.beats.clear();
+  b.tick();
+  b.top->zeroize = 0;
+  b.fault_cmd_cycle = -1;
+  b.fault_cmd_until = -1;
+  while (b.top->zeroize_busy) b.tick();
+  b.score.expect(!b.top->busy, "zeroization stops the upset product", b.cycle);
+
+  // the unit runs on with the model's words
+  b.n = b.xa = b.ya = b.xb = b.yb = Vec(kWords, 0);
+  b.modulus(nv, m);
+  b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
+  b.product(MUL_OUT, m);
+  b.drain_stream();
+}
+
+void run_held_upsets(Bench& b, int m) {
+  const int ops[] = {MUL, LADDER, MUL_OUT};
+  int round = 0;
+  for (Stage stage : {kNext, kRow, kTail})
+    for (bool complement : {false, true}) {
+      for (int bit = 0; bit < 4; bit++) held_upset(b, m, ops[round++ % 3], stage, complement, false, bit);
+      for (int bit = 0; bit < 12; bit++) held_upset(b, m, ops[round++ % 3], stage, complement, true, bit);
+    }
+}
+
 // the result stream of one product loaded back through the crossbar port
 void run_loopback(Bench& b, int m) {
   Vec nv = random_modulus(m);
@@ -1347,6 +1412,7 @@ int main(int argc, char** argv) {
   run_illegal(b);
   run_zeroize(b, 9);
   run_start_upsets(b, 8);
+  run_held_upsets(b, 8);
   run_loopback(b, 6);
   run_loopback(b, 16);
   run_mixed_m(b);
