@@ -53,9 +53,12 @@ test-mm            Every product against OpenSSL at m in {4, 5, 6, 8, 9, 12,
                    at m in {4, 6, 9, 16, 32, 64}, back-to-back commands with
                    random stalls, and LOADs and quad loads of the next
                    product's operands inside MUL, LADDER and MUL_OUT, with
-                   the issue rule's refusals, and upsets of the start count
-                   (idle and after an issue) and of its complement, each
-                   raising ``fault_cmd`` in the next cycle
+                   the issue rule's refusals, upsets of the start count
+                   (idle and after an issue) and of its complement, and of
+                   every bit of a product's held operation and write-back
+                   cycle and their complements in each of the three
+                   stages, in MUL, LADDER and MUL_OUT, each raising
+                   ``fault_cmd`` in the next cycle until the zeroization
 test-modarith      Every lane operation at m in {4, 6, 9, 16, 32, 64}, word
                    boundary carries and borrows, W for n0 = 1 and 2^64-1,
                    R mod N at the class limits and curve constants, exact
@@ -1010,10 +1013,12 @@ on it.
 Directed upsets of the misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three targets repeat the seed 2 misses of the place FIFO's count, of bit 1
-of MM0's pending marks and of MM0's quotient context at the campaign's
-register, bit and cycle, and flip the same registers at other points of
-their jobs. They run on the fault-injection build of the key tests
+Four targets repeat a campaign's miss at its register, bit and cycle, and
+flip the same registers at other points of their jobs. Three repeat the
+seed 2 misses of the place FIFO's count, of bit 1 of MM0's pending marks and
+of MM0's quotient context. The fourth repeats a seed 1 miss of the campaign
+run after the start count gained its complement, bit 1 of MM0's row
+operation. They run on the fault-injection build of the key tests
 (``$(BUILD)/top-fault``), one job a round with an inline key as in the
 campaign, but with the bench's own inputs. The rows are read from
 ``dv/tests/cases/miss_upsets.txt``, and each names the job, the register and
@@ -1054,15 +1059,28 @@ test-top-upsets-quotient The campaign's flip (bit 0 at t0 + 90,980   FAULT,
                          and late in the X25519 inversion and in the
                          P-256 ECDH ladder, each in a cycle in which
                          the first quotient stage is valid
+test-top-upsets-rowop    The campaign's flip (bit 1 of MM0's row     FAULT,
+                         operation at t0 + 31,291 of DH_MODEXP       CMD
+                         class 1), the row operation at the first,
+                         a middle and the last DH ladder step, bits
+                         0 and 2, each stage's operation and
+                         write-back cycle and their complements,
+                         a step of MM1, the pair refresh, the
+                         ladder pair out, the unblinding and the
+                         conversion out on both multipliers, and
+                         the row operation in the RSA_PRIVATE_CRT
+                         ladder and unblinding and the P-256 ECDH
+                         ladder
 ======================== =========================================== =========
 
 Multiplier 0 holds no pending mark in DH_MODEXP or RSA_PRIVATE_CRT, so each
 flip there sets a mark while no load waits, as the campaign's did. A
 quotient context flipped while its stage is valid sends that row's
 quotient to the other context's product, whose dropped low word is then not
-zero. The targets take about 32 (place), 32 (pending) and 78 (quotient)
-CPU-seconds each in ``make test-top-upsets-place``, ``make
-test-top-upsets-pending`` and ``make test-top-upsets-quotient``.
+zero. The targets take about 32 (place), 32 (pending), 78 (quotient) and
+79 (rowop) CPU-seconds each in ``make test-top-upsets-place``, ``make
+test-top-upsets-pending``, ``make test-top-upsets-quotient`` and ``make
+test-top-upsets-rowop``.
 
 Coverage
 --------

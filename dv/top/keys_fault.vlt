@@ -146,6 +146,22 @@ public_flat_rw -module "rpk_mm" -var "pipe_last_row"
 public_flat_rw -module "rpk_mm_ctrl" -var "start_count_reg"
 public_flat_rw -module "rpk_mm_ctrl" -var "start_count_n_reg"
 
+// multiplier operation and write-back cycle, each with its complement, and the row and tail states
+public_flat_rw -module "rpk_mm_ctrl" -var "next_op_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "next_op_n_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "row_op_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "row_op_n_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "op_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "op_n_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "next_t_mul_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "next_t_mul_n_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "row_t_mul_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "row_t_mul_n_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "t_mul_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "t_mul_n_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "sched_on_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "busy_reg"
+
 // modular arithmetic lane
 public_flat_rw -module "rpk_addsub_lane" -var "port_wdata_reg"
 public_flat_rw -module "rpk_addsub_lane" -var "port_we_reg"

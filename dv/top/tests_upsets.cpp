@@ -443,6 +443,7 @@ const std::vector<TestCase>& upset_test_cases() {
       {"upsets-place", nullptr, [](Bench& b) { upset_rounds(b, "place"); }},
       {"upsets-pending", nullptr, [](Bench& b) { upset_rounds(b, "pending"); }},
       {"upsets-quotient", nullptr, [](Bench& b) { upset_rounds(b, "quotient"); }},
+      {"upsets-rowop", nullptr, [](Bench& b) { upset_rounds(b, "rowop"); }},
 #endif
   };
   return cases;
