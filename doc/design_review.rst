@@ -377,3 +377,28 @@ unit it needs is not built.
      - ``test-mm`` (the count flipped while idle and after an issue, its
        complement flipped), ``test-top-private-upsets-start`` (the campaign's
        upset on the current design)
+   * - MM row operation
+     - High
+     - A fault campaign on the design with the start count's complement
+       (``make faults``, seed 1, upset 3278) flipped bit 1 of multiplier 0's
+       row operation at t0 + 31,291 of a DH_MODEXP job of class 1, in
+       mid-ladder, and the job ended OK with a wrong result. The flip turned
+       a LADDER step into LOADW, which writes nothing back, so the ladder
+       state stayed as it was. When the step's swap bit is clear, a skipped
+       step leaves R1 = R0 b' and the stores in the order the next step
+       expects, so the ladder check holds, and both unblindings start from
+       the same wrong R0. The pair check runs on multiplier 1 and does not
+       see it. An upset of the write-back cycle (``t_mul_reg`` and its
+       earlier stages) skips or moves the write-back in the same way.
+     - The operation and the write-back cycle are held with their
+       complements in each of the three stages of the multiplier's
+       controller, compared every cycle, and a mismatch raises
+       ``fault_cmd`` (cause CMD) until the zeroization. Cycle counts are
+       unchanged.
+     - ``test-mm`` (every bit of each of the twelve registers flipped in
+       MUL, LADDER and MUL_OUT products), ``test-top-upsets-rowop`` (the
+       campaign's upset, flips of each stage and its complement in the DH
+       ladder, the pair refresh, the ladder pair out, both unblindings and
+       conversions, a step of multiplier 1, the RSA_PRIVATE_CRT ladder and
+       unblinding, and the P-256 ECDH ladder, each ending in FAULT with
+       cause CMD)

@@ -547,6 +547,18 @@ job end in FAULT with the alarm cause of the register's check (COUNTER, CMD
 and COUNTER). The campaign itself has not been run on the current design, so
 its figure after these changes is not measured.
 
+A later campaign on the design with the start count's complement (`make
+faults`, seed 1) missed upset 3278, bit 1 of MM0's row operation
+(`u_arith.u_mm0.u_ctrl.row_op_reg`) at cycle 31,291 of a DH_MODEXP job. It
+turned a ladder step into LOADW, which writes nothing back, and a skipped step
+whose swap bit is clear keeps R1 = R0 b', so the job ended OK with a wrong
+result. Since then each multiplier's controller holds a product's operation
+and write-back cycle with their complements in all three of its stages, and a
+mismatch raises cause CMD. `test-top-upsets-rowop` repeats that upset, flips
+each stage and complement, and flips the row operation in the other products
+of the DH, RSA_PRIVATE_CRT and P-256 ECDH programs, and each job ends in FAULT
+with cause CMD.
+
 Coverage of the shipped RTL over the tests of `make test`, each run on its
 coverage build (`make coverage` at the end of the last `make ci` run):
 
