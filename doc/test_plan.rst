@@ -1022,55 +1022,64 @@ Results
 ~~~~~~~
 
 Seeds 1 and 2 ran in full, 5,000 upsets each in four processes, on the
-design of commit 6b1d338, which is before the fixes that their misses led
-to. The figure counts as result-changing every upset whose job did not end
-unchanged, so an upset that only tripped a check counts as detected.
+design of commit 7fbc0d0. The figure counts as result-changing every upset
+whose job did not end unchanged, so an upset that only tripped a check
+counts as detected. Both seeds meet the target.
 
 ==== ========= ======== ====== ============================================
 Seed Unchanged Detected Missed Detected of the upsets that changed the result
 ==== ========= ======== ====== ============================================
-1    4,570     426      4      426 of 430 (99.07%), target 99.5% missed
-2    4,616     373      11     373 of 384 (97.14%), target 99.5% missed
+1    4,500     498      2      498 of 500 (99.60%), target 99.5% met
+2    4,561     437      2      437 of 439 (99.54%), target 99.5% met
 ==== ========= ======== ====== ============================================
 
 ======================== ====== ======== ====== ====== ======== ======
 Unit                     Seed 1 Detected Missed Seed 2 Detected Missed
 ======================== ====== ======== ====== ====== ======== ======
-MM0                      1,890  135      1      1,866  104      2
-MM1                      1,885  97       0      1,928  101      1
-Arithmetic               350    37       0      349    30       0
-Field register file      452    8        0      418    10       1
-ECC sequencer            116    46       0      118    39       0
-Exponentiation sequencer 131    73       0      149    71       0
-Validator                27     6        0      23     3        0
-Release gate             22     2        0      21     1        0
-DMA data path            127    22       3      128    14       7
+MM0                      1,865  139      1      1,833  122      0
+MM1                      1,869  122      0      1,925  110      1
+Arithmetic               348    27       1      328    26       0
+Field register file      451    16       0      445    9        0
+ECC sequencer            126    58       0      113    38       1
+Exponentiation sequencer 121    61       0      135    67       0
+Validator                24     10       0      18     4        0
+Release gate             16     1        0      12     1        0
+DMA data path            180    64       0      191    60       0
 ======================== ====== ======== ====== ====== ======== ======
 
 ======================== ====== ======== ====== ====== ======== ======
 Job                      Seed 1 Detected Missed Seed 2 Detected Missed
 ======================== ====== ======== ====== ====== ======== ======
-RSA_PRIVATE_CRT class 1  2,409  187      2      2,340  150      5
-DH_MODEXP class 1        1,467  149      1      1,508  138      4
-X25519                   279    20       0      343    19       2
-ECDH P-256               312    23       0      281    31       0
-ECDSA_SIGN P-256         312    22       0      305    17       0
-ECDH P-384               128    11       0      138    7        0
-ECDH P-521               93     14       1      85     11       0
+RSA_PRIVATE_CRT class 1  2,409  201      1      2,340  179      2
+DH_MODEXP class 1        1,467  181      1      1,508  177      0
+X25519                   279    20       0      343    19       0
+ECDH P-256               312    33       0      281    13       0
+ECDSA_SIGN P-256         312    37       0      305    33       0
+ECDH P-384               128    15       0      138    9        0
+ECDH P-521               93     11       0      85     7        0
 ======================== ====== ======== ====== ====== ======== ======
 
-Ten of the 15 misses are upsets of the DMA write path's beat and place
-FIFOs (count and write pointer), three of the multipliers' control (MM0's
-pending marks twice, MM1's start count) and two of the X25519 inversion (a
-quotient context of MM0 and a table entry in the field register file). The
-README lists each with its register, bit and cycle. Since the run, the write
-path's queues are voted, the pending marks and the start count are held
-with their complements, and X25519 checks its inversion, conversion and
-stored result. ``test-top-keys-fault-place-count``,
-``test-top-private-upsets-ladder``, ``test-top-private-upsets-start`` and
-``test-top-ecc-upsets`` repeat most of these upsets on the current design,
-and the targets below the other three. The campaign has not been run again
-on it.
+Three of the four misses raised the alarm 13 to 37 cycles after the last
+write response of an RSA_PRIVATE_CRT job's outputs, which then posted FAULT
+over its checked result and refreshed pair. The classifier of that run
+required zeros after FAULT, and it now counts such an end as detected when
+the outputs equal the fault-free run, as the specification allows. The
+fourth, bit 1 of MM0's row operation at t0 + 31,291 of a DH_MODEXP job,
+ended OK with a wrong result. The README lists each miss and the change
+made since. The campaign has not been run on the design since.
+
+The run before, on commit 6b1d338, detected 426 of 430 (99.07%) on seed 1
+and 373 of 384 (97.14%) on seed 2 and missed 15 upsets: ten of the DMA
+write path's beat and place queues (count and write pointer), three of the
+multipliers' control (MM0's pending marks twice, MM1's start count) and two
+of the X25519 inversion (a quotient context of MM0 and a table entry in the
+field register file). They led to the voted write queues, the complements
+of the pending marks and the start count and the X25519 result checks.
+``test-top-keys-fault-place-count``, ``test-top-private-upsets-ladder``,
+``test-top-private-upsets-start``, ``test-top-ecc-upsets`` and the targets
+below repeat them on the current design. The first run, of seed 1 alone,
+was stopped at 1,693 upsets with 87.4% and led to the DH ladder check, the
+place fold and the span watchdog.
 
 Directed upsets of the misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

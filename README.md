@@ -497,87 +497,87 @@ shows that the test detects the leak. There, 535 of the 764 operations reach
 4.5. Operation 12 is the product on MM0 that blinds the message, and cycles
 count from the job's first multiplier command.
 
-Fault injection (`make faults`, 5,000 upsets on each seed, four processes,
-about 8,570 s of wall time a seed on a machine shared with other work). Both
-seeds ran on the design of commit 6b1d338, before the fixes listed below. The
+Fault injection (`make faults`, 5,000 upsets on each seed, four processes a
+seed). Both seeds ran in full on the design of commit 7fbc0d0, which has the
+DMA write queues voted, the multipliers' pending marks and start counts held
+with their complements and the X25519 result checks, in 5,291 s (seed 1) and
+3,760 s (seed 2) of wall time on a machine shared with other work. The
 figure counts as result-changing every upset whose job did not end
-unchanged, so an upset that only tripped a check counts as detected.
+unchanged, so an upset that only tripped a check counts as detected. Both
+seeds meet the requirement's 99.5%.
 
 | Seed | Unchanged | Detected | Missed | Detected of the upsets that changed the result | Target |
 |---|---|---|---|---|---|
-| 1 | 4,570 | 426 | 4 | 426 of 430 (99.07%) | 99.5%, missed |
-| 2 | 4,616 | 373 | 11 | 373 of 384 (97.14%) | 99.5%, missed |
+| 1 | 4,500 | 498 | 2 | 498 of 500 (99.60%) | 99.5%, met |
+| 2 | 4,561 | 437 | 2 | 437 of 439 (99.54%) | 99.5%, met |
 
-So 4 and 11 of the 5,000 upsets of each seed were missed.
+So 2 of the 5,000 upsets of each seed were missed.
 
 | Job | Seed 1 upsets | Detected | Missed | Seed 2 upsets | Detected | Missed |
 |---|---|---|---|---|---|---|
-| RSA_PRIVATE_CRT class 1 | 2,409 | 187 | 2 | 2,340 | 150 | 5 |
-| DH_MODEXP class 1 | 1,467 | 149 | 1 | 1,508 | 138 | 4 |
-| X25519 | 279 | 20 | 0 | 343 | 19 | 2 |
-| ECDH P-256 | 312 | 23 | 0 | 281 | 31 | 0 |
-| ECDSA_SIGN P-256 | 312 | 22 | 0 | 305 | 17 | 0 |
-| ECDH P-384 | 128 | 11 | 0 | 138 | 7 | 0 |
-| ECDH P-521 | 93 | 14 | 1 | 85 | 11 | 0 |
+| RSA_PRIVATE_CRT class 1 | 2,409 | 201 | 1 | 2,340 | 179 | 2 |
+| DH_MODEXP class 1 | 1,467 | 181 | 1 | 1,508 | 177 | 0 |
+| X25519 | 279 | 20 | 0 | 343 | 19 | 0 |
+| ECDH P-256 | 312 | 33 | 0 | 281 | 13 | 0 |
+| ECDSA_SIGN P-256 | 312 | 37 | 0 | 305 | 33 | 0 |
+| ECDH P-384 | 128 | 15 | 0 | 138 | 9 | 0 |
+| ECDH P-521 | 93 | 11 | 0 | 85 | 7 | 0 |
 
 | Unit | Seed 1 upsets | Detected | Missed | Seed 2 upsets | Detected | Missed |
 |---|---|---|---|---|---|---|
-| MM0 | 1,890 | 135 | 1 | 1,866 | 104 | 2 |
-| MM1 | 1,885 | 97 | 0 | 1,928 | 101 | 1 |
-| Arithmetic | 350 | 37 | 0 | 349 | 30 | 0 |
-| Field register file | 452 | 8 | 0 | 418 | 10 | 1 |
-| ECC sequencer | 116 | 46 | 0 | 118 | 39 | 0 |
-| Exponentiation sequencer | 131 | 73 | 0 | 149 | 71 | 0 |
-| Validator | 27 | 6 | 0 | 23 | 3 | 0 |
-| Release gate | 22 | 2 | 0 | 21 | 1 | 0 |
-| DMA data path | 127 | 22 | 3 | 128 | 14 | 7 |
+| MM0 | 1,865 | 139 | 1 | 1,833 | 122 | 0 |
+| MM1 | 1,869 | 122 | 0 | 1,925 | 110 | 1 |
+| Arithmetic | 348 | 27 | 1 | 328 | 26 | 0 |
+| Field register file | 451 | 16 | 0 | 445 | 9 | 0 |
+| ECC sequencer | 126 | 58 | 0 | 113 | 38 | 1 |
+| Exponentiation sequencer | 121 | 61 | 0 | 135 | 67 | 0 |
+| Validator | 24 | 10 | 0 | 18 | 4 | 0 |
+| Release gate | 16 | 1 | 0 | 12 | 1 | 0 |
+| DMA data path | 180 | 64 | 0 | 191 | 60 | 0 |
 
-Every miss, with its register, bit, cycle from the descriptor read and job,
-and the change made since:
+Every miss, with its register, bit, cycle from the descriptor read (t0) and
+job, and the change made since:
 
 | Seed | Job | Register, bit, cycle | Outcome | Since |
 |---|---|---|---|---|
-| 1 | RSA_PRIVATE_CRT | `u_dma.u_wr.u_data.u_beat_fifo` write pointer, bit 1, 1,791 | OK, wrong result | pointers and counts of the write queues voted |
-| 1 | RSA_PRIVATE_CRT | beat FIFO write pointer, bit 0, 2,456 | OK, wrong result | as above |
-| 1 | ECDH P-521 | beat FIFO count, bit 0, 249,855 | OK, wrong result | as above |
-| 1 | DH_MODEXP | `u_arith.u_mm0.pending_reg`, bit 4, 23,838 | OK, wrong result | pending marks held inverted as well |
-| 2 | DH_MODEXP | `u_arith.u_mm1.u_ctrl.start_count_reg`, bit 2, 1,024 | OK, wrong result | start count held with its complement |
-| 2 | X25519 | `u_arith.u_mm0.u_quot.q1_ctx_reg`, bit 0, 90,980 | OK, wrong result | inversion, conversion and stored x checked |
-| 2 | RSA_PRIVATE_CRT | `u_dma.u_wr.u_data.u_place_fifo` count, bit 3, 9,612 | no completion | place FIFO voted |
-| 2 | DH_MODEXP | beat FIFO count, bit 0, 8,442 | OK, wrong result | write queues voted |
-| 2 | DH_MODEXP | beat FIFO write pointer, bit 1, 20,794 | OK, wrong result | as above |
-| 2 | X25519 | field register 7, quad 0, bit 252, 100,575 | OK, wrong result | inversion, conversion and stored x checked |
-| 2 | RSA_PRIVATE_CRT | beat FIFO write pointer, bit 0, 14,456 | OK, wrong result | write queues voted |
-| 2 | RSA_PRIVATE_CRT | beat FIFO write pointer, bit 0, 3,813 | OK, wrong result | as above |
-| 2 | RSA_PRIVATE_CRT | beat FIFO write pointer, bit 1, 4,785 | OK, wrong result | as above |
-| 2 | DH_MODEXP | `u_arith.u_mm0.pending_reg`, bit 1, 31,369 | OK, wrong result | pending marks held inverted as well |
-| 2 | RSA_PRIVATE_CRT | beat FIFO count, bit 1, 10,507 | OK, wrong result | write queues voted |
+| 1 | RSA_PRIVATE_CRT | `u_arith.u_modarith.u_lane0.fault_swap_reg`, bit 0, 15,562 | FAULT, destination and pair area as written | alarm after the last write response, now specified and counted as detected |
+| 1 | DH_MODEXP | `u_arith.u_mm0.u_ctrl.row_op_reg`, bit 1, 31,291 | OK, wrong result | operation and write-back cycle of each controller stage held with their complements (CMD) |
+| 2 | RSA_PRIVATE_CRT | `u_arith.u_mm1.mem_en_reg`, bit 0, 15,555 | FAULT, destination and pair area as written | as the first row |
+| 2 | RSA_PRIVATE_CRT | `u_ecc.u_seq.up_reg`, bit 5, 15,577 | FAULT, destination and pair area as written | as the first row |
 
-Directed top-level tests repeat most of these upsets on the current design
-and see each end detected: `test-top-keys-fault-place-count` (the beat FIFO's
-count raised and lowered, its read and write pointers moved),
-`test-top-private-upsets-ladder` (bit 4 of MM0's pending marks),
-`test-top-private-upsets-start` (the start count of MM1) and
-`test-top-ecc-upsets` (field register 7 in the X25519 inversion).
-`test-top-upsets-place`, `test-top-upsets-pending` and
-`test-top-upsets-quotient` repeat the other three (the place FIFO's count,
-bit 1 of MM0's pending marks and MM0's quotient context) at the campaign's
-cycles, together with flips of the same registers around them, and see each
-job end in FAULT with the alarm cause of the register's check (COUNTER, CMD
-and COUNTER). The campaign itself has not been run on the current design, so
-its figure after these changes is not measured.
+Three of the four misses are of one kind. The upset raised the alarm 13 to
+37 cycles after the job's last write response of its destination and pair
+area, when the job no longer held its operand bank, so it posted FAULT over
+the checked result and the refreshed pair, which equal the fault-free run.
+The campaign counted that as missed because the destination was not zero.
+The specification now says what such a job leaves (FAULT, its outputs as
+written), and the campaign's classifier counts it as detected when the
+outputs equal the fault-free run. Replayed one at a time on the campaign's
+build with that classifier, the two seed 2 upsets end detected. The figures
+above are those of the full runs, with the classifier of their time.
+`test-top-private-upsets-late` repeats the two seed 2 upsets at the
+campaign's cycles. The campaign has not been run on the design since.
 
-A later campaign on the design with the start count's complement (`make
-faults`, seed 1) missed upset 3278, bit 1 of MM0's row operation
-(`u_arith.u_mm0.u_ctrl.row_op_reg`) at cycle 31,291 of a DH_MODEXP job. It
-turned a ladder step into LOADW, which writes nothing back, and a skipped step
-whose swap bit is clear keeps R1 = R0 b', so the job ended OK with a wrong
-result. Since then each multiplier's controller holds a product's operation
-and write-back cycle with their complements in all three of its stages, and a
-mismatch raises cause CMD. `test-top-upsets-rowop` repeats that upset, flips
-each stage and complement, and flips the row operation in the other products
-of the DH, RSA_PRIVATE_CRT and P-256 ECDH programs, and each job ends in FAULT
-with cause CMD.
+The fourth miss turned a ladder step on MM0 into LOADW, which writes nothing
+back, and a skipped step whose swap bit is clear keeps R1 = R0 b', so the
+ladder check held and the job ended OK with a wrong result. Each
+multiplier's controller now holds a product's operation and write-back cycle
+with their complements in all three of its stages, and a mismatch raises
+cause CMD. `test-top-upsets-rowop` repeats that upset, flips each stage and
+complement, and flips the row operation in the other products of the DH,
+RSA_PRIVATE_CRT and P-256 ECDH programs, and each job ends in FAULT with
+cause CMD.
+
+The run before, on commit 6b1d338, detected 426 of 430 upsets (99.07%) on
+seed 1 and 373 of 384 (97.14%) on seed 2. Its 15 misses, ten of the DMA
+write path's beat and place queues, three of the multipliers' pending marks
+and start count and two of the X25519 inversion, led to the voted write
+queues, the complements of the pending marks and the start count and the
+X25519 result checks. `test-top-keys-fault-place-count`,
+`test-top-private-upsets-ladder`, `test-top-private-upsets-start`,
+`test-top-ecc-upsets`, `test-top-upsets-place`, `test-top-upsets-pending`
+and `test-top-upsets-quotient` repeat them on the current design, and each
+job ends in FAULT with the alarm cause of the register's check.
 
 Coverage of the shipped RTL over the tests of `make test`, each run on its
 coverage build (`make coverage` at the end of the last `make ci` run):
@@ -643,20 +643,13 @@ Each line names a feature not yet built, a missed figure or a failing test
 - An upset of the nonce fold itself goes unseen. It gives another nonce,
   which the sign checks accept because s is formed and checked with the
   nonce as stored, or one that fails those checks.
-- Fault detection misses the requirement's 99.5% on both seeds: 99.07% of
-  the upsets that changed the result on seed 1 (4 of 5,000 upsets missed) and
-  97.14% on seed 2 (11 of 5,000), in `make faults` on the design of commit
-  6b1d338. The two seeds are the second attempt at the figure, after a first
-  run of seed 1 that was stopped at 1,693 upsets with 87.4% and led to the
-  DH ladder check, the place fold and the span watchdog. Each of the 15
-  misses now has a change in the design (see "Fault injection" above), and
-  directed tests show each of them caught (with the bench's own inputs, not
-  the campaign's), but the campaign has not been run on the current design.
-  A lane product upset in a group 0 row of the DH ladder had once left its
-  job OK with the correct result: its product reaches only the low word that
-  the next row drops, because that row's quotient comes from the quotient
-  datapath's own copy of the column. The low word check now raises COUNTER
-  for it.
+- The fault campaign's figures (`make faults`, 99.60% on seed 1 and 99.54%
+  on seed 2) were measured on the design of commit 7fbc0d0. The design has
+  changed since (the multipliers' held operations, the DMA's voted addresses
+  and read path, the key store's complemented refusals, c' formed on lane 1
+  and the ECDH result check), and the campaign has not been run on it, nor
+  has a full run used the classifier's rule for an alarm that comes after a
+  job's last write response.
 - The span watchdog watches a job from its validator's start to its
   sequencer's done. A hang before the validator starts (a fill whose read
   responses never come) or after the release decision (a drain or a
