@@ -11,6 +11,7 @@ CONNECTION = re.compile(r"\.(\w+)\s*\((.*)\)\s*,?\s*$")
 EMPTY_CELLS = re.compile(r"^(TAPCELL|FILLER|DECAP)")
 INTERNAL_NET = re.compile(r"_[0-9]+_")
 WIRE = re.compile(r"^\s*wire\s+(\S+)\s*;\s*$")
+NET_SEPARATORS = re.compile(r"[\s{},]+")
 
 
 def open_text(path):
@@ -165,12 +166,18 @@ def single_input(cell):
     return None
 
 
+def nets_of(value):
+    return [net for net in NET_SEPARATORS.split(value) if net]
+
+
 def folds_of(netlist, cells, keep):
     kept_nets = set()
     folds = {}
     for cell_type, _, connections, _ in statements(netlist):
+        # a bus of a macro is connected as a concatenation of single nets
         if cell_type in keep:
-            kept_nets.update(connections.values())
+            for value in connections.values():
+                kept_nets.update(nets_of(value))
         elif cell_type in cells:
             pins = single_input(cells[cell_type])
             if pins and pins[0] in connections and INTERNAL_NET.fullmatch(connections.get(pins[1], "")):
