@@ -11,6 +11,8 @@ CONNECTION = re.compile(r"\.(\w+)\s*\((.*)\)\s*,?\s*$")
 EMPTY_CELLS = re.compile(r"^(TAPCELL|FILLER|DECAP)")
 INTERNAL_NET = re.compile(r"_[0-9]+_")
 WIRE = re.compile(r"^\s*wire\s+(\S+)\s*;\s*$")
+DECLARATION = re.compile(r"^\s*(?:wire|input|output|inout)\s+(?:\[[^\]]*\]\s*)?(\S+)\s*;\s*$")
+BIT_SELECT = re.compile(r"\[[0-9]+\]$")
 NET_SEPARATORS = re.compile(r"[\s{},]+")
 
 
@@ -222,6 +224,8 @@ def main():
     # The flip-flops of a clock share one always block, written at the end of
     # the module, since a process for each costs the simulator's build memory.
     updates = {}
+    declared = set()
+    macro_nets = set()
     with open(output, "w") as out:
         for cell_type, instance, connections, lines in statements(netlist):
             if cell_type is None:
@@ -229,6 +233,9 @@ def main():
                 match = WIRE.match(line)
                 if match and match.group(1) in folds:
                     continue
+                match = DECLARATION.match(line)
+                if match:
+                    declared.add(match.group(1))
                 if line.strip() == "endmodule":
                     for clock, block in updates.items():
                         out.write(f"  always @(posedge {clock}) begin\n")
@@ -246,12 +253,20 @@ def main():
                 resolved = {pin: resolve(net, folds) for pin, net in connections.items()}
                 rewrite(cell_type, instance, resolved, cells, out, counts, updates)
             elif cell_type in keep:
+                for value in connections.values():
+                    macro_nets.update(nets_of(value))
                 out.writelines(lines)
                 counts["kept"] += 1
             else:
                 raise SystemExit(f"{instance}: no Liberty function or model for cell {cell_type}")
         if updates:
             raise SystemExit("netlist ends without endmodule")
+
+    # An undeclared net on a macro pin would be taken as an implicit wire with
+    # no driver, which the simulator's build accepts without a word.
+    missing = sorted(net for net in macro_nets if net not in declared and BIT_SELECT.sub("", net) not in declared)
+    if missing:
+        raise SystemExit(f"{len(missing)} nets of the kept macros are not declared, first {missing[0]}")
 
     print(f"{counts['cells']} cells written as functions, {counts['flops']} of them flip-flops, "
           f"{counts['folded']} inverters and buffers folded, "
