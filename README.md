@@ -422,8 +422,10 @@ folded into their readers (`dv/gate/flatten_netlist.py`). `make
 test-gate-cells` compares that rewrite with the kit's model for each of the
 90 cell types of the netlist of `make synth`, over every input value of a
 combinational cell and 64 clocks of random data for a flip-flop (2,734
-vectors), and passes. Both top-level cases fail on the rewritten netlist
-(see the known issues).
+vectors), and passes. The rewrite stops when a macro pin reads a net that
+the rewritten netlist does not declare. Both top-level cases pass on the
+rewritten netlist of the RTL of commit 7fbc0d0 (49,185 and 105,573 cycles,
+seed 1, every span equal to the model's).
 
 ECC spans with one job in flight (`make ecc-cycles`, each equal to the
 model's prediction) and the sequencer's own figures (`make ecc-step`):
@@ -882,25 +884,24 @@ Each line names a feature not yet built, a missed figure or a failing test
   by one instead (`make equiv-units-rpk_mm`), each synthesized alone, not in
   the netlist that synthesis of the whole multiplier writes.
 - The top-level cases on the netlist (`make test-gate-crt-class-1` and `make
-  test-gate-ecc-ecdh-p256`, three RSA_PRIVATE_CRT jobs at class 1 and one ECDH
-  job on P-256) fail. Their build of the netlist of `make synth`, rewritten
-  into the cells' Liberty functions with the inverters and buffers of
-  internal nets folded into their readers (`dv/gate/flatten_netlist.py`),
-  ran to its end in 4.7 minutes at 9.0 GB when it was given 12 GB. Earlier
-  attempts within 8 GB were stopped. In both cases the netlist raises the
-  alarm with cause ECC about 200 to 250 cycles into the first job (cycle
-  2,348 of the CRT case and 2,302 of the ECDH case, seed 1), and the job
-  completes with FAULT. Both cases pass on the RTL built the same way. With
-  single units synthesized alone and put into the RTL in place of their
-  source, the ECDH case passed for every unit tried, the arithmetic complex
-  the DMA and the ECC complex included, so the fault lies in the
-  netlist of the whole instance, whose synthesis only simulated 622 of its
-  11,986 word rewrites instead of proving them, or in the rewrite of that
-  netlist. It is not found yet. The runs are listed in
-  [tools/README.rst](tools/README.rst), and both targets are listed in
-  `dv/known_failures.txt`. The unit harnesses of the multiplier and the key
-  store read internal signals, so they do not run on a netlist either.
-  Neither case is in `make test`.
+  test-gate-ecc-ecdh-p256`) have run only on the netlist of the RTL of commit
+  7fbc0d0. The netlist of the current RTL has not been synthesized or run.
+  Both cases used to fail with an alarm of cause ECC about 200 to 250 cycles
+  into the first job, and the fault lay in the rewrite of the netlist
+  (`dv/gate/flatten_netlist.py`), not in the netlist. The rewrite took the
+  nets whose drivers it must keep from the text of each macro pin's
+  connection, so the nets of a bus, which is connected as a concatenation,
+  were folded like any other. The inverters and buffers that drive 17
+  address and 62 write data nets of the four operand memory macros were
+  dropped, and the simulator's build took those nets as undriven implicit
+  wires. The zeroization after reset then wrote one word of bank 0 and at
+  most 32 of bank 1, and the job's reads failed the place check. Compared
+  cycle by cycle with the RTL build of the same harness and seed, the
+  operand memory's macro pins differed from the first cycle of zeroization,
+  while the key store's matched up to the alarm. With the rewrite
+  corrected, the pins match and both cases pass. The unit harnesses of the
+  multiplier and the key store read internal signals, so they do not run on
+  a netlist. Neither case is in `make test`.
 - `make ci` misses its CPU aim. Its last run here (`.ci/run` on a clean
   clone with an empty HOME, eight cores) took 49.6 minutes and 355
   CPU-minutes of user time, against the aim of thirty minutes and about 180
