@@ -423,9 +423,11 @@ test-gate-cells` compares that rewrite with the kit's model for each of the
 90 cell types of the netlist of `make synth`, over every input value of a
 combinational cell and 64 clocks of random data for a flip-flop (2,734
 vectors), and passes. The rewrite stops when a macro pin reads a net that
-the rewritten netlist does not declare. Both top-level cases pass on the
-rewritten netlist of the RTL of commit 7fbc0d0 (49,185 and 105,573 cycles,
-seed 1, every span equal to the model's).
+the rewritten netlist does not declare. On the rewritten netlist of the RTL
+of commit 7fbc0d0, the CRT case passes (49,185 cycles, seed 1). The ECDH
+case completes its job with the right result in 105,573 cycles, but its
+span is 15 cycles short of the current specification (see the known
+issues).
 
 ECC spans with one job in flight (`make ecc-cycles`, each equal to the
 model's prediction) and the sequencer's own figures (`make ecc-step`):
@@ -899,9 +901,14 @@ Each line names a feature not yet built, a missed figure or a failing test
   cycle by cycle with the RTL build of the same harness and seed, the
   operand memory's macro pins differed from the first cycle of zeroization,
   while the key store's matched up to the alarm. With the rewrite
-  corrected, the pins match and both cases pass. The unit harnesses of the
-  multiplier and the key store read internal signals, so they do not run on
-  a netlist. Neither case is in `make test`.
+  corrected, the pins match over both runs, and both cases pass with the
+  harness of commit 7fbc0d0. With the current harness the CRT case passes,
+  and the ECDH case fails on its span alone (103,310 cycles against
+  103,325), because the ECDH result check that added 15 cycles came after
+  the netlist. It stays in `dv/known_failures.txt` until the netlist is made
+  again from the current RTL. The unit harnesses of the multiplier and the
+  key store read internal signals, so they do not run on a netlist. Neither
+  case is in `make test`.
 - `make ci` misses its CPU aim. Its last run here (`.ci/run` on a clean
   clone with an empty HOME, eight cores) took 49.6 minutes and 355
   CPU-minutes of user time, against the aim of thirty minutes and about 180
