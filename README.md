@@ -319,25 +319,27 @@ clock in the constraints is unchanged.
 
 | Target | Unit | Cells | Registers | Area (um^2) | Worst slack | Worst path of the report |
 |---|---|---|---|---|---|---|
-| `make synth-mm` | Multiplier | 445,129 | 76,871 | 65,493 | -8.3 ps | input `cmd_m` through the command's load and issue checks into `u_ctrl.load_cycle_reg` |
-| `make synth-ecc` | ECC complex | 300,334 | 35,001 | 42,309 | +350.2 ps | field lane 0's `done_reg` through the fetch and the microcode ROM into the parity bit of `u_seq.ir_reg` |
-| `make synth` | Whole instance | 1,411,073 | 234,344 | 231,964 | +34.9 ps | MM0's quotient datapath, `quot_t_reg` into `u_quot.tn0_reg` |
+| `make synth-mm` | Multiplier | 452,514 | 76,923 | 66,368 | +162.4 ps | input `cmd_m` into `u_ctrl.final_count_reg` |
+| `make synth-ecc` | ECC complex | 295,742 | 34,999 | 41,832 | +230.0 ps | input `unit_done` through the fetch and the microcode ROM into the parity bit of `u_seq.ir_reg` |
+| `make synth` | Whole instance | 1,479,403 | 234,940 | 239,642 | -96.7 ps | the DMA read path's voted ring (`u_dma.u_rd.cmd_ring_t_reg`) through the window select and compare into the end queue's count |
 
-The estimate of the layout, with the derate, meets the clock with 39 ps to
-spare for `make synth-mm`, 57 ps for `make synth-ecc` and 7 ps for `make
-synth`. The figures were measured on the RTL of commit 7fbc0d0, with keep
-lists that named every duplicated, voted and complemented register it had.
-The DMA's voted addresses, tags and read path, the key store's complemented
-refusals, c' formed on lane 1 and the ECDH result check came after that run
-and have not been synthesized. Synthesis took
-1.8 minutes and at most 1.6 GB for `make synth-mm`, 1.6 minutes and 1.5 GB
-for `make synth-ecc` and 10.1 minutes and 5.2 GB for `make synth`, on four
-threads of a shared machine. The 20 worst endpoints of `make synth` all lie
-in the two multipliers, and the 20 worst of `make synth-mm` all start at its
-input `cmd_m`. The multiplier and the ECC complex alone are timed with their
-ports at the constraints' input and output delays of 500 ps, so the one
-negative figure, on a port path of `make synth-mm`, has no counterpart in
-the whole instance (see the known issues).
+The estimate of the layout, with the derate, meets the clock with 47 ps to
+spare for `make synth-mm` and 86 ps for `make synth-ecc`, and misses it by
+26 ps for `make synth`. The figures were measured on the RTL of commit
+5e5450a, with keep lists that name every duplicated, voted and complemented
+register, and every copy was kept. Synthesis took 1.3 minutes and at most
+1.7 GB for `make synth-mm`, 0.9 minutes and 1.3 GB for `make synth-ecc` and
+5.5 minutes and 5.3 GB for `make synth`, on four threads of a shared
+machine. The path that misses in `make synth` is new with the DMA read
+path's votes: the vote of the command's ring now lies before the select of
+the ring's window, which drives 72 loads, and the window compare and the
+push into the end queue follow (see the known issues). On the RTL of commit
+7fbc0d0, before those votes, `make synth` met the clock by 34.9 ps (1,411,073
+cells, 231,964 um^2, worst path in MM0's quotient datapath), and `make
+synth-mm` missed it by 8.3 ps on its port path from `cmd_m`, which the run
+on the current RTL meets. The multiplier and the ECC complex alone are
+timed with their ports at the constraints' input and output delays of
+500 ps.
 
 Before the lane operand copies and the derate, `make synth-mm` gave 422,162
 cells and 62,944 um^2 with a worst slack of -193.0 ps (`u_quot.w_carry_reg`
@@ -778,24 +780,23 @@ Each line names a feature not yet built, a missed figure or a failing test
   layout estimate (`tools/synth.tcl`). Without it, the multiplier alone still
   missed by 146.6 ps after the lane operand copies (`make synth-mm`), and with
   a derate of a tenth the whole instance missed by 84.1 ps (`make synth`),
-  both on earlier RTL. The margin of `make synth` is small, 34.9 ps, and the
-  synthesizer's choices move from run to run, so a small change elsewhere
-  can take it below zero. Its worst path lies in MM0's quotient datapath,
-  from the quotient's own copy of T (`quot_t_reg`) into `u_quot.tn0_reg`.
+  both on earlier RTL. The synthesizer's choices move from run to run, so a
+  small change elsewhere can move a margin of tens of picoseconds either way.
   The quotient datapath's carry word, the constant unit's word multiply and
   the lane's 128-bit product add are unchanged, and the word multiply is no
   longer among the 20 worst endpoints. The lane operand copies cost about
   21,000 cells and 2,300 um^2 a multiplier, because each copy gets its own
   select of the X or T word.
-- `make synth-mm` misses the clock by 8.3 ps on one endpoint. The path
-  starts at the input `cmd_m`, timed at the constraints' input delay of
-  500 ps, runs through the load and issue checks of a new command into the
-  load accept, which drives 40 loads, and ends at `u_ctrl.load_cycle_reg[0]`.
-  The other bits of that register meet by 7.8 ps. In the whole instance the
-  path is not among the 20 worst endpoints, which all meet by 34.9 ps or more
-  (`make synth`). The RTL was left unchanged. The path holds no register
-  before its end, so a copy of one cannot shorten it, and registering the
-  command would add a cycle to every product.
+- `make synth` misses 400 MHz by 96.7 ps on the current RTL. The path
+  starts at a copy of the DMA read command's ring, runs through its vote,
+  the select of the ring's window base and limit (72 loads), the compare of
+  the command's first and last beat against the window and the refusal, and
+  ends in the count of the read end queue. Before the read path's votes the
+  same path took the ring from one register, and `make synth` met the clock
+  by 34.9 ps. The fix that keeps the cycle count is to select the window at
+  the command's intake into registers held three times and voted, so that
+  the compare starts from a register. It has not been made. The 20 worst
+  endpoints all lie on this path and miss by 47.7 ps or more.
 - The m=4 dependent product takes 34 cycles against the plan's 30 or less
   (`make mm-figures`). The product latency, which fixes it, is unchanged: its
   first quotient needs word 0 of the previous result, which is final only a
