@@ -171,26 +171,26 @@ eight cores. `dv/run_tests.sh` writes each target's wall and CPU seconds to
 `build/logs/prereqs.cpu`, and ends with the CPU seconds of all targets. It
 starts the longest targets first, by their wall seconds in the last run, or in
 a fresh clone by those of `dv/test_seconds.txt`, which `dv/test_seconds.sh`
-writes from the logs of a run. The last run of `.ci/run` here, under
-`/usr/bin/time -v` on eight cores that a fault campaign of eight processes
-and other builds kept at a load of 10 to 35, in which every target but the
-known failure passed, `make coverage` among them, took:
+writes from the logs of a run. The last run of `.ci/run` here, on a clean
+clone of commit 406ae2d with an empty HOME, under `/usr/bin/time -v` on
+eight cores shared with a fault campaign of sixteen processes and a
+synthesis run (a load of about 25), passed every target but the listed
+known failure, `make coverage` among them (132 passed, 0 failed), and took:
 
 | Part of `make ci` | CPU-minutes | Wall |
 |---|---|---|
-| Shared test models (the two top-level coverage models, the flat fault model and the unit benches) | 22.9 | 26.6 minutes |
-| `make mutants` | 24.9 | 28.4 minutes, beside the models |
-| Unit and top-level tests, lint, elaboration, formal and coverage | 119.1 | 26.7 minutes, after the models |
-| All of `.ci/run` (user time) | 163.0 | 53.3 minutes |
+| Shared test models (the two top-level coverage models, the flat fault model and the unit benches) | 24.4 | 7.8 minutes |
+| `make mutants` | 25.4 | 9.7 minutes, after the models |
+| Unit and top-level tests, lint, elaboration, formal and coverage | 124.6 | beside the mutants |
+| All of `.ci/run` (user time) | 170.3 | 36.7 minutes |
 
 The parts count user and system time, the total user time alone. On a
-machine that busy the wall times are long and the CPU figures somewhat high.
-The largest targets were `test-expseq` (334 CPU-seconds, its own model build
-included), `test-ecc` (328), `test-top-keys-pair-refused` (308), `test-ecdsa`
-(305) and `test-ecdsa-verify` (297), and the largest mutant rows M42 (166),
-M28 (153) and M46 (120). `make formal` took 85 CPU-seconds, nearly all of
-them in the pdr proofs of `gate_beats` and `order`, which have no depth to
-lower.
+machine that busy the wall time is long and the CPU figures somewhat high.
+The largest targets were `test-expseq` (338 CPU-seconds, its own model build
+included), `test-ecc` (321), `test-top-keys-pair-refused` (304), `test-ecdsa`
+(298) and `test-ecdsa-verify` (281), and the largest mutant rows M28 (163)
+and M46 (125). `make formal` took 110 CPU-seconds, nearly all of them in the
+pdr proofs of `gate_beats` and `order`, which have no depth to lower.
 
 The top-level tests and `test-topsmoke` share one coverage model,
 `build/top`, and the smoke harness is linked against its objects. The tests
@@ -586,25 +586,26 @@ and `test-top-upsets-quotient` repeat them on the current design, and each
 job ends in FAULT with the alarm cause of the register's check.
 
 Coverage of the shipped RTL over the tests of `make test`, each run on its
-coverage build (`make coverage` at the end of the last `make ci` run):
+coverage build (`make coverage` at the end of the last `.ci/run`, on commit
+406ae2d):
 
 | Unit | Lines | Branches |
 |---|---|---|
-| common | 109 of 110 (99.1%) | 92 of 94 (97.9%) |
-| dma | 498 of 499 (99.8%) | 633 of 634 (99.8%) |
-| ecc | 2,188 of 2,192 (99.8%) | 2,315 of 2,319 (99.8%) |
+| common | 127 of 128 (99.2%) | 111 of 113 (98.2%) |
+| dma | 579 of 580 (99.8%) | 715 of 716 (99.9%) |
+| ecc | 2,208 of 2,212 (99.8%) | 2,335 of 2,339 (99.8%) |
 | entropy | 29 of 29 (100%) | 36 of 36 (100%) |
 | faultmon | 56 of 56 (100%) | 62 of 62 (100%) |
 | jobpath | 897 of 987 (90.9%) | 658 of 752 (87.5%) |
-| keystore | 367 of 368 (99.7%) | 439 of 442 (99.3%) |
+| keystore | 379 of 379 (100%) | 453 of 454 (99.8%) |
 | modarith | 461 of 461 (100%) | 576 of 576 (100%) |
-| multiplier | 607 of 625 (97.1%) | 761 of 781 (97.4%) |
+| multiplier | 645 of 663 (97.3%) | 804 of 824 (97.6%) |
 | opmem | 110 of 110 (100%) | 127 of 127 (100%) |
 | regs | 251 of 251 (100%) | 294 of 294 (100%) |
 | scheduler | 20 of 20 (100%) | 24 of 24 (100%) |
-| sequencer | 887 of 897 (98.9%) | 1,032 of 1,043 (98.9%) |
+| sequencer | 891 of 901 (98.9%) | 1,036 of 1,047 (98.9%) |
 | top | 10 of 10 (100%) | 4 of 4 (100%) |
-| total | 6,490 of 6,615 (98.1%) | 7,053 of 7,188 (98.1%) |
+| total | 6,663 of 6,787 (98.2%) | 7,235 of 7,368 (98.2%) |
 
 Verilator counts a line point per block and a branch point per arm of an
 `if`, `?:` or `case`, so these are block figures, not statement figures. No
@@ -612,6 +613,12 @@ point is excluded, and all 70 cover points were hit. Five shipped files hold
 continuous assignments alone and so no line point (`rpk_cmd_mux.v`,
 `rpk_dma_window.v`, `rpk_mm_rows.v`, `rpk_mm_tiles.v` and `rpk_mul16.v`).
 The job path's branch figure is below 90% on its own, the total is above.
+
+Mutants (`make mutants`, in the last `.ci/run`): 41 of the 46 rows of
+`dv/mutants/mutants.tsv` are killed by their tests and the other 5 are
+proved equivalent, so the score is 46 of 46 with no row waived
+(`dv/mutants/waivers.txt` is empty). M11 moved to `dv/mutants/retired.tsv`
+when its line went with the votes of the DMA read path.
 
 Five mutants of `dv/mutants/mutants.tsv` survive their tests and are proved
 equivalent to the design by eqy, each with the `ID.eqy` of its folder under
@@ -931,13 +938,13 @@ Each line names a feature not yet built, a missed figure or a failing test
   key store read internal signals, so they do not run on a netlist. Neither
   case is in `make test`.
 - `make ci` meets its CPU aim with little room. Its last run here
-  (`.ci/run` on eight cores shared with a fault campaign) took 163
-  CPU-minutes of user time against about 180, but 53 minutes of wall
-  against the aim of thirty, because the machine ran at a load of 10 to 35.
-  A two-core machine is not measured. At this CPU time it would need at
-  least 82 minutes, and the top-level coverage model, whose build takes
-  about 6 CPU-minutes, holds back every top-level test. Tests added to
-  `make test` spend the remaining margin of about 17 CPU-minutes.
+  (`.ci/run` on eight cores shared with a fault campaign) took 170
+  CPU-minutes of user time against about 180 and 36.7 minutes of wall
+  against the aim of thirty, at a load of about 25. A two-core machine is
+  not measured. At this CPU time it would need at least 85 minutes, and the
+  top-level coverage model, whose build takes about 6 CPU-minutes, holds
+  back every top-level test. Tests added to `make test` spend the remaining
+  margin of about 10 CPU-minutes.
 - `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY
   and the edge digests on P-521 at the top level, or the short runs of the
   leakage and fault campaigns, and nothing shorter in it checks them. They
