@@ -416,11 +416,11 @@ check fails:
 | `rpk_mm`, synthesized whole (422,162 cells) | `make equiv-syn-rpk_mm` | no answer within 3,000 s, a failure |
 | `rpk_mm` unit by unit, each synthesized alone: `rpk_mm_ctrl` (2,367 cells), `rpk_mm_store` (16,757), `rpk_mm_lane` (9,266), `rpk_mm_accum` (35,528), `rpk_mm_quot` (52,276), `rpk_mm_fin` (72,558), and the top with these six as boxes (63,360) | `make equiv-units-rpk_mm` | all seven proved |
 
-Gate-level reset (`make test-gate-reset`): the netlist of `make synth`
-(1,411,073 cells) starts from unknown values in four states, is held in
-reset for 16 cycles with idle inputs, and is checked for 2,200 cycles. It
-passes, with every control output known in every cycle and the alarm low, in
-29 s and 2.3 GB. Run by hand on the netlist before the current keep lists,
+Gate-level reset (`make test-gate-reset`): the netlist of `make synth` on
+the current RTL (1,479,403 cells) starts from unknown values in four states,
+is held in reset for 16 cycles with idle inputs, and is checked for 2,200
+cycles. It passes, with every control output known in every cycle and the
+alarm low. Run by hand on an earlier netlist, before the current keep lists,
 with the reset never asserted, the same test failed with every control
 output unknown.
 
@@ -428,14 +428,16 @@ The top-level cases run on the netlist rewritten with each cell as the
 function of its Liberty entry and the inverters and buffers of internal nets
 folded into their readers (`dv/gate/flatten_netlist.py`). `make
 test-gate-cells` compares that rewrite with the kit's model for each of the
-90 cell types of the netlist of `make synth`, over every input value of a
-combinational cell and 64 clocks of random data for a flip-flop (2,734
-vectors), and passes. The rewrite stops when a macro pin reads a net that
-the rewritten netlist does not declare. On the rewritten netlist of the RTL
-of commit 7fbc0d0, the CRT case passes (49,185 cycles, seed 1). The ECDH
-case completes its job with the right result in 105,573 cycles, but its
-span is 15 cycles short of the current specification (see the known
-issues).
+92 cell types of the netlist, over every input value of a combinational
+cell and 64 clocks of random data for a flip-flop (2,738 vectors), and
+passes. The rewrite stops when a macro pin reads a net that the rewritten
+netlist does not declare. On the netlist of the current RTL both cases pass
+(seed 1, zero delay): `make test-gate-crt-class-1`, three RSA_PRIVATE_CRT
+jobs at class 1 with the span of 15,615 cycles (3,149 checks in 49,185
+cycles), and `make test-gate-ecc-ecdh-p256`, one ECDH job on P-256 with the
+span of 103,325 cycles (2,938 checks in 105,588 cycles), each equal to the
+model. Their build took about 4 minutes and 9.0 GB. Neither is in `make
+test`.
 
 ECC spans with one job in flight (`make ecc-cycles`, each equal to the
 model's prediction) and the sequencer's own figures (`make ecc-step`):
@@ -914,29 +916,17 @@ Each line names a feature not yet built, a missed figure or a failing test
   by one instead (`make equiv-units-rpk_mm`), each synthesized alone, not in
   the netlist that synthesis of the whole multiplier writes.
 - The top-level cases on the netlist (`make test-gate-crt-class-1` and `make
-  test-gate-ecc-ecdh-p256`) have run only on the netlist of the RTL of commit
-  7fbc0d0. The netlist of the current RTL has not been synthesized or run.
-  Both cases used to fail with an alarm of cause ECC about 200 to 250 cycles
-  into the first job, and the fault lay in the rewrite of the netlist
-  (`dv/gate/flatten_netlist.py`), not in the netlist. The rewrite took the
-  nets whose drivers it must keep from the text of each macro pin's
-  connection, so the nets of a bus, which is connected as a concatenation,
-  were folded like any other. The inverters and buffers that drive 17
-  address and 62 write data nets of the four operand memory macros were
-  dropped, and the simulator's build took those nets as undriven implicit
-  wires. The zeroization after reset then wrote one word of bank 0 and at
-  most 32 of bank 1, and the job's reads failed the place check. Compared
-  cycle by cycle with the RTL build of the same harness and seed, the
-  operand memory's macro pins differed from the first cycle of zeroization,
-  while the key store's matched up to the alarm. With the rewrite
-  corrected, the pins match over both runs, and both cases pass with the
-  harness of commit 7fbc0d0. With the current harness the CRT case passes,
-  and the ECDH case fails on its span alone (103,310 cycles against
-  103,325), because the ECDH result check that added 15 cycles came after
-  the netlist. It stays in `dv/known_failures.txt` until the netlist is made
-  again from the current RTL. The unit harnesses of the multiplier and the
-  key store read internal signals, so they do not run on a netlist. Neither
-  case is in `make test`.
+  test-gate-ecc-ecdh-p256`) run one seed each, at zero delay, outside `make
+  ci`, and their build needs about 9 GB. Both used to fail with an alarm of
+  cause ECC early in the first job. The fault lay in the rewrite of the
+  netlist (`dv/gate/flatten_netlist.py`), which took the nets whose drivers
+  it must keep from the text of each macro pin's connection, so the nets of
+  a bus, connected as a concatenation, were folded like any other. The
+  inverters and buffers that drive 17 address and 62 write data nets of the
+  four operand memory macros were dropped, and the simulator's build took
+  those nets as undriven implicit wires. With the rewrite corrected both
+  cases pass. The unit harnesses of the multiplier and the key store read
+  internal signals, so they do not run on a netlist.
 - `make ci` meets its CPU aim with little room. Its last run here
   (`.ci/run` on eight cores shared with a fault campaign) took 170
   CPU-minutes of user time against about 180 and 36.7 minutes of wall
