@@ -1021,10 +1021,26 @@ the same with a changed result byte, and a changed pair after an error).
 Results
 ~~~~~~~
 
-Seeds 1 and 2 ran in full, 5,000 upsets each in four processes, on the
-design of commit 7fbc0d0. The figure counts as result-changing every upset
-whose job did not end unchanged, so an upset that only tripped a check
+Seeds 1 and 2 ran in full, 5,000 upsets each in eight processes, on the
+current design (commit 406ae2d). The figure counts as result-changing every
+upset whose job did not end unchanged, so an upset that only tripped a check
 counts as detected. Both seeds meet the target.
+
+==== ========= ======== ====== ============================================
+Seed Unchanged Detected Missed Detected of the upsets that changed the result
+==== ========= ======== ====== ============================================
+1    4,503     496      1      496 of 497 (99.80%), target 99.5% met
+2    4,498     502      0      502 of 502 (100.00%), target 99.5% met
+==== ========= ======== ====== ============================================
+
+Seed 1 missed one upset, bit 1 of the exponentiation sequencer's unit
+register (``u_expseq.u_run.unit_reg``) at t0 + 11,056 of a DH_MODEXP job,
+which ended OK with a wrong result. One upset of each seed ended with FAULT
+after its job's outputs were written and counts as detected because they
+equal the fault-free run.
+
+The run before, on commit 7fbc0d0, also ran both seeds in full, in four
+processes a seed:
 
 ==== ========= ======== ====== ============================================
 Seed Unchanged Detected Missed Detected of the upsets that changed the result
@@ -1066,7 +1082,7 @@ required zeros after FAULT, and it now counts such an end as detected when
 the outputs equal the fault-free run, as the specification allows. The
 fourth, bit 1 of MM0's row operation at t0 + 31,291 of a DH_MODEXP job,
 ended OK with a wrong result. The README lists each miss and the change
-made since. The campaign has not been run on the design since.
+made since. The run above, on the current design, has both changes.
 
 The run before, on commit 6b1d338, detected 426 of 430 (99.07%) on seed 1
 and 373 of 384 (97.14%) on seed 2 and missed 15 upsets: ten of the DMA

@@ -505,14 +505,30 @@ shows that the test detects the leak. There, 535 of the 764 operations reach
 4.5. Operation 12 is the product on MM0 that blinds the message, and cycles
 count from the job's first multiplier command.
 
-Fault injection (`make faults`, 5,000 upsets on each seed, four processes a
-seed). Both seeds ran in full on the design of commit 7fbc0d0, which has the
-DMA write queues voted, the multipliers' pending marks and start counts held
-with their complements and the X25519 result checks, in 5,291 s (seed 1) and
-3,760 s (seed 2) of wall time on a machine shared with other work. The
-figure counts as result-changing every upset whose job did not end
+Fault injection (`make faults`, 5,000 upsets on each seed, eight processes a
+seed). The figure counts as result-changing every upset whose job did not end
 unchanged, so an upset that only tripped a check counts as detected. Both
-seeds meet the requirement's 99.5%.
+seeds ran in full on the current design (commit 406ae2d), seed 2 in 3,338 s
+of wall time beside a CI run and seed 1 in 1,353 s, and both meet the
+requirement's 99.5%.
+
+| Seed | Unchanged | Detected | Missed | Detected of the upsets that changed the result | Target |
+|---|---|---|---|---|---|
+| 1 | 4,503 | 496 | 1 | 496 of 497 (99.80%) | 99.5%, met |
+| 2 | 4,498 | 502 | 0 | 502 of 502 (100.00%) | 99.5%, met |
+
+Seed 1 missed one upset: bit 1 of the exponentiation sequencer's unit
+register (`u_expseq.u_run.unit_reg`) at t0 + 11,056 of a DH_MODEXP job of
+class 1, which ended OK with a wrong result (see the known issues). One
+upset of each seed ended with FAULT after the job's outputs had been
+written, which the classifier counts as detected because the outputs equal
+the fault-free run (see below). The tables by job and by unit
+below are those of the run before, on commit 7fbc0d0, which had four
+misses. That run took four processes a seed, 5,291 s (seed 1) and 3,760 s
+(seed 2) of wall time on a machine shared with other work. Its design had
+the DMA write queues voted, the multipliers' pending marks and start counts
+held with their complements and the X25519 result checks, and both of its
+seeds met the requirement's 99.5%.
 
 | Seed | Unchanged | Detected | Missed | Detected of the upsets that changed the result | Target |
 |---|---|---|---|---|---|
@@ -564,7 +580,7 @@ outputs equal the fault-free run. Replayed one at a time on the campaign's
 build with that classifier, the two seed 2 upsets end detected. The figures
 above are those of the full runs, with the classifier of their time.
 `test-top-private-upsets-late` repeats the two seed 2 upsets at the
-campaign's cycles. The campaign has not been run on the design since.
+campaign's cycles. The run above, on commit 406ae2d, has these changes.
 
 The fourth miss turned a ladder step on MM0 into LOADW, which writes nothing
 back, and a skipped step whose swap bit is clear keeps R1 = R0 b', so the
@@ -658,13 +674,14 @@ Each line names a feature not yet built, a missed figure or a failing test
 - An upset of the nonce fold itself goes unseen. It gives another nonce,
   which the sign checks accept because s is formed and checked with the
   nonce as stored, or one that fails those checks.
-- The fault campaign's figures (`make faults`, 99.60% on seed 1 and 99.54%
-  on seed 2) were measured on the design of commit 7fbc0d0. The design has
-  changed since (the multipliers' held operations, the DMA's voted addresses
-  and read path, the key store's complemented refusals, c' formed on lane 1
-  and the ECDH result check), and the campaign has not been run on it, nor
-  has a full run used the classifier's rule for an alarm that comes after a
-  job's last write response.
+- One upset of the current design's fault campaign (`make faults`, seed 1)
+  ends OK with a wrong result: bit 1 of the exponentiation sequencer's unit
+  register (`u_expseq.u_run.unit_reg`) flipped at t0 + 11,056 of a
+  DH_MODEXP job of class 1. The register is not held with a complement, and
+  the cause of the wrong result (which command went to which unit, and why
+  the ladder, pair and unblinding checks agreed) has not been traced. The
+  campaign found it at the end of the work on this design, and it has no
+  directed test yet.
 - The span watchdog watches a job from its validator's start to its
   sequencer's done. A hang before the validator starts (a fill whose read
   responses never come) or after the release decision (a drain or a
