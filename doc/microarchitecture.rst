@@ -7,6 +7,88 @@ specified in the interface specification (``interface.rst``), which takes
 precedence where the two differ. Every width, opcode, field position, latency
 and layout constant named here is defined once in ``rtl/rpk_defs.vh``.
 
+Features
+--------
+
+This release runs RSA_PUBLIC, RSA_PRIVATE_CRT, DH_MODEXP, ECDSA sign and
+verify and ECDH on P-256, P-384 and P-521, and X25519, with the key store and
+the fault monitor. Its features are these.
+
+- AXI4-Lite register slave with a control page and four ring pages, weighted
+  round-robin over the rings, descriptor prefetch one job ahead, per-ring
+  windows checked before every access, per-ring interrupts, error counters
+  by cause, and parity on every configuration register.
+- AXI4 master with 128-bit data, 48-bit addresses, bursts of up to 16 beats
+  that never cross 4 KiB, and up to eight reads and eight writes outstanding.
+  The release decision, the record kind and the keep and flush controls
+  reach the last register before the write data as complementary pairs, the
+  integrity and flush marks of a write travel as pairs to its response, the
+  burst and beat counters are held three times and voted, and result words
+  keep their SECDED bits and the fold of their place up to that register,
+  which checks each word against the place it expects from the job's bank,
+  the output vector and its own beat count.
+- Operand memory of two banks of 2048 x 72 bits (ASAP7 fakeram7_2048x39
+  macros behind a RAM wrapper) with SECDED, and each word's bank and word
+  address folded into its check bits, so that a word read from another
+  place is uncorrectable.
+- Two Montgomery multipliers (radix-2^64 FIOS, eight 64x64 lanes of 16x16
+  tiles, dedicated quotient datapath, two interleaved contexts, branch-free
+  final subtraction, masked ladder swap with a dual-rail mask). A product
+  overlaps the tail of the one before it under a fixed issue rule, a second
+  copy of X and Y per context takes the next product's operands while one
+  runs, and results move between the multipliers over a crossbar.
+- Modular arithmetic unit with two word-serial lanes, entropy words into the
+  operand memory, and a constant unit (Newton W, R mod N and R^2 mod N for
+  every odd modulus with a non-zero top word, word multiply-accumulate).
+- RSA public operation from 512 to 4,096 bits.
+- RSA CRT private operation from 512 to 4,096 bits with a slot or inline
+  key: pair refresh and message blinding duplicated on both multipliers,
+  exponents blinded with 64 fresh bits and formed twice, both CRT ladders in parallel, Garner
+  recombination, the checks s'^e = c' and A B^e = 1, duplicated unblinding.
+- DH modular exponentiation with an inline key, its pair check, the ladder
+  check R1 = R0 b' on the other multiplier, the blinded exponent formed twice
+  and the result unblinded on both multipliers.
+- ECC complex: a sequencer running hand-written microcode (one ROM of 104-bit
+  words with parity per program), a field register file of 32 registers of
+  three 256-bit quads with two modular add/subtract lanes, a transfer unit
+  and the loads and captures of both multipliers, and a generated table of
+  curve constants.
+- ECDH on P-256, P-384 and P-521 with range and on-curve checks of the peer
+  point, the scalar range check, the scalar blinded as d + r n with 64 fresh
+  bits and formed twice, a random projective Z, a regular Montgomery ladder
+  on projective points with the complete formulas for a = -3 over a scalar
+  whose top set bit is at a fixed position, started from (P, 2P), Fermat
+  inversion by a fixed chain of the curve table, the on-curve check of the
+  result, and checks on multiplier 1 of x Z = X and of the stored x read
+  back.
+- X25519 with RFC 7748 clamping and little-endian fields, the scalar blinded
+  by 8 r l l' so that twist and low-order inputs keep the RFC 7748 result and
+  formed twice, a random Z, the x-only ladder over a scalar of fixed length
+  from (P, 2P), the differential-addition relation check of the final pair,
+  the all-zero check, and checks on multiplier 1 of x Z = X and of the
+  stored x read back.
+- ECDSA signing with a slot or inline key: the nonce from 64 extra DRBG bits
+  reduced modulo n - 1 by word folds on the constant unit, k + r n formed
+  twice, k G on the hardened ECDH ladder, k^-1 by a fixed chain beside the
+  inversion of Z, the checks that k G lies on the curve, before and after the
+  conversions that form r, and that s k = e + r d mod n with k, d and e read
+  again from the operand memory, and BAD_NONCE for r or s of zero in the same
+  cycles.
+- ECDSA verification with range and on-curve checks of r, s and Q, u1 G +
+  u2 Q on a fixed schedule with the complete formulas, and the completion
+  code as its only output.
+- Consumed exponent bits compared with a second read from SECDED storage,
+  blinded ECC scalars formed twice and compared, up and down loop counters,
+  complemented state registers.
+- Key store of eight write-only slots in SECDED macros, with load
+  generations, a lock from key copy to job end, atomic pair write-back and
+  zeroization by command, abort, alarm and reset. A slot's zeroization gives
+  way to the key commands of the other slots in its RAM.
+- Fault monitor with a sticky alarm and cause, zeroization of every store
+  and FAULT completions for every job in flight, and a span watchdog that
+  expects each validator and sequencer done in the cycle the specification
+  gives for the job's opcode and class.
+
 Block diagram
 -------------
 

@@ -13,8 +13,9 @@ fixed seed with the bound SystemVerilog checkers compiled in.
 ``make test-long`` runs those, and ``make ci`` adds lint, elaboration, the
 proofs, the mutants and the coverage report to ``make test``.
 ``dv/known_failures.txt`` lists the targets that are known to fail. Each of
-them is explained in the README's known issues, and the README gives the CPU
-budget of ``make ci`` and what each long run checks.
+them is explained in the README's known issues. The README says what each
+long run checks, and ``results.rst`` gives the run time of ``make ci`` and the
+measured figures.
 
 Unit testbenches
 ----------------
@@ -851,8 +852,7 @@ of job indices of the same order, with the same key and fixed message. Each
 process loads the key with a blinding pair of its own, and seeds the DRBG
 model, the key loader and its placement of the fields from the seed and its
 first index. All processes start from the random register state of the
-campaign seed, because under some other seeds two bound checkers fail on
-state they do not reset (see the README's known issues).
+campaign seed.
 
 ``make welch-negative`` runs the same campaign on a copy of the RTL made by
 ``dv/top/welch_blinding_off.sh`` from ``dv/top/welch_blinding_off.tsv``.
@@ -876,23 +876,7 @@ same campaign in one process and applies every check of the analysis, but
 does not judge ``|t|``. It needs the campaign's own build, so it stays
 outside ``make ci`` with the campaign.
 
-The figures below come from seed 1 with 2,000 jobs in six processes. The two
-campaigns took 28 and 26 minutes of wall time on the shared machine. An
-operation is given by its multiplier, command, length and issue cycle,
-counted from the job's first multiplier command.
-
-======================= =========== ===== ================================= ==============
-Target                  Max ``|t|`` Index Operation                         Target line
-======================= =========== ===== ================================= ==============
-``make welch``          3.32        12    MM0 MUL_OUT, length 8, cycle 281  below 4.5, met
-``make welch-negative`` 99.37       482   MM0 LADDER, length 4, cycle 8,747 4.5 or above
-======================= =========== ===== ================================= ==============
-
-Operation 12 is the product on MM0 that blinds the message, and its duplicate
-on MM1, operation 15, gives the same value. No operation of ``make welch``
-reaches 4.5, and the largest value over its 678 ladder steps is 3.09. Without
-blinding, 535 of the 764 operations reach 4.5, 528 of them ladder steps, and
-at each of them every fixed-message job gives the same sum.
+The figures of the last runs of both campaigns are in ``results.rst``.
 
 Fault-injection campaign
 ------------------------
@@ -1021,81 +1005,8 @@ the same with a changed result byte, and a changed pair after an error).
 Results
 ~~~~~~~
 
-Seeds 1 and 2 ran in full, 5,000 upsets each in eight processes, on the
-current design (commit 406ae2d). The figure counts as result-changing every
-upset whose job did not end unchanged, so an upset that only tripped a check
-counts as detected. Both seeds meet the target.
-
-==== ========= ======== ====== ============================================
-Seed Unchanged Detected Missed Detected of the upsets that changed the result
-==== ========= ======== ====== ============================================
-1    4,503     496      1      496 of 497 (99.80%), target 99.5% met
-2    4,498     502      0      502 of 502 (100.00%), target 99.5% met
-==== ========= ======== ====== ============================================
-
-Seed 1 missed one upset, bit 1 of the exponentiation sequencer's unit
-register (``u_expseq.u_run.unit_reg``) at t0 + 11,056 of a DH_MODEXP job,
-which ended OK with a wrong result. One upset of each seed ended with FAULT
-after its job's outputs were written and counts as detected because they
-equal the fault-free run.
-
-The run before, on commit 7fbc0d0, also ran both seeds in full, in four
-processes a seed:
-
-==== ========= ======== ====== ============================================
-Seed Unchanged Detected Missed Detected of the upsets that changed the result
-==== ========= ======== ====== ============================================
-1    4,500     498      2      498 of 500 (99.60%), target 99.5% met
-2    4,561     437      2      437 of 439 (99.54%), target 99.5% met
-==== ========= ======== ====== ============================================
-
-======================== ====== ======== ====== ====== ======== ======
-Unit                     Seed 1 Detected Missed Seed 2 Detected Missed
-======================== ====== ======== ====== ====== ======== ======
-MM0                      1,865  139      1      1,833  122      0
-MM1                      1,869  122      0      1,925  110      1
-Arithmetic               348    27       1      328    26       0
-Field register file      451    16       0      445    9        0
-ECC sequencer            126    58       0      113    38       1
-Exponentiation sequencer 121    61       0      135    67       0
-Validator                24     10       0      18     4        0
-Release gate             16     1        0      12     1        0
-DMA data path            180    64       0      191    60       0
-======================== ====== ======== ====== ====== ======== ======
-
-======================== ====== ======== ====== ====== ======== ======
-Job                      Seed 1 Detected Missed Seed 2 Detected Missed
-======================== ====== ======== ====== ====== ======== ======
-RSA_PRIVATE_CRT class 1  2,409  201      1      2,340  179      2
-DH_MODEXP class 1        1,467  181      1      1,508  177      0
-X25519                   279    20       0      343    19       0
-ECDH P-256               312    33       0      281    13       0
-ECDSA_SIGN P-256         312    37       0      305    33       0
-ECDH P-384               128    15       0      138    9        0
-ECDH P-521               93     11       0      85     7        0
-======================== ====== ======== ====== ====== ======== ======
-
-Three of the four misses raised the alarm 13 to 37 cycles after the last
-write response of an RSA_PRIVATE_CRT job's outputs, which then posted FAULT
-over its checked result and refreshed pair. The classifier of that run
-required zeros after FAULT, and it now counts such an end as detected when
-the outputs equal the fault-free run, as the specification allows. The
-fourth, bit 1 of MM0's row operation at t0 + 31,291 of a DH_MODEXP job,
-ended OK with a wrong result. The README lists each miss and the change
-made since. The run above, on the current design, has both changes.
-
-The run before, on commit 6b1d338, detected 426 of 430 (99.07%) on seed 1
-and 373 of 384 (97.14%) on seed 2 and missed 15 upsets: ten of the DMA
-write path's beat and place queues (count and write pointer), three of the
-multipliers' control (MM0's pending marks twice, MM1's start count) and two
-of the X25519 inversion (a quotient context of MM0 and a table entry in the
-field register file). They led to the voted write queues, the complements
-of the pending marks and the start count and the X25519 result checks.
-``test-top-keys-fault-place-count``, ``test-top-private-upsets-ladder``,
-``test-top-private-upsets-start``, ``test-top-ecc-upsets`` and the targets
-below repeat them on the current design. The first run, of seed 1 alone,
-was stopped at 1,693 upsets with 87.4% and led to the DH ladder check, the
-place fold and the span watchdog.
+The figures of both seeds, the tables by job and by unit, every miss and the
+changes that followed are in ``results.rst``.
 
 Directed upsets of the misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
