@@ -1327,6 +1327,27 @@ some slots of a RAM can therefore fail the jobs of its other slots, with
 KEY_SLOT, which may be retried. A load header that waits holds the key port
 for every slot.
 
+Proofs and the top-level scan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The operand-memory port of the arithmetic unit is not proved to serve one
+client a cycle. The sequencers' programs overlap some memory commands with
+the product phase of a multiplier by its fixed latency instead of a wait, so
+a proof would have to carry the multipliers' timing. An assertion checks the
+rule in simulation.
+
+The zeroization proofs cover the operand memory, the key store and the fault
+monitor, not the DMA beat buffers or the stores that clear in the cycle of
+the zeroize. The order proof starts at the claim, so the fetch order of a
+ring's descriptors is left to the top-level tests, and the gate proof of the
+write data starts at the gate pair of the write command.
+
+The top-level scan covers the ECC scalar, the entropy words and every
+candidate blinded scalar, but not values derived from Z or the ladder's
+intermediate values. It cannot see the blinded exponents, because the ports
+do not show which entropy words a job took. The entropy words themselves are
+scanned.
+
 Upsets at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -131,9 +131,9 @@ by class, curve, unit and seed, and the figures of earlier runs are in
 | Synthesis slack at 400 MHz, whole instance | -96.7 ps | 0 or more, missed | `make synth` |
 | Line coverage | 6,663 of 6,787 (98.2%) | 90%, met | `make coverage` |
 | Branch coverage | 7,235 of 7,368 (98.2%) | 90%, met | `make coverage` |
-| Formal proofs | 6 of 6 pass, unbounded | all pass | `make formal` |
-| Mutants | 46 of 46 (41 killed, 5 proved equivalent) | all | `make mutants` |
-| CPU time of `make ci` | 170.3 CPU-minutes (user) | about 180 | `.ci/run` |
+| Formal proofs | 6 of 6 pass, unbounded | all pass, met | `make formal` |
+| Mutants | 46 of 46 (41 killed, 5 proved equivalent) | every row killed or proved, met | `make mutants` |
+| CPU time of `make ci` | 170.3 CPU-minutes (user) | about 180, met | `.ci/run` |
 | Wall time of `make ci`, eight shared cores | 36.7 minutes | about 30, missed | `.ci/run` |
 | Layouts | 4 of 5 meet every target. `rpk_mm` misses setup (-148.2 ps WC) and hold (-0.9 ps BC). The rest of the instance is not laid out. | every net routed, no DRC, no negative slack | `make pnr`, `make pnr-rpk_mm` |
 | Equivalence | 4 routed layouts proved. The whole multiplier is undecided (a failure), and its 7 units are proved. | proved | `make equiv`, `make equiv-syn-rpk_mm`, `make equiv-units-rpk_mm` |
@@ -147,7 +147,7 @@ detail", gives the longer ones in full.
 
 - A P-256 ECDSA signature takes 104,944 cycles against 90,000 (`make ecdsa-cycles`, and `test-top-ecdsa-sign-target`, listed in `dv/known_failures.txt`). The start point, the pass that forms 2P and the ladder take 92,535 of its cycles, and no check or blinding was weakened to save cycles.
 - The P-256 ladder step takes 288 cycles against the plan's 215 (`make ecc-step`). Each product moves its result to the field register file one move per multiplier at a time, so a multiplier's seven products take 259 cycles whatever the order.
-- The m=4 dependent product takes 34 cycles against the plan's 30 (`make mm-figures`). Its first quotient needs word 0 of the previous result, final only a cycle before the done.
+- The m=4 dependent product takes 34 cycles against the plan's 30 or less (`make mm-figures`). Its first quotient needs word 0 of the previous result, final only a cycle before the done.
 - `make synth` misses 400 MHz by 96.7 ps. The DMA read command's voted ring drives the window select (72 loads) and compare, and selecting the window into voted registers at intake is not yet done.
 - The path report meets 400 MHz only with the synthesis derate of 15%. Without it the multiplier missed by 146.6 ps on earlier RTL, and `make synth-ecc` has never run without it.
 - One upset can reach more than one copy of some registers, because synthesis reports shared gates before their inputs or cut its search for them short. Its self-check only simulated 622 of 11,986 word rewrites, and no equivalence check of the whole instance has run.
@@ -168,20 +168,20 @@ detail", gives the longer ones in full.
 - The place queue's vote is the only guard of its count and pointers. On a copy built without it five rows of `test-top-upsets-place` ended OK over a wrong destination, and in the design this takes two of three copies.
 - An alarm one or two cycles after a job's last write response zeroes the destination but leaves the refreshed pair, as the specification allows. The campaign and the bench are stricter there. Found by reasoning, and no test raises the alarm in that window.
 - An upset that clears the engine abort during an abort lets the DMA write a checked result or zeros over a destination (never a pair area) for two cycles, because the abort is one register with a parity copy. Found by reasoning, not tested.
-- The span watchdog misses a hang before the validator starts or after the release decision, because it watches only that span. No formal proof covers it.
+- The span watchdog misses a hang before the validator starts or after the release decision, because it watches a job only from its validator's start to its sequencer's done. No formal proof covers it.
 - The ECC T_SEQ figures are held twice, in the specification and in `rtl/rpk_job_spans.v`, so a microcode change must update both (`make test-watchdog` fails while they differ).
 - SLOT_ZEROIZE requests of one RAM back to back over several jobs can fail the jobs of its other slots with KEY_SLOT, because the sweep yields to them for at most 512 cycles. A waiting load header holds the key port for every slot.
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS or INTEGRITY is known, so a slot pair can advance where an inline pair would stay.
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a write beat already presented on the bus within it.
 - The arithmetic unit's operand-memory port is not proved to serve one client a cycle, because the programs rely on the multipliers' fixed latency. An assertion checks it in simulation.
-- The zeroization proofs leave out the DMA beat buffers and the stores that clear in the zeroize cycle. The order proof starts at the claim and the gate proof at the write command's gate pair.
+- The zeroization proofs cover the operand memory, the key store and the fault monitor, not the DMA beat buffers or the stores that clear in the zeroize cycle. The order proof starts at the claim, leaving the fetch order to the top-level tests, and the gate proof starts at the write command's gate pair.
 - The top-level scan does not cover values derived from Z or the ladder's intermediate values. It cannot see the blinded exponents, because the ports do not show which entropy words a job took.
-- Several voted DMA counters and the fill and drain response counters are voted like the others but not upset at the top level. The place upsets run with the bound checkers off from the flip, because they break the checkers' invariants.
+- Several DMA counters and the fill and drain response counters are voted like the others but not upset at the top level. The place upsets run with the bound checkers off from the flip, because they break the checkers' invariants.
 - BAD_NONCE is tested only with s = 0, because an r of 0 cannot be constructed.
-- The verify case with x(R) at or above n runs on P-256 and P-384 only. It exists on P-521 but is not run there for time.
-- The field register file is flops with a port per writer and reader, not banked as the plan has it.
-- The P-384 ladder runs eight scalar words (512 steps) instead of seven, because d + r n with 64 blinding bits leaves no room below 2^448 for the fixed top bit.
-- Z is not drawn nonzero, so a Z of 0 modulo p fails a valid job, with the codes and the probability (at most 3 2^-256) of the specification.
+- The verify case with x(R) at or above n runs on P-256 and P-384 only. It exists on P-521 too, where n is below p, but is not run there for time.
+- The field register file is flops with a write port per writer and a read port per reader, so no access waits on another, and it is not banked as the plan has it.
+- The P-384 ladder of ECDH and ECDSA runs eight scalar words (512 steps) instead of seven, because d + r n with 64 blinding bits leaves no room below 2^448 for the fixed top bit.
+- Z is not drawn nonzero, so a Z of 0 modulo p fails a valid job, with the codes and the probabilities (at most 3 2^-256) that the specification gives.
 - `make ci` meets its CPU aim with about 10 CPU-minutes to spare, and a two-core machine is not measured. At this CPU time it would need at least 85 minutes.
 - `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY and the edge digests on P-521 at the top level, or the campaigns' short runs. Nothing shorter in it checks them, and they run in `make test-long`.
-- `rpk_top.v` (1,191 lines), `rpk_const.v` (635), `rpk_keystore.v` (657) and `rpk_eccseq.v` (679) exceed 600 lines in total, with fewer than 600 lines of logic each.
+- `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v` (635), `rpk_keystore.v` (657) and `rpk_eccseq.v` (679) exceed 600 lines in total, with fewer than 600 lines of logic each.
