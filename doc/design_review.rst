@@ -75,7 +75,7 @@ unit it needs is not built.
        exponent bit flipped after its first read, a loop-counter upset),
        ``test-top-ecc-upsets`` (ECDH swap rail, consumed scalar bit, loop
        counter, ladder state), ``test-top-ecdsa-upsets-sign`` (nonce bit, r,
-       k^-1 and s). The ECDSA_VERIFY row fails (README, known issues)
+       k^-1 and s), ``test-top-ecdsa-upsets-verify``
    * - DR-6
      - High
      - Reset with a write burst half sent and reads outstanding: after reset

@@ -67,8 +67,7 @@ test-modarith      Every lane operation at m in {4, 6, 9, 16, 32, 64}, word
 test-modarith-r2   R^2 with a real multiplier for each RSA class limit and
                    the curve moduli of 64m or 64m-1 bits
 test-modarith-wide R mod N and R^2 for P-521 and the Curve25519 order, whose
-                   bit lengths the constant unit does not reduce (known
-                   failure)
+                   bit lengths are not a multiple of 64
 test-expseq        RSA_PUBLIC through validator, sequencer, multipliers and
                    operand memory for L = 1 to 8 against BN_mod_exp, every
                    validator code and its order, exact T_VAL and T_SEQ,
