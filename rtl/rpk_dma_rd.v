@@ -58,6 +58,8 @@ module rpk_dma_rd (
   localparam BEAT_DEPTH = 4;
   localparam CTL_W = 7;
   localparam [CTL_W-1:0] CTL_RESET = 7'b0010000;
+  localparam WIN_LO = `RPK_WIN_SHIFT;
+  localparam WIN_W = `RPK_AXI_AW - WIN_LO;
 
   // command register
   reg                             cmd_valid_reg;
@@ -167,7 +169,18 @@ module rpk_dma_rd (
   reg  [                     1:0] rdr_err_t_reg;
   reg  [         `RPK_SLOT_W-1:0] rdr_tag_n_reg;
   reg  [         `RPK_SLOT_W-1:0] rdr_tag_t_reg;
-  wire [         `RPK_RING_W-1:0] cmd_ring_vote;
+
+  // window of the command's ring, taken at intake
+  reg  [               WIN_W-1:0] cmd_base_reg;
+  reg  [               WIN_W-1:0] cmd_base_n_reg;
+  reg  [               WIN_W-1:0] cmd_base_t_reg;
+  reg  [               WIN_W-1:0] cmd_limit_reg;
+  reg  [               WIN_W-1:0] cmd_limit_n_reg;
+  reg  [               WIN_W-1:0] cmd_limit_t_reg;
+  wire [               WIN_W-1:0] cmd_base_vote;
+  wire [               WIN_W-1:0] cmd_limit_vote;
+  wire [               WIN_W-1:0] base_in;
+  wire [               WIN_W-1:0] limit_in;
   wire [         `RPK_AXI_AW-1:0] cmd_addr_vote;
   wire [         `RPK_SLOT_W-1:0] cmd_tag_vote;
   wire [         `RPK_AXI_AW-1:0] ar_addr_vote;
@@ -301,8 +314,6 @@ module rpk_dma_rd (
       (~out_count_n_reg & out_count_t_reg);
   assign done_bursts_vote = (done_bursts_reg & ~done_bursts_n_reg) | (done_bursts_reg & done_bursts_t_reg) |
       (~done_bursts_n_reg & done_bursts_t_reg);
-  assign cmd_ring_vote = (cmd_ring_reg & ~cmd_ring_n_reg) | (cmd_ring_reg & cmd_ring_t_reg) |
-      (~cmd_ring_n_reg & cmd_ring_t_reg);
   assign cmd_addr_vote = (cmd_addr_reg & ~cmd_addr_n_reg) | (cmd_addr_reg & cmd_addr_t_reg) |
       (~cmd_addr_n_reg & cmd_addr_t_reg);
   assign cmd_tag_vote = (cmd_tag_reg & ~cmd_tag_n_reg) | (cmd_tag_reg & cmd_tag_t_reg) |
@@ -318,6 +329,10 @@ module rpk_dma_rd (
       (~rdr_err_n_reg & rdr_err_t_reg);
   assign rdr_tag_vote = (rdr_tag_reg & ~rdr_tag_n_reg) | (rdr_tag_reg & rdr_tag_t_reg) |
       (~rdr_tag_n_reg & rdr_tag_t_reg);
+  assign cmd_base_vote = (cmd_base_reg & ~cmd_base_n_reg) | (cmd_base_reg & cmd_base_t_reg) |
+      (~cmd_base_n_reg & cmd_base_t_reg);
+  assign cmd_limit_vote = (cmd_limit_reg & ~cmd_limit_n_reg) | (cmd_limit_reg & cmd_limit_t_reg) |
+      (~cmd_limit_n_reg & cmd_limit_t_reg);
 
   assign cmd_first = (cmd_first_reg && !cmd_first_n_reg) || (cmd_first_reg && cmd_first_t_reg) ||
       (!cmd_first_n_reg && cmd_first_t_reg);
@@ -337,8 +352,10 @@ module rpk_dma_rd (
   assign beats_in = rdc_bytes[12:4] + {{(BEATS_W - 1) {1'b0}}, |rdc_bytes[3:0]};
 
   // window of the command's ring, checked once over all of its beats
-  assign ring_base = win_base[cmd_ring_vote*`RPK_AXI_AW+:`RPK_AXI_AW];
-  assign ring_limit = win_limit[cmd_ring_vote*`RPK_AXI_AW+:`RPK_AXI_AW];
+  assign base_in = win_base[rdc_ring*`RPK_AXI_AW+WIN_LO+:WIN_W];
+  assign limit_in = win_limit[rdc_ring*`RPK_AXI_AW+WIN_LO+:WIN_W];
+  assign ring_base = {cmd_base_vote, {WIN_LO{1'b0}}};
+  assign ring_limit = {cmd_limit_vote, {WIN_LO{1'b0}}};
   assign last_beat_addr = cmd_addr_vote + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_vote - 1'b1, 4'h0};
 
   rpk_dma_window u_window_field (
@@ -388,6 +405,12 @@ module rpk_dma_rd (
       cmd_ring_reg     <= rdc_ring;
       cmd_ring_n_reg   <= ~rdc_ring;
       cmd_ring_t_reg   <= rdc_ring;
+      cmd_base_reg     <= base_in;
+      cmd_base_n_reg   <= ~base_in;
+      cmd_base_t_reg   <= base_in;
+      cmd_limit_reg    <= limit_in;
+      cmd_limit_n_reg  <= ~limit_in;
+      cmd_limit_t_reg  <= limit_in;
       cmd_beats_reg    <= beats_in;
       cmd_beats_n_reg  <= ~(beats_in);
       cmd_beats_t_reg  <= beats_in;

@@ -78,6 +78,8 @@ module rpk_dma_wr (
   localparam [1:0] SLOT_SECOND = 2'd2;
   localparam CTL_W = 6;
   localparam [CTL_W-1:0] CTL_RESET = {3'b000, SLOT_PRIME, 1'b0};
+  localparam WIN_LO = `RPK_WIN_SHIFT;
+  localparam WIN_W = `RPK_AXI_AW - WIN_LO;
 
   // command register
   reg                              cmd_valid_reg;
@@ -189,7 +191,18 @@ module rpk_dma_wr (
   reg  [          `RPK_SLOT_W-1:0] wrr_tag_t_reg;
   reg                              b_bus_n_reg;
   reg                              b_bus_t_reg;
-  wire [          `RPK_RING_W-1:0] cmd_ring_vote;
+
+  // window of the command's ring, taken at intake
+  reg  [                WIN_W-1:0] cmd_base_reg;
+  reg  [                WIN_W-1:0] cmd_base_n_reg;
+  reg  [                WIN_W-1:0] cmd_base_t_reg;
+  reg  [                WIN_W-1:0] cmd_limit_reg;
+  reg  [                WIN_W-1:0] cmd_limit_n_reg;
+  reg  [                WIN_W-1:0] cmd_limit_t_reg;
+  wire [                WIN_W-1:0] cmd_base_vote;
+  wire [                WIN_W-1:0] cmd_limit_vote;
+  wire [                WIN_W-1:0] base_in;
+  wire [                WIN_W-1:0] limit_in;
   wire [          `RPK_AXI_AW-1:0] cmd_addr_vote;
   wire [          `RPK_SLOT_W-1:0] cmd_tag_vote;
   wire [          `RPK_AXI_AW-1:0] aw_addr_vote;
@@ -342,8 +355,6 @@ module rpk_dma_wr (
   assign rb_burst_first_vote = (rb_burst_first_reg && !rb_burst_first_n_reg) ||
       (rb_burst_first_reg && rb_burst_first_t_reg) || (!rb_burst_first_n_reg && rb_burst_first_t_reg);
 
-  assign cmd_ring_vote = (cmd_ring_reg & ~cmd_ring_n_reg) | (cmd_ring_reg & cmd_ring_t_reg) |
-      (~cmd_ring_n_reg & cmd_ring_t_reg);
   assign cmd_addr_vote = (cmd_addr_reg & ~cmd_addr_n_reg) | (cmd_addr_reg & cmd_addr_t_reg) |
       (~cmd_addr_n_reg & cmd_addr_t_reg);
   assign cmd_tag_vote = (cmd_tag_reg & ~cmd_tag_n_reg) | (cmd_tag_reg & cmd_tag_t_reg) |
@@ -356,6 +367,10 @@ module rpk_dma_wr (
   assign wrr_tag_vote = (wrr_tag_reg & ~wrr_tag_n_reg) | (wrr_tag_reg & wrr_tag_t_reg) |
       (~wrr_tag_n_reg & wrr_tag_t_reg);
   assign b_bus_vote = (b_bus_reg && !b_bus_n_reg) || (b_bus_reg && b_bus_t_reg) || (!b_bus_n_reg && b_bus_t_reg);
+  assign cmd_base_vote = (cmd_base_reg & ~cmd_base_n_reg) | (cmd_base_reg & cmd_base_t_reg) |
+      (~cmd_base_n_reg & cmd_base_t_reg);
+  assign cmd_limit_vote = (cmd_limit_reg & ~cmd_limit_n_reg) | (cmd_limit_reg & cmd_limit_t_reg) |
+      (~cmd_limit_n_reg & cmd_limit_t_reg);
 
   assign ctl_vote = (ctl & ~ctl_n_reg) | (ctl & ctl_t_reg) | (~ctl_n_reg & ctl_t_reg);
   assign {cmd_valid, aw_valid, rb_valid, rb_slot, wrr_valid_vote} = ctl_vote;
@@ -371,8 +386,10 @@ module rpk_dma_wr (
   assign words_in = bytes_in[12:3] + {{(WORDS_W - 1) {1'b0}}, |bytes_in[2:0]};
 
   // window of the command's ring, checked once over all of its beats
-  assign ring_base = win_base[cmd_ring_vote*`RPK_AXI_AW+:`RPK_AXI_AW];
-  assign ring_limit = win_limit[cmd_ring_vote*`RPK_AXI_AW+:`RPK_AXI_AW];
+  assign base_in = win_base[wrc_ring*`RPK_AXI_AW+WIN_LO+:WIN_W];
+  assign limit_in = win_limit[wrc_ring*`RPK_AXI_AW+WIN_LO+:WIN_W];
+  assign ring_base = {cmd_base_vote, {WIN_LO{1'b0}}};
+  assign ring_limit = {cmd_limit_vote, {WIN_LO{1'b0}}};
   assign last_beat_addr = cmd_addr_vote + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_vote - 1'b1, 4'h0};
 
   rpk_dma_window u_window_field (
@@ -431,6 +448,12 @@ module rpk_dma_wr (
       cmd_ring_reg      <= wrc_ring;
       cmd_ring_n_reg    <= ~wrc_ring;
       cmd_ring_t_reg    <= wrc_ring;
+      cmd_base_reg      <= base_in;
+      cmd_base_n_reg    <= ~base_in;
+      cmd_base_t_reg    <= base_in;
+      cmd_limit_reg     <= limit_in;
+      cmd_limit_n_reg   <= ~limit_in;
+      cmd_limit_t_reg   <= limit_in;
       cmd_beats_reg     <= beats_in;
       cmd_beats_n_reg   <= ~(beats_in);
       cmd_beats_t_reg   <= beats_in;
