@@ -170,6 +170,57 @@ module rpk_dma_rd (
   reg  [         `RPK_SLOT_W-1:0] rdr_tag_n_reg;
   reg  [         `RPK_SLOT_W-1:0] rdr_tag_t_reg;
 
+  // command fields, the packer's marks and field state, held the same way
+  reg  [                    12:0] cmd_bytes_n_reg;
+  reg  [                    12:0] cmd_bytes_t_reg;
+  reg                             cmd_desc_n_reg;
+  reg                             cmd_desc_t_reg;
+  reg                             cmd_bank_n_reg;
+  reg                             cmd_bank_t_reg;
+  reg  [         `RPK_OPM_AW-1:0] cmd_word_n_reg;
+  reg  [         `RPK_OPM_AW-1:0] cmd_word_t_reg;
+  reg                             cmd_le_n_reg;
+  reg                             cmd_le_t_reg;
+  reg                             pk_err_n_reg;
+  reg                             pk_err_t_reg;
+  reg                             pk_flushed_n_reg;
+  reg                             pk_flushed_t_reg;
+  reg                             cs_le_n_reg;
+  reg                             cs_le_t_reg;
+  reg                             cs_bank_n_reg;
+  reg                             cs_bank_t_reg;
+  reg  [                     2:0] cs_rem_n_reg;
+  reg  [                     2:0] cs_rem_t_reg;
+  reg  [             WORDS_W-1:0] cs_words_n_reg;
+  reg  [             WORDS_W-1:0] cs_words_t_reg;
+  reg  [             WORDS_W-1:0] cs_index_n_reg;
+  reg  [             WORDS_W-1:0] cs_index_t_reg;
+  reg  [         `RPK_OPM_AW-1:0] cs_addr_n_reg;
+  reg  [         `RPK_OPM_AW-1:0] cs_addr_t_reg;
+  reg                             cs_err_n_reg;
+  reg                             cs_err_t_reg;
+  reg                             cs_flushed_n_reg;
+  reg                             cs_flushed_t_reg;
+  wire [                    12:0] cmd_bytes_vote;
+  wire                            cmd_desc_vote;
+  wire                            cmd_bank_vote;
+  wire [         `RPK_OPM_AW-1:0] cmd_word_vote;
+  wire                            cmd_le_vote;
+  wire                            pk_err_vote;
+  wire                            pk_flushed_vote;
+  wire                            cs_le_vote;
+  wire                            cs_bank_vote;
+  wire [                     2:0] cs_rem_vote;
+  wire [             WORDS_W-1:0] cs_words_vote;
+  wire [             WORDS_W-1:0] cs_index_vote;
+  wire [         `RPK_OPM_AW-1:0] cs_addr_vote;
+  wire                            cs_err_vote;
+  wire                            cs_flushed_vote;
+  wire                            fields_bad;
+  wire [         `RPK_OPM_AW-1:0] first_addr;
+  wire [             WORDS_W-1:0] next_index;
+  wire [         `RPK_OPM_AW-1:0] next_addr;
+
   // window of the command's ring, taken at intake
   reg  [               WIN_W-1:0] cmd_base_reg;
   reg  [               WIN_W-1:0] cmd_base_n_reg;
@@ -329,6 +380,21 @@ module rpk_dma_rd (
       (~rdr_err_n_reg & rdr_err_t_reg);
   assign rdr_tag_vote = (rdr_tag_reg & ~rdr_tag_n_reg) | (rdr_tag_reg & rdr_tag_t_reg) |
       (~rdr_tag_n_reg & rdr_tag_t_reg);
+  assign cmd_bytes_vote = (cmd_bytes_reg & ~cmd_bytes_n_reg) | (cmd_bytes_reg & cmd_bytes_t_reg) | (~cmd_bytes_n_reg & cmd_bytes_t_reg);
+  assign cmd_desc_vote = (cmd_desc_reg && !cmd_desc_n_reg) || (cmd_desc_reg && cmd_desc_t_reg) || (!cmd_desc_n_reg && cmd_desc_t_reg);
+  assign cmd_bank_vote = (cmd_bank_reg && !cmd_bank_n_reg) || (cmd_bank_reg && cmd_bank_t_reg) || (!cmd_bank_n_reg && cmd_bank_t_reg);
+  assign cmd_word_vote = (cmd_word_reg & ~cmd_word_n_reg) | (cmd_word_reg & cmd_word_t_reg) | (~cmd_word_n_reg & cmd_word_t_reg);
+  assign cmd_le_vote = (cmd_le_reg && !cmd_le_n_reg) || (cmd_le_reg && cmd_le_t_reg) || (!cmd_le_n_reg && cmd_le_t_reg);
+  assign pk_err_vote = (pk_err_reg && !pk_err_n_reg) || (pk_err_reg && pk_err_t_reg) || (!pk_err_n_reg && pk_err_t_reg);
+  assign pk_flushed_vote = (pk_flushed_reg && !pk_flushed_n_reg) || (pk_flushed_reg && pk_flushed_t_reg) || (!pk_flushed_n_reg && pk_flushed_t_reg);
+  assign cs_le_vote = (cs_le_reg && !cs_le_n_reg) || (cs_le_reg && cs_le_t_reg) || (!cs_le_n_reg && cs_le_t_reg);
+  assign cs_bank_vote = (cs_bank_reg && !cs_bank_n_reg) || (cs_bank_reg && cs_bank_t_reg) || (!cs_bank_n_reg && cs_bank_t_reg);
+  assign cs_rem_vote = (cs_rem_reg & ~cs_rem_n_reg) | (cs_rem_reg & cs_rem_t_reg) | (~cs_rem_n_reg & cs_rem_t_reg);
+  assign cs_words_vote = (cs_words_reg & ~cs_words_n_reg) | (cs_words_reg & cs_words_t_reg) | (~cs_words_n_reg & cs_words_t_reg);
+  assign cs_index_vote = (cs_index_reg & ~cs_index_n_reg) | (cs_index_reg & cs_index_t_reg) | (~cs_index_n_reg & cs_index_t_reg);
+  assign cs_addr_vote = (cs_addr_reg & ~cs_addr_n_reg) | (cs_addr_reg & cs_addr_t_reg) | (~cs_addr_n_reg & cs_addr_t_reg);
+  assign cs_err_vote = (cs_err_reg && !cs_err_n_reg) || (cs_err_reg && cs_err_t_reg) || (!cs_err_n_reg && cs_err_t_reg);
+  assign cs_flushed_vote = (cs_flushed_reg && !cs_flushed_n_reg) || (cs_flushed_reg && cs_flushed_t_reg) || (!cs_flushed_n_reg && cs_flushed_t_reg);
   assign cmd_base_vote = (cmd_base_reg & ~cmd_base_n_reg) | (cmd_base_reg & cmd_base_t_reg) |
       (~cmd_base_n_reg & cmd_base_t_reg);
   assign cmd_limit_vote = (cmd_limit_reg & ~cmd_limit_n_reg) | (cmd_limit_reg & cmd_limit_t_reg) |
@@ -360,7 +426,7 @@ module rpk_dma_rd (
 
   rpk_dma_window u_window_field (
       .addr     (cmd_addr_vote),
-      .bytes    (cmd_bytes_reg),
+      .bytes    (cmd_bytes_vote),
       .win_base (ring_base),
       .win_limit(ring_limit),
       .in_window(inside_field)
@@ -392,7 +458,7 @@ module rpk_dma_rd (
 
   assign ctx_push = (issue || retire_quiet) && cmd_first;
   assign ctx_s_data = {
-    cmd_desc_reg, cmd_le_reg, cmd_bank_reg, cmd_word_reg, cmd_bytes_reg, cmd_tag_vote
+    cmd_desc_vote, cmd_le_vote, cmd_bank_vote, cmd_word_vote, cmd_bytes_vote, cmd_tag_vote
   };
   assign end_push = (issue && last_burst) || retire;
   assign end_s_data = retire ? {cmd_bursts_vote, retire_code} : {cmd_bursts_vote + 1'b1, `RPK_DERR_OK};
@@ -415,10 +481,20 @@ module rpk_dma_rd (
       cmd_beats_n_reg  <= ~(beats_in);
       cmd_beats_t_reg  <= beats_in;
       cmd_bytes_reg    <= rdc_bytes;
+      cmd_bytes_n_reg  <= ~rdc_bytes;
+      cmd_bytes_t_reg  <= rdc_bytes;
       cmd_desc_reg     <= rdc_desc;
+      cmd_desc_n_reg   <= !rdc_desc;
+      cmd_desc_t_reg   <= rdc_desc;
       cmd_bank_reg     <= rdc_bank;
+      cmd_bank_n_reg   <= !rdc_bank;
+      cmd_bank_t_reg   <= rdc_bank;
       cmd_word_reg     <= rdc_word;
+      cmd_word_n_reg   <= ~rdc_word;
+      cmd_word_t_reg   <= rdc_word;
       cmd_le_reg       <= rdc_le;
+      cmd_le_n_reg     <= !rdc_le;
+      cmd_le_t_reg     <= rdc_le;
       cmd_tag_reg      <= rdc_tag;
       cmd_tag_n_reg    <= ~rdc_tag;
       cmd_tag_t_reg    <= rdc_tag;
@@ -611,19 +687,19 @@ module rpk_dma_rd (
   assign bf_words = bf_bytes[12:3] + {{(WORDS_W - 1) {1'b0}}, |bf_bytes[2:0]};
 
   // packer, two words per beat into the operand memory
-  assign cs_pad = cs_le_reg ? 3'd0 : 3'd0 - cs_rem_reg;
+  assign cs_pad = cs_le_vote ? 3'd0 : 3'd0 - cs_rem_vote;
 
   rpk_dma_pack u_pack (
       .beat   (pk_data_reg),
       .carry  (pk_carry_reg),
       .pad    (cs_pad),
-      .le     (cs_le_reg),
+      .le     (cs_le_vote),
       .word_lo(packed_lo),
       .word_hi(packed_hi)
   );
 
   always @(*) begin
-    case (cs_rem_reg)
+    case (cs_rem_vote)
       3'd1:    top_mask = 64'h0000_0000_0000_00ff;
       3'd2:    top_mask = 64'h0000_0000_0000_ffff;
       3'd3:    top_mask = 64'h0000_0000_00ff_ffff;
@@ -637,20 +713,20 @@ module rpk_dma_rd (
 
   assign packed_word = pk_phase ? packed_hi : packed_lo;
   assign pk_field = pk_valid && !pk_token && !pk_desc;
-  assign pk_word_in = cs_index_reg < cs_words_reg;
+  assign pk_word_in = cs_index_vote < cs_words_vote;
   // a flush stops operand memory writes at once, so zeroization is not undone
-  assign pk_write = pk_field && pk_word_in && !pk_flushed_reg && !drop;
-  assign pk_zero = cs_err_reg || pk_err_reg;
+  assign pk_write = pk_field && pk_word_in && !pk_flushed_vote && !drop;
+  assign pk_zero = cs_err_vote || pk_err_vote;
   assign pk_step = pk_field && (!pk_write || fill_gnt);
   assign pk_done = (pk_valid && (pk_token || pk_desc)) || (pk_step && pk_phase);
   assign beat_pop = beat_m_valid && (!pk_valid || pk_done);
 
   // a little-endian field's top word may hold padding from the beat
   assign fill_req = pk_write;
-  assign fill_bank = cs_bank_reg;
-  assign fill_addr = cs_addr_reg;
+  assign fill_bank = cs_bank_vote;
+  assign fill_addr = cs_addr_vote;
   assign fill_data = pk_zero ? {`RPK_WORD_W{1'b0}} :
-                     (cs_le_reg && (cs_index_reg == cs_words_reg - 1'b1)) ? (packed_word & top_mask) :
+                     (cs_le_vote && (cs_index_vote == cs_words_vote - 1'b1)) ? (packed_word & top_mask) :
                      packed_word;
 
   assign pk_valid_next = beat_pop || (pk_valid && !pk_done);
@@ -658,20 +734,24 @@ module rpk_dma_rd (
 
   always @(posedge clk) begin
     if (beat_pop) begin
-      pk_token_reg   <= bf_token;
-      pk_token_n_reg <= !bf_token;
-      pk_token_t_reg <= bf_token;
-      pk_code_reg    <= bf_code;
-      pk_code_n_reg  <= ~bf_code;
-      pk_code_t_reg  <= bf_code;
-      pk_err_reg     <= bf_err;
-      pk_flushed_reg <= bf_flushed;
-      pk_desc_reg    <= bf_desc;
-      pk_desc_n_reg  <= !bf_desc;
-      pk_desc_t_reg  <= bf_desc;
-      pk_tag_reg     <= bf_tag;
-      pk_tag_n_reg   <= ~bf_tag;
-      pk_tag_t_reg   <= bf_tag;
+      pk_token_reg     <= bf_token;
+      pk_token_n_reg   <= !bf_token;
+      pk_token_t_reg   <= bf_token;
+      pk_code_reg      <= bf_code;
+      pk_code_n_reg    <= ~bf_code;
+      pk_code_t_reg    <= bf_code;
+      pk_err_reg       <= bf_err;
+      pk_err_n_reg     <= !bf_err;
+      pk_err_t_reg     <= bf_err;
+      pk_flushed_reg   <= bf_flushed;
+      pk_flushed_n_reg <= !bf_flushed;
+      pk_flushed_t_reg <= bf_flushed;
+      pk_desc_reg      <= bf_desc;
+      pk_desc_n_reg    <= !bf_desc;
+      pk_desc_t_reg    <= bf_desc;
+      pk_tag_reg       <= bf_tag;
+      pk_tag_n_reg     <= ~bf_tag;
+      pk_tag_t_reg     <= bf_tag;
     end
   end
 
@@ -685,10 +765,24 @@ module rpk_dma_rd (
 
   // control state, the response and descriptor valid bits included
   assign rdr_valid_next = pk_valid && pk_token;
-  assign rdd_valid_next = pk_valid && !pk_token && pk_desc && !pk_flushed_reg;
-  assign ctl = {cmd_valid_reg, ar_valid_reg, first_beat_reg, pk_valid_reg, pk_phase_reg, rdr_valid_reg, rdd_valid_reg};
+  assign rdd_valid_next = pk_valid && !pk_token && pk_desc && !pk_flushed_vote;
+  assign ctl = {
+    cmd_valid_reg,
+    ar_valid_reg,
+    first_beat_reg,
+    pk_valid_reg,
+    pk_phase_reg,
+    rdr_valid_reg,
+    rdd_valid_reg
+  };
   assign ctl_next = {
-    cmd_valid_next, ar_valid_next, first_beat_next, pk_valid_next, pk_phase_next, rdr_valid_next, rdd_valid_next
+    cmd_valid_next,
+    ar_valid_next,
+    first_beat_next,
+    pk_valid_next,
+    pk_phase_next,
+    rdr_valid_next,
+    rdd_valid_next
   };
 
   always @(posedge clk) begin
@@ -711,7 +805,11 @@ module rpk_dma_rd (
   assign marks_bad = (cmd_valid && ((cmd_first_reg == cmd_first_n_reg) || (cmd_first_reg != cmd_first_t_reg))) ||
       (ar_valid && ((ar_first_reg == ar_first_n_reg) || (ar_first_reg != ar_first_t_reg))) ||
       (pk_valid && ((pk_token_reg == pk_token_n_reg) || (pk_token_reg != pk_token_t_reg) ||
-                    (pk_desc_reg == pk_desc_n_reg) || (pk_desc_reg != pk_desc_t_reg)));
+                    (pk_desc_reg == pk_desc_n_reg) || (pk_desc_reg != pk_desc_t_reg) ||
+                    (pk_err_reg == pk_err_n_reg) || (pk_err_reg != pk_err_t_reg) ||
+                    (pk_flushed_reg == pk_flushed_n_reg) || (pk_flushed_reg != pk_flushed_t_reg))) ||
+      (cs_err_reg == cs_err_n_reg) || (cs_err_reg != cs_err_t_reg) ||
+      (cs_flushed_reg == cs_flushed_n_reg) || (cs_flushed_reg != cs_flushed_t_reg);
 
   assign fault_state = fault_state_reg;
 
@@ -723,12 +821,14 @@ module rpk_dma_rd (
           (done_bursts_reg != ~done_bursts_n_reg) || (done_bursts_reg != done_bursts_t_reg) ||
           (cmd_valid && ((cmd_beats_reg != ~cmd_beats_n_reg) || (cmd_beats_reg != cmd_beats_t_reg) ||
                          (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg))) ||
-          ctx_fault || end_fault || beat_fault || entries_bad || names_bad;
+          ctx_fault || end_fault || beat_fault || entries_bad || names_bad || fields_bad;
     end
   end
 
   assign names_bad =
       (cmd_valid && ((cmd_ring_reg != ~cmd_ring_n_reg) || (cmd_ring_reg != cmd_ring_t_reg) ||
+                     (cmd_base_reg != ~cmd_base_n_reg) || (cmd_base_reg != cmd_base_t_reg) ||
+                     (cmd_limit_reg != ~cmd_limit_n_reg) || (cmd_limit_reg != cmd_limit_t_reg) ||
                      (cmd_addr_reg != ~cmd_addr_n_reg) || (cmd_addr_reg != cmd_addr_t_reg) ||
                      (cmd_tag_reg != ~cmd_tag_n_reg) || (cmd_tag_reg != cmd_tag_t_reg))) ||
       (ar_valid && ((ar_addr_reg != ~ar_addr_n_reg) || (ar_addr_reg != ar_addr_t_reg) ||
@@ -744,19 +844,26 @@ module rpk_dma_rd (
   // per-command packer state
   always @(posedge clk) begin
     if (!rst_n) begin
-      cs_err_reg     <= 1'b0;
-      cs_flushed_reg <= 1'b0;
-    end else begin
-      if (beat_pop && bf_first) begin
-        cs_err_reg     <= 1'b0;
-        cs_flushed_reg <= 1'b0;
-      end else if (pk_valid && pk_token) begin
-        cs_err_reg     <= 1'b0;
-        cs_flushed_reg <= 1'b0;
-      end else if (pk_done) begin
-        cs_err_reg     <= cs_err_reg || pk_err_reg;
-        cs_flushed_reg <= cs_flushed_reg || pk_flushed_reg;
-      end
+      cs_err_reg       <= 1'b0;
+      cs_err_n_reg     <= 1'b1;
+      cs_err_t_reg     <= 1'b0;
+      cs_flushed_reg   <= 1'b0;
+      cs_flushed_n_reg <= 1'b1;
+      cs_flushed_t_reg <= 1'b0;
+    end else if ((beat_pop && bf_first) || (pk_valid && pk_token)) begin
+      cs_err_reg       <= 1'b0;
+      cs_err_n_reg     <= 1'b1;
+      cs_err_t_reg     <= 1'b0;
+      cs_flushed_reg   <= 1'b0;
+      cs_flushed_n_reg <= 1'b1;
+      cs_flushed_t_reg <= 1'b0;
+    end else if (pk_done) begin
+      cs_err_reg       <= cs_err_vote || pk_err_vote;
+      cs_err_n_reg     <= !(cs_err_vote || pk_err_vote);
+      cs_err_t_reg     <= cs_err_vote || pk_err_vote;
+      cs_flushed_reg   <= cs_flushed_vote || pk_flushed_vote;
+      cs_flushed_n_reg <= !(cs_flushed_vote || pk_flushed_vote);
+      cs_flushed_t_reg <= cs_flushed_vote || pk_flushed_vote;
     end
   end
 
@@ -766,22 +873,59 @@ module rpk_dma_rd (
     end else if (beat_pop && !bf_token) begin
       pk_carry_reg <= bf_first ? {(`RPK_WORD_W - 8) {1'b0}} : pk_data_reg[`RPK_AXI_DW-1:`RPK_WORD_W+8];
     end
+  end
+
+  assign first_addr = bf_le ? bf_word : bf_word + bf_words[`RPK_OPM_AW-1:0] - 1'b1;
+  assign next_index = cs_index_vote + 1'b1;
+  assign next_addr  = cs_le_vote ? cs_addr_vote + 1'b1 : cs_addr_vote - 1'b1;
+
+  always @(posedge clk) begin
     if (beat_pop && bf_first) begin
-      cs_le_reg    <= bf_le;
-      cs_bank_reg  <= bf_bank;
-      cs_rem_reg   <= bf_bytes[2:0];
-      cs_words_reg <= bf_words;
-      cs_index_reg <= {WORDS_W{1'b0}};
-      cs_addr_reg  <= bf_le ? bf_word : bf_word + bf_words[`RPK_OPM_AW-1:0] - 1'b1;
+      cs_le_reg      <= bf_le;
+      cs_le_n_reg    <= !bf_le;
+      cs_le_t_reg    <= bf_le;
+      cs_bank_reg    <= bf_bank;
+      cs_bank_n_reg  <= !bf_bank;
+      cs_bank_t_reg  <= bf_bank;
+      cs_rem_reg     <= bf_bytes[2:0];
+      cs_rem_n_reg   <= ~bf_bytes[2:0];
+      cs_rem_t_reg   <= bf_bytes[2:0];
+      cs_words_reg   <= bf_words;
+      cs_words_n_reg <= ~bf_words;
+      cs_words_t_reg <= bf_words;
+      cs_index_reg   <= {WORDS_W{1'b0}};
+      cs_index_n_reg <= {WORDS_W{1'b1}};
+      cs_index_t_reg <= {WORDS_W{1'b0}};
+      cs_addr_reg    <= first_addr;
+      cs_addr_n_reg  <= ~first_addr;
+      cs_addr_t_reg  <= first_addr;
     end else if (pk_step) begin
-      cs_index_reg <= cs_index_reg + 1'b1;
-      cs_addr_reg  <= cs_le_reg ? cs_addr_reg + 1'b1 : cs_addr_reg - 1'b1;
+      cs_index_reg   <= next_index;
+      cs_index_n_reg <= ~next_index;
+      cs_index_t_reg <= next_index;
+      cs_addr_reg    <= next_addr;
+      cs_addr_n_reg  <= ~next_addr;
+      cs_addr_t_reg  <= next_addr;
     end
   end
 
+  // the field state is loaded by every command's first beat, so it is compared while a beat is packed
+  assign fields_bad =
+      (cmd_valid && ((cmd_bytes_reg != ~cmd_bytes_n_reg) || (cmd_bytes_reg != cmd_bytes_t_reg) ||
+                     (cmd_desc_reg == cmd_desc_n_reg) || (cmd_desc_reg != cmd_desc_t_reg) ||
+                     (cmd_bank_reg == cmd_bank_n_reg) || (cmd_bank_reg != cmd_bank_t_reg) ||
+                     (cmd_word_reg != ~cmd_word_n_reg) || (cmd_word_reg != cmd_word_t_reg) ||
+                     (cmd_le_reg == cmd_le_n_reg) || (cmd_le_reg != cmd_le_t_reg))) ||
+      (pk_valid && ((cs_le_reg == cs_le_n_reg) || (cs_le_reg != cs_le_t_reg) ||
+                    (cs_bank_reg == cs_bank_n_reg) || (cs_bank_reg != cs_bank_t_reg) ||
+                    (cs_rem_reg != ~cs_rem_n_reg) || (cs_rem_reg != cs_rem_t_reg) ||
+                    (cs_words_reg != ~cs_words_n_reg) || (cs_words_reg != cs_words_t_reg) ||
+                    (cs_index_reg != ~cs_index_n_reg) || (cs_index_reg != cs_index_t_reg) ||
+                    (cs_addr_reg != ~cs_addr_n_reg) || (cs_addr_reg != cs_addr_t_reg)));
+
   // responses and descriptor beats
   assign rdr_err_next = (pk_code_vote != `RPK_DERR_OK) ? pk_code_vote :
-                        (cs_err_reg || cs_flushed_reg) ? `RPK_DERR_BUS : `RPK_DERR_OK;
+                        (cs_err_vote || cs_flushed_vote) ? `RPK_DERR_BUS : `RPK_DERR_OK;
 
   always @(posedge clk) begin
     if (pk_valid && pk_token) begin

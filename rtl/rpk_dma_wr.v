@@ -68,7 +68,7 @@ module rpk_dma_wr (
   localparam FIELD_W = 1 + 1 + `RPK_OPM_AW + BYTES_W;
   localparam BURST_W = 1 + LEN_W + 1 + 2 + 2 + 2 * `RPK_GATE_W + `RPK_AXI_DW;
   localparam SHAPE_W = 1 + LEN_W;
-  localparam BURST_ENTRY_W = 2 * SHAPE_W + BURST_W;
+  localparam BURST_ENTRY_W = 2 * SHAPE_W + 3 * FIELD_W + BURST_W;
   localparam END_W = BURSTS_W + DERR_W + `RPK_SLOT_W;
   localparam END_ENTRY_W = 3 * END_W;
   localparam BURST_DEPTH = 4;
@@ -191,6 +191,51 @@ module rpk_dma_wr (
   reg  [          `RPK_SLOT_W-1:0] wrr_tag_t_reg;
   reg                              b_bus_n_reg;
   reg                              b_bus_t_reg;
+
+  // command fields and the reader's field state, held the same way
+  reg  [              BYTES_W-1:0] cmd_bytes_n_reg;
+  reg  [              BYTES_W-1:0] cmd_bytes_t_reg;
+  reg                              cmd_le_n_reg;
+  reg                              cmd_le_t_reg;
+  reg                              cmd_bank_n_reg;
+  reg                              cmd_bank_t_reg;
+  reg  [          `RPK_OPM_AW-1:0] cmd_word_n_reg;
+  reg  [          `RPK_OPM_AW-1:0] cmd_word_t_reg;
+  reg                              rc_le_n_reg;
+  reg                              rc_le_t_reg;
+  reg                              rc_bank_n_reg;
+  reg                              rc_bank_t_reg;
+  reg  [                      2:0] rc_pad_n_reg;
+  reg  [                      2:0] rc_pad_t_reg;
+  reg  [              WORDS_W-1:0] rc_words_n_reg;
+  reg  [              WORDS_W-1:0] rc_words_t_reg;
+  reg  [              WORDS_W-1:0] rc_index_n_reg;
+  reg  [              WORDS_W-1:0] rc_index_t_reg;
+  reg  [          `RPK_OPM_AW-1:0] rc_addr_n_reg;
+  reg  [          `RPK_OPM_AW-1:0] rc_addr_t_reg;
+  reg  [              BYTES_W-1:0] rc_left_n_reg;
+  reg  [              BYTES_W-1:0] rc_left_t_reg;
+  wire [              BYTES_W-1:0] cmd_bytes_vote;
+  wire                             cmd_le_vote;
+  wire                             cmd_bank_vote;
+  wire [          `RPK_OPM_AW-1:0] cmd_word_vote;
+  wire                             rc_le_vote;
+  wire                             rc_bank_vote;
+  wire [                      2:0] rc_pad_vote;
+  wire [              WORDS_W-1:0] rc_words_vote;
+  wire [              WORDS_W-1:0] rc_index_vote;
+  wire [          `RPK_OPM_AW-1:0] rc_addr_vote;
+  wire [              BYTES_W-1:0] rc_left_vote;
+  wire                             fields_bad;
+  wire [          `RPK_OPM_AW-1:0] first_addr;
+  wire [              WORDS_W-1:0] next_index;
+  wire [          `RPK_OPM_AW-1:0] next_addr;
+  wire [              BYTES_W-1:0] next_left;
+  wire [              FIELD_W-1:0] bq_field_n;
+  wire [              FIELD_W-1:0] bq_field_t;
+  wire [              FIELD_W-1:0] bq_field;
+  wire [              FIELD_W-1:0] bq_field_vote;
+  wire [              FIELD_W-1:0] field_s_data;
 
   // window of the command's ring, taken at intake
   reg  [                WIN_W-1:0] cmd_base_reg;
@@ -367,6 +412,17 @@ module rpk_dma_wr (
   assign wrr_tag_vote = (wrr_tag_reg & ~wrr_tag_n_reg) | (wrr_tag_reg & wrr_tag_t_reg) |
       (~wrr_tag_n_reg & wrr_tag_t_reg);
   assign b_bus_vote = (b_bus_reg && !b_bus_n_reg) || (b_bus_reg && b_bus_t_reg) || (!b_bus_n_reg && b_bus_t_reg);
+  assign cmd_bytes_vote = (cmd_bytes_reg & ~cmd_bytes_n_reg) | (cmd_bytes_reg & cmd_bytes_t_reg) | (~cmd_bytes_n_reg & cmd_bytes_t_reg);
+  assign cmd_le_vote = (cmd_le_reg && !cmd_le_n_reg) || (cmd_le_reg && cmd_le_t_reg) || (!cmd_le_n_reg && cmd_le_t_reg);
+  assign cmd_bank_vote = (cmd_bank_reg && !cmd_bank_n_reg) || (cmd_bank_reg && cmd_bank_t_reg) || (!cmd_bank_n_reg && cmd_bank_t_reg);
+  assign cmd_word_vote = (cmd_word_reg & ~cmd_word_n_reg) | (cmd_word_reg & cmd_word_t_reg) | (~cmd_word_n_reg & cmd_word_t_reg);
+  assign rc_le_vote = (rc_le_reg && !rc_le_n_reg) || (rc_le_reg && rc_le_t_reg) || (!rc_le_n_reg && rc_le_t_reg);
+  assign rc_bank_vote = (rc_bank_reg && !rc_bank_n_reg) || (rc_bank_reg && rc_bank_t_reg) || (!rc_bank_n_reg && rc_bank_t_reg);
+  assign rc_pad_vote = (rc_pad_reg & ~rc_pad_n_reg) | (rc_pad_reg & rc_pad_t_reg) | (~rc_pad_n_reg & rc_pad_t_reg);
+  assign rc_words_vote = (rc_words_reg & ~rc_words_n_reg) | (rc_words_reg & rc_words_t_reg) | (~rc_words_n_reg & rc_words_t_reg);
+  assign rc_index_vote = (rc_index_reg & ~rc_index_n_reg) | (rc_index_reg & rc_index_t_reg) | (~rc_index_n_reg & rc_index_t_reg);
+  assign rc_addr_vote = (rc_addr_reg & ~rc_addr_n_reg) | (rc_addr_reg & rc_addr_t_reg) | (~rc_addr_n_reg & rc_addr_t_reg);
+  assign rc_left_vote = (rc_left_reg & ~rc_left_n_reg) | (rc_left_reg & rc_left_t_reg) | (~rc_left_n_reg & rc_left_t_reg);
   assign cmd_base_vote = (cmd_base_reg & ~cmd_base_n_reg) | (cmd_base_reg & cmd_base_t_reg) |
       (~cmd_base_n_reg & cmd_base_t_reg);
   assign cmd_limit_vote = (cmd_limit_reg & ~cmd_limit_n_reg) | (cmd_limit_reg & cmd_limit_t_reg) |
@@ -394,7 +450,7 @@ module rpk_dma_wr (
 
   rpk_dma_window u_window_field (
       .addr     (cmd_addr_vote),
-      .bytes    (cmd_bytes_reg),
+      .bytes    (cmd_bytes_vote),
       .win_base (ring_base),
       .win_limit(ring_limit),
       .in_window(inside_field)
@@ -434,8 +490,10 @@ module rpk_dma_wr (
     cmd_gate_reg,
     cmd_gate_n_reg,
     cmd_kind_reg ? cmd_record_reg :
-                         {{(`RPK_AXI_DW - FIELD_W) {1'b0}}, cmd_le_reg, cmd_bank_reg, cmd_word_reg, cmd_bytes_reg}
+                         {{(`RPK_AXI_DW - FIELD_W) {1'b0}}, cmd_le_vote, cmd_bank_vote, cmd_word_vote, cmd_bytes_vote}
   };
+  // the field's place is queued three times above the payload, which zeroize clears
+  assign field_s_data = {cmd_le_vote, cmd_bank_vote, cmd_word_vote, cmd_bytes_vote};
   assign end_push = (issue && last_burst) || retire;
   assign end_s_data = retire ? {cmd_bursts_vote, retire_code, cmd_tag_vote} :
                       {cmd_bursts_vote + 1'b1, `RPK_DERR_OK, cmd_tag_vote};
@@ -458,11 +516,19 @@ module rpk_dma_wr (
       cmd_beats_n_reg   <= ~(beats_in);
       cmd_beats_t_reg   <= beats_in;
       cmd_bytes_reg     <= bytes_in;
+      cmd_bytes_n_reg   <= ~bytes_in;
+      cmd_bytes_t_reg   <= bytes_in;
       cmd_le_reg        <= wrc_le;
+      cmd_le_n_reg      <= !wrc_le;
+      cmd_le_t_reg      <= wrc_le;
       cmd_kind_reg      <= record_in;
       cmd_kind_pair_reg <= {wrc_kind, wrc_kind_n};
       cmd_bank_reg      <= wrc_bank;
+      cmd_bank_n_reg    <= !wrc_bank;
+      cmd_bank_t_reg    <= wrc_bank;
       cmd_word_reg      <= wrc_word;
+      cmd_word_n_reg    <= ~wrc_word;
+      cmd_word_t_reg    <= wrc_word;
       cmd_gate_reg      <= wrc_gate;
       cmd_gate_n_reg    <= wrc_gate_n;
       cmd_keep_reg      <= wrc_keep;
@@ -582,19 +648,26 @@ module rpk_dma_wr (
       .ZERO_W(`RPK_AXI_DW),
       .VOTE  (1)
   ) u_burst_fifo (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (1'b0),
-      .zeroize     (zeroize),
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .zeroize(zeroize),
       .zeroize_busy(unused_burst_zeroize_busy),
-      .s_valid     (issue),
-      .s_ready     (burst_s_ready),
-      .s_data      ({~burst_s_data[BURST_W-1-:SHAPE_W], burst_s_data[BURST_W-1-:SHAPE_W], burst_s_data}),
-      .m_valid     (burst_m_valid),
-      .m_ready     (burst_pop),
-      .m_data      (burst_m_entry),
-      .count       (unused_burst_count),
-      .fault       (burst_fault)
+      .s_valid(issue),
+      .s_ready(burst_s_ready),
+      .s_data({
+        ~burst_s_data[BURST_W-1-:SHAPE_W],
+        burst_s_data[BURST_W-1-:SHAPE_W],
+        ~field_s_data,
+        field_s_data,
+        field_s_data,
+        burst_s_data
+      }),
+      .m_valid(burst_m_valid),
+      .m_ready(burst_pop),
+      .m_data(burst_m_entry),
+      .count(unused_burst_count),
+      .fault(burst_fault)
   );
 
   rpk_fifo #(
@@ -617,30 +690,32 @@ module rpk_dma_wr (
       .fault       (end_fault)
   );
 
-  // a burst's first mark and length, and every response entry, are queued three times and voted
-  assign {bq_shape_n, bq_shape_t} = burst_m_entry[BURST_ENTRY_W-1:BURST_W];
+  // a burst's first mark, length and field, and every response entry, are queued three times and voted
+  assign {bq_shape_n, bq_shape_t, bq_field_n, bq_field_t, bq_field} = burst_m_entry[BURST_ENTRY_W-1:BURST_W];
   assign bq_shape = burst_m_entry[BURST_W-1-:SHAPE_W];
   assign bq_shape_vote = (bq_shape & ~bq_shape_n) | (bq_shape & bq_shape_t) | (~bq_shape_n & bq_shape_t);
+  assign bq_field_vote = (bq_field & ~bq_field_n) | (bq_field & bq_field_t) | (~bq_field_n & bq_field_t);
   assign burst_m_data = {bq_shape_vote, burst_m_entry[BURST_W-SHAPE_W-1:0]};
   assign end_n = end_m_entry[END_ENTRY_W-1:2*END_W];
   assign end_t = end_m_entry[2*END_W-1:END_W];
   assign end_m_data = (end_m_entry[END_W-1:0] & ~end_n) | (end_m_entry[END_W-1:0] & end_t) | (~end_n & end_t);
-  assign entries_bad = (burst_m_valid && ((bq_shape != ~bq_shape_n) || (bq_shape != bq_shape_t))) ||
+  assign entries_bad = (burst_m_valid && ((bq_shape != ~bq_shape_n) || (bq_shape != bq_shape_t) ||
+                                         (bq_field != ~bq_field_n) || (bq_field != bq_field_t))) ||
       (end_m_valid && ((end_m_entry[END_W-1:0] != ~end_n) || (end_m_entry[END_W-1:0] != end_t)));
 
   assign {bq_first, bq_len, bq_kind, bq_kind_pair, bq_keep, bq_keep_n, bq_gate, bq_gate_n, bq_payload} =
       burst_m_data;
-  assign {bq_le, bq_bank, bq_word, bq_bytes} = bq_payload[FIELD_W-1:0];
+  assign {bq_le, bq_bank, bq_word, bq_bytes} = bq_field_vote;
   assign bq_words = bq_bytes[12:3] + {{(WORDS_W - 1) {1'b0}}, |bq_bytes[2:0]};
   assign {end_bursts, end_code, end_tag} = end_m_data;
 
   // operand reader: one leading word per command, then two words per beat
-  assign slot_read = !rb_kind_reg && (rc_index_reg < rc_words_reg) && !drop;
+  assign slot_read = !rb_kind_reg && (rc_index_vote < rc_words_vote) && !drop;
   assign slot_needs_room = rb_slot == SLOT_SECOND;
 
   assign drain_req = rb_valid && slot_read && (!slot_needs_room || beat_room);
-  assign drain_bank = rc_bank_reg;
-  assign drain_addr = rc_addr_reg;
+  assign drain_bank = rc_bank_vote;
+  assign drain_addr = rc_addr_vote;
   assign slot_fire = rb_valid && (!slot_needs_room || beat_room) && (!slot_read || drain_gnt);
   assign slot_burst_end = slot_fire && slot_needs_room && (rb_beats_vote == ONE_BEAT);
   assign burst_pop = burst_m_valid && (!rb_valid || slot_burst_end);
@@ -649,8 +724,8 @@ module rpk_dma_wr (
                         (rb_slot == SLOT_PRIME) ? rb_record_reg[`RPK_WORD_W-1:0] :
                         (rb_slot == SLOT_FIRST) ? rb_record_reg[`RPK_AXI_DW-1:`RPK_WORD_W] :
                         {`RPK_WORD_W{1'b0}};
-  assign slot_strb = (rb_kind_reg || (rc_left_reg >= BEAT_BYTES)) ? {`RPK_AXI_SW{1'b1}} :
-                     ~({`RPK_AXI_SW{1'b1}} << rc_left_reg[3:0]);
+  assign slot_strb = (rb_kind_reg || (rc_left_vote >= BEAT_BYTES)) ? {`RPK_AXI_SW{1'b1}} :
+                     ~({`RPK_AXI_SW{1'b1}} << rc_left_vote[3:0]);
 
   assign rb_valid_next = burst_pop || (rb_valid && !slot_burst_end);
 
@@ -694,25 +769,25 @@ module rpk_dma_wr (
 
   always @(posedge clk) begin
     if (burst_pop) begin
-      rb_beats_reg       <= {1'b0, bq_len} + ONE_BEAT;
-      rb_beats_n_reg     <= ~({1'b0, bq_len} + ONE_BEAT);
-      rb_beats_t_reg     <= {1'b0, bq_len} + ONE_BEAT;
+      rb_beats_reg         <= {1'b0, bq_len} + ONE_BEAT;
+      rb_beats_n_reg       <= ~({1'b0, bq_len} + ONE_BEAT);
+      rb_beats_t_reg       <= {1'b0, bq_len} + ONE_BEAT;
       rb_burst_first_reg   <= 1'b1;
       rb_burst_first_n_reg <= 1'b0;
       rb_burst_first_t_reg <= 1'b1;
       rb_cmd_first_reg     <= bq_first;
       rb_cmd_first_n_reg   <= !bq_first;
-      rb_kind_reg        <= bq_kind;
-      rb_kind_pair_reg   <= bq_kind_pair;
-      rb_keep_reg        <= bq_keep;
-      rb_keep_n_reg      <= bq_keep_n;
-      rb_gate_reg        <= bq_gate;
-      rb_gate_n_reg      <= bq_gate_n;
+      rb_kind_reg          <= bq_kind;
+      rb_kind_pair_reg     <= bq_kind_pair;
+      rb_keep_reg          <= bq_keep;
+      rb_keep_n_reg        <= bq_keep_n;
+      rb_gate_reg          <= bq_gate;
+      rb_gate_n_reg        <= bq_gate_n;
     end else if (slot_fire) begin
       if (rb_slot == SLOT_SECOND) begin
-        rb_beats_reg       <= rb_beats_vote - ONE_BEAT;
-        rb_beats_n_reg     <= ~(rb_beats_vote - ONE_BEAT);
-        rb_beats_t_reg     <= rb_beats_vote - ONE_BEAT;
+        rb_beats_reg         <= rb_beats_vote - ONE_BEAT;
+        rb_beats_n_reg       <= ~(rb_beats_vote - ONE_BEAT);
+        rb_beats_t_reg       <= rb_beats_vote - ONE_BEAT;
         rb_burst_first_reg   <= 1'b0;
         rb_burst_first_n_reg <= 1'b1;
         rb_burst_first_t_reg <= 1'b0;
@@ -723,23 +798,62 @@ module rpk_dma_wr (
   end
 
 
+  assign first_addr = bq_le ? bq_word : bq_word + bq_words[`RPK_OPM_AW-1:0] - 1'b1;
+  assign next_index = rc_index_vote + 1'b1;
+  assign next_addr  = rc_le_vote ? rc_addr_vote + 1'b1 : rc_addr_vote - 1'b1;
+  assign next_left  = (rc_left_vote >= BEAT_BYTES) ? rc_left_vote - BEAT_BYTES : {BYTES_W{1'b0}};
+
   always @(posedge clk) begin
     if (burst_pop && bq_first) begin
-      rc_le_reg    <= bq_le;
-      rc_bank_reg  <= bq_bank;
-      rc_pad_reg   <= bq_le ? 3'd0 : 3'd0 - bq_bytes[2:0];
-      rc_words_reg <= bq_words;
-      rc_index_reg <= {WORDS_W{1'b0}};
-      rc_addr_reg  <= bq_le ? bq_word : bq_word + bq_words[`RPK_OPM_AW-1:0] - 1'b1;
-      rc_left_reg  <= bq_bytes;
+      rc_le_reg      <= bq_le;
+      rc_le_n_reg    <= !bq_le;
+      rc_le_t_reg    <= bq_le;
+      rc_bank_reg    <= bq_bank;
+      rc_bank_n_reg  <= !bq_bank;
+      rc_bank_t_reg  <= bq_bank;
+      rc_pad_reg     <= bq_le ? 3'd0 : 3'd0 - bq_bytes[2:0];
+      rc_pad_n_reg   <= ~(bq_le ? 3'd0 : 3'd0 - bq_bytes[2:0]);
+      rc_pad_t_reg   <= bq_le ? 3'd0 : 3'd0 - bq_bytes[2:0];
+      rc_words_reg   <= bq_words;
+      rc_words_n_reg <= ~bq_words;
+      rc_words_t_reg <= bq_words;
+      rc_index_reg   <= {WORDS_W{1'b0}};
+      rc_index_n_reg <= {WORDS_W{1'b1}};
+      rc_index_t_reg <= {WORDS_W{1'b0}};
+      rc_addr_reg    <= first_addr;
+      rc_addr_n_reg  <= ~first_addr;
+      rc_addr_t_reg  <= first_addr;
+      rc_left_reg    <= bq_bytes;
+      rc_left_n_reg  <= ~bq_bytes;
+      rc_left_t_reg  <= bq_bytes;
     end else if (slot_fire && !rb_kind_reg) begin
-      rc_index_reg <= rc_index_reg + 1'b1;
-      rc_addr_reg  <= rc_le_reg ? rc_addr_reg + 1'b1 : rc_addr_reg - 1'b1;
+      rc_index_reg   <= next_index;
+      rc_index_n_reg <= ~next_index;
+      rc_index_t_reg <= next_index;
+      rc_addr_reg    <= next_addr;
+      rc_addr_n_reg  <= ~next_addr;
+      rc_addr_t_reg  <= next_addr;
       if (slot_needs_room) begin
-        rc_left_reg <= (rc_left_reg >= BEAT_BYTES) ? rc_left_reg - BEAT_BYTES : {BYTES_W{1'b0}};
+        rc_left_reg   <= next_left;
+        rc_left_n_reg <= ~next_left;
+        rc_left_t_reg <= next_left;
       end
     end
   end
+
+  // the reader's field state is loaded by every command's first burst, so it is compared while a burst is read
+  assign fields_bad =
+      (cmd_valid && ((cmd_bytes_reg != ~cmd_bytes_n_reg) || (cmd_bytes_reg != cmd_bytes_t_reg) ||
+                     (cmd_le_reg == cmd_le_n_reg) || (cmd_le_reg != cmd_le_t_reg) ||
+                     (cmd_bank_reg == cmd_bank_n_reg) || (cmd_bank_reg != cmd_bank_t_reg) ||
+                     (cmd_word_reg != ~cmd_word_n_reg) || (cmd_word_reg != cmd_word_t_reg))) ||
+      (rb_valid && ((rc_le_reg == rc_le_n_reg) || (rc_le_reg != rc_le_t_reg) ||
+                    (rc_bank_reg == rc_bank_n_reg) || (rc_bank_reg != rc_bank_t_reg) ||
+                    (rc_pad_reg != ~rc_pad_n_reg) || (rc_pad_reg != rc_pad_t_reg) ||
+                    (rc_words_reg != ~rc_words_n_reg) || (rc_words_reg != rc_words_t_reg) ||
+                    (rc_index_reg != ~rc_index_n_reg) || (rc_index_reg != rc_index_t_reg) ||
+                    (rc_addr_reg != ~rc_addr_n_reg) || (rc_addr_reg != rc_addr_t_reg) ||
+                    (rc_left_reg != ~rc_left_n_reg) || (rc_left_reg != rc_left_t_reg)));
 
   // latency line, beat assembly and the last stage before the write data
   rpk_dma_wr_data u_data (
@@ -768,8 +882,8 @@ module rpk_dma_wr (
       .slot_keep_n       (rb_keep_n_reg),
       .slot_gate         (rb_gate_reg),
       .slot_gate_n       (rb_gate_n_reg),
-      .slot_pad          (rb_kind_reg ? 3'd0 : rc_pad_reg),
-      .slot_le           (rb_kind_reg || rc_le_reg),
+      .slot_pad          (rb_kind_reg ? 3'd0 : rc_pad_vote),
+      .slot_le           (rb_kind_reg || rc_le_vote),
       .d_rcode           (d_rcode),
       .place_push        (issue && cmd_first),
       .place_record      (place_record_reg),
@@ -827,7 +941,7 @@ module rpk_dma_wr (
   assign resp_due         = end_m_valid && (b_count_vote == end_bursts);
 
   // a mark is the OR over the command's bursts, and its complement the AND
-  assign b_bus_next = resp_due ? (b_fire && m_axi_bresp[1]) : (b_bus_vote || m_axi_bresp[1]);
+  assign b_bus_next       = resp_due ? (b_fire && m_axi_bresp[1]) : (b_bus_vote || m_axi_bresp[1]);
   always @(posedge clk) begin
     if (!rst_n) begin
       b_count_reg   <= {BURSTS_W{1'b0}};
@@ -876,11 +990,13 @@ module rpk_dma_wr (
                      (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg))) ||
       (rb_valid && ((rb_beats_reg != ~rb_beats_n_reg) || (rb_beats_reg != rb_beats_t_reg))) ||
       (aw_valid && ((aw_len_reg != ~aw_len_n_reg) || (aw_len_reg != aw_len_t_reg))) ||
-      burst_fault || end_fault || int_fault || data_fault_counter || entries_bad || names_bad;
+      burst_fault || end_fault || int_fault || data_fault_counter || entries_bad || names_bad || fields_bad;
 
   // the copies are loaded together, so they are compared only while in use
   assign names_bad =
       (cmd_valid && ((cmd_ring_reg != ~cmd_ring_n_reg) || (cmd_ring_reg != cmd_ring_t_reg) ||
+                     (cmd_base_reg != ~cmd_base_n_reg) || (cmd_base_reg != cmd_base_t_reg) ||
+                     (cmd_limit_reg != ~cmd_limit_n_reg) || (cmd_limit_reg != cmd_limit_t_reg) ||
                      (cmd_addr_reg != ~cmd_addr_n_reg) || (cmd_addr_reg != cmd_addr_t_reg) ||
                      (cmd_tag_reg != ~cmd_tag_n_reg) || (cmd_tag_reg != cmd_tag_t_reg))) ||
       (aw_valid && ((aw_addr_reg != ~aw_addr_n_reg) || (aw_addr_reg != aw_addr_t_reg) ||
