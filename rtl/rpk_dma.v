@@ -84,6 +84,8 @@ module rpk_dma (
     output wire [           `RPK_WORD_W-1:0] d_wdata,
     input  wire [           `RPK_CODE_W-1:0] d_rcode,
     input  wire                              flush,
+    input  wire                              flush_bad,
+    input  wire                              alarm,
     input  wire                              zeroize,
     output wire                              zeroize_busy,
     output wire                              idle,
@@ -100,6 +102,7 @@ module rpk_dma (
   reg                     hold_fault_reg;
 
   wire                    drop;
+  wire                    flush_held;
   wire                    drop_t;
   wire                    drop_n;
   wire                    rd_fault_state;
@@ -123,8 +126,13 @@ module rpk_dma (
   // A flush or zeroize holds until everything issued before it has completed.
   // The hold is kept with a complement that follows its own rail, and either
   // rail that asks for the drop is obeyed.
-  assign drop_t = flush || zeroize || hold_reg;
-  assign drop_n = !flush && !zeroize && hold_n_reg;
+  // An abort register that disagrees with its parity flushes at once, until
+  // the alarm it raises two cycles later zeroizes in its place. An upset that
+  // clears the abort thus lets no burst or beat through, and one of the parity
+  // copy does not hold the flush against the alarm's zero writes.
+  assign flush_held = flush_bad && !alarm;
+  assign drop_t = flush || flush_held || zeroize || hold_reg;
+  assign drop_n = !flush && !flush_held && !zeroize && hold_n_reg;
   assign drop = drop_t || !drop_n;
   assign fault_state = rd_fault_state || wr_fault_state || hold_fault_reg;
   assign fault_counter = rd_fault_counter || wr_fault_counter;

@@ -49,6 +49,7 @@ module rpk_regs (
     input  wire [          `RPK_CAUSE_W-1:0] alarm_cause,
     output wire [            `RPK_SLOTS-1:0] zeroize_slots,
     output wire                              zeroize_all_cmd,
+    output wire                              engine_abort_bad,
     output wire                              fault_parity
 );
 
@@ -388,11 +389,14 @@ module rpk_regs (
     end
   end
 
+  // a mismatch of the engine abort asks the DMA for its flush at once, ahead of the alarm
+  assign engine_abort_bad = engine_abort_reg != engine_abort_par_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fault_parity_reg <= 1'b0;
     end else begin
-      fault_parity_reg <= (|parity_bad) || (engine_abort_reg != engine_abort_par_reg);
+      fault_parity_reg <= (|parity_bad) || engine_abort_bad;
     end
   end
 

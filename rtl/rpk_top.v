@@ -77,6 +77,7 @@ module rpk_top (
   wire [           `RPK_RINGS-1:0] ring_enable;
   wire [           `RPK_RINGS-1:0] ring_abort;
   wire                             engine_abort;
+  wire                             engine_abort_bad;
   wire [        `RPK_RINGS*AW-1:0] ring_base;
   wire [         `RPK_RINGS*4-1:0] ring_size;
   wire [         `RPK_RINGS*5-1:0] ring_weight;
@@ -539,6 +540,7 @@ module rpk_top (
       .alarm_cause      (alarm_cause),
       .zeroize_slots    (zeroize_slots),
       .zeroize_all_cmd  (zeroize_all_cmd),
+      .engine_abort_bad (engine_abort_bad),
       .fault_parity     (fault_parity)
   );
 
@@ -941,6 +943,8 @@ module rpk_top (
       .d_wdata      (d_wdata),
       .d_rcode      (d_rcode),
       .flush        (dma_flush),
+      .flush_bad    (engine_abort_bad),
+      .alarm        (alarm),
       .zeroize      (fm_zeroize),
       .zeroize_busy (dma_zeroize_busy),
       .idle         (dma_idle),

@@ -227,7 +227,7 @@ module rpk_dma_chk (
                    m_axi_wlast == (w_beat_reg[3:0] == aw_len_reg[aw_rd_ptr_reg]))
   else $error("dma_chk: wlast on the wrong beat");
 
-  // flush
+  // flush, also the one that a mismatch of the engine abort asks for
   a_flush_no_issue :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !rd_issue && !wr_issue)
   else $error("dma_chk: address issued during a flush");
@@ -337,7 +337,7 @@ bind rpk_dma rpk_dma_chk u_dma_chk (
     .wrc_valid(wrc_valid),
     .wrc_ready(wrc_ready),
     .wrr_valid(wrr_valid),
-    .flush(flush),
+    .flush(flush || flush_held),
     .idle(idle),
     .rd_issue(u_rd.issue),
     .rd_ring(u_rd.cmd_ring_reg),

@@ -169,6 +169,8 @@ struct Tb {
   long rd_done = 0, wr_done = 0;
   long fault_pulses = 0;
   bool flush = false;
+  // the flush comes on the abort register's mismatch pin instead
+  bool flush_by_mismatch = false;
   bool zeroize = false;
   long flush_cycle = -1;
   long state_faults = 0;
@@ -241,7 +243,9 @@ struct Tb {
   void drive(bool reset) {
     dut->rst_n = reset ? 0 : 1;
     put_window();
-    dut->flush = flush;
+    dut->flush = flush && !flush_by_mismatch;
+    dut->flush_bad = flush && flush_by_mismatch;
+    dut->alarm = 0;
     dut->zeroize = zeroize;
     dut->m_axi_arready = !reset && chance(p_arready);
     dut->m_axi_awready = !reset && chance(p_awready);
@@ -1313,8 +1317,8 @@ void test_concurrency(Tb& tb) {
 }
 
 // flush with bursts in flight: every burst completes, nothing strobed after it, then idle
-void test_flush(Tb& tb) {
-  std::printf("flush\n");
+void test_flush(Tb& tb, bool by_mismatch) {
+  std::printf(by_mismatch ? "flush on the abort register's mismatch\n" : "flush\n");
   tb.reset();
   open_windows(tb);
   tb.latency = 20;
@@ -1346,6 +1350,7 @@ void test_flush(Tb& tb) {
   std::printf("  at the flush: %zu read bursts and %zu write bursts (%ld beats) outstanding\n", tb.ar_q.size(),
               tb.aw_q.size(), w_left);
   tb.flush = true;
+  tb.flush_by_mismatch = by_mismatch;
   tb.flush_cycle = tb.cycle;
   long ar_at = tb.ar_bursts, aw_at = tb.aw_bursts;
   long start = tb.cycle;
@@ -1361,6 +1366,7 @@ void test_flush(Tb& tb) {
   std::printf("  flush at %ld, idle at %ld, %ld read and %ld write bursts issued\n", start, tb.cycle, tb.ar_bursts,
               tb.aw_bursts);
   tb.flush = false;
+  tb.flush_by_mismatch = false;
   for (int i = 0; i < 4; i++) tb.step();
   tb.flush_cycle = -1;
   tb.p_wready = 1.0;
@@ -1537,7 +1543,8 @@ int main(int argc, char** argv) {
   test_integrity_last(tb);
   test_place_last(tb);
   test_concurrency(tb);
-  test_flush(tb);
+  test_flush(tb, false);
+  test_flush(tb, true);
   test_zeroize(tb, false);
   test_zeroize(tb, true);
   test_reset(tb);
