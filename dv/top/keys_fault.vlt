@@ -211,3 +211,34 @@ public_flat_rw -module "rpk_addsub_lane" -var "port_we_reg"
 public_flat_rw -module "rpk_addsub_lane" -var "s_carry_reg"
 public_flat_rw -module "rpk_addsub_lane" -var "s_buf"
 public_flat_rw -module "rpk_addsub_lane" -var "t_buf"
+
+// command fields, packer and reader field state of the DMA, and the engine abort register
+public_flat_rw -module "rpk_dma_rd" -var "cmd_bytes_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_word_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_bank_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_le_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_desc_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_base_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cs_addr_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cs_index_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cs_words_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cs_bank_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cs_le_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cs_rem_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cs_err_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cs_flushed_reg"
+public_flat_rw -module "rpk_dma_rd" -var "pk_err_reg"
+public_flat_rw -module "rpk_dma_rd" -var "pk_flushed_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_bytes_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_word_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_bank_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_le_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_base_reg"
+public_flat_rw -module "rpk_regs" -var "engine_abort_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_limit_n_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_bytes_t_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cs_addr_n_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cs_err_t_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_word_n_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rc_left_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rc_left_t_reg"

@@ -22,6 +22,7 @@ const std::vector<TestCase>& ecdsa_test_cases();
 const std::vector<TestCase>& welch_test_cases();
 const std::vector<TestCase>& span_test_cases();
 const std::vector<TestCase>& upset_test_cases();
+const std::vector<TestCase>& dma_upset_test_cases();
 std::vector<TestCase> all_test_cases();
 
 }  // namespace rpk
