@@ -189,7 +189,12 @@ The causes are listed under "Reset, zeroization and interrupts". Every
 configuration register of the ring pages (BASE, SIZE, the window, WEIGHT,
 IRQ_ENABLE and the ENABLE and ABORT bits of CTRL) and the engine abort state
 carry a parity bit that is checked in every cycle. A mismatch raises the
-alarm with cause PARITY (0x06).
+alarm with cause PARITY (0x06). A mismatch of the engine abort state also
+stops the AXI4 master at once, as an engine abort does, until the alarm
+takes over. An upset that clears the abort while it runs therefore lets no
+write burst issue and no write beat carry data or strobes before the
+alarm's zeroization, and the jobs in flight then follow the rules of the
+alarm.
 
 Ring page
 ~~~~~~~~~
@@ -970,12 +975,15 @@ faults of several causes arrive in one cycle, the lowest code is reported.
 ====== ======== ==========================================================
 Code   Cause    Fault
 ====== ======== ==========================================================
-0x01   STATE    A state register or a write mark differs from its
-                complement or copy, also in the fault monitor itself
+0x01   STATE    A state register, a write mark or a mark of the read
+                packer differs from its complement or copy, also in the
+                fault monitor itself
 0x02   COUNTER  Duplicated counters disagree, including the burst and beat
                 counters of the AXI4 master, the pointers, counts and
-                entries of its queues, the addresses, rings, tags and
-                read lengths of its commands and bursts and the codes and
+                entries of its queues, the addresses, rings, windows,
+                tags, byte counts, first words, banks, byte orders and
+                read lengths of its commands and bursts, the field state
+                of its read packer and write reader and the codes and
                 tags of its responses, and the
                 command counters of the fill and the drain, the exponent
                 bits consumed by a ladder differ from a second read of the

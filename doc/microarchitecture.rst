@@ -446,6 +446,14 @@ word), ``le`` (little-endian field) and ``tag`` (3). The response
 ``rdr_tag``. A window refusal issues nothing. ``rd_ar_fire`` pulses with
 ``rd_ar_tag`` in the cycle of the first address handshake of a command.
 
+Both directions take the window base and limit of the command's ring from
+``win_base`` and ``win_limit`` into registers of their own when they accept
+the command, so the window check of the first burst starts from a register
+and not from the ring select. The check still falls in the cycle after the
+command is taken, so no burst issues later than before. A ring's window
+cannot be written while the ring is enabled, so the copy equals the
+register file's value for the life of the command.
+
 Write commands (``wrc_*``): ``valid``, ``ready``, ``ring``, ``addr``,
 ``bytes``, ``le``, ``kind`` (0 field from the operand memory, 1 completion
 record in ``record`` (128)) with ``kind_n`` (its complement), ``bank``,
@@ -529,9 +537,15 @@ command-first mark of each beat and the line's read bit travel as pairs. Any
 disagreement among these pulses ``fault_state``. A single upset of them therefore neither moves a beat
 nor changes the framing of a burst, and the job ends with the alarm.
 
-The write direction also keeps three copies of the command's address, ring
-and tag, of the address and tag of the burst presented, and of the code and
-tag of the response register. The burst address and the response leave
+The write direction also keeps three copies of the command's address, ring,
+window, tag, byte count, first word, bank and byte order, of the address and
+tag of the burst presented, and of the code and tag of the response
+register. Each queued burst carries the field's byte count, first word,
+bank and byte order three times as well, and the reader keeps its field
+state (word address, index and count, bank, byte order, pad and the bytes
+left, which give the strobes of the last beat) three times and reads it
+through a vote. A disagreement of these pulses ``fault_counter`` while the
+command is held or a burst is read. The burst address and the response leave
 through a vote on the register outputs, and the window check, the burst
 split and the next burst address read the command's copies through a vote
 too, so an upset copy neither moves a burst nor changes the record that the
@@ -544,16 +558,19 @@ disagreement pulses ``fault_state``.
 The read direction is held the same way. Its context, end and beat queues
 vote their pointers and counts, and each entry is queued three times apart
 from the data words of a beat, voted at the head of its queue. The command's
-address, ring and tag, the burst's address, length and tag, the code and tag
-of the beat being packed and the response register are kept three times and
-compared while in use, with a disagreement pulsing
+address, ring, window, tag, byte count, first word, bank, byte order and
+descriptor mark, the burst's address, length and tag, the code and tag of
+the beat being packed, the packer's field state (word address, index and
+count, byte remainder, bank and byte order) and the response register are
+kept three times and compared while in use, with a disagreement pulsing
 ``fault_counter``. The first marks of the command and of the burst
-presented, and the token and descriptor marks of the beat being packed, keep
-a complement and a second true copy and pulse ``fault_state``. A single
-upset of these therefore neither reads another address nor loses, repeats
-or cuts short a read burst, and the fill's response keeps its tag and code.
-The packer's field state (the word address, index and count, bank, byte
-order and the error and flush marks of the command) is single.
+presented, the token, descriptor, error and flush marks of the beat being
+packed, and the error and flush marks that the packer gathers over a
+command, keep a complement and a second true copy and pulse
+``fault_state``. A single upset of these therefore neither reads another
+address nor loses, repeats or cuts short a read burst, places no field word
+at another word, bank or byte order, and the fill's response keeps its tag
+and code, so a read error is never answered OK and no error is invented.
 
 A flush or zeroize is held until the master is idle. The request is formed
 as a true rail (flush, zeroize or the hold register) and a complement rail
@@ -562,6 +579,14 @@ hold register and its complement each follow their own rail. Both
 directions obey either rail, the last register before the write data takes
 the request and the complement rail as its flush pair, and a hold pair that
 is not complementary pulses ``fault_state``.
+
+The engine abort register and its parity copy are compared in the register
+file every cycle, and their mismatch (``flush_bad``) joins both rails of the
+request at once, until the alarm that the mismatch raises two cycles later
+zeroizes in its place. An upset that clears the abort while it flushes thus
+lets no burst issue and no beat load with its strobes on, and an upset of
+the parity copy holds the flush for those two cycles only, so the jobs that
+the alarm fails still write their zeros and post FAULT.
 
 ``zeroize`` acts as a flush and clears the data registers of both directions
 in the same cycle: the packer and descriptor registers, the read and write
