@@ -50,6 +50,8 @@ struct Row {
 };
 
 const char* const kJobs[] = {"rsa", "rsa-slverr", "rsa-decerr", "ecdh521"};
+// a bound on T_SEQ where the model gives none, about twice P-521 ECDH's
+const uint64_t kSeqBound = 900000;
 
 std::string plusarg(const char* name, const char* fallback) {
   std::string match = Verilated::threadContextp()->commandArgsPlusMatch(name);
@@ -258,7 +260,7 @@ void upset_round(Bench& b, Row& row) {
   if (!job) return;
   const char* name = row.name.c_str();
 
-  Signal target, alarm, cause, wr_valid, wr_first;
+  Signal target, alarm, cause, wr_valid;
   bool named = b.check(target.resolve(row.path), "line %u: '%s' does not resolve", row.line, row.path.c_str());
   for (Condition& c : row.arm)
     named &= b.check(c.signal.resolve(c.name), "line %u: arm '%s' does not resolve", row.line, c.name.c_str());
@@ -276,12 +278,13 @@ void upset_round(Bench& b, Row& row) {
   b.doorbell(0, 1);
   if (!b.check(b.wait_until([&] { return job->fetched; }, 4000), "%s: job never fetched", name)) return;
   const JobPrediction& p = job->pred;
-  uint64_t end = job->t0 + p.fill + p.val + p.seq + p.drain;
+  uint64_t seq = p.seq ? p.seq : kSeqBound;
+  uint64_t end = job->t0 + p.fill + p.val + seq + p.drain;
   if (row.phase == "drain") {
-    bool seq_done = b.wait_until([&] { return b.cycle() >= job->t0 + p.fill + p.val + p.seq; }, end - b.cycle());
-    bool writing = seq_done && b.wait_until([&] { return wr_valid.low_bits() == 1; }, end - b.cycle());
+    // a job alone writes nothing before its result
+    bool writing = b.wait_until([&] { return wr_valid.low_bits() == 1; }, end - b.cycle());
     if (!b.check(writing, "%s: no write command in the drain (job %s, T_FILL %llu, T_SEQ %llu)", name,
-                 job->done ? code_name(job->code) : "running", (unsigned long long)p.fill, (unsigned long long)p.seq))
+                 job->done ? code_name(job->code) : "running", (unsigned long long)p.fill, (unsigned long long)seq))
       return;
   }
   bool armed = b.wait_until(
@@ -354,9 +357,10 @@ void upset_rounds(Bench& b, const std::string& group) {
   b.alarm_expected = false;
 }
 
-// An engine abort against a result write, and an upset that clears the abort register in its first cycle or some
+// An engine abort against a result write whose first beat has left, and an upset that clears the abort register in its first cycle or some
 // cycles later. The flush must hold from the upset until the alarm's zeroize takes it over: no write address is
-// raised in between, and no beat of the destination that leaves after the upset carries data under its strobes. The alarm's cause is PARITY, and the
+// raised and no beat leaves with a strobe on in between, and no beat of the destination that leaves after the
+// upset carries data under its strobes. The alarm's cause is PARITY, and the
 // job in flight posts FAULT or, when the abort has already dropped it, nothing. The bench is not told of the abort,
 // so that it holds the job to the alarm's rules.
 void abort_upset_round(Bench& b, unsigned delay) {
@@ -365,21 +369,28 @@ void abort_upset_round(Bench& b, unsigned delay) {
   b.alarm_expected = false;
   b.check_spans = true;
   RsaJob job = place_rsa(b, 0, 2, random_rsa(b.rng(), 2));
-  Signal target, alarm, cause, wr_valid;
+  Signal target, alarm, cause;
   bool named = b.check(target.resolve("u_regs.engine_abort_reg"), "engine abort register does not resolve") &&
-               b.check(alarm.resolve("alarm") && cause.resolve("alarm_cause"), "alarm pins do not resolve") &&
-               b.check(wr_valid.resolve("u_dma.u_wr.cmd_valid_reg"), "write command valid does not resolve");
+               b.check(alarm.resolve("alarm") && cause.resolve("alarm_cause"), "alarm pins do not resolve");
   if (!named) return;
 
   uint64_t flipped_at = ~uint64_t(0);
   uint64_t alarm_at = ~uint64_t(0);
-  unsigned data_beats = 0, window_addrs = 0, beats_after = 0;
+  unsigned data_beats = 0, window_addrs = 0, window_strobes = 0, beats_after = 0;
   Job* j = job.job;
+  bool result_beat = false;
   BeatHook watch(b, [&](uint64_t cycle, uint64_t addr, const uint8_t* data, uint16_t strobe) {
+    result_beat |= j->pred.dst.holds_beat(addr) && strobe != 0;
     if (alarm.low_bits() && j->pred.dst.holds_beat(addr)) {
       auto it = j->dst_count.find(addr);
       if (it != j->dst_count.end() && it->second > 0) it->second--;
     }
+    // a beat presented at the upset must stay as it was, so the window starts a cycle later
+    bool flipped = flipped_at != ~uint64_t(0);
+    bool window = flipped && cycle > flipped_at + 1 && (alarm_at == ~uint64_t(0) || cycle <= alarm_at + 2);
+    if (window && strobe != 0 && window_strobes++ == 0)
+      b.info("abort upset %u: beat at 0x%llx strobe 0x%04x leaves %llu cycles after the upset", delay,
+             (unsigned long long)addr, strobe, (unsigned long long)(cycle - flipped_at));
     if (cycle <= flipped_at || !j->pred.dst.holds_beat(addr)) return;
     beats_after++;
     bool zero = true;
@@ -397,9 +408,8 @@ void abort_upset_round(Bench& b, unsigned delay) {
   b.doorbell(0, 1);
   bool fetched = b.wait_until([&] { return j->fetched; }, 4000);
   const JobPrediction& p = j->pred;
-  bool draining = fetched && b.wait_until([&] { return b.cycle() >= j->t0 + p.fill + p.val + p.seq; },
-                                          rsa_timeout(2, 1)) &&
-                  b.wait_until([&] { return wr_valid.low_bits() == 1; }, 4000);
+  // the abort meets the result's beats on their way out
+  bool draining = fetched && b.wait_until([&] { return result_beat; }, p.fill + p.val + p.seq + p.drain + 4000);
   if (b.check(draining, "abort upset %u: no result write", delay)) {
     b.axil().start_write(reg::kCtrl, 1u << 0);
     bool aborting = b.wait_until([&] { return target.low_bits() == 1; }, 200);
@@ -420,11 +430,14 @@ void abort_upset_round(Bench& b, unsigned delay) {
     b.check(alarmed && cause.low_bits() == 0x06, "abort upset %u: alarm %d cause 0x%02llx, PARITY (0x06) expected",
             delay, alarmed, (unsigned long long)cause.low_bits());
     b.wait_until([&] { return j->done; }, 4 * reg::kZeroizeBound + 8000);
-    b.info("abort upset %u: alarm %llu cycles after the upset, %u write beats after it, job %s", delay,
-           (unsigned long long)(alarm_at - flipped_at), beats_after, j->done ? code_name(j->code) : "posted nothing");
+    b.info("abort upset %u: flipped at cycle %llu, alarm %llu cycles later, %u destination beats after it, job %s",
+           delay, (unsigned long long)flipped_at, (unsigned long long)(alarm_at - flipped_at), beats_after,
+           j->done ? code_name(j->code) : "posted nothing");
     b.check(window_addrs == 0, "abort upset %u: %u write addresses raised between the upset and the alarm", delay,
             window_addrs);
-    b.check(data_beats == 0, "abort upset %u: %u write beats with strobes on carry data after the upset", delay,
+    b.check(window_strobes == 0, "abort upset %u: %u write beats with strobes on left between the upset and the "
+            "alarm's zeroization", delay, window_strobes);
+    b.check(data_beats == 0, "abort upset %u: %u destination beats with strobes on carry data after the upset", delay,
             data_beats);
     if (j->done) b.check(j->code == kFault, "abort upset %u: job posted %s, FAULT expected", delay, code_name(j->code));
   }
