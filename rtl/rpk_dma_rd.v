@@ -380,21 +380,31 @@ module rpk_dma_rd (
       (~rdr_err_n_reg & rdr_err_t_reg);
   assign rdr_tag_vote = (rdr_tag_reg & ~rdr_tag_n_reg) | (rdr_tag_reg & rdr_tag_t_reg) |
       (~rdr_tag_n_reg & rdr_tag_t_reg);
-  assign cmd_bytes_vote = (cmd_bytes_reg & ~cmd_bytes_n_reg) | (cmd_bytes_reg & cmd_bytes_t_reg) | (~cmd_bytes_n_reg & cmd_bytes_t_reg);
-  assign cmd_desc_vote = (cmd_desc_reg && !cmd_desc_n_reg) || (cmd_desc_reg && cmd_desc_t_reg) || (!cmd_desc_n_reg && cmd_desc_t_reg);
-  assign cmd_bank_vote = (cmd_bank_reg && !cmd_bank_n_reg) || (cmd_bank_reg && cmd_bank_t_reg) || (!cmd_bank_n_reg && cmd_bank_t_reg);
-  assign cmd_word_vote = (cmd_word_reg & ~cmd_word_n_reg) | (cmd_word_reg & cmd_word_t_reg) | (~cmd_word_n_reg & cmd_word_t_reg);
+  assign cmd_bytes_vote = (cmd_bytes_reg & ~cmd_bytes_n_reg) | (cmd_bytes_reg & cmd_bytes_t_reg) |
+      (~cmd_bytes_n_reg & cmd_bytes_t_reg);
+  assign cmd_desc_vote = (cmd_desc_reg && !cmd_desc_n_reg) || (cmd_desc_reg && cmd_desc_t_reg) ||
+      (!cmd_desc_n_reg && cmd_desc_t_reg);
+  assign cmd_bank_vote = (cmd_bank_reg && !cmd_bank_n_reg) || (cmd_bank_reg && cmd_bank_t_reg) ||
+      (!cmd_bank_n_reg && cmd_bank_t_reg);
+  assign cmd_word_vote = (cmd_word_reg & ~cmd_word_n_reg) | (cmd_word_reg & cmd_word_t_reg) |
+      (~cmd_word_n_reg & cmd_word_t_reg);
   assign cmd_le_vote = (cmd_le_reg && !cmd_le_n_reg) || (cmd_le_reg && cmd_le_t_reg) || (!cmd_le_n_reg && cmd_le_t_reg);
   assign pk_err_vote = (pk_err_reg && !pk_err_n_reg) || (pk_err_reg && pk_err_t_reg) || (!pk_err_n_reg && pk_err_t_reg);
-  assign pk_flushed_vote = (pk_flushed_reg && !pk_flushed_n_reg) || (pk_flushed_reg && pk_flushed_t_reg) || (!pk_flushed_n_reg && pk_flushed_t_reg);
+  assign pk_flushed_vote = (pk_flushed_reg && !pk_flushed_n_reg) || (pk_flushed_reg && pk_flushed_t_reg) ||
+      (!pk_flushed_n_reg && pk_flushed_t_reg);
   assign cs_le_vote = (cs_le_reg && !cs_le_n_reg) || (cs_le_reg && cs_le_t_reg) || (!cs_le_n_reg && cs_le_t_reg);
-  assign cs_bank_vote = (cs_bank_reg && !cs_bank_n_reg) || (cs_bank_reg && cs_bank_t_reg) || (!cs_bank_n_reg && cs_bank_t_reg);
+  assign cs_bank_vote = (cs_bank_reg && !cs_bank_n_reg) || (cs_bank_reg && cs_bank_t_reg) ||
+      (!cs_bank_n_reg && cs_bank_t_reg);
   assign cs_rem_vote = (cs_rem_reg & ~cs_rem_n_reg) | (cs_rem_reg & cs_rem_t_reg) | (~cs_rem_n_reg & cs_rem_t_reg);
-  assign cs_words_vote = (cs_words_reg & ~cs_words_n_reg) | (cs_words_reg & cs_words_t_reg) | (~cs_words_n_reg & cs_words_t_reg);
-  assign cs_index_vote = (cs_index_reg & ~cs_index_n_reg) | (cs_index_reg & cs_index_t_reg) | (~cs_index_n_reg & cs_index_t_reg);
-  assign cs_addr_vote = (cs_addr_reg & ~cs_addr_n_reg) | (cs_addr_reg & cs_addr_t_reg) | (~cs_addr_n_reg & cs_addr_t_reg);
+  assign cs_words_vote = (cs_words_reg & ~cs_words_n_reg) | (cs_words_reg & cs_words_t_reg) |
+      (~cs_words_n_reg & cs_words_t_reg);
+  assign cs_index_vote = (cs_index_reg & ~cs_index_n_reg) | (cs_index_reg & cs_index_t_reg) |
+      (~cs_index_n_reg & cs_index_t_reg);
+  assign cs_addr_vote = (cs_addr_reg & ~cs_addr_n_reg) | (cs_addr_reg & cs_addr_t_reg) |
+      (~cs_addr_n_reg & cs_addr_t_reg);
   assign cs_err_vote = (cs_err_reg && !cs_err_n_reg) || (cs_err_reg && cs_err_t_reg) || (!cs_err_n_reg && cs_err_t_reg);
-  assign cs_flushed_vote = (cs_flushed_reg && !cs_flushed_n_reg) || (cs_flushed_reg && cs_flushed_t_reg) || (!cs_flushed_n_reg && cs_flushed_t_reg);
+  assign cs_flushed_vote = (cs_flushed_reg && !cs_flushed_n_reg) || (cs_flushed_reg && cs_flushed_t_reg) ||
+      (!cs_flushed_n_reg && cs_flushed_t_reg);
   assign cmd_base_vote = (cmd_base_reg & ~cmd_base_n_reg) | (cmd_base_reg & cmd_base_t_reg) |
       (~cmd_base_n_reg & cmd_base_t_reg);
   assign cmd_limit_vote = (cmd_limit_reg & ~cmd_limit_n_reg) | (cmd_limit_reg & cmd_limit_t_reg) |

@@ -412,17 +412,25 @@ module rpk_dma_wr (
   assign wrr_tag_vote = (wrr_tag_reg & ~wrr_tag_n_reg) | (wrr_tag_reg & wrr_tag_t_reg) |
       (~wrr_tag_n_reg & wrr_tag_t_reg);
   assign b_bus_vote = (b_bus_reg && !b_bus_n_reg) || (b_bus_reg && b_bus_t_reg) || (!b_bus_n_reg && b_bus_t_reg);
-  assign cmd_bytes_vote = (cmd_bytes_reg & ~cmd_bytes_n_reg) | (cmd_bytes_reg & cmd_bytes_t_reg) | (~cmd_bytes_n_reg & cmd_bytes_t_reg);
+  assign cmd_bytes_vote = (cmd_bytes_reg & ~cmd_bytes_n_reg) | (cmd_bytes_reg & cmd_bytes_t_reg) |
+      (~cmd_bytes_n_reg & cmd_bytes_t_reg);
   assign cmd_le_vote = (cmd_le_reg && !cmd_le_n_reg) || (cmd_le_reg && cmd_le_t_reg) || (!cmd_le_n_reg && cmd_le_t_reg);
-  assign cmd_bank_vote = (cmd_bank_reg && !cmd_bank_n_reg) || (cmd_bank_reg && cmd_bank_t_reg) || (!cmd_bank_n_reg && cmd_bank_t_reg);
-  assign cmd_word_vote = (cmd_word_reg & ~cmd_word_n_reg) | (cmd_word_reg & cmd_word_t_reg) | (~cmd_word_n_reg & cmd_word_t_reg);
+  assign cmd_bank_vote = (cmd_bank_reg && !cmd_bank_n_reg) || (cmd_bank_reg && cmd_bank_t_reg) ||
+      (!cmd_bank_n_reg && cmd_bank_t_reg);
+  assign cmd_word_vote = (cmd_word_reg & ~cmd_word_n_reg) | (cmd_word_reg & cmd_word_t_reg) |
+      (~cmd_word_n_reg & cmd_word_t_reg);
   assign rc_le_vote = (rc_le_reg && !rc_le_n_reg) || (rc_le_reg && rc_le_t_reg) || (!rc_le_n_reg && rc_le_t_reg);
-  assign rc_bank_vote = (rc_bank_reg && !rc_bank_n_reg) || (rc_bank_reg && rc_bank_t_reg) || (!rc_bank_n_reg && rc_bank_t_reg);
+  assign rc_bank_vote = (rc_bank_reg && !rc_bank_n_reg) || (rc_bank_reg && rc_bank_t_reg) ||
+      (!rc_bank_n_reg && rc_bank_t_reg);
   assign rc_pad_vote = (rc_pad_reg & ~rc_pad_n_reg) | (rc_pad_reg & rc_pad_t_reg) | (~rc_pad_n_reg & rc_pad_t_reg);
-  assign rc_words_vote = (rc_words_reg & ~rc_words_n_reg) | (rc_words_reg & rc_words_t_reg) | (~rc_words_n_reg & rc_words_t_reg);
-  assign rc_index_vote = (rc_index_reg & ~rc_index_n_reg) | (rc_index_reg & rc_index_t_reg) | (~rc_index_n_reg & rc_index_t_reg);
-  assign rc_addr_vote = (rc_addr_reg & ~rc_addr_n_reg) | (rc_addr_reg & rc_addr_t_reg) | (~rc_addr_n_reg & rc_addr_t_reg);
-  assign rc_left_vote = (rc_left_reg & ~rc_left_n_reg) | (rc_left_reg & rc_left_t_reg) | (~rc_left_n_reg & rc_left_t_reg);
+  assign rc_words_vote = (rc_words_reg & ~rc_words_n_reg) | (rc_words_reg & rc_words_t_reg) |
+      (~rc_words_n_reg & rc_words_t_reg);
+  assign rc_index_vote = (rc_index_reg & ~rc_index_n_reg) | (rc_index_reg & rc_index_t_reg) |
+      (~rc_index_n_reg & rc_index_t_reg);
+  assign rc_addr_vote = (rc_addr_reg & ~rc_addr_n_reg) | (rc_addr_reg & rc_addr_t_reg) |
+      (~rc_addr_n_reg & rc_addr_t_reg);
+  assign rc_left_vote = (rc_left_reg & ~rc_left_n_reg) | (rc_left_reg & rc_left_t_reg) |
+      (~rc_left_n_reg & rc_left_t_reg);
   assign cmd_base_vote = (cmd_base_reg & ~cmd_base_n_reg) | (cmd_base_reg & cmd_base_t_reg) |
       (~cmd_base_n_reg & cmd_base_t_reg);
   assign cmd_limit_vote = (cmd_limit_reg & ~cmd_limit_n_reg) | (cmd_limit_reg & cmd_limit_t_reg) |
