@@ -58,6 +58,8 @@ module rpk_dma_rd (
   localparam BEAT_DEPTH = 4;
   localparam CTL_W = 7;
   localparam [CTL_W-1:0] CTL_RESET = 7'b0010000;
+  localparam WIN_LO = `RPK_WIN_SHIFT;
+  localparam WIN_W = `RPK_AXI_AW - WIN_LO;
 
   // command register
   reg                             cmd_valid_reg;
@@ -167,7 +169,69 @@ module rpk_dma_rd (
   reg  [                     1:0] rdr_err_t_reg;
   reg  [         `RPK_SLOT_W-1:0] rdr_tag_n_reg;
   reg  [         `RPK_SLOT_W-1:0] rdr_tag_t_reg;
-  wire [         `RPK_RING_W-1:0] cmd_ring_vote;
+
+  // command fields, the packer's marks and field state, held the same way
+  reg  [                    12:0] cmd_bytes_n_reg;
+  reg  [                    12:0] cmd_bytes_t_reg;
+  reg                             cmd_desc_n_reg;
+  reg                             cmd_desc_t_reg;
+  reg                             cmd_bank_n_reg;
+  reg                             cmd_bank_t_reg;
+  reg  [         `RPK_OPM_AW-1:0] cmd_word_n_reg;
+  reg  [         `RPK_OPM_AW-1:0] cmd_word_t_reg;
+  reg                             cmd_le_n_reg;
+  reg                             cmd_le_t_reg;
+  reg                             pk_err_n_reg;
+  reg                             pk_err_t_reg;
+  reg                             pk_flushed_n_reg;
+  reg                             pk_flushed_t_reg;
+  reg                             cs_le_n_reg;
+  reg                             cs_le_t_reg;
+  reg                             cs_bank_n_reg;
+  reg                             cs_bank_t_reg;
+  reg  [                     2:0] cs_rem_n_reg;
+  reg  [                     2:0] cs_rem_t_reg;
+  reg  [             WORDS_W-1:0] cs_words_n_reg;
+  reg  [             WORDS_W-1:0] cs_words_t_reg;
+  reg  [             WORDS_W-1:0] cs_index_n_reg;
+  reg  [             WORDS_W-1:0] cs_index_t_reg;
+  reg  [         `RPK_OPM_AW-1:0] cs_addr_n_reg;
+  reg  [         `RPK_OPM_AW-1:0] cs_addr_t_reg;
+  reg                             cs_err_n_reg;
+  reg                             cs_err_t_reg;
+  reg                             cs_flushed_n_reg;
+  reg                             cs_flushed_t_reg;
+  wire [                    12:0] cmd_bytes_vote;
+  wire                            cmd_desc_vote;
+  wire                            cmd_bank_vote;
+  wire [         `RPK_OPM_AW-1:0] cmd_word_vote;
+  wire                            cmd_le_vote;
+  wire                            pk_err_vote;
+  wire                            pk_flushed_vote;
+  wire                            cs_le_vote;
+  wire                            cs_bank_vote;
+  wire [                     2:0] cs_rem_vote;
+  wire [             WORDS_W-1:0] cs_words_vote;
+  wire [             WORDS_W-1:0] cs_index_vote;
+  wire [         `RPK_OPM_AW-1:0] cs_addr_vote;
+  wire                            cs_err_vote;
+  wire                            cs_flushed_vote;
+  wire                            fields_bad;
+  wire [         `RPK_OPM_AW-1:0] first_addr;
+  wire [             WORDS_W-1:0] next_index;
+  wire [         `RPK_OPM_AW-1:0] next_addr;
+
+  // window of the command's ring, taken at intake
+  reg  [               WIN_W-1:0] cmd_base_reg;
+  reg  [               WIN_W-1:0] cmd_base_n_reg;
+  reg  [               WIN_W-1:0] cmd_base_t_reg;
+  reg  [               WIN_W-1:0] cmd_limit_reg;
+  reg  [               WIN_W-1:0] cmd_limit_n_reg;
+  reg  [               WIN_W-1:0] cmd_limit_t_reg;
+  wire [               WIN_W-1:0] cmd_base_vote;
+  wire [               WIN_W-1:0] cmd_limit_vote;
+  wire [               WIN_W-1:0] base_in;
+  wire [               WIN_W-1:0] limit_in;
   wire [         `RPK_AXI_AW-1:0] cmd_addr_vote;
   wire [         `RPK_SLOT_W-1:0] cmd_tag_vote;
   wire [         `RPK_AXI_AW-1:0] ar_addr_vote;
@@ -301,8 +365,6 @@ module rpk_dma_rd (
       (~out_count_n_reg & out_count_t_reg);
   assign done_bursts_vote = (done_bursts_reg & ~done_bursts_n_reg) | (done_bursts_reg & done_bursts_t_reg) |
       (~done_bursts_n_reg & done_bursts_t_reg);
-  assign cmd_ring_vote = (cmd_ring_reg & ~cmd_ring_n_reg) | (cmd_ring_reg & cmd_ring_t_reg) |
-      (~cmd_ring_n_reg & cmd_ring_t_reg);
   assign cmd_addr_vote = (cmd_addr_reg & ~cmd_addr_n_reg) | (cmd_addr_reg & cmd_addr_t_reg) |
       (~cmd_addr_n_reg & cmd_addr_t_reg);
   assign cmd_tag_vote = (cmd_tag_reg & ~cmd_tag_n_reg) | (cmd_tag_reg & cmd_tag_t_reg) |
@@ -318,6 +380,35 @@ module rpk_dma_rd (
       (~rdr_err_n_reg & rdr_err_t_reg);
   assign rdr_tag_vote = (rdr_tag_reg & ~rdr_tag_n_reg) | (rdr_tag_reg & rdr_tag_t_reg) |
       (~rdr_tag_n_reg & rdr_tag_t_reg);
+  assign cmd_bytes_vote = (cmd_bytes_reg & ~cmd_bytes_n_reg) | (cmd_bytes_reg & cmd_bytes_t_reg) |
+      (~cmd_bytes_n_reg & cmd_bytes_t_reg);
+  assign cmd_desc_vote = (cmd_desc_reg && !cmd_desc_n_reg) || (cmd_desc_reg && cmd_desc_t_reg) ||
+      (!cmd_desc_n_reg && cmd_desc_t_reg);
+  assign cmd_bank_vote = (cmd_bank_reg && !cmd_bank_n_reg) || (cmd_bank_reg && cmd_bank_t_reg) ||
+      (!cmd_bank_n_reg && cmd_bank_t_reg);
+  assign cmd_word_vote = (cmd_word_reg & ~cmd_word_n_reg) | (cmd_word_reg & cmd_word_t_reg) |
+      (~cmd_word_n_reg & cmd_word_t_reg);
+  assign cmd_le_vote = (cmd_le_reg && !cmd_le_n_reg) || (cmd_le_reg && cmd_le_t_reg) || (!cmd_le_n_reg && cmd_le_t_reg);
+  assign pk_err_vote = (pk_err_reg && !pk_err_n_reg) || (pk_err_reg && pk_err_t_reg) || (!pk_err_n_reg && pk_err_t_reg);
+  assign pk_flushed_vote = (pk_flushed_reg && !pk_flushed_n_reg) || (pk_flushed_reg && pk_flushed_t_reg) ||
+      (!pk_flushed_n_reg && pk_flushed_t_reg);
+  assign cs_le_vote = (cs_le_reg && !cs_le_n_reg) || (cs_le_reg && cs_le_t_reg) || (!cs_le_n_reg && cs_le_t_reg);
+  assign cs_bank_vote = (cs_bank_reg && !cs_bank_n_reg) || (cs_bank_reg && cs_bank_t_reg) ||
+      (!cs_bank_n_reg && cs_bank_t_reg);
+  assign cs_rem_vote = (cs_rem_reg & ~cs_rem_n_reg) | (cs_rem_reg & cs_rem_t_reg) | (~cs_rem_n_reg & cs_rem_t_reg);
+  assign cs_words_vote = (cs_words_reg & ~cs_words_n_reg) | (cs_words_reg & cs_words_t_reg) |
+      (~cs_words_n_reg & cs_words_t_reg);
+  assign cs_index_vote = (cs_index_reg & ~cs_index_n_reg) | (cs_index_reg & cs_index_t_reg) |
+      (~cs_index_n_reg & cs_index_t_reg);
+  assign cs_addr_vote = (cs_addr_reg & ~cs_addr_n_reg) | (cs_addr_reg & cs_addr_t_reg) |
+      (~cs_addr_n_reg & cs_addr_t_reg);
+  assign cs_err_vote = (cs_err_reg && !cs_err_n_reg) || (cs_err_reg && cs_err_t_reg) || (!cs_err_n_reg && cs_err_t_reg);
+  assign cs_flushed_vote = (cs_flushed_reg && !cs_flushed_n_reg) || (cs_flushed_reg && cs_flushed_t_reg) ||
+      (!cs_flushed_n_reg && cs_flushed_t_reg);
+  assign cmd_base_vote = (cmd_base_reg & ~cmd_base_n_reg) | (cmd_base_reg & cmd_base_t_reg) |
+      (~cmd_base_n_reg & cmd_base_t_reg);
+  assign cmd_limit_vote = (cmd_limit_reg & ~cmd_limit_n_reg) | (cmd_limit_reg & cmd_limit_t_reg) |
+      (~cmd_limit_n_reg & cmd_limit_t_reg);
 
   assign cmd_first = (cmd_first_reg && !cmd_first_n_reg) || (cmd_first_reg && cmd_first_t_reg) ||
       (!cmd_first_n_reg && cmd_first_t_reg);
@@ -337,13 +428,15 @@ module rpk_dma_rd (
   assign beats_in = rdc_bytes[12:4] + {{(BEATS_W - 1) {1'b0}}, |rdc_bytes[3:0]};
 
   // window of the command's ring, checked once over all of its beats
-  assign ring_base = win_base[cmd_ring_vote*`RPK_AXI_AW+:`RPK_AXI_AW];
-  assign ring_limit = win_limit[cmd_ring_vote*`RPK_AXI_AW+:`RPK_AXI_AW];
+  assign base_in = win_base[rdc_ring*`RPK_AXI_AW+WIN_LO+:WIN_W];
+  assign limit_in = win_limit[rdc_ring*`RPK_AXI_AW+WIN_LO+:WIN_W];
+  assign ring_base = {cmd_base_vote, {WIN_LO{1'b0}}};
+  assign ring_limit = {cmd_limit_vote, {WIN_LO{1'b0}}};
   assign last_beat_addr = cmd_addr_vote + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_vote - 1'b1, 4'h0};
 
   rpk_dma_window u_window_field (
       .addr     (cmd_addr_vote),
-      .bytes    (cmd_bytes_reg),
+      .bytes    (cmd_bytes_vote),
       .win_base (ring_base),
       .win_limit(ring_limit),
       .in_window(inside_field)
@@ -375,7 +468,7 @@ module rpk_dma_rd (
 
   assign ctx_push = (issue || retire_quiet) && cmd_first;
   assign ctx_s_data = {
-    cmd_desc_reg, cmd_le_reg, cmd_bank_reg, cmd_word_reg, cmd_bytes_reg, cmd_tag_vote
+    cmd_desc_vote, cmd_le_vote, cmd_bank_vote, cmd_word_vote, cmd_bytes_vote, cmd_tag_vote
   };
   assign end_push = (issue && last_burst) || retire;
   assign end_s_data = retire ? {cmd_bursts_vote, retire_code} : {cmd_bursts_vote + 1'b1, `RPK_DERR_OK};
@@ -388,14 +481,30 @@ module rpk_dma_rd (
       cmd_ring_reg     <= rdc_ring;
       cmd_ring_n_reg   <= ~rdc_ring;
       cmd_ring_t_reg   <= rdc_ring;
+      cmd_base_reg     <= base_in;
+      cmd_base_n_reg   <= ~base_in;
+      cmd_base_t_reg   <= base_in;
+      cmd_limit_reg    <= limit_in;
+      cmd_limit_n_reg  <= ~limit_in;
+      cmd_limit_t_reg  <= limit_in;
       cmd_beats_reg    <= beats_in;
       cmd_beats_n_reg  <= ~(beats_in);
       cmd_beats_t_reg  <= beats_in;
       cmd_bytes_reg    <= rdc_bytes;
+      cmd_bytes_n_reg  <= ~rdc_bytes;
+      cmd_bytes_t_reg  <= rdc_bytes;
       cmd_desc_reg     <= rdc_desc;
+      cmd_desc_n_reg   <= !rdc_desc;
+      cmd_desc_t_reg   <= rdc_desc;
       cmd_bank_reg     <= rdc_bank;
+      cmd_bank_n_reg   <= !rdc_bank;
+      cmd_bank_t_reg   <= rdc_bank;
       cmd_word_reg     <= rdc_word;
+      cmd_word_n_reg   <= ~rdc_word;
+      cmd_word_t_reg   <= rdc_word;
       cmd_le_reg       <= rdc_le;
+      cmd_le_n_reg     <= !rdc_le;
+      cmd_le_t_reg     <= rdc_le;
       cmd_tag_reg      <= rdc_tag;
       cmd_tag_n_reg    <= ~rdc_tag;
       cmd_tag_t_reg    <= rdc_tag;
@@ -588,19 +697,19 @@ module rpk_dma_rd (
   assign bf_words = bf_bytes[12:3] + {{(WORDS_W - 1) {1'b0}}, |bf_bytes[2:0]};
 
   // packer, two words per beat into the operand memory
-  assign cs_pad = cs_le_reg ? 3'd0 : 3'd0 - cs_rem_reg;
+  assign cs_pad = cs_le_vote ? 3'd0 : 3'd0 - cs_rem_vote;
 
   rpk_dma_pack u_pack (
       .beat   (pk_data_reg),
       .carry  (pk_carry_reg),
       .pad    (cs_pad),
-      .le     (cs_le_reg),
+      .le     (cs_le_vote),
       .word_lo(packed_lo),
       .word_hi(packed_hi)
   );
 
   always @(*) begin
-    case (cs_rem_reg)
+    case (cs_rem_vote)
       3'd1:    top_mask = 64'h0000_0000_0000_00ff;
       3'd2:    top_mask = 64'h0000_0000_0000_ffff;
       3'd3:    top_mask = 64'h0000_0000_00ff_ffff;
@@ -614,20 +723,20 @@ module rpk_dma_rd (
 
   assign packed_word = pk_phase ? packed_hi : packed_lo;
   assign pk_field = pk_valid && !pk_token && !pk_desc;
-  assign pk_word_in = cs_index_reg < cs_words_reg;
+  assign pk_word_in = cs_index_vote < cs_words_vote;
   // a flush stops operand memory writes at once, so zeroization is not undone
-  assign pk_write = pk_field && pk_word_in && !pk_flushed_reg && !drop;
-  assign pk_zero = cs_err_reg || pk_err_reg;
+  assign pk_write = pk_field && pk_word_in && !pk_flushed_vote && !drop;
+  assign pk_zero = cs_err_vote || pk_err_vote;
   assign pk_step = pk_field && (!pk_write || fill_gnt);
   assign pk_done = (pk_valid && (pk_token || pk_desc)) || (pk_step && pk_phase);
   assign beat_pop = beat_m_valid && (!pk_valid || pk_done);
 
   // a little-endian field's top word may hold padding from the beat
   assign fill_req = pk_write;
-  assign fill_bank = cs_bank_reg;
-  assign fill_addr = cs_addr_reg;
+  assign fill_bank = cs_bank_vote;
+  assign fill_addr = cs_addr_vote;
   assign fill_data = pk_zero ? {`RPK_WORD_W{1'b0}} :
-                     (cs_le_reg && (cs_index_reg == cs_words_reg - 1'b1)) ? (packed_word & top_mask) :
+                     (cs_le_vote && (cs_index_vote == cs_words_vote - 1'b1)) ? (packed_word & top_mask) :
                      packed_word;
 
   assign pk_valid_next = beat_pop || (pk_valid && !pk_done);
@@ -635,20 +744,24 @@ module rpk_dma_rd (
 
   always @(posedge clk) begin
     if (beat_pop) begin
-      pk_token_reg   <= bf_token;
-      pk_token_n_reg <= !bf_token;
-      pk_token_t_reg <= bf_token;
-      pk_code_reg    <= bf_code;
-      pk_code_n_reg  <= ~bf_code;
-      pk_code_t_reg  <= bf_code;
-      pk_err_reg     <= bf_err;
-      pk_flushed_reg <= bf_flushed;
-      pk_desc_reg    <= bf_desc;
-      pk_desc_n_reg  <= !bf_desc;
-      pk_desc_t_reg  <= bf_desc;
-      pk_tag_reg     <= bf_tag;
-      pk_tag_n_reg   <= ~bf_tag;
-      pk_tag_t_reg   <= bf_tag;
+      pk_token_reg     <= bf_token;
+      pk_token_n_reg   <= !bf_token;
+      pk_token_t_reg   <= bf_token;
+      pk_code_reg      <= bf_code;
+      pk_code_n_reg    <= ~bf_code;
+      pk_code_t_reg    <= bf_code;
+      pk_err_reg       <= bf_err;
+      pk_err_n_reg     <= !bf_err;
+      pk_err_t_reg     <= bf_err;
+      pk_flushed_reg   <= bf_flushed;
+      pk_flushed_n_reg <= !bf_flushed;
+      pk_flushed_t_reg <= bf_flushed;
+      pk_desc_reg      <= bf_desc;
+      pk_desc_n_reg    <= !bf_desc;
+      pk_desc_t_reg    <= bf_desc;
+      pk_tag_reg       <= bf_tag;
+      pk_tag_n_reg     <= ~bf_tag;
+      pk_tag_t_reg     <= bf_tag;
     end
   end
 
@@ -662,10 +775,24 @@ module rpk_dma_rd (
 
   // control state, the response and descriptor valid bits included
   assign rdr_valid_next = pk_valid && pk_token;
-  assign rdd_valid_next = pk_valid && !pk_token && pk_desc && !pk_flushed_reg;
-  assign ctl = {cmd_valid_reg, ar_valid_reg, first_beat_reg, pk_valid_reg, pk_phase_reg, rdr_valid_reg, rdd_valid_reg};
+  assign rdd_valid_next = pk_valid && !pk_token && pk_desc && !pk_flushed_vote;
+  assign ctl = {
+    cmd_valid_reg,
+    ar_valid_reg,
+    first_beat_reg,
+    pk_valid_reg,
+    pk_phase_reg,
+    rdr_valid_reg,
+    rdd_valid_reg
+  };
   assign ctl_next = {
-    cmd_valid_next, ar_valid_next, first_beat_next, pk_valid_next, pk_phase_next, rdr_valid_next, rdd_valid_next
+    cmd_valid_next,
+    ar_valid_next,
+    first_beat_next,
+    pk_valid_next,
+    pk_phase_next,
+    rdr_valid_next,
+    rdd_valid_next
   };
 
   always @(posedge clk) begin
@@ -688,7 +815,11 @@ module rpk_dma_rd (
   assign marks_bad = (cmd_valid && ((cmd_first_reg == cmd_first_n_reg) || (cmd_first_reg != cmd_first_t_reg))) ||
       (ar_valid && ((ar_first_reg == ar_first_n_reg) || (ar_first_reg != ar_first_t_reg))) ||
       (pk_valid && ((pk_token_reg == pk_token_n_reg) || (pk_token_reg != pk_token_t_reg) ||
-                    (pk_desc_reg == pk_desc_n_reg) || (pk_desc_reg != pk_desc_t_reg)));
+                    (pk_desc_reg == pk_desc_n_reg) || (pk_desc_reg != pk_desc_t_reg) ||
+                    (pk_err_reg == pk_err_n_reg) || (pk_err_reg != pk_err_t_reg) ||
+                    (pk_flushed_reg == pk_flushed_n_reg) || (pk_flushed_reg != pk_flushed_t_reg))) ||
+      (cs_err_reg == cs_err_n_reg) || (cs_err_reg != cs_err_t_reg) ||
+      (cs_flushed_reg == cs_flushed_n_reg) || (cs_flushed_reg != cs_flushed_t_reg);
 
   assign fault_state = fault_state_reg;
 
@@ -700,12 +831,14 @@ module rpk_dma_rd (
           (done_bursts_reg != ~done_bursts_n_reg) || (done_bursts_reg != done_bursts_t_reg) ||
           (cmd_valid && ((cmd_beats_reg != ~cmd_beats_n_reg) || (cmd_beats_reg != cmd_beats_t_reg) ||
                          (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg))) ||
-          ctx_fault || end_fault || beat_fault || entries_bad || names_bad;
+          ctx_fault || end_fault || beat_fault || entries_bad || names_bad || fields_bad;
     end
   end
 
   assign names_bad =
       (cmd_valid && ((cmd_ring_reg != ~cmd_ring_n_reg) || (cmd_ring_reg != cmd_ring_t_reg) ||
+                     (cmd_base_reg != ~cmd_base_n_reg) || (cmd_base_reg != cmd_base_t_reg) ||
+                     (cmd_limit_reg != ~cmd_limit_n_reg) || (cmd_limit_reg != cmd_limit_t_reg) ||
                      (cmd_addr_reg != ~cmd_addr_n_reg) || (cmd_addr_reg != cmd_addr_t_reg) ||
                      (cmd_tag_reg != ~cmd_tag_n_reg) || (cmd_tag_reg != cmd_tag_t_reg))) ||
       (ar_valid && ((ar_addr_reg != ~ar_addr_n_reg) || (ar_addr_reg != ar_addr_t_reg) ||
@@ -721,19 +854,26 @@ module rpk_dma_rd (
   // per-command packer state
   always @(posedge clk) begin
     if (!rst_n) begin
-      cs_err_reg     <= 1'b0;
-      cs_flushed_reg <= 1'b0;
-    end else begin
-      if (beat_pop && bf_first) begin
-        cs_err_reg     <= 1'b0;
-        cs_flushed_reg <= 1'b0;
-      end else if (pk_valid && pk_token) begin
-        cs_err_reg     <= 1'b0;
-        cs_flushed_reg <= 1'b0;
-      end else if (pk_done) begin
-        cs_err_reg     <= cs_err_reg || pk_err_reg;
-        cs_flushed_reg <= cs_flushed_reg || pk_flushed_reg;
-      end
+      cs_err_reg       <= 1'b0;
+      cs_err_n_reg     <= 1'b1;
+      cs_err_t_reg     <= 1'b0;
+      cs_flushed_reg   <= 1'b0;
+      cs_flushed_n_reg <= 1'b1;
+      cs_flushed_t_reg <= 1'b0;
+    end else if ((beat_pop && bf_first) || (pk_valid && pk_token)) begin
+      cs_err_reg       <= 1'b0;
+      cs_err_n_reg     <= 1'b1;
+      cs_err_t_reg     <= 1'b0;
+      cs_flushed_reg   <= 1'b0;
+      cs_flushed_n_reg <= 1'b1;
+      cs_flushed_t_reg <= 1'b0;
+    end else if (pk_done) begin
+      cs_err_reg       <= cs_err_vote || pk_err_vote;
+      cs_err_n_reg     <= !(cs_err_vote || pk_err_vote);
+      cs_err_t_reg     <= cs_err_vote || pk_err_vote;
+      cs_flushed_reg   <= cs_flushed_vote || pk_flushed_vote;
+      cs_flushed_n_reg <= !(cs_flushed_vote || pk_flushed_vote);
+      cs_flushed_t_reg <= cs_flushed_vote || pk_flushed_vote;
     end
   end
 
@@ -743,22 +883,59 @@ module rpk_dma_rd (
     end else if (beat_pop && !bf_token) begin
       pk_carry_reg <= bf_first ? {(`RPK_WORD_W - 8) {1'b0}} : pk_data_reg[`RPK_AXI_DW-1:`RPK_WORD_W+8];
     end
+  end
+
+  assign first_addr = bf_le ? bf_word : bf_word + bf_words[`RPK_OPM_AW-1:0] - 1'b1;
+  assign next_index = cs_index_vote + 1'b1;
+  assign next_addr  = cs_le_vote ? cs_addr_vote + 1'b1 : cs_addr_vote - 1'b1;
+
+  always @(posedge clk) begin
     if (beat_pop && bf_first) begin
-      cs_le_reg    <= bf_le;
-      cs_bank_reg  <= bf_bank;
-      cs_rem_reg   <= bf_bytes[2:0];
-      cs_words_reg <= bf_words;
-      cs_index_reg <= {WORDS_W{1'b0}};
-      cs_addr_reg  <= bf_le ? bf_word : bf_word + bf_words[`RPK_OPM_AW-1:0] - 1'b1;
+      cs_le_reg      <= bf_le;
+      cs_le_n_reg    <= !bf_le;
+      cs_le_t_reg    <= bf_le;
+      cs_bank_reg    <= bf_bank;
+      cs_bank_n_reg  <= !bf_bank;
+      cs_bank_t_reg  <= bf_bank;
+      cs_rem_reg     <= bf_bytes[2:0];
+      cs_rem_n_reg   <= ~bf_bytes[2:0];
+      cs_rem_t_reg   <= bf_bytes[2:0];
+      cs_words_reg   <= bf_words;
+      cs_words_n_reg <= ~bf_words;
+      cs_words_t_reg <= bf_words;
+      cs_index_reg   <= {WORDS_W{1'b0}};
+      cs_index_n_reg <= {WORDS_W{1'b1}};
+      cs_index_t_reg <= {WORDS_W{1'b0}};
+      cs_addr_reg    <= first_addr;
+      cs_addr_n_reg  <= ~first_addr;
+      cs_addr_t_reg  <= first_addr;
     end else if (pk_step) begin
-      cs_index_reg <= cs_index_reg + 1'b1;
-      cs_addr_reg  <= cs_le_reg ? cs_addr_reg + 1'b1 : cs_addr_reg - 1'b1;
+      cs_index_reg   <= next_index;
+      cs_index_n_reg <= ~next_index;
+      cs_index_t_reg <= next_index;
+      cs_addr_reg    <= next_addr;
+      cs_addr_n_reg  <= ~next_addr;
+      cs_addr_t_reg  <= next_addr;
     end
   end
 
+  // the field state is loaded by every command's first beat, so it is compared while a beat is packed
+  assign fields_bad =
+      (cmd_valid && ((cmd_bytes_reg != ~cmd_bytes_n_reg) || (cmd_bytes_reg != cmd_bytes_t_reg) ||
+                     (cmd_desc_reg == cmd_desc_n_reg) || (cmd_desc_reg != cmd_desc_t_reg) ||
+                     (cmd_bank_reg == cmd_bank_n_reg) || (cmd_bank_reg != cmd_bank_t_reg) ||
+                     (cmd_word_reg != ~cmd_word_n_reg) || (cmd_word_reg != cmd_word_t_reg) ||
+                     (cmd_le_reg == cmd_le_n_reg) || (cmd_le_reg != cmd_le_t_reg))) ||
+      (pk_valid && ((cs_le_reg == cs_le_n_reg) || (cs_le_reg != cs_le_t_reg) ||
+                    (cs_bank_reg == cs_bank_n_reg) || (cs_bank_reg != cs_bank_t_reg) ||
+                    (cs_rem_reg != ~cs_rem_n_reg) || (cs_rem_reg != cs_rem_t_reg) ||
+                    (cs_words_reg != ~cs_words_n_reg) || (cs_words_reg != cs_words_t_reg) ||
+                    (cs_index_reg != ~cs_index_n_reg) || (cs_index_reg != cs_index_t_reg) ||
+                    (cs_addr_reg != ~cs_addr_n_reg) || (cs_addr_reg != cs_addr_t_reg)));
+
   // responses and descriptor beats
   assign rdr_err_next = (pk_code_vote != `RPK_DERR_OK) ? pk_code_vote :
-                        (cs_err_reg || cs_flushed_reg) ? `RPK_DERR_BUS : `RPK_DERR_OK;
+                        (cs_err_vote || cs_flushed_vote) ? `RPK_DERR_BUS : `RPK_DERR_OK;
 
   always @(posedge clk) begin
     if (pk_valid && pk_token) begin
