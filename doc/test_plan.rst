@@ -604,8 +604,10 @@ which flips the write beat buffer. A round then checks:
   cycles after the alarm, and every slot reads empty; the DMA beat buffers
   are read on their data words, and the write beat buffer without the
   entries of completion records,
-* both jobs in flight post FAULT with zeros over their destinations, and a
-  job that was draining rewrites its whole destination with zeros,
+* both jobs in flight post FAULT, each with zeros over its destination when
+  it had begun its fill at the alarm and with the destination unchanged
+  otherwise, and a job that was draining rewrites its whole destination
+  with zeros,
 * the master then goes idle with DMA_IDLE set, no descriptor is fetched
   after the alarm, and a reset brings the engine back.
 
@@ -661,7 +663,9 @@ The tests read the specification as follows where it leaves a point open:
 * TYPE and CLASS after a failed load are not checked.
 * An X25519 scalar loaded over the key port is k read as a little-endian
   number, so word 0 holds bytes 0 to 7 of k.
-* Every job in flight at the alarm writes zeros over its destination, and a
+* A job holds an operand bank from its first operand read command, two
+  cycles ahead of its read address, so a job that issued no operand read by
+  two cycles after the alarm rose held no bank and writes nothing. A
   draining job's destination is written again from its first beat.
 * The 512-cycle allowance counts the cycles in which a sweep gave way to a
   key copy or a pair write-back, so a class 1 job uses 61 of them and a class

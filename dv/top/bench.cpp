@@ -1,5 +1,6 @@
 #include "bench.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -212,6 +213,10 @@ void Bench::tick(unsigned cycles) {
       if (alarm_ && !alarm_seen_) {
         alarm_seen_ = true;
         alarm_rise_ = cycle_;
+        alarm_w_presented_ = axi_req_.wvalid;
+        alarm_ar_presented_ = axi_req_.arvalid;
+        beats_after_alarm_ = 0;
+        reads_after_alarm_ = 0;
         check(alarm_expected, "alarm raised with cause 0x%02x", alarm_cause_);
       }
     }
@@ -526,6 +531,10 @@ void Bench::on_read_addr(uint64_t cycle, uint64_t addr, unsigned beats) {
   uint64_t end = addr + uint64_t(beats) * kBeatBytes;
   if (engine_aborted_ && cycle > engine_abort_cycle_ + 2)
     check(false, "read 0x%llx issued after an engine abort", (unsigned long long)addr);
+  // no burst is issued after the alarm rises, except a read address already presented then
+  if (alarm_seen_ && cycle >= alarm_rise_ && !(alarm_ar_presented_ && reads_after_alarm_++ == 0))
+    check(false, "read 0x%llx of %u beats issued %llu cycles after the alarm rose", (unsigned long long)addr, beats,
+          (unsigned long long)(cycle - alarm_rise_));
 
   // descriptor fetch
   for (unsigned r = 0; r < 4; r++) {
@@ -649,6 +658,7 @@ void Bench::on_write_beat(uint64_t cycle, uint64_t addr, const uint8_t* data, ui
     for (unsigned i = 0; i < kBeatBytes; i++) snprintf(hex + 2 * i, 3, "%02x", data[i]);
     info("%llu W 0x%llx %s strobe %04x", (unsigned long long)cycle, (unsigned long long)addr, hex, strobe);
   }
+  if (alarm_seen_ && cycle >= alarm_rise_) beats_after_alarm_++;
   if (pending_writes_.empty()) return;
   PendingWrite& write = pending_writes_.front();
   bool presented = w_presented_at_abort_;
@@ -670,6 +680,13 @@ void Bench::on_write_beat(uint64_t cycle, uint64_t addr, const uint8_t* data, ui
       break;
     case PendingWrite::kDestination: {
       Job* job = write.job;
+      check_after_alarm(job, cycle, addr, data, strobe);
+      if (strobe && job->pred.pair_present && job->pred.pair.holds_beat(addr)) {
+        StrobedBeat& strobed = job->pair_strobed[addr];
+        strobed.count++;
+        strobed.strobe = strobe;
+        memcpy(strobed.data.data(), data, kBeatBytes);
+      }
       job->dst_count[addr]++;
       SparseMemory::Beat beat;
       memcpy(beat.data(), data, kBeatBytes);
@@ -884,6 +901,11 @@ void Bench::check_job(Job* job) {
           job->dst_count.size());
     return;
   }
+  if (job->code == kFault && !held_bank_at_alarm(job)) {
+    check(job->dst_count.empty(), "ring %u job %u held no operand bank at the alarm but wrote %zu beats",
+          job->ring, job->k, job->dst_count.size());
+    return;
+  }
   const Field& dst = p.dst;
   // a byte of DST is written when it lies in one of its parts, or anywhere in DST when it has none
   auto written = [&p](uint64_t offset) {
@@ -946,11 +968,45 @@ bool Bench::outputs_kept(const Job* job) const {
   return job->code == kFault && alarm_seen_ && job->result_resp && alarm_rise_ >= job->result_resp + 3;
 }
 
+// The fill holds a bank from its first read command, two cycles ahead of its read address.
+bool Bench::held_bank_at_alarm(const Job* job) const {
+  return alarm_seen_ && job->first_read && job->first_read <= alarm_rise_ + 2;
+}
+
+// After the alarm the beats of bursts already issued carry zero data and no strobes, except the one beat
+// presented when it rose, and the rewrite of a destination carries zeros. The pair area is not written again.
+void Bench::check_after_alarm(Job* job, uint64_t cycle, uint64_t addr, const uint8_t* data, uint16_t strobe) {
+  if (!alarm_seen_ || cycle < alarm_rise_) return;
+  if (alarm_w_presented_ && beats_after_alarm_ == 1) return;
+  bool zero = std::all_of(data, data + kBeatBytes, [](uint8_t byte) { return byte == 0; });
+  bool pair = job->pred.pair_present && job->pred.pair.holds_beat(addr);
+  check(zero && !(pair && strobe), "ring %u job %u %s beat 0x%llx %llu cycles after the alarm carries %s%s",
+        job->ring, job->k, pair ? "pair" : "destination", (unsigned long long)addr,
+        (unsigned long long)(cycle - alarm_rise_), zero ? "" : "data", pair && strobe ? " strobes" : "");
+}
+
 // the pair area: the refreshed pair with full strobes on success, the same beats with no strobes otherwise
 void Bench::check_pair(Job* job) {
   const JobPrediction& p = job->pred;
   bool success = job->code == kOk || (job->code == kWriteBus && p.pair_written) || outputs_kept(job);
   unsigned wrong = 0, miscounted = 0;
+  if (job->code == kFault && !success) {
+    // A job that the alarm meets keeps the input pair, except the beats of a released job that went out with
+    // their strobes before the alarm, which hold the refreshed pair, so the area may be partly old and partly
+    // new. It is never written with zeros, and the beats without strobes are not counted.
+    for (uint64_t beat = p.pair.addr; beat < p.pair.end(); beat += kBeatBytes) {
+      auto it = job->pair_strobed.find(beat);
+      if (it == job->pair_strobed.end()) continue;
+      const StrobedBeat& strobed = it->second;
+      bool refreshed = p.pair_written && strobed.strobe == 0xffff &&
+                       !memcmp(strobed.data.data(), &p.pair_data[beat - p.pair.addr], kBeatBytes);
+      check(strobed.count == 1 && refreshed, "ring %u job %u (FAULT) pair beat 0x%llx written %u times with "
+            "strobes 0x%04x, %s", job->ring, job->k, (unsigned long long)beat, strobed.count, strobed.strobe,
+            p.pair_written ? (refreshed ? "the refreshed pair" : "not the refreshed pair")
+                           : "although the job was not to pass");
+    }
+    return;
+  }
   for (uint64_t beat = p.pair.addr; beat < p.pair.end(); beat += kBeatBytes) {
     auto it = job->dst_count.find(beat);
     unsigned count = it == job->dst_count.end() ? 0 : it->second;
@@ -1049,10 +1105,45 @@ void Bench::put(uint64_t addr, const std::vector<uint8_t>& bytes) {
   reference_.write(addr, bytes);
 }
 
+// A destination that memory holds at zeros gets a pattern of non-zero bytes, so that zeros after a failed job
+// show that the engine wrote them. A destination that is also a field of a job not yet complete, or lies
+// outside the window or on a descriptor area, is left as it is.
+void Bench::mark_destination(unsigned r, const Descriptor& desc) {
+  Field pair;
+  bool paired = model.pair_field(desc, &pair);
+  for (const Field& field : model.write_fields(desc)) {
+    if (paired && field.addr == pair.addr) continue;
+    if (field.addr % kBeatBytes || !field.bytes || !in_window(r, field.addr, field.end() - field.addr)) continue;
+    if (axi_.memory.read(field.addr, field.end() - field.addr) != std::vector<uint8_t>(field.end() - field.addr, 0))
+      continue;
+    bool shared = false;
+    for (uint64_t pointer : {desc.src0, desc.src1, desc.src2, desc.keyptr})
+      shared |= pointer == field.addr;
+    for (const RingState& other : rings_) {
+      if (!other.configured) continue;
+      shared |= overlaps(field.addr, field.end(), other.setup.base, other.setup.base + kDescBytes * other.entries());
+      for (const auto& [k, job] : other.jobs) {
+        if (job->done) continue;
+        std::vector<Field> fields = model.operand_fields(job->desc);
+        for (const Field& out : model.write_fields(job->desc)) fields.push_back(out);
+        for (const Field& used : fields) shared |= overlaps(field.addr, field.end(), used.addr, used.end());
+      }
+    }
+    if (shared) continue;
+    std::vector<uint8_t> pattern(field.end() - field.addr);
+    for (size_t i = 0; i < pattern.size(); i++) {
+      uint64_t mix = (field.addr + i) * 0x9e3779b97f4a7c15ull;
+      pattern[i] = uint8_t(mix >> 56) | 0x01;
+    }
+    put(field.addr, pattern);
+  }
+}
+
 Job* Bench::place(unsigned r, const Descriptor& desc) {
   RingState& rs = rings_[r];
   uint32_t k = rs.placed++;
   check(k - rs.tail < rs.entries(), "ring %u harness placed past its free entries", r);
+  if (rs.configured) mark_destination(r, desc);
   auto job = std::make_unique<Job>();
   job->ring = r;
   job->k = k;
@@ -1135,6 +1226,7 @@ void Bench::engine_abort_settled() {
     job->dst_seen.clear();
     job->dst_strobe.clear();
     job->dst_acked.clear();
+    job->pair_strobed.clear();
     job->read_beats.clear();
   }
   in_flight_.clear();

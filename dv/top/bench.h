@@ -72,6 +72,13 @@ struct RingSetup {
   unsigned weight = 1;
 };
 
+// a write beat with strobes, kept apart from later beats without strobes to the same address
+struct StrobedBeat {
+  unsigned count = 0;
+  uint16_t strobe = 0;
+  SparseMemory::Beat data{};
+};
+
 struct Job {
   unsigned ring = 0;
   uint32_t k = 0;
@@ -91,6 +98,7 @@ struct Job {
   std::map<uint64_t, SparseMemory::Beat> dst_seen;
   std::map<uint64_t, uint16_t> dst_strobe;
   std::set<uint64_t> dst_acked;
+  std::map<uint64_t, StrobedBeat> pair_strobed;
   std::set<uint64_t> read_beats;
   uint64_t first_read = 0;
   uint64_t fill_earliest = 0;
@@ -190,6 +198,8 @@ class Bench {
   uint64_t alarm_rise() const { return alarm_seen_ ? alarm_rise_ : 0; }
   // a FAULT job whose last output response came before the alarm reached its drain keeps what it wrote
   bool outputs_kept(const Job* job) const;
+  // a job that had not begun its fill when the alarm rose held no operand bank and writes nothing
+  bool held_bank_at_alarm(const Job* job) const;
   KeySource& keys() { return keys_; }
   RingState& ring(unsigned r) { return rings_[r]; }
   std::mt19937_64& rng() { return rng_; }
@@ -236,6 +246,8 @@ class Bench {
   void add_blinded_secrets();
   void drop_job_secrets(Job* job);
   void check_pair(Job* job);
+  void check_after_alarm(Job* job, uint64_t cycle, uint64_t addr, const uint8_t* data, uint16_t strobe);
+  void mark_destination(unsigned r, const Descriptor& desc);
   void lose_state();
   void apply_outputs();
   void drive_inputs();
@@ -285,6 +297,10 @@ class Bench {
   uint64_t entropy_ready_first_ = 0;
   bool alarm_seen_ = false;
   uint64_t alarm_rise_ = 0;
+  bool alarm_w_presented_ = false;
+  bool alarm_ar_presented_ = false;
+  uint64_t beats_after_alarm_ = 0;
+  uint64_t reads_after_alarm_ = 0;
   bool bus_log_ = false;
   uint64_t error_limit_ = 40;
   bool w_presented_at_abort_ = false;

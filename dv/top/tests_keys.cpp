@@ -1420,9 +1420,11 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
           (unsigned long long)cause.low_bits(), point.cause);
   b.check_spans = false;
   std::vector<Job*> in_flight(b.in_flight().begin(), b.in_flight().end());
+  std::map<Job*, std::vector<uint8_t>> before_alarm;
   for (Job* job : in_flight) {
     job->pred.code = kFault;
     if (!job->dst_count.empty()) state.rewriting.insert(job);
+    before_alarm[job] = b.get(job->pred.dst.addr, job->pred.dst.bytes);
   }
   b.check(in_flight.size() == 2, "line %u: %zu jobs in flight at the alarm, two expected", point.line,
           in_flight.size());
@@ -1443,7 +1445,8 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
   model.zeroized_all();
   check_slots(b, model, "after the alarm");
 
-  // every job in flight posts FAULT over a zeroed destination, then the master goes idle
+  // every job in flight posts FAULT, over a zeroed destination when it held an operand bank at the alarm and
+  // over the destination it found otherwise, then the master goes idle
   bool settled = b.wait_until(
       [&] {
         return b.in_flight().empty() && b.memory().reads_outstanding() == 0 && b.memory().writes_outstanding() == 0;
@@ -1454,8 +1457,12 @@ void fault_round(Bench& b, const FaultPoint& point, const std::vector<ZeroizePro
     b.check(job->done && job->code == kFault, "line %u: ring %u job %u posted %s, FAULT expected", point.line,
             job->ring, job->k, job->done ? code_name(job->code) : "nothing");
     std::vector<uint8_t> seen = b.get(job->pred.dst.addr, job->pred.dst.bytes);
-    b.check(seen == zeros(seen.size()), "line %u: ring %u job %u destination not zeros after FAULT", point.line,
-            job->ring, job->k);
+    if (b.held_bank_at_alarm(job))
+      b.check(seen == zeros(seen.size()), "line %u: ring %u job %u destination not zeros after FAULT", point.line,
+              job->ring, job->k);
+    else
+      b.check(seen == before_alarm[job], "line %u: ring %u job %u held no operand bank at the alarm but its "
+              "destination changed", point.line, job->ring, job->k);
   }
   for (Job* job : state.rewriting) {
     unsigned beats = unsigned(job->pred.dst.beats());
@@ -1604,6 +1611,139 @@ void drain_integrity(Bench& b) {
   RsaJob next = place_rsa(b, 0, 4, random_rsa(b.rng(), 4));
   run(b, 0, 1, rsa_timeout(4, 1));
   b.check(next.job->code == kOk, "job after INTEGRITY posted %s", code_name(next.job->code));
+}
+
+// An RSA_PRIVATE_CRT job with an inline key and a flip of the ECC sequencer's up-counter, which the job leaves
+// idle, a set number of cycles after the last beat of its pair area. An alarm up to two cycles after the job's
+// last write response finds the job holding its bank: it writes zeros over its destination and leaves the
+// refreshed pair. From the third cycle on it keeps the result and the refreshed pair. The rounds move the flip
+// a cycle at a time until the alarm reaches the third cycle.
+// each half of a pair squared in the Montgomery domain, X_M^2 / R mod the modulus
+std::vector<uint8_t> pair_squared(const std::vector<uint8_t>& pair, const std::vector<uint8_t>& modulus) {
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* n = from_bytes(modulus);
+  BIGNUM* r_inv = BN_new();
+  BN_set_bit(r_inv, int(8 * modulus.size()));
+  BN_mod_inverse(r_inv, r_inv, n, ctx);
+  std::vector<uint8_t> out;
+  for (size_t half = 0; half < 2; half++) {
+    BIGNUM* x = from_bytes(std::vector<uint8_t>(pair.begin() + long(half * modulus.size()),
+                                                pair.begin() + long((half + 1) * modulus.size())));
+    BN_mod_sqr(x, x, n, ctx);
+    BN_mod_mul(x, x, r_inv, n, ctx);
+    std::vector<uint8_t> bytes = to_bytes(x, modulus.size());
+    out.insert(out.end(), bytes.begin(), bytes.end());
+    BN_free(x);
+  }
+  BN_free(n);
+  BN_free(r_inv);
+  BN_CTX_free(ctx);
+  return out;
+}
+
+struct PairWindowRound {
+  uint64_t response = 0;
+  uint64_t rise = 0;
+  bool kept = false;
+};
+
+PairWindowRound pair_window_round(Bench& b, uint64_t delay) {
+  PairWindowRound round;
+  SlotModel model;
+  restart(b, model);
+  Verilated::threadContextp()->assertOn(true);
+  b.alarm_expected = true;
+  b.check_spans = true;
+  CrtKey key = make_crt_key(b.rng(), 1);
+  std::vector<uint8_t> pair = crt_pair_random(b.rng(), key);
+  BIGNUM* n = from_bytes(key.n);
+  BIGNUM* c = random_below(b.rng(), n);
+  std::vector<uint8_t> message = to_bytes(c, key.n.size());
+  BN_free(n);
+  BN_free(c);
+  PrivateJob job = place_private(b, 0, kOpRsaPrivateCrt, 1, message, crt_block(key, pair));
+  std::vector<uint8_t> expected = crt_expected(key, message);
+
+  Signal alarm, cause, target;
+  bool named = b.check(alarm.resolve("alarm") && cause.resolve("alarm_cause"), "alarm pins do not resolve");
+  named &= b.check(target.resolve("u_ecc.u_seq.up_reg"), "'u_ecc.u_seq.up_reg' does not resolve");
+  if (!named) return round;
+
+  uint64_t last_pair_beat = 0;
+  uint64_t last_beat_addr = job.pair.addr + (job.pair.beats() - 1) * kBeatBytes;
+  Job* running = job.job;
+  // the rewrite sends the destination again from its first beat, so the bench counts each beat once
+  WriteBeatHook watch(b, [&](uint64_t cycle, uint64_t addr, const uint8_t*, uint16_t strobe) {
+    if (addr == last_beat_addr && strobe) last_pair_beat = cycle;
+    if (!alarm.low_bits() || !running->pred.dst.holds_beat(addr)) return;
+    auto it = running->dst_count.find(addr);
+    if (it != running->dst_count.end() && it->second > 0) it->second--;
+  });
+  b.doorbell(0, 1);
+  b.wait_until([&] { return running->fetched; }, 4000);
+  bool drained = b.wait_until([&] { return last_pair_beat != 0; }, private_timeout(1, 1));
+  if (!b.check(drained, "window round %llu: the last pair beat never went out", (unsigned long long)delay))
+    return round;
+  uint64_t at = last_pair_beat + 1 + delay;
+  if (at > b.cycle()) b.tick(unsigned(at - b.cycle()));
+  if (!b.check(!running->done && !alarm.low_bits() && b.cycle() == at, "window round %llu: the job ended or the "
+               "alarm rose before the flip", (unsigned long long)delay))
+    return round;
+  std::string error;
+  if (!b.check(target.flip({5}, &error), "window round %llu: %s", (unsigned long long)delay, error.c_str()))
+    return round;
+
+  bool alarmed = false;
+  bool done = b.wait_until(
+      [&] {
+        if (!alarmed && alarm.low_bits()) {
+          alarmed = true;
+          running->pred.code = kFault;
+          b.check_spans = false;
+        }
+        return running->done;
+      },
+      private_timeout(1, 1));
+  if (!b.check(done && alarmed, "window round %llu: alarm %d, %s", (unsigned long long)delay, alarmed,
+               done ? code_name(running->code) : "no record"))
+    return round;
+  round.response = running->result_resp;
+  round.rise = b.alarm_rise();
+  round.kept = round.rise >= round.response + 3;
+  b.info("window round %llu: flip %llu cycles after the last pair beat, alarm %lld cycles after the last write "
+         "response", (unsigned long long)delay, (unsigned long long)(at - last_pair_beat),
+         (long long)round.rise - (long long)round.response);
+  b.check(cause.low_bits() == 0x02, "window round %llu: cause 0x%02llx, COUNTER expected", (unsigned long long)delay,
+          (unsigned long long)cause.low_bits());
+  b.check(running->code == kFault, "window round %llu: posted %s, FAULT expected", (unsigned long long)delay,
+          code_name(running->code));
+  std::vector<uint8_t> dst = b.get(job.dst, 64);
+  if (round.kept)
+    b.check(dst == expected, "window round %llu: alarm %llu cycles after the response, destination is not c^d mod N",
+            (unsigned long long)delay, (unsigned long long)(round.rise - round.response));
+  else
+    b.check(dst == zeros(64), "window round %llu: alarm %lld cycles after the response, destination not zeros",
+            (unsigned long long)delay, (long long)round.rise - (long long)round.response);
+  b.check(b.get(job.pair.addr, job.pair.bytes) == pair_squared(pair, key.n),
+          "window round %llu: pair area is not the refreshed pair", (unsigned long long)delay);
+  return round;
+}
+
+void keys_fault_pair_window(Bench& b) {
+  unsigned close = 0;
+  bool crossed = false;
+  for (uint64_t delay = 0; delay < 16 && !crossed; delay++) {
+    PairWindowRound round = pair_window_round(b, delay);
+    if (!round.rise) break;
+    close += !round.kept && round.rise + 2 >= round.response && round.rise > round.response;
+    crossed = round.kept;
+  }
+  b.check(close > 0, "no round raised the alarm one or two cycles after the last write response");
+  b.check(crossed, "no round raised the alarm three or more cycles after the last write response");
+  SlotModel model;
+  restart(b, model);
+  Verilated::threadContextp()->assertOn(true);
+  b.alarm_expected = false;
 }
 
 bool read_lists(Bench& b, std::vector<FaultPoint>* points, std::vector<ZeroizeProbe>* probes) {
@@ -1777,6 +1917,7 @@ const std::vector<TestCase>& key_test_cases() {
       {"keys-fault-place-count", nullptr, keys_fault_place_count},
       {"keys-zeroize-shared", nullptr, keys_zeroize_shared},
       {"drain-integrity", nullptr, drain_integrity},
+      {"keys-fault-pair-window", nullptr, keys_fault_pair_window},
 #endif
   };
   return cases;
