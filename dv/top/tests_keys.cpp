@@ -1647,7 +1647,7 @@ struct PairWindowRound {
   bool kept = false;
 };
 
-PairWindowRound pair_window_round(Bench& b, uint64_t delay) {
+PairWindowRound pair_window_round(Bench& b, int delay) {
   PairWindowRound round;
   SlotModel model;
   restart(b, model);
@@ -1672,30 +1672,45 @@ PairWindowRound pair_window_round(Bench& b, uint64_t delay) {
   uint64_t last_pair_beat = 0;
   uint64_t last_beat_addr = job.pair.addr + (job.pair.beats() - 1) * kBeatBytes;
   Job* running = job.job;
+  std::string error;
+  bool flipped = false;
   // the rewrite sends the destination again from its first beat, so the bench counts each beat once
   WriteBeatHook watch(b, [&](uint64_t cycle, uint64_t addr, const uint8_t*, uint16_t strobe) {
-    if (addr == last_beat_addr && strobe) last_pair_beat = cycle;
+    if (addr == last_beat_addr && strobe && !last_pair_beat) {
+      last_pair_beat = cycle;
+      // a negative delay flips ahead of the clock edge that ends the beat's cycle
+      if (delay < 0) flipped = target.flip({5}, &error);
+    }
     if (!alarm.low_bits() || !running->pred.dst.holds_beat(addr)) return;
     auto it = running->dst_count.find(addr);
     if (it != running->dst_count.end() && it->second > 0) it->second--;
   });
+  // the last output response ahead of the alarm, since the rewrite after it is acknowledged as well
+  uint64_t response = 0;
+  auto note_response = [&] {
+    if (!response && running->result_resp) response = running->result_resp;
+  };
   b.doorbell(0, 1);
   b.wait_until([&] { return running->fetched; }, 4000);
   bool drained = b.wait_until([&] { return last_pair_beat != 0; }, private_timeout(1, 1));
-  if (!b.check(drained, "window round %llu: the last pair beat never went out", (unsigned long long)delay))
-    return round;
-  uint64_t at = last_pair_beat + 1 + delay;
-  if (at > b.cycle()) b.tick(unsigned(at - b.cycle()));
-  if (!b.check(!running->done && !alarm.low_bits() && b.cycle() == at, "window round %llu: the job ended or the "
-               "alarm rose before the flip", (unsigned long long)delay))
-    return round;
-  std::string error;
-  if (!b.check(target.flip({5}, &error), "window round %llu: %s", (unsigned long long)delay, error.c_str()))
-    return round;
+  if (!b.check(drained, "window round %d: the last pair beat never went out", delay)) return round;
+  uint64_t at = last_pair_beat + 1 + uint64_t(std::max(delay, 0));
+  while (delay >= 0 && b.cycle() < at) {
+    b.tick();
+    note_response();
+  }
+  if (delay >= 0) {
+    if (!b.check(!running->done && !alarm.low_bits() && b.cycle() == at, "window round %d: the job ended or the "
+                 "alarm rose before the flip", delay))
+      return round;
+    flipped = target.flip({5}, &error);
+  }
+  if (!b.check(flipped, "window round %d: %s", delay, error.c_str())) return round;
 
   bool alarmed = false;
   bool done = b.wait_until(
       [&] {
+        if (!alarmed) note_response();
         if (!alarmed && alarm.low_bits()) {
           alarmed = true;
           running->pred.code = kFault;
@@ -1704,41 +1719,41 @@ PairWindowRound pair_window_round(Bench& b, uint64_t delay) {
         return running->done;
       },
       private_timeout(1, 1));
-  if (!b.check(done && alarmed, "window round %llu: alarm %d, %s", (unsigned long long)delay, alarmed,
-               done ? code_name(running->code) : "no record"))
+  if (!b.check(done && alarmed && response, "window round %d: alarm %d, %s, last output response %llu", delay,
+               alarmed, done ? code_name(running->code) : "no record", (unsigned long long)response))
     return round;
-  round.response = running->result_resp;
+  round.response = response;
   round.rise = b.alarm_rise();
   round.kept = round.rise >= round.response + 3;
-  b.info("window round %llu: flip %llu cycles after the last pair beat, alarm %lld cycles after the last write "
-         "response", (unsigned long long)delay, (unsigned long long)(at - last_pair_beat),
-         (long long)round.rise - (long long)round.response);
-  b.check(cause.low_bits() == 0x02, "window round %llu: cause 0x%02llx, COUNTER expected", (unsigned long long)delay,
+  b.info("window round %d: flip %lld cycles after the last pair beat, alarm %lld cycles after the last write "
+         "response", delay, (long long)delay + 1, (long long)round.rise - (long long)round.response);
+  b.check(cause.low_bits() == 0x02, "window round %d: cause 0x%02llx, COUNTER expected", delay,
           (unsigned long long)cause.low_bits());
-  b.check(running->code == kFault, "window round %llu: posted %s, FAULT expected", (unsigned long long)delay,
-          code_name(running->code));
+  b.check(running->code == kFault, "window round %d: posted %s, FAULT expected", delay, code_name(running->code));
   std::vector<uint8_t> dst = b.get(job.dst, 64);
   if (round.kept)
-    b.check(dst == expected, "window round %llu: alarm %llu cycles after the response, destination is not c^d mod N",
-            (unsigned long long)delay, (unsigned long long)(round.rise - round.response));
+    b.check(dst == expected, "window round %d: alarm %llu cycles after the response, destination is not c^d mod N",
+            delay, (unsigned long long)(round.rise - round.response));
   else
-    b.check(dst == zeros(64), "window round %llu: alarm %lld cycles after the response, destination not zeros",
-            (unsigned long long)delay, (long long)round.rise - (long long)round.response);
+    b.check(dst == zeros(64), "window round %d: alarm %lld cycles after the response, destination not zeros", delay,
+            (long long)round.rise - (long long)round.response);
   b.check(b.get(job.pair.addr, job.pair.bytes) == pair_squared(pair, key.n),
-          "window round %llu: pair area is not the refreshed pair", (unsigned long long)delay);
+          "window round %d: pair area is not the refreshed pair", delay);
   return round;
 }
 
+// the rounds must raise the alarm one and two cycles after the response and then on the third
 void keys_fault_pair_window(Bench& b) {
-  unsigned close = 0;
+  std::set<long long> offsets;
   bool crossed = false;
-  for (uint64_t delay = 0; delay < 16 && !crossed; delay++) {
+  for (int delay = -1; delay < 16 && !crossed; delay++) {
     PairWindowRound round = pair_window_round(b, delay);
     if (!round.rise) break;
-    close += !round.kept && round.rise + 2 >= round.response && round.rise > round.response;
+    offsets.insert((long long)round.rise - (long long)round.response);
     crossed = round.kept;
   }
-  b.check(close > 0, "no round raised the alarm one or two cycles after the last write response");
+  b.check(offsets.count(1) && offsets.count(2), "the rounds did not raise the alarm both one and two cycles after "
+          "the last write response");
   b.check(crossed, "no round raised the alarm three or more cycles after the last write response");
   SlotModel model;
   restart(b, model);
