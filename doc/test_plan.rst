@@ -570,6 +570,13 @@ keys-zeroize-shared SLOT_ZEROIZE of slot 1, written again every 300 cycles,
                     3 copy their keys and write back their pairs: every job
                     passes with the OpenSSL signature, each slot's pair select
                     moves once per job, and the sweeps gave way at least once
+keys-fault-window   RSA_PRIVATE_CRT class 1 with an inline key and bit 5 of
+                    the ECC sequencer's up-counter flipped in the cycle of
+                    the last pair beat and a cycle at a time later, so the
+                    alarm rises one, two and three cycles after the last
+                    write response: zeros over the destination and the
+                    refreshed pair for one and two, the result and the
+                    refreshed pair for three, FAULT with cause COUNTER
 drain-integrity     Bit 0 of every entry of the write beat buffer flipped
                     after the first result beat of an RSA_PUBLIC job of class
                     4: INTEGRITY, zeros over the destination, no alarm, and
@@ -640,7 +647,8 @@ are turned off from that flip on. Each round checks the cause, an alarm at
 least three cycles after the response (exactly three for the 1-cycle flip),
 FAULT, c^d mod N from OpenSSL in the destination and the refreshed pair in
 the pair area. An alarm within two cycles of the response, which rewrites the
-destination with zeros over the refreshed pair, has no directed test.
+destination with zeros over the refreshed pair, is the case of
+``keys-fault-window``.
 
 ``keys-fault-place`` runs on the same build. Each line of
 ``dv/tests/cases/place_points.txt`` names a register on the way between a

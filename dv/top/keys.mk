@@ -20,7 +20,7 @@ TOP_FAULT_DIR    := $(BUILD)/top-fault
 TOP_FAULT_BIN    := $(TOP_FAULT_DIR)/Vrpk_top
 TOP_FAULT_CASES  := keys-fault keys-fault-drain keys-fault-span keys-fault-place keys-fault-place-count \
                     keys-zeroize-shared private-upsets-ladder private-upsets-blinding drain-integrity \
-                    private-upsets-start private-upsets-late keys-fault-pair-window
+                    private-upsets-start private-upsets-late keys-fault-window
 TOP_FAULT_LISTS  := +fault-points=$(ROOT)/dv/tests/cases/fault_points.txt \
                     +zeroize-probes=$(ROOT)/dv/tests/cases/zeroize_probes.txt \
                     +span-points=$(ROOT)/dv/tests/cases/span_points.txt \

@@ -1932,7 +1932,7 @@ const std::vector<TestCase>& key_test_cases() {
       {"keys-fault-place-count", nullptr, keys_fault_place_count},
       {"keys-zeroize-shared", nullptr, keys_zeroize_shared},
       {"drain-integrity", nullptr, drain_integrity},
-      {"keys-fault-pair-window", nullptr, keys_fault_pair_window},
+      {"keys-fault-window", nullptr, keys_fault_pair_window},
 #endif
   };
   return cases;
