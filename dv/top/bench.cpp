@@ -681,7 +681,9 @@ void Bench::on_write_beat(uint64_t cycle, uint64_t addr, const uint8_t* data, ui
     case PendingWrite::kDestination: {
       Job* job = write.job;
       check_after_alarm(job, cycle, addr, data, strobe);
-      if (strobe && job->pred.pair_present && job->pred.pair.holds_beat(addr)) {
+      bool pair_beat = job->pred.pair_present && job->pred.pair.holds_beat(addr);
+      if (pair_beat && !job->pair_first) job->pair_first = cycle;
+      if (strobe && pair_beat) {
         StrobedBeat& strobed = job->pair_strobed[addr];
         strobed.count++;
         strobed.strobe = strobe;
@@ -991,9 +993,20 @@ void Bench::check_pair(Job* job) {
   bool success = job->code == kOk || (job->code == kWriteBus && p.pair_written) || outputs_kept(job);
   unsigned wrong = 0, miscounted = 0;
   if (job->code == kFault && !success) {
-    // A job that the alarm meets keeps the input pair, except the beats of a released job that went out with
-    // their strobes before the alarm, which hold the refreshed pair, so the area may be partly old and partly
-    // new. It is never written with zeros, and the beats without strobes are not counted.
+    // A job that fails before its pair goes out sends the pair's beats with no strobes, once each. Once its pair
+    // has begun to go out the area is not written again, the beats already issued complete and the rest are
+    // not sent, so each beat goes out at most once. The beats of a released job that went out with their strobes
+    // before the alarm hold the refreshed pair, so the area may be partly old and partly new, and it is never
+    // written with zeros.
+    bool begun = !job->pair_strobed.empty() || (job->pair_first && job->pair_first < alarm_rise_);
+    for (uint64_t beat = p.pair.addr; beat < p.pair.end(); beat += kBeatBytes) {
+      auto count = job->dst_count.find(beat);
+      unsigned sent = count == job->dst_count.end() ? 0 : count->second;
+      miscounted += begun ? sent > 1 : sent != 1;
+    }
+    check(miscounted == 0, "ring %u job %u (FAULT): %u of %llu pair beats sent %s", job->ring, job->k, miscounted,
+          (unsigned long long)p.pair.beats(), begun ? "more than once after the pair began to go out"
+                                                    : "other than once although the pair had not begun to go out");
     for (uint64_t beat = p.pair.addr; beat < p.pair.end(); beat += kBeatBytes) {
       auto it = job->pair_strobed.find(beat);
       if (it == job->pair_strobed.end()) continue;
@@ -1227,6 +1240,7 @@ void Bench::engine_abort_settled() {
     job->dst_strobe.clear();
     job->dst_acked.clear();
     job->pair_strobed.clear();
+    job->pair_first = 0;
     job->read_beats.clear();
   }
   in_flight_.clear();

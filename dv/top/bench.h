@@ -99,6 +99,7 @@ struct Job {
   std::map<uint64_t, uint16_t> dst_strobe;
   std::set<uint64_t> dst_acked;
   std::map<uint64_t, StrobedBeat> pair_strobed;
+  uint64_t pair_first = 0;
   std::set<uint64_t> read_beats;
   uint64_t first_read = 0;
   uint64_t fill_earliest = 0;
