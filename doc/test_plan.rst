@@ -570,6 +570,13 @@ keys-zeroize-shared SLOT_ZEROIZE of slot 1, written again every 300 cycles,
                     3 copy their keys and write back their pairs: every job
                     passes with the OpenSSL signature, each slot's pair select
                     moves once per job, and the sweeps gave way at least once
+keys-fault-window   RSA_PRIVATE_CRT class 1 with an inline key and bit 5 of
+                    the ECC sequencer's up-counter flipped in the cycle of
+                    the last pair beat and a cycle at a time later, so the
+                    alarm rises one, two and three cycles after the last
+                    write response: zeros over the destination and the
+                    refreshed pair for one and two, the result and the
+                    refreshed pair for three, FAULT with cause COUNTER
 drain-integrity     Bit 0 of every entry of the write beat buffer flipped
                     after the first result beat of an RSA_PUBLIC job of class
                     4: INTEGRITY, zeros over the destination, no alarm, and
@@ -604,8 +611,10 @@ which flips the write beat buffer. A round then checks:
   cycles after the alarm, and every slot reads empty; the DMA beat buffers
   are read on their data words, and the write beat buffer without the
   entries of completion records,
-* both jobs in flight post FAULT with zeros over their destinations, and a
-  job that was draining rewrites its whole destination with zeros,
+* both jobs in flight post FAULT, each with zeros over its destination when
+  it had begun its fill at the alarm and with the destination unchanged
+  otherwise, and a job that was draining rewrites its whole destination
+  with zeros,
 * the master then goes idle with DMA_IDLE set, no descriptor is fetched
   after the alarm, and a reset brings the engine back.
 
@@ -638,7 +647,8 @@ are turned off from that flip on. Each round checks the cause, an alarm at
 least three cycles after the response (exactly three for the 1-cycle flip),
 FAULT, c^d mod N from OpenSSL in the destination and the refreshed pair in
 the pair area. An alarm within two cycles of the response, which rewrites the
-destination with zeros over the refreshed pair, has no directed test.
+destination with zeros over the refreshed pair, is the case of
+``keys-fault-window``.
 
 ``keys-fault-place`` runs on the same build. Each line of
 ``dv/tests/cases/place_points.txt`` names a register on the way between a
@@ -661,7 +671,9 @@ The tests read the specification as follows where it leaves a point open:
 * TYPE and CLASS after a failed load are not checked.
 * An X25519 scalar loaded over the key port is k read as a little-endian
   number, so word 0 holds bytes 0 to 7 of k.
-* Every job in flight at the alarm writes zeros over its destination, and a
+* A job holds an operand bank from its first operand read command, two
+  cycles ahead of its read address, so a job that issued no operand read by
+  two cycles after the alarm rose held no bank and writes nothing. A
   draining job's destination is written again from its first beat.
 * The 512-cycle allowance counts the cycles in which a sweep gave way to a
   key copy or a pair write-back, so a class 1 job uses 61 of them and a class
