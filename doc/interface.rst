@@ -1042,7 +1042,10 @@ alarm rises ends at once, and a job that fills stops issuing reads.
 Once the zeroization has ended and the master is idle, each job that holds
 an operand bank writes zeros over its whole destination, so a job that was
 draining its result rewrites its destination with zeros from its first beat.
-The pair area is not written again. Each job in flight then posts FAULT. A
+The pair area is not written again. A job whose pair had not begun to go out
+sends its pair beats after those zeros with every strobe clear, so memory
+keeps the input pair, and a pair cut short by the alarm stays partly old and
+partly new. Each job in flight then posts FAULT. A
 job that held no bank when the alarm rose writes nothing to its destination.
 The drain sees a write response two cycles after the bus, so a job whose last
 write response of its result and pair area came three or more cycles before
