@@ -989,9 +989,11 @@ Code   Cause    Fault
                 flush pair of a write beat not valid
 0x06   PARITY   Parity error
 0x07   CMD      Command to a busy unit, an illegal command, or a
-                multiplier's start count, pending operand marks, or a
-                product's held operation or write-back cycle that differ
-                from their complements
+                multiplier's start count, pending operand marks, a
+                product's held operation, write-back cycle or write-back
+                mark, an entry of a multiplier's move queue, or an arm or
+                head pointer of a capture that differ from their
+                complements
 0x08   SPAN     A validator or sequencer done that comes earlier or later
                 than the job's schedule, or never
 ====== ======== ==========================================================

@@ -164,8 +164,32 @@ the issue. ``MM_MUL_OUT`` keeps its own latency, which is longer. The other
 multiplier takes the quads under the quad rule of the issue rule below. It
 may run a product, whose successor then reads the moved values from the
 operand copies, but it receives no command in the cycles of the stream and no
-product issue in the four cycles before a quad. A multiplier has at most one
-move outstanding. Breaking either rule raises ``fault_cmd``.
+product issue in the four cycles before a quad.
+
+Each multiplier has a queue of two moves in issue order, so it may hold two
+products that move their results. The second issues under the issue rule
+below, ``m P(m)`` cycles after the first at the earliest when both have the
+same length (24 cycles at m = 4, 54 at m = 9, 128 at m = 16), while the
+first one's quads are still due. Each product streams its quads in cycles
+T + 1 to T + 2c(m) after its own issue and reports its own done
+``RPK_T_MM_MOVE(m)`` cycles after its own issue, and the two streams never
+overlap. An entry of the queue holds the stores to write, the context pick,
+the count of cycles to its done and the length of its stream, each with its
+complement. The count's complement counts up while the count counts down, so
+an upset of either stays visible until the entry is spent.
+
+The route of a multiplier raises ``fault_cmd`` in the cycle after any of
+these commands, and does not queue the move. The product itself runs and
+reports its done after ``MUL(m)``, and its quads go nowhere.
+
+- a product that moves its result while two moves are queued;
+- a product that moves its result whose first quad, ``MUL(m) + 1`` cycles
+  after its issue, would come in or before the cycle of a queued move's done;
+- a LOAD or LOADW whose done falls within two cycles of the done of a queued
+  MUL or LADDER move, because the master could not tell the two dones apart.
+
+A queue entry whose field differs from its complement raises ``fault_cmd``
+from the next cycle for as long as it differs.
 
 Each multiplier has its own field register result port, and the two are
 packed into ``fr_res_valid``, ``fr_res_ctx``, ``fr_res_quad`` (four bits
@@ -207,7 +231,8 @@ Multiplier issue rule
 A multiplier runs products (MUL, LADDER, MUL_OUT) and loads (LOAD, LOADW and
 quads at ``xin``), and counts the two apart. A product accepts its successor
 in the cycle of its done, a product after a LADDER one cycle later, and a
-product after a MUL_OUT also earlier. A LOAD or LOADW accepts its successor
+product after a MUL_OUT, or after a MUL or LADDER that moves its result (a
+non-zero ``cmd_sel``), also earlier. A LOAD or LOADW accepts its successor
 in the cycle of its done. Every command keeps its latency, whatever came
 before it, and dones never fall in adjacent cycles.
 
@@ -222,14 +247,20 @@ MUL_OUT(m) at I     MUL,         the later of I + m P(m) (``RPK_MM_ROWS``) and
                     MUL_OUT(m')  last row, 5 + (m'-1) P(m') cycles after its
                                  issue (``RPK_MM_LAST_ROW``), starts after
                                  I + MUL_OUT(m)
+moving MUL or       MUL,         the later of I + m P(m) and the first cycle
+LADDER(m) at I      LADDER or    in which the next product's last row starts
+                    MUL_OUT(m')  after I + MUL(m) + 2c(m) - 1, the last read
+                                 of the stream, up to I + T - 1. From I + T
+                                 the first two rows apply
 MUL or LADDER(m)    LOAD(m') of  I + 4, when the load's done, I' + m' + 4,
 at I                X and Y      comes at I + T - 2 or earlier
 LOAD or LOADW at I  any          I + T, the cycle of the load's done
 =================== ============ ===============================================
 
-For products of one length the MUL_OUT bound is implied by the rows, so
-MUL_OUT products of length m can start every m P(m) cycles (24 at m = 4, 128
-at m = 16). A product issued in the cycle of a MUL done reads the
+For products of one length the MUL_OUT bound and the moving bound are
+implied by the rows, so MUL_OUT products, and products that move their
+results, of length m can start every m P(m) cycles (24 at m = 4, 54 at
+m = 9, 128 at m = 16). A product issued in the cycle of a MUL done reads the
 written-back X and Y stores, and its first words are forwarded from a
 register that takes word 0 of A in the cycle before, when A is final. After a
 LADDER the swap needs the final borrow of B, which is registered only in the
@@ -258,6 +289,17 @@ its complement, and the two are compared every cycle. A mismatch pulses
 that no product asked for, or moves a product's rows, and the product's
 result is then wrong without any other sign.
 
+A MUL or LADDER whose successor product issues before its done writes
+nothing back into its X and Y stores, as MUL_OUT never does, because the
+successor's operand copies have moved into the stores four cycles after the
+successor's issue, before that done. A product whose successor issues at or
+after its done writes back, which the dependent chains need. The controller
+decides it at the successor's issue, which falls in the tail stage of the
+predecessor, and holds the write-back mark of the tail with its complement.
+The stores that the successor's loads do not cover therefore keep the
+predecessor's operands. A LADDER that writes nothing back swaps nothing, and
+its rails are not checked.
+
 A product's operation and its write-back cycle are held with their
 complements in each of the three stages of the controller: from the issue to
 the first row, through the rows, and from the last row to the done. Each
@@ -266,6 +308,7 @@ next cycle until the zeroization. An upset of either field can keep a ladder
 step from writing back, and a step that writes nothing leaves R1 = R0 b' in
 place whenever its swap bit is clear, so the ladder check does not see it.
 Both pairs are loaded and cleared together, by reset and by zeroization.
+The write-back mark and its complement are compared in the same way.
 
 Operand copies
 ~~~~~~~~~~~~~~
@@ -295,7 +338,8 @@ product is issued at the previous done, every 34 cycles. An independent pair on 
 issued every 24 cycles, with the quads of XA, YA, XB and YB loaded from the
 fifth cycle after each issue. A result moves into the other multiplier's
 copies as it streams, in cycles T + 1 to T + 2c(m) of its product, while that
-multiplier runs its own product.
+multiplier runs its own product. Products that move their results are issued
+every 24 cycles as well, and each reports done 37 cycles after its issue.
 
 Lane operands
 ~~~~~~~~~~~~~
@@ -1221,10 +1265,11 @@ LOAD        ``RPK_T_FRF_LOAD(q)`` = q+1  register a into the stores
 M is the p register, or the n register when ``frf_modn`` is set. The swap
 bit of SEL and CSWAP arrives on two rails. Both candidates are always read
 and both results written, and rails that are not complements raise
-``fault_swap``. A capture armed for a multiplier takes the quads of its next
-result stream with ``RPK_MV_FR`` set: context A's quads into ``cap_a`` and
-context B's into ``cap_b``, as enabled. A stream without an armed capture is
-a microcode error.
+``fault_swap``. The capture of a multiplier holds two arms in issue order,
+and a result stream with ``RPK_MV_FR`` set takes the oldest: context A's
+quads into its ``cap_a`` and context B's into its ``cap_b``, as enabled. A
+stream without an armed capture and a third arm while two are pending are
+microcode errors.
 
 Curve constants
 ~~~~~~~~~~~~~~~
@@ -1348,17 +1393,20 @@ its data a cycle later and write in cycle q + 2. The buffer is cleared at
 every issue, so the words above m or q are written as zero.
 
 A capture is armed from the cycle after ``cap_valid``, so the arm must come
-at least one cycle before the stream's first quad. The arm is spent in the
-first cycle without a quad after its stream, and a new arm may come in that
-cycle. A quad with index j is written to quad j of the register and clears the
+at least one cycle before the stream's first quad. It keeps two arms and a
+head pointer to the oldest, each held with its complement, and a stream
+writes through the head arm. The head arm is spent in the first cycle
+without a quad after its stream, and a new arm may come in that cycle, also
+when two are pending. A quad with index j is written to quad j of the register and clears the
 quads above it, so a stream leaves exactly its own value. A quad index above 2
 is refused.
 
 ``fault_cmd`` is registered and pulses once for every cycle that had an
 illegal command (an operation of another unit or an unknown one, q of zero
 outside LDM and STM, m outside 1 to 12 for LDM and STM), a command to a busy
-unit, a quad without an armed capture or with an index above 2, a second arm
-while one is pending, or two writers on one register. A refused command is
+unit, a quad without an armed capture or with an index above 2, a third arm
+while two are pending, an arm or head pointer that differs from its
+complement, or two writers on one register. A refused command is
 dropped and the running one is not disturbed. Zeroize clears every data flop
 in each cycle in which it is held and drops every command without a done.
 ``zeroize_busy`` is high in the first two cycles of zeroize and then falls

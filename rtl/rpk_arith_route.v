@@ -66,51 +66,126 @@ module rpk_arith_route (
 
   assign const_due = const_live_reg && (const_left_reg == {CYC_W{1'b0}});
 
-  // move of one product's result stream, at most one per multiplier at a time
-  reg                   move_live_reg;
-  reg                   move_hold_reg;
-  reg  [     CYC_W-1:0] move_step_reg;
-  reg  [     CYC_W-1:0] move_tmul_reg;
-  reg  [     CYC_W-1:0] move_end_reg;
-  reg  [`RPK_SEL_W-1:0] move_sel_reg;
-  reg  [`RPK_SEL_W-1:0] move_pick_reg;
+  // two moves per multiplier in issue order. Each entry counts down to its
+  // done, and its quads come in the last 2c cycles before it. Every field is
+  // held with its complement, and the count's complement counts up, so an
+  // upset of either rail stays visible until the entry is spent
+  localparam ENTRIES = 2;
+  localparam BEAT_W = 6;
+
+  wire [    BEAT_W-1:0] t_beats;
+  wire                  load;
+  wire [     CYC_W-1:0] t_load_done;
+
+  assign t_beats = {groups[4:0], 1'b0};
+  assign load = port_issue && ((issue_op == `RPK_MM_LOAD) || (issue_op == `RPK_MM_LOADW));
+  assign t_load_done = (issue_op == `RPK_MM_LOADW) ? `RPK_T_MM_LOADW : t_load;
+
   reg                   move_done_reg;
   reg                   fault_cmd_reg;
+  reg                   fault_split_reg;
 
-  wire                  move_window;
-  wire                  move_due;
-  wire                  move_last;
+  wire [   ENTRIES-1:0] live;
+  wire [   ENTRIES-1:0] hold;
+  wire [   ENTRIES-1:0] window;
+  wire [   ENTRIES-1:0] held_done;
+  wire [   ENTRIES-1:0] last;
+  wire [   ENTRIES-1:0] stream_clash;
+  wire [   ENTRIES-1:0] load_clash;
+  wire [   ENTRIES-1:0] split;
+  wire [`RPK_SEL_W-1:0] entry_sel     [0:ENTRIES-1];
+  wire [`RPK_SEL_W-1:0] entry_pick    [0:ENTRIES-1];
 
-  assign move_window = move_live_reg && (move_step_reg > move_tmul_reg);
-  assign move_due = move_live_reg && move_hold_reg && (move_step_reg == move_tmul_reg);
-  assign move_last = move_live_reg && (move_step_reg == move_end_reg - 1'b1);
+  wire                  refuse_move;
+  wire                  enqueue;
+  wire                  slot;
+
+  // the first free entry takes a move, so the streams run in issue order
+  // through either entry
+  assign refuse_move = (&live) || (stream_clash != {ENTRIES{1'b0}});
+  assign enqueue = moving && !refuse_move;
+  assign slot = live[0];
+
+  genvar e;
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+      reg                   live_reg;
+      reg                   live_n_reg;
+      reg                   hold_reg;
+      reg                   hold_n_reg;
+      reg  [     CYC_W-1:0] left_reg;
+      reg  [     CYC_W-1:0] left_n_reg;
+      reg  [    BEAT_W-1:0] beats_reg;
+      reg  [    BEAT_W-1:0] beats_n_reg;
+      reg  [`RPK_SEL_W-1:0] sel_reg;
+      reg  [`RPK_SEL_W-1:0] sel_n_reg;
+      reg  [`RPK_SEL_W-1:0] pick_reg;
+      reg  [`RPK_SEL_W-1:0] pick_n_reg;
+
+      wire [     CYC_W-1:0] beats = {{(CYC_W - BEAT_W) {1'b0}}, beats_reg};
+      wire                  take = enqueue && (slot == e);
+
+      always @(posedge clk) begin
+        if (!rst_n || zeroize) begin
+          live_reg    <= 1'b0;
+          live_n_reg  <= 1'b1;
+          hold_reg    <= 1'b0;
+          hold_n_reg  <= 1'b1;
+          left_reg    <= {CYC_W{1'b0}};
+          left_n_reg  <= {CYC_W{1'b1}};
+          beats_reg   <= {BEAT_W{1'b0}};
+          beats_n_reg <= {BEAT_W{1'b1}};
+          sel_reg     <= {`RPK_SEL_W{1'b0}};
+          sel_n_reg   <= {`RPK_SEL_W{1'b1}};
+          pick_reg    <= {`RPK_SEL_W{1'b0}};
+          pick_n_reg  <= {`RPK_SEL_W{1'b1}};
+        end else if (take) begin
+          live_reg    <= 1'b1;
+          live_n_reg  <= 1'b0;
+          hold_reg    <= (issue_op != `RPK_MM_MUL_OUT);
+          hold_n_reg  <= (issue_op == `RPK_MM_MUL_OUT);
+          left_reg    <= t_move - 1'b1;
+          left_n_reg  <= ~(t_move - 1'b1);
+          beats_reg   <= t_beats;
+          beats_n_reg <= ~t_beats;
+          sel_reg     <= issue_sel;
+          sel_n_reg   <= ~issue_sel;
+          pick_reg    <= issue_pick;
+          pick_n_reg  <= ~issue_pick;
+        end else if (live_reg) begin
+          left_reg   <= left_reg - 1'b1;
+          left_n_reg <= left_n_reg + 1'b1;
+          if (last[e]) begin
+            live_reg   <= 1'b0;
+            live_n_reg <= 1'b1;
+          end
+        end
+      end
+
+      assign live[e] = live_reg;
+      assign hold[e] = live_reg && hold_reg;
+      assign entry_sel[e] = sel_reg;
+      assign entry_pick[e] = pick_reg;
+      assign window[e] = live_reg && (left_reg != {CYC_W{1'b0}}) && (left_reg <= beats);
+      assign held_done[e] = hold[e] && (left_reg == beats + 1'b1);
+      assign last[e] = live_reg && (left_reg == {{(CYC_W - 1) {1'b0}}, 1'b1});
+      // a new stream begins after this entry's done
+      assign stream_clash[e] = live_reg && (t_mul + 1'b1 <= left_reg);
+      // no load done within two cycles of this entry's done
+      assign load_clash[e] = hold[e] && (t_load_done + 13'd2 >= left_reg) && (left_reg + 13'd2 >= t_load_done);
+      assign split[e] = (live_reg != ~live_n_reg) || (hold_reg != ~hold_n_reg) ||
+                        (left_reg != ~left_n_reg) || (beats_reg != ~beats_n_reg) ||
+                        (sel_reg != ~sel_n_reg) || (pick_reg != ~pick_n_reg);
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n || zeroize) begin
-      move_live_reg <= 1'b0;
-      move_hold_reg <= 1'b0;
-      move_step_reg <= {CYC_W{1'b0}};
-      move_tmul_reg <= {CYC_W{1'b0}};
-      move_end_reg  <= {CYC_W{1'b0}};
-      move_sel_reg  <= {`RPK_SEL_W{1'b0}};
-      move_pick_reg <= {`RPK_SEL_W{1'b0}};
-      move_done_reg <= 1'b0;
+      move_done_reg   <= 1'b0;
+      fault_split_reg <= 1'b0;
     end else begin
-      move_done_reg <= move_last && move_hold_reg;
-      if (moving && !move_live_reg) begin
-        move_live_reg <= 1'b1;
-        move_hold_reg <= (issue_op != `RPK_MM_MUL_OUT);
-        move_step_reg <= {{(CYC_W - 1) {1'b0}}, 1'b1};
-        move_tmul_reg <= t_mul;
-        move_end_reg  <= t_move;
-        move_sel_reg  <= issue_sel;
-        move_pick_reg <= issue_pick;
-      end else if (move_live_reg) begin
-        move_step_reg <= move_step_reg + 1'b1;
-        if (move_last) begin
-          move_live_reg <= 1'b0;
-        end
-      end
+      move_done_reg   <= (last & hold) != {ENTRIES{1'b0}};
+      fault_split_reg <= split != {ENTRIES{1'b0}};
     end
   end
 
@@ -118,20 +193,38 @@ module rpk_arith_route (
     if (!rst_n) begin
       fault_cmd_reg <= 1'b0;
     end else begin
-      fault_cmd_reg <= moving && move_live_reg;
+      fault_cmd_reg <= (moving && refuse_move) || (load && (load_clash != {ENTRIES{1'b0}}));
     end
   end
 
-  // a store takes context B's quads where its pick bit is set, else A's
+  // the entry in its window names the stores, and a store takes context B's
+  // quads where its pick bit is set, else A's
+  integer k;
+  reg [`RPK_SEL_W-1:0] window_sel;
+  reg [`RPK_SEL_W-1:0] window_pick;
+
+  always @(*) begin
+    window_sel  = {`RPK_SEL_W{1'b0}};
+    window_pick = {`RPK_SEL_W{1'b0}};
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      window_sel  = window_sel | ({`RPK_SEL_W{window[k]}} & entry_sel[k]);
+      window_pick = window_pick | ({`RPK_SEL_W{window[k]}} & entry_pick[k]);
+    end
+  end
+
   wire [`RPK_SEL_W-1:0] ctx_mask;
+  wire                  move_window;
+  wire                  move_due;
 
-  assign ctx_mask   = res_ctx ? move_pick_reg : ~move_pick_reg;
-  assign move_sel   = move_sel_reg & ctx_mask & STORES;
-  assign move_valid = move_window && res_valid && (move_sel != {`RPK_SEL_W{1'b0}});
-  assign fr_valid   = move_window && res_valid && move_sel_reg[`RPK_MV_FR];
+  assign move_window = window != {ENTRIES{1'b0}};
+  assign move_due    = held_done != {ENTRIES{1'b0}};
+  assign ctx_mask    = res_ctx ? window_pick : ~window_pick;
+  assign move_sel    = window_sel & ctx_mask & STORES;
+  assign move_valid  = move_window && res_valid && (move_sel != {`RPK_SEL_W{1'b0}});
+  assign fr_valid    = move_window && res_valid && window_sel[`RPK_MV_FR];
 
-  assign const_done = mm_done && const_due;
-  assign port_done  = (mm_done && !const_due && !move_due) || move_done_reg;
-  assign fault_cmd  = fault_cmd_reg;
+  assign const_done  = mm_done && const_due;
+  assign port_done   = (mm_done && !const_due && !move_due) || move_done_reg;
+  assign fault_cmd   = fault_cmd_reg || fault_split_reg;
 
 endmodule

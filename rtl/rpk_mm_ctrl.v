@@ -82,6 +82,7 @@ module rpk_mm_ctrl (
   wire [CYC_W-1:0] in_t_out = in_t_mul + {4'd0, cmd_m, 1'b0} + 12'd2;
   wire in_out = cmd_op == `RPK_MM_MUL_OUT;
   wire in_product = (cmd_op == `RPK_MM_MUL) || (cmd_op == `RPK_MM_LADDER) || in_out;
+  wire in_moving = in_product && !in_out && (cmd_sel != {`RPK_SEL_W{1'b0}});
   wire in_legal = (cmd_op == `RPK_MM_LOADW) ||
                   ((cmd_op == `RPK_MM_LOAD) && cmd_m != 7'd0 && cmd_m <= 7'd64) ||
                   (in_product && cmd_m >= 7'd4 && cmd_m <= 7'd64);
@@ -106,6 +107,7 @@ module rpk_mm_ctrl (
   reg [CYC_W-1:0] row_count_reg;
   reg [CYC_W-1:0] final_count_reg;
   reg out_last_reg;
+  reg move_last_reg;
   reg ladder_last_reg;
   reg fault_cmd_reg;
   reg fault_held_reg;
@@ -121,7 +123,11 @@ module rpk_mm_ctrl (
   // a product after a LADDER waits a cycle past its done for the swapped stores
   wire may_follow = (in_product && ladder_last_reg) ? product_count_reg == {CYC_W{1'b0}} :
                                                       product_free;
-  wire            may_overlap = out_last_reg && row_count_reg <= 12'd1 &&
+  // a product may overlap a MUL_OUT, or a MUL or LADDER that moves its
+  // result, before that product's done, once the rows are free and its last
+  // row starts after the previous product's last read of its result
+  wire            may_overlap = (out_last_reg || (move_last_reg && !product_free)) &&
+                                row_count_reg <= 12'd1 &&
                                 (in_span + ROW_START + 12'd1 >= final_count_reg);
 
   // a LOAD inside a product fills the operand copies of X and Y only, after
@@ -149,6 +155,7 @@ module rpk_mm_ctrl (
       row_count_reg     <= {CYC_W{1'b0}};
       final_count_reg   <= {CYC_W{1'b0}};
       out_last_reg      <= 1'b0;
+      move_last_reg     <= 1'b0;
       ladder_last_reg   <= 1'b0;
       fault_cmd_reg     <= 1'b0;
     end else begin
@@ -159,6 +166,7 @@ module rpk_mm_ctrl (
         row_count_reg     <= in_rows;
         final_count_reg   <= in_final;
         out_last_reg      <= in_out;
+        move_last_reg     <= in_moving;
         ladder_last_reg   <= cmd_op == `RPK_MM_LADDER;
       end else begin
         if (product_count_reg != {CYC_W{1'b0}}) product_count_reg <= product_count_reg - 12'd1;
@@ -471,17 +479,38 @@ module rpk_mm_ctrl (
     end
   end
 
+  // a product whose successor issues before its done writes nothing back,
+  // because the successor's operand copies have moved into the stores by
+  // then. The successor issues in the tail of its predecessor, and the mark
+  // is held with its complement like the operation
+  reg keep_reg;
+  reg keep_n_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || zeroize) begin
+      keep_reg   <= 1'b0;
+      keep_n_reg <= 1'b1;
+    end else if (tail_begin) begin
+      keep_reg   <= 1'b1;
+      keep_n_reg <= 1'b0;
+    end else if (accept_product && busy_reg && !finish) begin
+      keep_reg   <= 1'b0;
+      keep_n_reg <= 1'b1;
+    end
+  end
+
   // held fields against their complements
   wire held_mismatch = (next_op_reg != ~next_op_n_reg) || (row_op_reg != ~row_op_n_reg) ||
                        (op_reg != ~op_n_reg) || (next_t_mul_reg != ~next_t_mul_n_reg) ||
-                       (row_t_mul_reg != ~row_t_mul_n_reg) || (t_mul_reg != ~t_mul_n_reg);
+                       (row_t_mul_reg != ~row_t_mul_n_reg) || (t_mul_reg != ~t_mul_n_reg) ||
+                       (keep_reg != ~keep_n_reg);
 
   always @(posedge clk) begin
     if (!rst_n || zeroize) fault_held_reg <= 1'b0;
     else fault_held_reg <= held_mismatch;
   end
 
-  wire writes_back = busy_reg && (op_reg == `RPK_MM_MUL || op_reg == `RPK_MM_LADDER);
+  wire writes_back = busy_reg && keep_reg && (op_reg == `RPK_MM_MUL || op_reg == `RPK_MM_LADDER);
 
   assign writeback      = writes_back && cycle_reg == t_mul_reg;
   assign writeback_next = writes_back && cycle_reg == t_mul_reg - 12'd1;

@@ -62,6 +62,7 @@ module rpk_mm_chk (
   int unsigned out_rows_end;
   int unsigned out_final;
   logic        out_last;
+  logic        move_last;
   logic        ladder_last;
   logic [SLOTS-1:0] slot_on;
   int unsigned slot_due[SLOTS];
@@ -92,7 +93,8 @@ module rpk_mm_chk (
     load_on = load_seen && now > load_start && now <= load_due;
     load_free = !load_on || now == load_due;
     follow_ok = !product_seen || ((product(cmd_op) && ladder_last) ? now > product_due : now >= product_due);
-    overlap_ok = out_last && now >= out_rows_end && in_first_slot_of_last_row > out_final;
+    overlap_ok = (out_last || (move_last && now < product_due)) && now >= out_rows_end &&
+                 in_first_slot_of_last_row > out_final;
     inside_ok = cmd_op == `RPK_MM_LOAD && !cmd_sel[`RPK_SEL_N] && now >= product_start + 4 &&
                 (!product_seen || now > out_due) && now + in_latency + 2 <= product_due;
     accepted = cmd_valid && !illegal(cmd_op, cmd_m) && load_free &&
@@ -123,6 +125,7 @@ module rpk_mm_chk (
       out_rows_end  <= 0;
       out_final     <= 0;
       out_last      <= 1'b0;
+      move_last     <= 1'b0;
       ladder_last   <= 1'b0;
       slot_on       <= '0;
       slot_swap     <= '0;
@@ -133,6 +136,9 @@ module rpk_mm_chk (
     end else begin
       now <= now + 1;
       for (int s = 0; s < SLOTS; s++) if (slot_on[s] && slot_due[s] <= now) slot_on[s] <= 1'b0;
+      // a LADDER whose successor issues before its done writes nothing back
+      if (accepted && product(cmd_op))
+        for (int s = 0; s < SLOTS; s++) if (slot_swap_due[s] > now) slot_swap[s] <= 1'b0;
       if (accepted && free_slot >= 0) begin
         slot_on[free_slot]       <= 1'b1;
         slot_due[free_slot]      <= now + in_latency;
@@ -145,8 +151,10 @@ module rpk_mm_chk (
         product_due   <= now + in_latency;
         ladder_last   <= cmd_op == `RPK_MM_LADDER;
         out_last      <= cmd_op == `RPK_MM_MUL_OUT;
+        move_last     <= cmd_op != `RPK_MM_MUL_OUT && cmd_sel != '0;
         out_rows_end  <= now + in_rows;
-        out_final     <= now + `RPK_T_MM_OUT(int'(cmd_m));
+        out_final     <= (cmd_op == `RPK_MM_MUL_OUT) ? now + `RPK_T_MM_OUT(int'(cmd_m)) :
+                         now + `RPK_T_MM_MUL(int'(cmd_m)) + 2 * `RPK_CEIL4(int'(cmd_m)) - 1;
         if (cmd_op == `RPK_MM_MUL_OUT) out_due <= now + in_latency;
       end
       if (accepted && !product(cmd_op)) begin
