@@ -155,7 +155,43 @@ module rpk_ecc_frf_lane_chk (
 
 endmodule
 
+module rpk_ecc_frf_cap_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       zeroize,
+    input logic       arm,
+    input logic       wr_en,
+    input logic       fault,
+    input logic       ending,
+    input logic [1:0] live,
+    input logic [1:0] split,
+    input logic       head_reg,
+    input logic       head_n_reg
+);
+
+  // the head is the older arm, so any pending arm makes the head pending
+  a_cap_head :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) (live != 2'b00) |-> live[head_reg])
+  else $error("frf_chk: pending arm behind an empty head");
+
+  a_cap_write_armed :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) wr_en |-> live[head_reg])
+  else $error("frf_chk: capture write without a pending arm");
+
+  a_cap_third_arm :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) arm && (&live) && !ending |-> fault)
+  else $error("frf_chk: third arm taken");
+
+  a_cap_split :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize)
+                   (split != 2'b00) || (head_reg == head_n_reg) |-> fault)
+  else $error("frf_chk: split arm or head pointer not flagged");
+
+endmodule
+
 /* verilator lint_off PINCONNECTEMPTY */
+bind rpk_ecc_frf_cap rpk_ecc_frf_cap_chk u_cap_chk (.*);
+
 bind rpk_ecc_frf_lane rpk_ecc_frf_lane_chk u_lane_chk (
     .*,
     .data_zero()

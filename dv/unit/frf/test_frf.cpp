@@ -6,6 +6,7 @@
 #include <algorithm>
 #include <array>
 #include <cstring>
+#include <deque>
 #include <map>
 #include <memory>
 #include <set>
@@ -268,7 +269,8 @@ struct Bench {
   long const_curve_prev = 0;
   int const_k_prev = 0;
   int const_index_prev = 0;
-  std::array<Stream, 2> streams;
+  // per multiplier, the streams of the armed captures in issue order
+  std::array<std::deque<Stream>, 2> streams;
   bool skip_checks = false;
 
   // counts
@@ -361,14 +363,15 @@ struct Bench {
     top->fr_res_quad = 0;
     for (int i = 0; i < 16; i++) top->fr_res_data[i] = 0;
     for (int mm = 0; mm < 2; mm++) {
-      Stream& s = streams[mm];
-      if (s.c == 0 || cycle < s.start || cycle >= s.start + 2 * s.c) continue;
+      if (streams[mm].empty()) continue;
+      Stream& s = streams[mm].front();
+      if (cycle < s.start || cycle >= s.start + 2 * s.c) continue;
       int beat = static_cast<int>(cycle - s.start);
       top->fr_res_valid |= 1u << mm;
       top->fr_res_ctx |= (beat & 1) << mm;
       top->fr_res_quad |= (beat >> 1) << (4 * mm);
       put_quad(top->fr_res_data, mm, s.quads[beat].data());
-      if (beat == 2 * s.c - 1) s.c = 0;
+      if (beat == 2 * s.c - 1) streams[mm].pop_front();
     }
 
     top->clk = 0;
@@ -654,7 +657,8 @@ struct Bench {
 
   // a capture armed now, with its stream some cycles later
   void arm_stream(int mm, int reg_a, int reg_b, int en, int c, long delay, const Val* va, const Val* vb) {
-    Stream& s = streams[mm];
+    streams[mm].emplace_back();
+    Stream& s = streams[mm].back();
     s.armed = true;
     s.start = cycle + delay;
     s.c = c;
@@ -820,9 +824,12 @@ struct Random {
     return true;
   }
 
+  // up to two arms pending, each stream a cycle or more after the previous
+  // one's idle cycle
   bool try_arm(int mm) {
-    Stream& s = tb.streams[mm];
-    if (tb.cycle < s.free_at || s.c != 0) return false;
+    const std::deque<Stream>& queue = tb.streams[mm];
+    if (queue.size() >= 2) return false;
+    long after = queue.empty() ? 1 : std::max(1L, queue.back().free_at + 1 - tb.cycle);
     int en = 1 + pick(3);
     int ra = pick_writable();
     int rb = chance(0.1) ? ra : pick_writable();
@@ -834,7 +841,7 @@ struct Random {
     Val vb = chance(0.6) && c == q_curve ? random_below(tb.regs[pick(2) ? kModN : kModP], c) : random_wide(c);
     va = trunc(va, c);
     vb = trunc(vb, c);
-    tb.arm_stream(mm, ra, rb, en, c, 1 + pick(8), &va, &vb);
+    tb.arm_stream(mm, ra, rb, en, c, after + pick(8), &va, &vb);
     return true;
   }
 
@@ -1047,7 +1054,8 @@ void directed_faults(Bench& tb, Random& rnd_traffic) {
 
   // a stream without an arm, one fault per beat
   {
-    Stream& s = tb.streams[1];
+    tb.streams[1].emplace_back();
+    Stream& s = tb.streams[1].back();
     s.armed = false;
     s.start = tb.cycle + 2;
     s.c = 2;
@@ -1056,21 +1064,47 @@ void directed_faults(Bench& tb, Random& rnd_traffic) {
     wait_idle(tb);
   }
 
-  // a second arm while one is pending, then the first arm's stream completes
+  // two arms pending, each stream into its own registers, and a third arm
+  // while two are pending is refused; both streams complete
   {
     Val va = random_wide(2);
     Val vb = random_wide(2);
+    Val wa = random_wide(1);
+    Val wb = random_wide(1);
     tb.arm_stream(0, 11, 12, 3, 2, 6, &va, &vb);
+    tb.tick();
+    tb.arm_stream(0, 13, 14, 3, 1, 12, &wa, &wb);
     tb.tick();
     tb.top->cap_valid = 1;
     tb.top->cap_mm = 0;
-    tb.top->cap_a = 13;
-    tb.top->cap_b = 14;
+    tb.top->cap_a = 20;
+    tb.top->cap_b = 21;
     tb.top->cap_en = 3;
     tb.fault_cmd_due.insert(tb.cycle + 1);
     tb.tick();
     wait_idle(tb);
-    load_all(tb, 11, 12);
+    load_all(tb, 11, 14);
+  }
+
+  // a third arm in the idle cycle that spends the head arm is legal
+  {
+    Val va = random_wide(1);
+    Val vb = random_wide(1);
+    Val wa = random_wide(1);
+    Val wb = random_wide(1);
+    Val xa = random_wide(1);
+    Val xb = random_wide(1);
+    tb.arm_stream(1, 22, 23, 3, 1, 2, &va, &vb);
+    tb.tick();
+    tb.arm_stream(1, 24, 25, 3, 1, 6, &wa, &wb);
+    tb.tick();
+    // the first stream's beats at +1 and +2, its idle cycle at +3
+    tb.tick();
+    tb.tick();
+    tb.arm_stream(1, 26, 27, 3, 1, 8, &xa, &xb);
+    tb.tick();
+    wait_idle(tb);
+    load_all(tb, 22, 27);
   }
 
   // an arm in the cycle after the previous stream's last beat is legal
@@ -1121,6 +1155,33 @@ void directed_faults(Bench& tb, Random& rnd_traffic) {
     tb.swap_expected = false;
     tb.known[17] = tb.known[3] = tb.known[4] = false;
   }
+
+  // an arm that differs from its complement raises fault_cmd in every cycle
+  // until the arm is taken again, which rewrites both rails
+  {
+    auto* root = tb.top->rootp;
+    bool head = root->rpk_ecc_frf__DOT__g_cap__BRA__1__KET____DOT__u_cap__DOT__head_reg;
+    if (head) root->rpk_ecc_frf__DOT__g_cap__BRA__1__KET____DOT__u_cap__DOT__g_entry__BRA__1__KET____DOT__en_n_reg ^= 2;
+    else root->rpk_ecc_frf__DOT__g_cap__BRA__1__KET____DOT__u_cap__DOT__g_entry__BRA__0__KET____DOT__en_n_reg ^= 2;
+    // the arm comes in the fifth cycle after the upset and ends it
+    for (long c = tb.cycle + 1; c <= tb.cycle + 6; c++) tb.fault_cmd_due.insert(c);
+    for (int i = 0; i < 5; i++) tb.tick();
+    Val va = random_wide(1);
+    Val vb = random_wide(1);
+    tb.arm_stream(1, 28, 29, 3, 1, 3, &va, &vb);
+    tb.tick();
+    wait_idle(tb);
+    load_all(tb, 28, 29);
+  }
+
+  // a head pointer that differs from its complement raises fault_cmd in
+  // every cycle until reset
+  {
+    tb.top->rootp->rpk_ecc_frf__DOT__g_cap__BRA__0__KET____DOT__u_cap__DOT__head_n_reg ^= 1;
+    for (long c = tb.cycle + 1; c <= tb.cycle + 12; c++) tb.fault_cmd_due.insert(c);
+    for (int i = 0; i < 12; i++) tb.tick();
+    tb.reset();
+  }
 }
 
 // zeroize during traffic, then every register and both moduli read as zero
@@ -1134,7 +1195,8 @@ void zeroize_case(Bench& tb, Random& traffic, bool with_reset) {
   tb.mem_due.clear();
   tb.mem_next = 0;
   tb.mem_window_end = -1;
-  tb.streams[0].c = tb.streams[1].c = 0;
+  tb.streams[0].clear();
+  tb.streams[1].clear();
   tb.read_data_due.clear();
   tb.fault_cmd_due.clear();
   long hold = with_reset ? 3 : 5;
@@ -1169,7 +1231,7 @@ void zeroize_case(Bench& tb, Random& traffic, bool with_reset) {
     tb.read_until[r] = 0;
   }
   tb.unit_free.fill(0);
-  for (auto& s : tb.streams) s.free_at = 0;
+  for (auto& s : tb.streams) s.clear();
   load_all(tb, 0, kRegs - 1);
 }
 
