@@ -1318,8 +1318,5 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 13; i++) ok = ok && tb.op_count[i] > 0;
   std::printf("%s\n", ok ? "PASS" : "FAIL");
   tb.top->final();
-#if VM_COVERAGE
-  tb.context->coveragep()->write("coverage.dat");
-#endif
   return ok ? 0 : 1;
 }

@@ -26,3 +26,5 @@ public_flat_rw -module "rpk_mm_ctrl" -var "row_t_mul_reg"
 public_flat_rw -module "rpk_mm_ctrl" -var "row_t_mul_n_reg"
 public_flat_rw -module "rpk_mm_ctrl" -var "t_mul_reg"
 public_flat_rw -module "rpk_mm_ctrl" -var "t_mul_n_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "keep_reg"
+public_flat_rw -module "rpk_mm_ctrl" -var "keep_n_reg"

@@ -174,6 +174,10 @@ struct Bench {
   long last_done = 0;
   int last_op = LOAD;
   int last_m = 1;
+  // the last product moves its result (MUL or LADDER with a non-zero
+  // cmd_sel), and the stores to give product() for its move
+  bool last_moving = false;
+  int product_sel = 0;
   long load_issue = -1000;
   long load_done = 0;
   long out_done = 0;
@@ -366,11 +370,14 @@ struct Bench {
   // comes after the previous product's done
   long earliest(int op, int m) const {
     long at = (is_product(op) && last_op == LADDER) ? last_done + 1 : last_done;
-    if (is_product(op) && last_op == MUL_OUT) {
+    if (is_product(op) && (last_op == MUL_OUT || last_moving)) {
       long rows = last_issue + static_cast<long>(last_m) * period(last_m);
-      long final_read = last_issue + latency(MUL_OUT, last_m);
+      long final_read = last_issue + (last_op == MUL_OUT ? latency(MUL_OUT, last_m)
+                                                         : t_mul(last_m) + 2 * groups(last_m) - 1);
       long last_row = final_read + 1 - 5 - static_cast<long>(m - 1) * period(m);
-      at = std::min(at, std::max(rows, last_row));
+      long overlap = std::max(rows, last_row);
+      // a moving product is overlapped only before its done
+      if (last_op == MUL_OUT || overlap < last_done) at = std::min(at, overlap);
     }
     return std::max(at, load_done);
   }
@@ -399,6 +406,7 @@ struct Bench {
     last_issue = -1000;
     last_done = 0;
     last_op = LOAD;
+    last_moving = false;
     load_issue = -1000;
     load_done = 0;
     out_done = 0;
@@ -430,6 +438,7 @@ struct Bench {
       last_done = at + latency(op, m);
       last_op = op;
       last_m = m;
+      last_moving = op != MUL_OUT && sel != 0;
       if (op == MUL_OUT) out_done = last_done;
     } else {
       if (at < last_done) loaded_inside++;
@@ -516,7 +525,7 @@ struct Bench {
     subtraction[m][r.b.subtracted]++;
     products++;
 
-    long at = issue(op, m, 0, out_b, out_a, 0, swap_t, swap_f, yone);
+    long at = issue(op, m, 0, out_b, out_a, product_sel, swap_t, swap_f, yone);
     inflight.back().a = r.a.out;
     inflight.back().b = r.b.out;
     long first = at + t_mul(m) + 1;
@@ -911,11 +920,12 @@ void run_start_upsets(Bench& b, int m) {
 
 // The operation and the write-back cycle of a product are held with their
 // complements while it waits for its rows, while its rows issue and in its
-// tail. A flip of any bit of either copy raises fault_cmd in the next cycle
+// tail, and the write-back mark in its tail. A flip of any bit of either copy raises fault_cmd in the next cycle
 // and holds it until the zeroization that the alarm brings
 enum Stage { kNext, kRow, kTail };
 
-void held_upset(Bench& b, int m, int op, Stage stage, bool complement, bool write_back, int bit) {
+void held_upset(Bench& b, int m, int op, Stage stage, bool complement, bool write_back, int bit,
+                bool keep = false) {
   Vec nv = random_modulus(m);
   b.modulus(nv, m);
   b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
@@ -933,7 +943,10 @@ void held_upset(Bench& b, int m, int op, Stage stage, bool complement, bool writ
       {&r->rpk_mm__DOT__u_ctrl__DOT__next_t_mul_reg, &r->rpk_mm__DOT__u_ctrl__DOT__next_t_mul_n_reg},
       {&r->rpk_mm__DOT__u_ctrl__DOT__row_t_mul_reg, &r->rpk_mm__DOT__u_ctrl__DOT__row_t_mul_n_reg},
       {&r->rpk_mm__DOT__u_ctrl__DOT__t_mul_reg, &r->rpk_mm__DOT__u_ctrl__DOT__t_mul_n_reg}};
-  if (write_back)
+  CData* keeps[2] = {&r->rpk_mm__DOT__u_ctrl__DOT__keep_reg, &r->rpk_mm__DOT__u_ctrl__DOT__keep_n_reg};
+  if (keep)
+    *keeps[complement] ^= 1;
+  else if (write_back)
     *cycles[stage][complement] ^= static_cast<SData>(1u << bit);
   else
     *ops[stage][complement] ^= static_cast<CData>(1u << bit);
@@ -969,6 +982,9 @@ void run_held_upsets(Bench& b, int m) {
       for (int bit = 0; bit < 4; bit++) held_upset(b, m, ops[round++ % 3], stage, complement, false, bit);
       for (int bit = 0; bit < 12; bit++) held_upset(b, m, ops[round++ % 3], stage, complement, true, bit);
     }
+  // the write-back mark of the tail
+  for (bool complement : {false, true})
+    for (int op : ops) held_upset(b, m, op, kTail, complement, false, 0, true);
 }
 
 // the result stream of one product loaded back through the crossbar port
@@ -1055,6 +1071,61 @@ void run_overlap_lengths(Bench& b, int count) {
   }
   b.wait_done();
   b.drain_stream();
+}
+
+// products that move their results, the second issued m P(m) cycles after
+// the first while the first one's quads are still due. Each returns its done
+// and its quads at its own latency. The first writes nothing back, so YA and
+// YB, which the second one's loads leave alone, keep the first one's
+// operands. A third product issued at the second one's done reads its
+// write-back. A product one cycle ahead of the pair period is dropped
+void run_moving_pairs(Bench& b, int m, int count) {
+  Vec nv = random_modulus(m, (rng() % 2 == 0) ? 0 : 1 + static_cast<int>(rng() % 5));
+  b.modulus(nv, m);
+  long before = b.overlapped;
+  for (int k = 0; k < count; k++) {
+    b.operands(below(nv, m), below(nv, m), below(nv, m), below(nv, m), m);
+    Vec ya0 = b.ya;
+    Vec yb0 = b.yb;
+    int first = (k % 2) ? LADDER : MUL;
+    int s = static_cast<int>(rng() % 2);
+    b.product_sel = 1 + static_cast<int>(rng() % 31);
+    b.product(first, m, 0, s, !s, 1200, 1300, false);
+    long first_issue = b.last_issue;
+    long first_done = b.last_done;
+
+    // new XA and XB by quads into the copies, after the copy window
+    b.wait_until(first_issue + 5);
+    b.load_xin(SEL_XA, below(nv, m), m);
+    b.load_xin(SEL_XB, below(nv, m), m);
+    b.ya = ya0;
+    b.yb = yb0;
+
+    long pair = first_issue + static_cast<long>(m) * period(m);
+    b.score.expect(b.earliest(MUL, m) == pair, "pair period of moving products", b.cycle);
+    b.score.expect(pair < first_done, "pair period ahead of the first done", b.cycle);
+    if (k == 0) {
+      b.wait_until(pair - 1);
+      b.top->cmd_valid = 1;
+      b.top->cmd_op = MUL;
+      b.top->cmd_m = m;
+      b.top->cmd_sel = SEL_XA;
+      b.fault_cmd_cycle = b.cycle + 1;
+      b.tick();
+      b.top->cmd_valid = 0;
+    }
+    b.wait_until(pair + ((k >= 2 && rng() % 2) ? static_cast<long>(rng() % (first_done - pair)) : 0));
+    b.product_sel = 1 + static_cast<int>(rng() % 31);
+    b.product(MUL, m, 0, 0, 1, 1200, 1300, false);
+    b.fault_cmd_cycle = -1;
+
+    // the dependent third product at the second one's done
+    b.product_sel = 0;
+    b.wait_until(b.last_done);
+    b.product(MUL, m, 0, 0, 1, 1200, 1300, true);
+    b.drain_stream();
+  }
+  b.score.expect(b.overlapped >= before + count, "moving products overlapped", b.cycle);
 }
 
 // a command one cycle ahead of the issue rule is dropped with fault_cmd, and
@@ -1423,6 +1494,7 @@ int main(int argc, char** argv) {
     run_inside(b, m, quick ? 6 : count / 2);
   }
   run_overlap_lengths(b, quick ? 6 : 40);
+  for (int m : {4, 9, 16}) run_moving_pairs(b, m, quick ? 4 : 12);
   run_sequence(b, quick ? 40 : 400);
   b.drain_stream();
 
@@ -1436,8 +1508,5 @@ int main(int argc, char** argv) {
               b.overlapped, b.forwarded, b.cycle);
   b.score.report();
   b.top->final();
-#if VM_COVERAGE
-  b.context->coveragep()->write("coverage_mm.dat");
-#endif
   return b.score.errors == 0 ? 0 : 1;
 }
