@@ -179,8 +179,11 @@ complement. The count's complement counts up while the count counts down, so
 an upset of either stays visible until the entry is spent.
 
 The route of a multiplier raises ``fault_cmd`` in the cycle after any of
-these commands, and does not queue the move. The product itself runs and
-reports its done after ``MUL(m)``, and its quads go nowhere.
+these commands and queues no move for it. The command itself runs as far as
+the multiplier's issue rule allows it. A refused product that the multiplier
+takes reports its done after ``MUL(m)`` and its quads go nowhere, and a LOAD
+or LOADW runs and reports its own done. The first two cases also break the
+multiplier's issue rule, which drops the product.
 
 - a product that moves its result while two moves are queued;
 - a product that moves its result whose first quad, ``MUL(m) + 1`` cycles

@@ -68,7 +68,6 @@ module rpk_arith (
   wire                    port_mm1;
   wire                    const_mm0;
   wire                    const_mm1;
-  wire                    product;
 
   wire                    mm0_valid;
   wire [`RPK_CMDOP_W-1:0] mm0_op;
@@ -115,14 +114,13 @@ module rpk_arith (
   assign port_mm1 = cmd_valid && (cmd_unit == `RPK_UNIT_MM1);
   assign const_mm0 = mmc_valid && !mmc_mm;
   assign const_mm1 = mmc_valid && mmc_mm;
-  assign product    = (cmd_op == `RPK_MM_MUL) || (cmd_op == `RPK_MM_LADDER) ||
-                      (cmd_op == `RPK_MM_MUL_OUT);
 
   assign mm0_valid = port_mm0 || const_mm0;
   assign mm0_op = const_mm0 ? mmc_op : cmd_op;
   assign mm0_m = const_mm0 ? mmc_m : cmd_m;
   assign mm0_a = const_mm0 ? mmc_a : cmd_a;
-  assign mm0_sel = const_mm0 ? mmc_sel : product ? {`RPK_SEL_W{1'b0}} : cmd_sel;
+  // a product's move targets tell the multiplier that it moves its result
+  assign mm0_sel = const_mm0 ? mmc_sel : cmd_sel;
   assign mm0_yone = const_mm0 ? mmc_yone : cmd_yone;
   assign mm0_swap_t = const_mm0 ? 1'b0 : cmd_swap_t;
   assign mm0_swap_f = const_mm0 ? 1'b1 : cmd_swap_f;
@@ -131,7 +129,7 @@ module rpk_arith (
   assign mm1_op = const_mm1 ? mmc_op : cmd_op;
   assign mm1_m = const_mm1 ? mmc_m : cmd_m;
   assign mm1_a = const_mm1 ? mmc_a : cmd_a;
-  assign mm1_sel = const_mm1 ? mmc_sel : product ? {`RPK_SEL_W{1'b0}} : cmd_sel;
+  assign mm1_sel = const_mm1 ? mmc_sel : cmd_sel;
   assign mm1_yone = const_mm1 ? mmc_yone : cmd_yone;
   assign mm1_swap_t = const_mm1 ? 1'b0 : cmd_swap_t;
   assign mm1_swap_f = const_mm1 ? 1'b1 : cmd_swap_f;

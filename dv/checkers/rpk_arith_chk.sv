@@ -62,12 +62,17 @@ module rpk_arith_chk (
     endcase
   endfunction
 
+  localparam int SLOTS = 4;
+
   logic [UNITS-1:0] issue;
   logic [UNITS-1:0] done;
   int latency[UNITS];
+  logic [SLOTS-1:0] slot_on[UNITS];
+  int remaining[UNITS][SLOTS];
   logic [UNITS-1:0] pending;
+  logic [UNITS-1:0] due;
   logic [UNITS-1:0] tracked;
-  int remaining[UNITS];
+  int free_slot[UNITS];
 
   assign issue = {
     cmd_valid && (cmd_unit == `RPK_UNIT_CONST),
@@ -84,22 +89,41 @@ module rpk_arith_chk (
     latency[2] = lane_latency(cmd_op, int'(cmd_m));
     latency[3] = lane_latency(cmd_op, int'(cmd_m));
     latency[4] = const_latency(cmd_op, int'(cmd_m));
+    for (int u = 0; u < UNITS; u++) begin
+      pending[u] = slot_on[u] != '0;
+      due[u] = 1'b0;
+      free_slot[u] = -1;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_on[u][s] && remaining[u][s] == 0) due[u] = 1'b1;
+        if ((!slot_on[u][s] || remaining[u][s] == 0) && free_slot[u] < 0) free_slot[u] = s;
+      end
+    end
   end
 
-  // a command to a busy unit is a reported fault, so its unit is no longer timed
+  // each command is timed from its issue in a slot of its own, since a
+  // multiplier overlaps products and loads; a command to a busy unit may be
+  // a reported fault that never returns a done, so the unit's dones are
+  // checked again only from an issue to an idle unit
   always_ff @(posedge clk) begin
     for (int u = 0; u < UNITS; u++) begin
       if (!rst_n || zeroize) begin
-        pending[u]   <= 1'b0;
-        tracked[u]   <= 1'b1;
-        remaining[u] <= 0;
-      end else if (issue[u]) begin
-        pending[u]   <= 1'b1;
-        tracked[u]   <= !pending[u];
-        remaining[u] <= latency[u] - 1;
-      end else if (pending[u]) begin
-        remaining[u] <= remaining[u] - 1;
-        if (remaining[u] == 0) pending[u] <= 1'b0;
+        slot_on[u] <= '0;
+        tracked[u] <= 1'b1;
+        for (int s = 0; s < SLOTS; s++) remaining[u][s] <= 0;
+      end else begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (slot_on[u][s]) begin
+            remaining[u][s] <= remaining[u][s] - 1;
+            if (remaining[u][s] == 0) slot_on[u][s] <= 1'b0;
+          end
+        end
+        if (issue[u]) begin
+          tracked[u] <= !pending[u];
+          if (free_slot[u] >= 0) begin
+            slot_on[u][free_slot[u]]   <= 1'b1;
+            remaining[u][free_slot[u]] <= latency[u] - 1;
+          end
+        end
       end
     end
   end
@@ -108,7 +132,7 @@ module rpk_arith_chk (
     for (genvar u = 0; u < UNITS; u++) begin : gen_unit
       a_done_on_time :
       assert property (@(posedge clk) disable iff (!rst_n || zeroize)
-        tracked[u] |-> (done[u] == (pending[u] && (remaining[u] == 0))))
+        tracked[u] |-> (done[u] == due[u]))
       else $error("unit %0d done out of its latency", u);
     end
   endgenerate

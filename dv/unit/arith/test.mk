@@ -9,7 +9,7 @@ $(ARITH_BIN): $(COVER_DEPS) rtl/rpk_arith.f $(wildcard rtl/rpk_*.v) rtl/rpk_defs
 	@mkdir -p $(BUILD)/arith
 	$(VERILATOR) $(VFLAGS_QUICK) --Mdir $(BUILD)/arith -o Varith --top-module rpk_arith $(call cover_flags,rpk_arith) \
 	  -f rtl/rpk_arith.f dv/checkers/rpk_arith_chk.sv dv/checkers/rpk_modarith_chk.sv \
-	  dv/checkers/rpk_mm_chk.sv $(ARITH_DIR)/test_arith.cpp \
+	  dv/checkers/rpk_mm_chk.sv $(ARITH_DIR)/probe.vlt $(ARITH_DIR)/test_arith.cpp \
 	  -CFLAGS -I$(ROOT)/dv/unit/common -CFLAGS -I$(ROOT)/dv/unit/modarith \
 	  >$(BUILD)/arith/build.log 2>&1 || { tail -n 40 $(BUILD)/arith/build.log; exit 1; }
 

@@ -1,8 +1,11 @@
+#include <algorithm>
 #include <cstring>
 #include <deque>
+#include <set>
 #include <map>
 
 #include "Vrpk_arith.h"
+#include "Vrpk_arith___024root.h"
 #include "modarith_util.h"
 #include "verilated.h"
 
@@ -72,6 +75,8 @@ struct Tb {
   std::deque<Beat> fr_seen;
   std::deque<uint64_t> ent_words;
   long faults = 0;
+  // cycles in which fault_cmd is due
+  std::set<long> fault_due;
   int stall_max = 3;
 
   Tb(VerilatedContext* c, uint64_t seed) : ctx(c), top(new Vrpk_arith(c)), rng(seed), mem(2048, 0), score("arith") {
@@ -126,7 +131,10 @@ struct Tb {
     top->ent_data = ent_words.empty() ? rng() : ent_words.front();
     top->eval();
     if (top->rst_n) {
-      if (top->fault_cmd || top->fault_swap) faults++;
+      bool fault_want = fault_due.count(cycle) != 0;
+      if (top->fault_cmd || fault_want)
+        score.expect(top->fault_cmd == fault_want, "fault_cmd off its cycle", cycle);
+      if ((top->fault_cmd && !fault_want) || top->fault_swap) faults++;
       if (top->ent_pop && !ent_words.empty()) ent_words.pop_front();
       for (int u = 0; u < 6; u++) {
         bool d = (top->unit_done >> u) & 1;
@@ -187,10 +195,30 @@ struct Tb {
     top->cmd_yone = c.yone;
     top->cmd_imm = c.imm;
     long at = cycle + latency(c);
-    due[c.unit].push_back(at);
+    auto& q = due[c.unit];
+    q.insert(std::upper_bound(q.begin(), q.end(), at), at);
     step();
     idle();
     return at;
+  }
+
+  // a command the complex refuses or merges: no done of its own is booked
+  void drive(const Cmd& c) {
+    top->cmd_valid = 1;
+    top->cmd_unit = c.unit;
+    top->cmd_op = c.op;
+    top->cmd_m = c.m;
+    top->cmd_a = c.a;
+    top->cmd_b = c.b;
+    top->cmd_n = c.n;
+    top->cmd_d = c.d;
+    top->cmd_sel = c.sel;
+    top->cmd_swap_t = c.swap;
+    top->cmd_swap_f = !c.swap;
+    top->cmd_yone = c.yone;
+    top->cmd_imm = c.imm;
+    step();
+    idle();
   }
 
   void until(long at) {
@@ -505,6 +533,155 @@ static void overlap_case(Tb& tb, const Bn& n, long m) {
   (void)v1;
 }
 
+static long row_period(long m) { return std::max(2 * ceil4(m), 6L); }
+
+// beats [from, from + 2c) of the field register port are one product's A
+// and B quads from multiplier mm
+static bool beats_match(const std::deque<Beat>& seen, size_t from, int mm, const Bn& a, const Bn& b, long m) {
+  long groups = ceil4(m);
+  if (static_cast<long>(seen.size()) < static_cast<long>(from) + 2 * groups) return false;
+  std::vector<uint64_t> wa = words_bn(a, 4 * groups);
+  std::vector<uint64_t> wb = words_bn(b, 4 * groups);
+  for (long j = 0; j < 2 * groups; j++) {
+    const Beat& bt = seen[from + j];
+    const std::vector<uint64_t>& w = bt.ctx ? wb : wa;
+    if (bt.mm != mm || bt.ctx != static_cast<int>(j & 1) || bt.quad != static_cast<int>(j >> 1)) return false;
+    for (int k = 0; k < 4; k++)
+      if (bt.data[k] != w[4 * bt.quad + k]) return false;
+  }
+  return true;
+}
+
+// two products that move their results from one multiplier, the second
+// m P(m) cycles after the first while the first one's quads are due. Each
+// reports done RPK_T_MM_MOVE(m) after its own issue (the due list), and both
+// streams reach the field register port and the other multiplier's stores.
+// The first writes nothing back, so the second one's YA and YB are the
+// first one's operands, and its XA and XB come from loads during the first
+static void moving_pair_case(Tb& tb, const Bn& n, long m, int src) {
+  std::string tag = "moving pair m=" + std::to_string(m) + " MM" + std::to_string(src);
+  int dst = 1 - src;
+  Bn x0 = rand_below(tb, n, m), x1 = rand_below(tb, n, m);
+  Bn x2 = rand_below(tb, n, m), x3 = rand_below(tb, n, m);
+  tb.put(AT_X, x0, m);
+  tb.run(load(src, m, AT_X, SEL_XA | SEL_YA));
+  tb.put(AT_Y, x1, m);
+  tb.run(load(src, m, AT_Y, SEL_XB | SEL_YB));
+  tb.put(AT_Z, x2, m);
+  tb.put(AT_S, x3, m);
+  tb.fr_seen.clear();
+
+  int pick1 = static_cast<int>(tb.rng() & 0x1e);
+  int pick2 = static_cast<int>(tb.rng() & 0x1e);
+  Cmd p1 = mm_cmd(src, (tb.rng() & 1) ? MM_MUL : MM_LADDER, m);
+  p1.sel = SEL_XA | SEL_XB | MV_FR;
+  p1.n = pick1;
+  p1.swap = static_cast<int>(tb.rng() & 1);
+  long i1 = tb.cycle;
+  long d1 = tb.issue(p1);
+  tb.until(i1 + 3);
+  long l1 = tb.issue(load(src, m, AT_Z, SEL_XA));
+  tb.until(l1 - 1);
+  long l2 = tb.issue(load(src, m, AT_S, SEL_XB));
+  long pair = i1 + m * row_period(m);
+  tb.check(l2 <= pair && pair < i1 + t_mm_mul(m), tag + ": pair period inside the first product");
+  tb.until(pair - 1);
+  Cmd p2 = mm_cmd(src, MM_MUL, m);
+  p2.sel = SEL_YA | SEL_YB | MV_FR;
+  p2.n = pick2;
+  long d2 = tb.issue(p2);
+  tb.check(d1 == i1 + t_move(m) && d2 == pair + t_move(m) && d1 < d2, tag + ": each done at its own latency");
+  tb.until(d2);
+
+  Bn a1 = mont(x0, x0, n, m), b1 = mont(x1, x1, n, m);
+  Bn a2 = mont(x2, x0, n, m), b2 = mont(x3, x1, n, m);
+  tb.check(static_cast<long>(tb.fr_seen.size()) == 4 * ceil4(m), tag + ": quads of both streams");
+  tb.check(beats_match(tb.fr_seen, 0, src, a1, b1, m), tag + ": first stream");
+  tb.check(beats_match(tb.fr_seen, 2 * ceil4(m), src, a2, b2, m), tag + ": second stream");
+
+  Bn want[5];
+  want[1] = (pick1 >> 1) & 1 ? b1 : a1;
+  want[3] = (pick1 >> 3) & 1 ? b1 : a1;
+  want[2] = (pick2 >> 2) & 1 ? b2 : a2;
+  want[4] = (pick2 >> 4) & 1 ? b2 : a2;
+  Cmd o = mm_cmd(dst, MM_MUL_OUT, m);
+  o.d = AT_OA;
+  o.b = AT_OB;
+  tb.run(o);
+  tb.check(BN_cmp(tb.get(AT_OA, m).p, mont(want[1], want[2], n, m).p) == 0, tag + ": moved stores, context A");
+  tb.check(BN_cmp(tb.get(AT_OB, m).p, mont(want[3], want[4], n, m).p) == 0, tag + ": moved stores, context B");
+}
+
+// the route's own checks on multiplier 0. A third moving product while two
+// are queued, and a moving product whose quads would start by a queued
+// move's done, also break the multiplier's issue rule, so the route's fault
+// register is read beside fault_cmd. A LOADW whose done falls within two
+// cycles of a queued move's done is legal for the multiplier and still runs.
+// Queue fields that differ from their complements raise fault_cmd in every
+// cycle until they agree again
+static void move_fault_case(Tb& tb, const Bn& n, long m) {
+  std::string tag = "move faults m=" + std::to_string(m);
+  Vrpk_arith___024root* root = tb.top->rootp;
+  Bn x = rand_below(tb, n, m);
+  tb.put(AT_X, x, m);
+  tb.run(load(0, m, AT_X, SEL_XA | SEL_YA | SEL_XB | SEL_YB));
+  Cmd p = mm_cmd(0, MM_MUL, m);
+  p.sel = MV_FR;
+
+  // a third moving product
+  long i1 = tb.cycle;
+  tb.issue(p);
+  tb.until(i1 + m * row_period(m) - 1);
+  long d2 = tb.issue(p);
+  tb.fault_due.insert(tb.cycle + 1);
+  tb.drive(p);
+  tb.check(root->rpk_arith__DOT__u_route0__DOT__fault_cmd_reg, tag + ": third moving product refused by the route");
+  tb.until(d2);
+
+  // a moving product whose quads would come by the queued move's done
+  tb.issue(p);
+  tb.fault_due.insert(tb.cycle + 1);
+  long before = tb.cycle;
+  tb.drive(p);
+  tb.check(root->rpk_arith__DOT__u_route0__DOT__fault_cmd_reg, tag + ": overlapping stream refused by the route");
+  tb.until(before + t_move(m));
+
+  // a LOADW with its done delta cycles after a queued move's done; only
+  // delta 3 is legal. Delta 0 merges with the move's done pulse
+  Cmd lw = mm_cmd(0, MM_LOADW, m);
+  lw.a = AT_W;
+  for (long delta = -2; delta <= 3; delta++) {
+    long i = tb.cycle;
+    long at = i + t_move(m) - 5 + delta;
+    if (at < i + t_mm_mul(m)) continue;
+    long d = tb.issue(p);
+    tb.until(at - 1);
+    if (delta != 3) tb.fault_due.insert(tb.cycle + 1);
+    if (delta == 0)
+      tb.drive(lw);
+    else
+      tb.issue(lw);
+    tb.until(std::max(d, at + 5));
+  }
+
+  // an idle entry's count and a live entry's stores against their complements
+  for (int k = 0; k < 3; k++) tb.fault_due.insert(tb.cycle + 1 + k);
+  root->rpk_arith__DOT__u_route0__DOT__g_entry__BRA__1__KET____DOT__left_n_reg ^= 8;
+  for (int k = 0; k < 3; k++) tb.step();
+  root->rpk_arith__DOT__u_route0__DOT__g_entry__BRA__1__KET____DOT__left_n_reg ^= 8;
+  tb.step();
+  long i = tb.cycle;
+  long d = tb.issue(p);
+  tb.until(i + 5);
+  tb.check(root->rpk_arith__DOT__u_route0__DOT__g_entry__BRA__0__KET____DOT__live_reg, tag + ": entry 0 takes the move");
+  for (int k = 0; k < 3; k++) tb.fault_due.insert(tb.cycle + 1 + k);
+  root->rpk_arith__DOT__u_route0__DOT__g_entry__BRA__0__KET____DOT__sel_n_reg ^= 4;
+  for (int k = 0; k < 3; k++) tb.step();
+  root->rpk_arith__DOT__u_route0__DOT__g_entry__BRA__0__KET____DOT__sel_n_reg ^= 4;
+  tb.until(d);
+  tb.fr_seen.clear();
+}
+
 // LANE_ENT through the complex, and the key store's port on the memory
 static void ent_key_case(Tb& tb) {
   const long m = 5;
@@ -691,6 +868,11 @@ int main(int argc, char** argv) {
     busy_cross_case(tb, n, m, 0);
     busy_cross_case(tb, n, m, 1);
     overlap_case(tb, n, m);
+    if (m == 4 || m == 9 || m == 16) {
+      moving_pair_case(tb, n, m, 0);
+      moving_pair_case(tb, n, m, 1);
+      move_fault_case(tb, n, m);
+    }
   }
   ent_key_case(tb);
   {
