@@ -69,15 +69,16 @@ module rpk_arith_route (
   // two moves per multiplier in issue order. Each entry counts down to its
   // done, and its quads come in the last 2c cycles before it. Every field is
   // held with its complement, and the count's complement counts up, so an
-  // upset of either rail stays visible until the entry is spent
+  // upset of either rail stays visible until the entry is spent. An entry
+  // holds c, the quads of each context, for its stream of 2c cycles
   localparam ENTRIES = 2;
-  localparam BEAT_W = 6;
+  localparam QUAD_W = 5;
 
-  wire [    BEAT_W-1:0] t_beats;
+  wire [    QUAD_W-1:0] t_quads;
   wire                  load;
   wire [     CYC_W-1:0] t_load_done;
 
-  assign t_beats = {groups[4:0], 1'b0};
+  assign t_quads = groups[4:0];
   assign load = port_issue && ((issue_op == `RPK_MM_LOAD) || (issue_op == `RPK_MM_LOADW));
   assign t_load_done = (issue_op == `RPK_MM_LOADW) ? `RPK_T_MM_LOADW : t_load;
 
@@ -115,14 +116,14 @@ module rpk_arith_route (
       reg                   hold_n_reg;
       reg  [     CYC_W-1:0] left_reg;
       reg  [     CYC_W-1:0] left_n_reg;
-      reg  [    BEAT_W-1:0] beats_reg;
-      reg  [    BEAT_W-1:0] beats_n_reg;
+      reg  [    QUAD_W-1:0] quads_reg;
+      reg  [    QUAD_W-1:0] quads_n_reg;
       reg  [`RPK_SEL_W-1:0] sel_reg;
       reg  [`RPK_SEL_W-1:0] sel_n_reg;
       reg  [`RPK_SEL_W-1:0] pick_reg;
       reg  [`RPK_SEL_W-1:0] pick_n_reg;
 
-      wire [     CYC_W-1:0] beats = {{(CYC_W - BEAT_W) {1'b0}}, beats_reg};
+      wire [     CYC_W-1:0] beats = {{(CYC_W - QUAD_W - 1) {1'b0}}, quads_reg, 1'b0};
       wire                  take = enqueue && (slot == e);
 
       always @(posedge clk) begin
@@ -133,8 +134,8 @@ module rpk_arith_route (
           hold_n_reg  <= 1'b1;
           left_reg    <= {CYC_W{1'b0}};
           left_n_reg  <= {CYC_W{1'b1}};
-          beats_reg   <= {BEAT_W{1'b0}};
-          beats_n_reg <= {BEAT_W{1'b1}};
+          quads_reg   <= {QUAD_W{1'b0}};
+          quads_n_reg <= {QUAD_W{1'b1}};
           sel_reg     <= {`RPK_SEL_W{1'b0}};
           sel_n_reg   <= {`RPK_SEL_W{1'b1}};
           pick_reg    <= {`RPK_SEL_W{1'b0}};
@@ -146,8 +147,8 @@ module rpk_arith_route (
           hold_n_reg  <= (issue_op == `RPK_MM_MUL_OUT);
           left_reg    <= t_move - 1'b1;
           left_n_reg  <= ~(t_move - 1'b1);
-          beats_reg   <= t_beats;
-          beats_n_reg <= ~t_beats;
+          quads_reg   <= t_quads;
+          quads_n_reg <= ~t_quads;
           sel_reg     <= issue_sel;
           sel_n_reg   <= ~issue_sel;
           pick_reg    <= issue_pick;
@@ -174,7 +175,7 @@ module rpk_arith_route (
       // no load done within two cycles of this entry's done
       assign load_clash[e] = hold[e] && (t_load_done + 13'd2 >= left_reg) && (left_reg + 13'd2 >= t_load_done);
       assign split[e] = (live_reg != ~live_n_reg) || (hold_reg != ~hold_n_reg) ||
-                        (left_reg != ~left_n_reg) || (beats_reg != ~beats_n_reg) ||
+                        (left_reg != ~left_n_reg) || (quads_reg != ~quads_n_reg) ||
                         (sel_reg != ~sel_n_reg) || (pick_reg != ~pick_n_reg);
     end
   endgenerate
