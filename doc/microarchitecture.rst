@@ -173,23 +173,24 @@ same length (24 cycles at m = 4, 54 at m = 9, 128 at m = 16), while the
 first one's quads are still due. Each product streams its quads in cycles
 T + 1 to T + 2c(m) after its own issue and reports its own done
 ``RPK_T_MM_MOVE(m)`` cycles after its own issue, and the two streams never
-overlap. An entry of the queue holds the stores to write, the context pick,
-the count of cycles to its done and the length of its stream, each with its
-complement. The count's complement counts up while the count counts down, so
-an upset of either stays visible until the entry is spent.
+overlap. At m = 4 the two dones come 37 and 61 cycles after the first
+issue. An entry of the queue holds the stores to write, the context pick,
+the count of cycles to its done and c(m), each with its complement. The
+count's complement counts up while the count counts down, so an upset of
+either stays visible until the entry is spent.
 
-The route of a multiplier raises ``fault_cmd`` in the cycle after any of
-these commands and queues no move for it. The command itself runs as far as
-the multiplier's issue rule allows it. A refused product that the multiplier
-takes reports its done after ``MUL(m)`` and its quads go nowhere, and a LOAD
-or LOADW runs and reports its own done. The first two cases also break the
-multiplier's issue rule, which drops the product.
+The route of a multiplier raises ``fault_cmd`` in the cycle after each of
+these commands and queues no move for it:
 
 - a product that moves its result while two moves are queued;
 - a product that moves its result whose first quad, ``MUL(m) + 1`` cycles
   after its issue, would come in or before the cycle of a queued move's done;
 - a LOAD or LOADW whose done falls within two cycles of the done of a queued
   MUL or LADDER move, because the master could not tell the two dones apart.
+
+The first two also break the multiplier's issue rule, which drops the
+product. A LOAD or LOADW that the multiplier's rule allows runs and reports
+its own done.
 
 A queue entry whose field differs from its complement raises ``fault_cmd``
 from the next cycle for as long as it differs.
