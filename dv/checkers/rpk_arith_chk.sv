@@ -164,3 +164,37 @@ module rpk_arith_chk (
 endmodule
 
 bind rpk_arith rpk_arith_chk u_arith_chk (.*);
+
+module rpk_arith_route_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       zeroize,
+    input logic       moving,
+    input logic       refuse_move,
+    input logic       load,
+    input logic [1:0] window,
+    input logic [1:0] load_clash,
+    input logic [1:0] split,
+    input logic       fault_cmd
+);
+
+  // the streams of one multiplier never overlap
+  a_route_one_window :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) $onehot0(window))
+  else $error("two move queue entries in their windows");
+
+  a_route_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) moving && refuse_move |=> fault_cmd)
+  else $error("refused move not flagged");
+
+  a_route_load_clash :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) load && (load_clash != 2'b00) |=> fault_cmd)
+  else $error("load done beside a move done not flagged");
+
+  a_route_split :
+  assert property (@(posedge clk) disable iff (!rst_n || zeroize) (split != 2'b00) |=> fault_cmd)
+  else $error("split move queue entry not flagged");
+
+endmodule
+
+bind rpk_arith_route rpk_arith_route_chk u_route_chk (.*);
