@@ -384,13 +384,24 @@ Lane operands
 
 Each multiplier has eight 64x64 lanes, four for x y_j and four for t n_j.
 The word of X and the quotient word T of a row reach the lanes through
-registers of their own, one for each lane. ``op_x_reg`` and ``op_t_reg``
-feed lane 0, and ``op_x_lane1_reg`` to ``op_x_lane3_reg`` and
-``op_t_lane1_reg`` to ``op_t_lane3_reg`` the other three. All four copies
-load in the same cycle with the same value, so no latency changes. A single
-register would drive the tiles of all four lanes, which the synthesizer's
-path report shows as the slowest path of the lanes. Synthesis keeps the
-copies apart by its keep list.
+registers of their own, two for each lane. The low copy feeds the eight tiles
+that multiply the low half of the lane's Y or N word, and the high copy the
+eight tiles of its high half, so each register bit drives two 16x16 tiles.
+
+======== ==================== ========================= ==================== =========================
+Lane     X, low half          X, high half              T, low half          T, high half
+======== ==================== ========================= ==================== =========================
+0        ``op_x_reg``         ``op_x_high_reg``         ``op_t_reg``         ``op_t_high_reg``
+1        ``op_x_lane1_reg``   ``op_x_lane1_high_reg``   ``op_t_lane1_reg``   ``op_t_lane1_high_reg``
+2        ``op_x_lane2_reg``   ``op_x_lane2_high_reg``   ``op_t_lane2_reg``   ``op_t_lane2_high_reg``
+3        ``op_x_lane3_reg``   ``op_x_lane3_high_reg``   ``op_t_lane3_reg``   ``op_t_lane3_high_reg``
+======== ==================== ========================= ==================== =========================
+
+All eight copies of a word load in the same cycle with the same value, so no
+latency changes. With one copy a lane, an operand bit drove the partial
+products of four tiles, and how well synthesis buffered that net decided
+whether the lanes met the clock. Synthesis keeps the copies apart by its keep
+list.
 
 Low word check
 ~~~~~~~~~~~~~~

@@ -256,15 +256,25 @@ module rpk_mm (
   wire [63:0] quot_a;
   wire [63:0] quot_b;
 
-  // lanes 1 to 3 read their own copies of X and T, so that one register
-  // drives the tiles of one lane. The keep list of synthesis holds each copy,
-  // which would otherwise be joined with op_x_reg or op_t_reg
+  // Each lane reads two copies of X and T of its own, one for the tiles of
+  // the low half of its Y or N word and one for the high half, so that one
+  // register bit drives two tiles. op_x_reg and op_t_reg are lane 0's low
+  // copies. The keep list of synthesis holds each copy, which would otherwise
+  // be joined with the others
+  reg [63:0] op_x_high_reg;
   reg [63:0] op_x_lane1_reg;
+  reg [63:0] op_x_lane1_high_reg;
   reg [63:0] op_x_lane2_reg;
+  reg [63:0] op_x_lane2_high_reg;
   reg [63:0] op_x_lane3_reg;
+  reg [63:0] op_x_lane3_high_reg;
+  reg [63:0] op_t_high_reg;
   reg [63:0] op_t_lane1_reg;
+  reg [63:0] op_t_lane1_high_reg;
   reg [63:0] op_t_lane2_reg;
+  reg [63:0] op_t_lane2_high_reg;
   reg [63:0] op_t_lane3_reg;
+  reg [63:0] op_t_lane3_high_reg;
 
   // the quotient has its own copies, loaded for group 0 only, so that the
   // lane operands drive the lane tiles alone
@@ -297,35 +307,51 @@ module rpk_mm (
 
   always @(posedge clk) begin
     if (zeroize) begin
-      op_x_reg        <= 64'd0;
-      op_y_reg        <= 256'd0;
-      op_n_reg        <= 256'd0;
-      op_t_reg        <= 64'd0;
-      op_x_lane1_reg  <= 64'd0;
-      op_x_lane2_reg  <= 64'd0;
-      op_x_lane3_reg  <= 64'd0;
-      op_t_lane1_reg  <= 64'd0;
-      op_t_lane2_reg  <= 64'd0;
-      op_t_lane3_reg  <= 64'd0;
-      t_row_a_reg     <= 64'd0;
-      t_row_b_reg     <= 64'd0;
-      quot_t_reg      <= 64'd0;
-      quot_x_reg      <= 64'd0;
-      quot_y_reg      <= 128'd0;
-      quot_n_reg      <= 128'd0;
-      quot_x_next_reg <= 64'd0;
+      op_x_reg            <= 64'd0;
+      op_y_reg            <= 256'd0;
+      op_n_reg            <= 256'd0;
+      op_t_reg            <= 64'd0;
+      op_x_high_reg       <= 64'd0;
+      op_x_lane1_reg      <= 64'd0;
+      op_x_lane1_high_reg <= 64'd0;
+      op_x_lane2_reg      <= 64'd0;
+      op_x_lane2_high_reg <= 64'd0;
+      op_x_lane3_reg      <= 64'd0;
+      op_x_lane3_high_reg <= 64'd0;
+      op_t_high_reg       <= 64'd0;
+      op_t_lane1_reg      <= 64'd0;
+      op_t_lane1_high_reg <= 64'd0;
+      op_t_lane2_reg      <= 64'd0;
+      op_t_lane2_high_reg <= 64'd0;
+      op_t_lane3_reg      <= 64'd0;
+      op_t_lane3_high_reg <= 64'd0;
+      t_row_a_reg         <= 64'd0;
+      t_row_b_reg         <= 64'd0;
+      quot_t_reg          <= 64'd0;
+      quot_x_reg          <= 64'd0;
+      quot_y_reg          <= 128'd0;
+      quot_n_reg          <= 128'd0;
+      quot_x_next_reg     <= 64'd0;
     end else begin
       if (issue_valid) begin
         op_x_reg <= x_word;
         op_y_reg <= y_quad;
         op_n_reg <= n_quad;
         op_t_reg <= t_word;
+        op_x_high_reg <= x_word;
         op_x_lane1_reg <= x_word;
+        op_x_lane1_high_reg <= x_word;
         op_x_lane2_reg <= x_word;
+        op_x_lane2_high_reg <= x_word;
         op_x_lane3_reg <= x_word;
+        op_x_lane3_high_reg <= x_word;
+        op_t_high_reg <= t_word;
         op_t_lane1_reg <= t_word;
+        op_t_lane1_high_reg <= t_word;
         op_t_lane2_reg <= t_word;
+        op_t_lane2_high_reg <= t_word;
         op_t_lane3_reg <= t_word;
+        op_t_lane3_high_reg <= t_word;
       end
       if (issue_valid && group0) begin
         quot_t_reg      <= new_t;
@@ -382,19 +408,29 @@ module rpk_mm (
   end
 
   // four x * y_j lanes and four t * n_j lanes
-  wire [127:0] xy_product[0:3];
-  wire [127:0] tn_product[0:3];
-  wire [ 63:0] lane_x    [0:3];
-  wire [ 63:0] lane_t    [0:3];
+  wire [127:0] xy_product [0:3];
+  wire [127:0] tn_product [0:3];
+  wire [ 63:0] lane_x     [0:3];
+  wire [ 63:0] lane_x_high[0:3];
+  wire [ 63:0] lane_t     [0:3];
+  wire [ 63:0] lane_t_high[0:3];
 
-  assign lane_x[0] = op_x_reg;
-  assign lane_x[1] = op_x_lane1_reg;
-  assign lane_x[2] = op_x_lane2_reg;
-  assign lane_x[3] = op_x_lane3_reg;
-  assign lane_t[0] = op_t_reg;
-  assign lane_t[1] = op_t_lane1_reg;
-  assign lane_t[2] = op_t_lane2_reg;
-  assign lane_t[3] = op_t_lane3_reg;
+  assign lane_x[0]      = op_x_reg;
+  assign lane_x[1]      = op_x_lane1_reg;
+  assign lane_x[2]      = op_x_lane2_reg;
+  assign lane_x[3]      = op_x_lane3_reg;
+  assign lane_x_high[0] = op_x_high_reg;
+  assign lane_x_high[1] = op_x_lane1_high_reg;
+  assign lane_x_high[2] = op_x_lane2_high_reg;
+  assign lane_x_high[3] = op_x_lane3_high_reg;
+  assign lane_t[0]      = op_t_reg;
+  assign lane_t[1]      = op_t_lane1_reg;
+  assign lane_t[2]      = op_t_lane2_reg;
+  assign lane_t[3]      = op_t_lane3_reg;
+  assign lane_t_high[0] = op_t_high_reg;
+  assign lane_t_high[1] = op_t_lane1_high_reg;
+  assign lane_t_high[2] = op_t_lane2_high_reg;
+  assign lane_t_high[3] = op_t_lane3_high_reg;
 
   generate
     for (q = 0; q < 4; q = q + 1) begin : g_lane
@@ -402,6 +438,7 @@ module rpk_mm (
           .clk    (clk),
           .zeroize(zeroize),
           .a      (lane_x[q]),
+          .a_high (lane_x_high[q]),
           .b      (op_y_reg[64*q+:64]),
           .product(xy_product[q])
       );
@@ -410,6 +447,7 @@ module rpk_mm (
           .clk    (clk),
           .zeroize(zeroize),
           .a      (lane_t[q]),
+          .a_high (lane_t_high[q]),
           .b      (op_n_reg[64*q+:64]),
           .product(tn_product[q])
       );

@@ -2,6 +2,7 @@ module rpk_mm_lane (
     input  wire         clk,
     input  wire         zeroize,
     input  wire [ 63:0] a,
+    input  wire [ 63:0] a_high,
     input  wire [ 63:0] b,
     output wire [127:0] product
 );
@@ -16,10 +17,12 @@ module rpk_mm_lane (
   reg  [127:0] carry_reg;
   reg  [127:0] product_reg;
 
+  // a feeds the tiles of b's low half and a_high those of its high half
   rpk_mm_tiles #(
-      .LOW(0)
+      .LOW   (0),
+      .COPIES(2)
   ) u_tiles (
-      .a    (a),
+      .a    ({a_high, a}),
       .b    (b),
       .tiles(tiles)
   );

@@ -1,9 +1,10 @@
 module rpk_mm_tiles #(
-    parameter LOW = 0
+    parameter LOW    = 0,
+    parameter COPIES = 1
 ) (
-    input  wire [ 63:0] a,
-    input  wire [ 63:0] b,
-    output wire [511:0] tiles
+    input  wire [64*COPIES-1:0] a,
+    input  wire [         63:0] b,
+    output wire [        511:0] tiles
 );
 
   // tile (p, q) is a_p * b_q at bit 16 (p + q), and a low product keeps p + q <= 3
@@ -12,8 +13,9 @@ module rpk_mm_tiles #(
     for (p = 0; p < 4; p = p + 1) begin : g_row
       for (q = 0; q < 4; q = q + 1) begin : g_col
         if (LOW == 0 || p + q <= 3) begin : g_tile
+          // copy q * COPIES / 4 of a feeds column q
           rpk_mul16 u_mul (
-              .a(a[16*p+:16]),
+              .a(a[64*(q*COPIES/4)+16*p+:16]),
               .b(b[16*q+:16]),
               .p(tiles[32*(4*p+q)+:32])
           );
