@@ -970,8 +970,10 @@ faults of several causes arrive in one cycle, the lowest code is reported.
 ====== ======== ==========================================================
 Code   Cause    Fault
 ====== ======== ==========================================================
-0x01   STATE    A state register or a write mark differs from its
-                complement or copy, also in the fault monitor itself
+0x01   STATE    A state register, a write mark or a field of the
+                exponentiation sequencer's fetched program entry differs
+                from its complement or copy, also in the fault monitor
+                itself
 0x02   COUNTER  Duplicated counters disagree, including the burst and beat
                 counters of the AXI4 master, the pointers, counts and
                 entries of its queues, the addresses, rings, tags and

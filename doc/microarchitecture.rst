@@ -776,13 +776,28 @@ pulses, the down-counter is rebuilt and the gate stays shut. The state and the
 program counter are kept with their complements, and a mismatch drops the job
 with ``fault_state``.
 
+Every field of the fetched entry is held with its complement as well: the
+unit, the operation, the length, the four addresses, the store selects, the
+y-one select, the wait set, the immediate, shift, loop-end and finish flags,
+the swap select, the capture kind and check slot, the loop entry, kind and
+distance, and the skip. A split raises ``fault_state`` and shuts the gate,
+but the job runs on. The compare is registered and does not gate the issue,
+so the command of the upset cycle may still go out. It is the alarm that
+ends the job, and the zeroization clears whatever that command wrote.
+Without the complements, a flip of the unit that sends a ladder step of
+multiplier 0 elsewhere drops the step. When the step's swap is clear, R1 =
+R0 b' still holds, the pair ladder of multiplier 1 is not touched, both
+unblindings read the same R0 and the span is unchanged, so the job would end
+OK with a wrong result (``test-top-upsets-cmd``).
+
 =============== =====================================================
 Output          Meaning
 =============== =====================================================
 done            One-cycle pulse at the end of either program
 gate, gate_n    RPK_GATE_OPEN or RPK_GATE_SHUT and its complement,
                 valid with done
-fault_state     State or program counter differs from its complement
+fault_state     State, program counter or a field of the fetched entry
+                differs from its complement
 fault_counter   Loop counters out of step
 fault_bits      Consumed exponent bits differ from the second read, or
                 the two formations of a blinded exponent or of c' differ

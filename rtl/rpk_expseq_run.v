@@ -83,6 +83,29 @@ module rpk_expseq_run (
   reg  [             3:0] back_reg;
   reg                     skip_reg;
 
+  // complement of each fetched field
+  reg  [ `RPK_UNIT_W-1:0] unit_n_reg;
+  reg  [`RPK_CMDOP_W-1:0] op_n_reg;
+  reg  [    `RPK_M_W-1:0] m_n_reg;
+  reg  [          AW-1:0] a_n_reg;
+  reg  [          AW-1:0] b_n_reg;
+  reg  [          AW-1:0] n_n_reg;
+  reg  [          AW-1:0] d_n_reg;
+  reg  [  `RPK_SEL_W-1:0] sel_n_reg;
+  reg  [             1:0] yone_n_reg;
+  reg  [      MASK_W-1:0] wait_n_reg;
+  reg                     imm_n_reg;
+  reg                     shift_n_reg;
+  reg                     last_n_reg;
+  reg                     fin_n_reg;
+  reg  [  `RPK_XSW_W-1:0] swap_n_reg;
+  reg  [ `RPK_XCAP_W-1:0] cap_n_reg;
+  reg  [             2:0] chk_n_reg;
+  reg  [ `RPK_XENT_W-1:0] enter_n_reg;
+  reg  [  `RPK_XLK_W-1:0] loop_kind_n_reg;
+  reg  [             3:0] back_n_reg;
+  reg                     skip_n_reg;
+
   // job parameters
   reg  [             3:0] class_reg;
   reg  [    `RPK_M_W-1:0] len_k_reg;
@@ -106,6 +129,7 @@ module rpk_expseq_run (
   reg                     fault_counter_reg;
 
   wire                    state_mismatch;
+  wire                    held_mismatch;
   wire                    counter_mismatch;
   wire                    running;
   wire                    ready;
@@ -126,6 +150,17 @@ module rpk_expseq_run (
 
   assign state_mismatch = (state_reg != ~state_n_reg) || (pc_reg != ~pc_n_reg);
   assign counter_mismatch = (up_reg + down_reg) != count_last_reg;
+
+  // the split is registered before it reaches the alarm and the gate, off the issue path
+  assign held_mismatch = (unit_reg != ~unit_n_reg) || (op_reg != ~op_n_reg) || (m_reg != ~m_n_reg) ||
+                         (a_reg != ~a_n_reg) || (b_reg != ~b_n_reg) || (n_reg != ~n_n_reg) ||
+                         (d_reg != ~d_n_reg) || (sel_reg != ~sel_n_reg) || (yone_reg != ~yone_n_reg) ||
+                         (wait_reg != ~wait_n_reg) || (imm_reg != ~imm_n_reg) ||
+                         (shift_reg != ~shift_n_reg) || (last_reg != ~last_n_reg) ||
+                         (fin_reg != ~fin_n_reg) || (swap_reg != ~swap_n_reg) || (cap_reg != ~cap_n_reg) ||
+                         (chk_reg != ~chk_n_reg) || (enter_reg != ~enter_n_reg) ||
+                         (loop_kind_reg != ~loop_kind_n_reg) || (back_reg != ~back_n_reg) ||
+                         (skip_reg != ~skip_n_reg);
   assign running = (state_reg == S_RUN);
 
   // an instruction fires once every unit it waits for is idle
@@ -297,51 +332,100 @@ module rpk_expseq_run (
                     ((row_cond == `RPK_XCOND_ONCE) && (up_next != {{(CNT_W - 1) {1'b0}}, 1'b1}));
   wire fetch = ((state_reg == S_IDLE) && start) || fire;
 
+  wire [AW-1:0] fetch_a = place(row_a_off, row_a_base, fetch_k_wide, fetch_index, fetch_word);
+  wire [AW-1:0] fetch_b = place(row_b_off, row_b_base, fetch_k_wide, fetch_index, fetch_word);
+  wire [AW-1:0] fetch_n = place(row_n_off, row_n_base, fetch_k_wide, fetch_index, fetch_word);
+  wire [AW-1:0] fetch_d = place(row_d_off, row_d_base, fetch_k_wide, fetch_index, fetch_word);
+  wire [1:0] fetch_yone = (row_yone_first && (up_next != {CNT_W{1'b0}})) ? 2'b00 : row_yone;
+
+  // every field is held with its complement
   always @(posedge clk) begin
     if (!rst_n) begin
-      unit_reg      <= `RPK_XU_NONE;
-      op_reg        <= {`RPK_CMDOP_W{1'b0}};
-      m_reg         <= {`RPK_M_W{1'b0}};
-      a_reg         <= {AW{1'b0}};
-      b_reg         <= {AW{1'b0}};
-      n_reg         <= {AW{1'b0}};
-      d_reg         <= {AW{1'b0}};
-      sel_reg       <= {`RPK_SEL_W{1'b0}};
-      yone_reg      <= 2'b00;
-      wait_reg      <= {MASK_W{1'b1}};
-      imm_reg       <= 1'b0;
-      shift_reg     <= 1'b0;
-      last_reg      <= 1'b0;
-      fin_reg       <= 1'b0;
-      swap_reg      <= `RPK_XSW_NONE;
-      cap_reg       <= `RPK_XCAP_NONE;
-      chk_reg       <= 3'd0;
-      enter_reg     <= `RPK_XENT_NONE;
-      loop_kind_reg <= `RPK_XLK_MAIN;
-      back_reg      <= 4'd0;
-      skip_reg      <= 1'b0;
+      unit_reg        <= `RPK_XU_NONE;
+      unit_n_reg      <= ~`RPK_XU_NONE;
+      op_reg          <= {`RPK_CMDOP_W{1'b0}};
+      op_n_reg        <= {`RPK_CMDOP_W{1'b1}};
+      m_reg           <= {`RPK_M_W{1'b0}};
+      m_n_reg         <= {`RPK_M_W{1'b1}};
+      a_reg           <= {AW{1'b0}};
+      a_n_reg         <= {AW{1'b1}};
+      b_reg           <= {AW{1'b0}};
+      b_n_reg         <= {AW{1'b1}};
+      n_reg           <= {AW{1'b0}};
+      n_n_reg         <= {AW{1'b1}};
+      d_reg           <= {AW{1'b0}};
+      d_n_reg         <= {AW{1'b1}};
+      sel_reg         <= {`RPK_SEL_W{1'b0}};
+      sel_n_reg       <= {`RPK_SEL_W{1'b1}};
+      yone_reg        <= 2'b00;
+      yone_n_reg      <= 2'b11;
+      wait_reg        <= {MASK_W{1'b1}};
+      wait_n_reg      <= {MASK_W{1'b0}};
+      imm_reg         <= 1'b0;
+      imm_n_reg       <= 1'b1;
+      shift_reg       <= 1'b0;
+      shift_n_reg     <= 1'b1;
+      last_reg        <= 1'b0;
+      last_n_reg      <= 1'b1;
+      fin_reg         <= 1'b0;
+      fin_n_reg       <= 1'b1;
+      swap_reg        <= `RPK_XSW_NONE;
+      swap_n_reg      <= ~`RPK_XSW_NONE;
+      cap_reg         <= `RPK_XCAP_NONE;
+      cap_n_reg       <= ~`RPK_XCAP_NONE;
+      chk_reg         <= 3'd0;
+      chk_n_reg       <= 3'd7;
+      enter_reg       <= `RPK_XENT_NONE;
+      enter_n_reg     <= ~`RPK_XENT_NONE;
+      loop_kind_reg   <= `RPK_XLK_MAIN;
+      loop_kind_n_reg <= ~`RPK_XLK_MAIN;
+      back_reg        <= 4'd0;
+      back_n_reg      <= 4'd15;
+      skip_reg        <= 1'b0;
+      skip_n_reg      <= 1'b1;
     end else if (fetch) begin
-      unit_reg      <= row_unit;
-      op_reg        <= row_op;
-      m_reg         <= fetch_len;
-      a_reg         <= place(row_a_off, row_a_base, fetch_k_wide, fetch_index, fetch_word);
-      b_reg         <= place(row_b_off, row_b_base, fetch_k_wide, fetch_index, fetch_word);
-      n_reg         <= place(row_n_off, row_n_base, fetch_k_wide, fetch_index, fetch_word);
-      d_reg         <= place(row_d_off, row_d_base, fetch_k_wide, fetch_index, fetch_word);
-      sel_reg       <= row_sel;
-      yone_reg      <= (row_yone_first && (up_next != {CNT_W{1'b0}})) ? 2'b00 : row_yone;
-      wait_reg      <= row_wait;
-      imm_reg       <= row_imm;
-      shift_reg     <= row_shift;
-      last_reg      <= row_last;
-      fin_reg       <= row_fin;
-      swap_reg      <= row_swap;
-      cap_reg       <= row_cap;
-      chk_reg       <= row_chk;
-      enter_reg     <= row_enter;
-      loop_kind_reg <= row_loop;
-      back_reg      <= row_back;
-      skip_reg      <= fetch_skip;
+      unit_reg        <= row_unit;
+      unit_n_reg      <= ~row_unit;
+      op_reg          <= row_op;
+      op_n_reg        <= ~row_op;
+      m_reg           <= fetch_len;
+      m_n_reg         <= ~fetch_len;
+      a_reg           <= fetch_a;
+      a_n_reg         <= ~fetch_a;
+      b_reg           <= fetch_b;
+      b_n_reg         <= ~fetch_b;
+      n_reg           <= fetch_n;
+      n_n_reg         <= ~fetch_n;
+      d_reg           <= fetch_d;
+      d_n_reg         <= ~fetch_d;
+      sel_reg         <= row_sel;
+      sel_n_reg       <= ~row_sel;
+      yone_reg        <= fetch_yone;
+      yone_n_reg      <= ~fetch_yone;
+      wait_reg        <= row_wait;
+      wait_n_reg      <= ~row_wait;
+      imm_reg         <= row_imm;
+      imm_n_reg       <= !row_imm;
+      shift_reg       <= row_shift;
+      shift_n_reg     <= !row_shift;
+      last_reg        <= row_last;
+      last_n_reg      <= !row_last;
+      fin_reg         <= row_fin;
+      fin_n_reg       <= !row_fin;
+      swap_reg        <= row_swap;
+      swap_n_reg      <= ~row_swap;
+      cap_reg         <= row_cap;
+      cap_n_reg       <= ~row_cap;
+      chk_reg         <= row_chk;
+      chk_n_reg       <= ~row_chk;
+      enter_reg       <= row_enter;
+      enter_n_reg     <= ~row_enter;
+      loop_kind_reg   <= row_loop;
+      loop_kind_n_reg <= ~row_loop;
+      back_reg        <= row_back;
+      back_n_reg      <= ~row_back;
+      skip_reg        <= fetch_skip;
+      skip_n_reg      <= !fetch_skip;
     end
   end
 
@@ -479,10 +563,10 @@ module rpk_expseq_run (
     end else begin
       if ((state_reg == S_IDLE) && start) begin
         bad_reg <= 1'b0;
-      end else if (counter_mismatch || bits_mismatch || twice_mismatch_reg) begin
+      end else if (counter_mismatch || bits_mismatch || twice_mismatch_reg || held_mismatch) begin
         bad_reg <= 1'b1;
       end
-      fault_state_reg   <= state_mismatch;
+      fault_state_reg   <= state_mismatch || held_mismatch;
       fault_counter_reg <= counter_mismatch;
     end
   end

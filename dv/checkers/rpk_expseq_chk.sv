@@ -87,7 +87,8 @@ module rpk_expseq_run_chk (
     input logic [`RPK_LFLAG_W-1:0] rsp_flags,
     input logic                    fault_bits,
     input logic                    finishing,
-    input logic                    pass
+    input logic                    pass,
+    input logic                    held_mismatch
 );
 
   int span;
@@ -117,6 +118,11 @@ module rpk_expseq_run_chk (
   a_issue_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !busy_reg[cmd_unit])
   else $error("private command to busy unit %0d", cmd_unit);
+
+  // each fetched field agrees with its complement outside an upset
+  a_held_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) !held_mismatch)
+  else $error("fetched instruction and its complement split");
 
   // a second formation that disagrees is a fault, and the job never passes
   logic twice_differs;

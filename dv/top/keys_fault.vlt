@@ -38,7 +38,15 @@ public_flat_rw -module "rpk_expseq" -var "state_n_reg"
 public_flat_rw -module "rpk_expseq" -var "up_reg"
 public_flat_rw -module "rpk_expseq_run" -var "busy_reg"
 public_flat_rw -module "rpk_expseq_run" -var "code_reg"
+public_flat_rw -module "rpk_expseq_run" -var "d_reg"
+public_flat_rw -module "rpk_expseq_run" -var "m_reg"
+public_flat_rw -module "rpk_expseq_run" -var "op_reg"
 public_flat_rw -module "rpk_expseq_run" -var "pc_reg"
+public_flat_rw -module "rpk_expseq_run" -var "sel_reg"
+public_flat_rw -module "rpk_expseq_run" -var "skip_reg"
+public_flat_rw -module "rpk_expseq_run" -var "swap_reg"
+public_flat_rw -module "rpk_expseq_run" -var "unit_n_reg"
+public_flat_rw -module "rpk_expseq_run" -var "unit_reg"
 
 // ECC sequencer and field register file
 public_flat_rw -module "rpk_eccseq" -var "busy_reg"

@@ -444,6 +444,7 @@ const std::vector<TestCase>& upset_test_cases() {
       {"upsets-pending", nullptr, [](Bench& b) { upset_rounds(b, "pending"); }},
       {"upsets-quotient", nullptr, [](Bench& b) { upset_rounds(b, "quotient"); }},
       {"upsets-rowop", nullptr, [](Bench& b) { upset_rounds(b, "rowop"); }},
+      {"upsets-cmd", nullptr, [](Bench& b) { upset_rounds(b, "cmd"); }},
 #endif
   };
   return cases;

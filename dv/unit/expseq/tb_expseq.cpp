@@ -946,6 +946,7 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
   constexpr int kDhFormAgain = 128 + 34;
   constexpr int kDhPairCheck = 128 + 52;
   constexpr int kDhR1Out = 896 + 256;
+  constexpr int kDhLadderFirst = 128 + 44;
   // entries fetched while c' forms the second time, and c' itself
   constexpr int kBlindAgain = 27;
   constexpr int kDhBlindAgain = 128 + 24;
@@ -1031,6 +1032,36 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
       t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__pc_n_reg ^= 2;
       return true;
     });
+  }
+
+  // the unit of MM0's ladder step and its complement disagree: the job runs on with its gate shut. The bound
+  // checkers hold the pair, and a flip of the unit itself sends the step to lane 0, so they are off for the job.
+  {
+    PrivJob j = crtJob("unit register complement", 1, rng, c);
+    expectCrt(j, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultSeqState;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (!in_ladder(t) || up(t) != 60 || pc(t) != kLadderFirst) return false;
+      t->contextp()->assertOn(false);
+      t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__unit_n_reg ^= 4;
+      return true;
+    });
+    bench.top()->contextp()->assertOn(true);
+  }
+  {
+    Bn prime = genPrime(512);
+    PrivJob j = dhJob("DH unit register", 1, rng, c, prime.get());
+    expectDh(j, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultSeqState;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (pc(t) != kDhLadderFirst || up(t) != 70) return false;
+      t->contextp()->assertOn(false);
+      t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__unit_reg ^= 2;
+      return true;
+    });
+    bench.top()->contextp()->assertOn(true);
   }
 
   // d_p' of the first formation changes while the second forms: the two disagree

@@ -7,6 +7,8 @@ public_flat_rw -module "rpk_expseq_run" -var "pc_reg"
 public_flat_rw -module "rpk_expseq_run" -var "pc_n_reg"
 public_flat_rw -module "rpk_expseq_run" -var "down_reg"
 public_flat_rw -module "rpk_expseq_run" -var "up_reg"
+public_flat_rw -module "rpk_expseq_run" -var "unit_reg"
+public_flat_rw -module "rpk_expseq_run" -var "unit_n_reg"
 public_flat_rw -module "rpk_expseq_bits" -var "word_p_f_reg"
 public_flat_rw -module "rpk_expseq_bits" -var "word_q_t_reg"
 public_flat_rw -module "rpk_expseq_bits" -var "word_q_f_reg"
