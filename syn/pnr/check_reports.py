@@ -19,6 +19,10 @@ FINISH_SECTIONS = (
 )
 
 
+LIMITS = ("max_slew", "max_capacitance", "max_fanout")
+CLOCK_PORTS = ("clk",)
+
+
 class Check:
     def __init__(self):
         self.failures = []
@@ -44,6 +48,72 @@ def figure(check, metrics, key, where):
         check.fail(f"no {key} in {where}")
         return None
     return metrics[key]
+
+
+def module_ports(check, netlist, design):
+    """Port names of the design's module, each bit of a bus on its own."""
+    if not netlist.is_file():
+        check.fail(f"missing netlist {netlist}")
+        return None
+    text = netlist.read_text(errors="replace")
+    m = re.search(r"\bmodule\s+" + re.escape(design) + r"\s*\((.*?)\);(.*?)\bendmodule", text, re.S)
+    if not m:
+        check.fail(f"no module {design} in {netlist}")
+        return None
+    ports = {"input": set(), "output": set()}
+    for decl in re.finditer(r"^\s*(input|output)\s+(\[(\d+):(\d+)\]\s*)?([^;]+);", m.group(2), re.M):
+        kind, bus, hi, lo, names = decl.groups()
+        for name in names.split(","):
+            name = name.strip().lstrip("\\")
+            if bus:
+                a, b = int(hi), int(lo)
+                for i in range(min(a, b), max(a, b) + 1):
+                    ports[kind].add(f"{name}[{i}]")
+            else:
+                ports[kind].add(name)
+    return ports
+
+
+def port_budget(check, netlist, sdc, design):
+    """Counts the ports that lack a min or a max delay against a virtual clock
+    with a source latency in the final constraints."""
+    ports = module_ports(check, netlist, design)
+    if ports is None:
+        return None
+    if not sdc.is_file():
+        check.fail(f"missing constraints {sdc}")
+        return None
+    text = sdc.read_text(errors="replace")
+    virtual = set(re.findall(r"^create_clock -name (\S+) -period [0-9.]+\s*$", text, re.M))
+    if not virtual:
+        check.fail(f"no virtual clock in {sdc}")
+    for clock in virtual:
+        if not re.search(r"^set_clock_latency -source .*\{" + re.escape(clock) + r"\}", text, re.M):
+            check.fail(f"no source latency on the virtual clock {clock} in {sdc}")
+    seen = {}
+    pattern = r"^set_(input|output)_delay\s+(-?[0-9.]+)\s+-clock \[get_clocks \{(\S+)\}\]\s+(.*?)\[get_ports \{(.*?)\}\]"
+    for m in re.finditer(pattern, text, re.M):
+        kind, _, clock, options, port = m.groups()
+        if clock not in virtual:
+            continue
+        sides = [side for side in ("min", "max") if f"-{side}" in options.split()] or ["min", "max"]
+        for side in sides:
+            seen.setdefault((kind, port.lstrip("\\")), set()).add(side)
+    missing = 0
+    for kind in ("input", "output"):
+        for port in sorted(ports[kind]):
+            if kind == "input" and port in CLOCK_PORTS:
+                continue
+            sides = seen.get((kind, port), set())
+            if sides != {"min", "max"}:
+                missing += 1
+                if missing <= 10:
+                    check.fail(f"{kind} {port} has no {' and '.join(sorted({'min', 'max'} - sides))} delay")
+    if missing > 10:
+        check.fail(f"{missing - 10} more ports without a min or max delay")
+    if not ports["input"] and not ports["output"]:
+        check.fail(f"no ports of {design} in {netlist}")
+    return missing
 
 
 def seconds(text):
@@ -102,6 +172,7 @@ def main():
             check.fail(f"{count} {key} violations")
 
     slack = {}
+    limits = {}
     routed = None
     signoff = reports / "6_signoff.rpt"
     if not signoff.is_file():
@@ -114,6 +185,11 @@ def main():
                     slack[(words[1], words[2])] = float(words[3])
                 except ValueError:
                     check.fail(f"{signoff}: no {words[2]} path at {words[1]}")
+            elif len(words) == 3 and words[0] == "violations":
+                try:
+                    limits[words[1]] = int(words[2])
+                except ValueError:
+                    check.fail(f"{signoff}: unparsed line '{line}'")
             elif len(words) == 2 and words[0] == "routed":
                 routed = words[1] == "1"
             else:
@@ -130,6 +206,16 @@ def main():
             elif value < 0:
                 check.fail(f"{kind} slack {value:.1f} ps at {corner}")
 
+    for key in LIMITS:
+        count = limits.get(key)
+        if count is None:
+            check.fail(f"no {key} count in {signoff}")
+        elif count != 0:
+            check.fail(f"{count} {key} violations at all corners")
+
+    results = work / "results" / PLATFORM / design / VARIANT
+    ports_unbudgeted = port_budget(check, results / "6_final.v", results / "6_final.sdc", design)
+
     elapsed = run_time(check, logs)
 
     def show(value, fmt):
@@ -143,6 +229,8 @@ def main():
         for kind in ("setup", "hold"):
             print(f"  {kind:5} slack {corner}   {show(slack.get((corner, kind)), '.1f')} ps")
     print(f"  router DRC       {show(drc, 'd')}")
+    print(f"  limit violations {show(sum(limits.values()) if limits else None, 'd')}")
+    print(f"  ports without min and max delay {show(ports_unbudgeted, 'd')}")
     print(f"  run time         {elapsed / 60:.1f} min")
     if check.failures:
         print(f"layout {design}: {len(check.failures)} failures")

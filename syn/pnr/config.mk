@@ -1,0 +1,53 @@
+# One layout configuration for every unit: DESIGN_NAME comes from the make
+# call, the unit's own settings from its row of units.mk.
+PNR_DIR := $(dir $(DESIGN_CONFIG))
+include $(PNR_DIR)units.mk
+
+PNR_ROW := $(PNR_UNIT.$(DESIGN_NAME))
+ifeq ($(strip $(PNR_ROW)),)
+$(error no row for unit '$(DESIGN_NAME)' in $(PNR_DIR)units.mk)
+endif
+
+export PLATFORM        = asap7
+export DESIGN_NAME
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# the synthesized netlist comes from make pnr
+export SDC_FILE        = $(PNR_DIR)constraint.sdc
+
+export CORE_UTILIZATION  = $(word 3,$(PNR_ROW))
+export CORE_ASPECT_RATIO = $(word 4,$(PNR_ROW))
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = $(word 5,$(PNR_ROW))
+
+# macros
+PNR_MACROS := $(word 6,$(PNR_ROW))
+RAM_LIB    := $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+ifeq ($(PNR_MACROS),ram)
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(RAM_LIB)
+PNR_WC_LIBS := $(RAM_LIB)
+PNR_BC_LIBS := $(RAM_LIB)
+endif
+# units laid out before, from their abstracts
+ifeq ($(PNR_MACROS),mm)
+PNR_BLOCK_RESULTS = $(WORK_HOME)/../$(1)/results/asap7/$(1)/base
+export ADDITIONAL_LEFS = $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b).lef)
+export ADDITIONAL_LIBS = $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b)_WC.lib)
+export ADDITIONAL_GDS  = $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/6_final.gds)
+PNR_WC_LIBS := $(ADDITIONAL_LIBS)
+PNR_BC_LIBS := $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b)_BC.lib)
+endif
+
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(PNR_WC_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(PNR_BC_LIBS)
+
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+
+# the unit's further settings
+$(foreach setting,$(wordlist 7,$(words $(PNR_ROW)),$(PNR_ROW)),$(eval export $(setting)))
+
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl

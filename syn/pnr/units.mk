@@ -1,0 +1,61 @@
+# One row a unit: file list of rtl/, instance path in rpk_top (its keep list
+# lines), core utilization in percent, aspect ratio, placement density, macros
+# (ram: the operand RAM macro, mm: the multiplier's unit layouts, -: none),
+# then further settings of the flow as NAME=VALUE. make pnr lays out the units
+# of PNR_UNITS in this order; PNR_TOPS take other layouts as macros.
+
+PNR_UNITS :=
+
+#                              files     instance                           util aspect density macros
+PNR_UNITS += rpk_mm_store
+PNR_UNIT.rpk_mm_store     := rpk_mm.f  u_arith.u_mm0.g_store[0].u_store.    50      1    0.65 -
+PNR_UNITS += rpk_mm_lane
+PNR_UNIT.rpk_mm_lane      := rpk_mm.f  u_arith.u_mm0.g_lane[0].u_xy.        50      1    0.65 -
+PNR_UNITS += rpk_mm_accum
+PNR_UNIT.rpk_mm_accum     := rpk_mm.f  u_arith.u_mm0.u_accum.               50      1    0.65 -
+PNR_UNITS += rpk_mm_quot
+PNR_UNIT.rpk_mm_quot      := rpk_mm.f  u_arith.u_mm0.u_quot.                50      1    0.65 -
+PNR_UNITS += rpk_mm_fin
+PNR_UNIT.rpk_mm_fin       := rpk_mm.f  u_arith.u_mm0.u_fin.                 50      1    0.65 -
+PNR_UNITS += rpk_regs
+PNR_UNIT.rpk_regs         := rpk_top.f u_regs.                              50      1    0.65 -
+PNR_UNITS += rpk_ring_sched
+PNR_UNIT.rpk_ring_sched   := rpk_top.f u_sched.                             50      1    0.65 -
+PNR_UNITS += rpk_desc
+PNR_UNIT.rpk_desc         := rpk_top.f u_desc.                              50      1    0.65 -
+PNR_UNITS += rpk_cpl
+PNR_UNIT.rpk_cpl          := rpk_top.f u_cpl.                               50      1    0.65 -
+PNR_UNITS += rpk_job_ctrl
+PNR_UNIT.rpk_job_ctrl     := rpk_top.f u_job.                               50      1    0.65 -
+PNR_UNITS += rpk_opmem
+PNR_UNIT.rpk_opmem        := rpk_top.f u_opmem.                             40      1    0.60 ram
+PNR_UNITS += rpk_keystore
+PNR_UNIT.rpk_keystore     := rpk_top.f u_keystore.                          40      1    0.60 ram
+PNR_UNITS += rpk_validator
+PNR_UNIT.rpk_validator    := rpk_top.f u_validator.                         50      1    0.65 -
+PNR_UNITS += rpk_modarith
+PNR_UNIT.rpk_modarith     := rpk_top.f u_arith.u_modarith.                  50      1    0.65 -
+PNR_UNITS += rpk_ecc_curves
+PNR_UNIT.rpk_ecc_curves   := rpk_top.f u_ecc.u_curves.                      50      1    0.65 -
+PNR_UNITS += rpk_fault_mon
+PNR_UNIT.rpk_fault_mon    := rpk_top.f u_fault_mon.                         50      1    0.65 -
+PNR_UNITS += rpk_entropy
+PNR_UNIT.rpk_entropy      := rpk_top.f u_entropy.                           50      1    0.65 -
+PNR_UNITS += rpk_cmd_mux
+PNR_UNIT.rpk_cmd_mux      := rpk_top.f u_cmd_mux.                           50      1    0.65 -
+PNR_UNITS += rpk_mm_ctrl
+PNR_UNIT.rpk_mm_ctrl      := rpk_mm.f  u_arith.u_mm0.u_ctrl.                50      1    0.65 -
+PNR_UNITS += rpk_arith_route
+PNR_UNIT.rpk_arith_route  := rpk_top.f u_arith.u_route0.                    50      1    0.65 -
+PNR_UNITS += rpk_dma
+PNR_UNIT.rpk_dma          := rpk_top.f u_dma.                               50      1    0.65 -
+PNR_UNITS += rpk_expseq
+PNR_UNIT.rpk_expseq       := rpk_top.f u_expseq.                            50      1    0.65 -
+PNR_UNITS += rpk_eccseq
+PNR_UNIT.rpk_eccseq       := rpk_top.f u_ecc.u_seq.                         50      1    0.65 -
+PNR_UNITS += rpk_ecc_ucode
+PNR_UNIT.rpk_ecc_ucode    := rpk_top.f u_ecc.u_ucode.                       50      1    0.65 -
+PNR_UNITS += rpk_ecc_frf
+PNR_UNIT.rpk_ecc_frf      := rpk_top.f u_ecc.u_frf.                         50      1    0.65 -
+
+PNR_TOPS :=
