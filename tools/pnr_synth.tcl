@@ -1,8 +1,10 @@
 # synthesis of a layout's netlist at the slow corner, with the stages that
 # guide the equivalence checker
-# argv: top file_list sdc out_dir ?boxes box_lib..?, boxes separated by commas
-lassign $argv top file_list sdc out_dir box
-set box_libs [lrange $argv 5 end]
+# argv: top file_list sdc out_dir keep_prefix ?boxes box_lib..?, boxes separated
+# by commas; keep_prefix is the unit's instance path in rpk_top with its dot,
+# or - for none
+lassign $argv top file_list sdc out_dir keep_prefix box
+set box_libs [lrange $argv 6 end]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 foreach name {AO INVBUF OA SIMPLE} {
   read_liberty [glob $lib_dir/asap7sc7p5t_${name}_RVT_SS_nldm_*.lib*]
@@ -33,25 +35,35 @@ foreach name [split $box ,] {
 read_rtl -top $top -ignore_assertions {*}$files
 read_sdc $sdc
 
-# kept register pairs, but for those inside the box, which its own layout holds
-set keep_list [file join [file dirname [info script]] keep_$top.txt]
-if {[file exists $keep_list]} {
+# the unit's own lines of the keep list of rpk_top, its instance path taken off;
+# with boxes, names inside a box are left to the box's own layout
+set keep_list [file join [file dirname [info script]] keep_rpk_top.txt]
+if {$keep_prefix ne "-"} {
   set fh [open $keep_list]
+  set kept 0
   foreach line [split [read $fh] "\n"] {
     if {$line eq "" || [string match #* $line]} continue
     foreach name $line {
       if {[string is integer -strict $name]} continue
-      if {$box ne "" && [regexp {u_mm[01]\.} $name]} continue
+      if {[string first $keep_prefix $name] != 0} continue
+      set name [string range $name [string length $keep_prefix] end]
+      if {$box ne "" && [string first . $name] >= 0} continue
       set cells [get_cells [list "$name\[*" "$name\$*"]]
       if {[llength $cells] == 0} {
         error "keep list: no register $name"
       }
       set_dont_touch $cells
+      incr kept
     }
   }
   close $fh
+  puts "keep list: $kept names of $keep_prefix"
 }
-set_thread_count 4
+if {[info exists ::env(PNR_SYN_THREADS)]} {
+  set_thread_count $::env(PNR_SYN_THREADS)
+} else {
+  set_thread_count 4
+}
 file mkdir $out_dir
 synthesize -effort medium -stages $out_dir/${top}_stages
 write_netlist $out_dir/$top.v
