@@ -73,3 +73,22 @@ $(addprefix equiv-,$(PNR_ALL)): equiv-%:
 $(addprefix equiv-syn-,$(PNR_ALL)): equiv-syn-%:
 	FLOW_HOME=$(FLOW_HOME) bash tools/equiv.sh $* $(call PNR_FILES,$*) $(PNR_SYN)/$*.v \
 	  $(PNR_SYN)/$*_stages $(PNR_BUILD)/eq/$*_syn $(call PNR_BOXES,$*)
+
+# the multiplier unit by unit, as one equivalence run of the whole takes more
+# memory than the machine gives: each unit synthesized alone, then the top
+# with the units as boxes
+PNR_UNITS_EQ := $(PNR_SYN)/units
+
+.PHONY: equiv-units-rpk_mm
+equiv-units-rpk_mm:
+	@mkdir -p $(PNR_UNITS_EQ)
+	@fails=0; for pair in $(foreach u,$(PNR_BLOCKS.rpk_mm) rpk_mm,$(u):$(call PNR_PREFIX,$(u))); do \
+	  unit=$${pair%%:*}; prefix=$${pair#*:}; \
+	  boxes=; [ $$unit = rpk_mm ] && boxes="$(call PNR_BOXES,rpk_mm)"; \
+	  TMPDIR=/tmp $(GATESYN) tools/pnr_synth.tcl $$unit $(RTL)/rpk_mm.f $(PNR_SDC) $(PNR_UNITS_EQ) "$$prefix" $$boxes \
+	    >$(PNR_UNITS_EQ)/$$unit.log 2>&1 || { echo "FAIL: synthesis of $$unit"; fails=$$((fails + 1)); continue; }; \
+	  FLOW_HOME=$(FLOW_HOME) bash tools/equiv.sh $$unit $(RTL)/rpk_mm.f $(PNR_UNITS_EQ)/$$unit.v \
+	    $(PNR_UNITS_EQ)/$${unit}_stages $(PNR_BUILD)/eq/units/$$unit $$boxes \
+	    >$(PNR_UNITS_EQ)/$$unit.eq.log 2>&1; tail -n 1 $(PNR_UNITS_EQ)/$$unit.eq.log; \
+	  grep -q ': proved$$' $(PNR_UNITS_EQ)/$$unit.eq.log || fails=$$((fails + 1)); \
+	done; echo "$$fails units failed"; [ $$fails -eq 0 ]
