@@ -22,12 +22,12 @@ export PLACE_DENSITY     = $(word 5,$(PNR_ROW))
 
 # macros
 PNR_MACROS := $(word 6,$(PNR_ROW))
-RAM_LIB    := $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+RAM_LIB     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
 ifeq ($(PNR_MACROS),ram)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS = $(RAM_LIB)
-PNR_WC_LIBS := $(RAM_LIB)
-PNR_BC_LIBS := $(RAM_LIB)
+PNR_WC_LIBS = $(RAM_LIB)
+PNR_BC_LIBS = $(RAM_LIB)
 endif
 # units laid out before, from their abstracts
 ifeq ($(PNR_MACROS),mm)
@@ -35,8 +35,8 @@ PNR_BLOCK_RESULTS = $(WORK_HOME)/../$(1)/results/asap7/$(1)/base
 export ADDITIONAL_LEFS = $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b).lef)
 export ADDITIONAL_LIBS = $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b)_WC.lib)
 export ADDITIONAL_GDS  = $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/6_final.gds)
-PNR_WC_LIBS := $(ADDITIONAL_LIBS)
-PNR_BC_LIBS := $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b)_BC.lib)
+PNR_WC_LIBS = $(ADDITIONAL_LIBS)
+PNR_BC_LIBS = $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b)_BC.lib)
 endif
 
 export CORNER          = WC

@@ -55,7 +55,21 @@ PNR_UNITS += rpk_eccseq
 PNR_UNIT.rpk_eccseq       := rpk_top.f u_ecc.u_seq.                         50      1    0.65 -
 PNR_UNITS += rpk_ecc_ucode
 PNR_UNIT.rpk_ecc_ucode    := rpk_top.f u_ecc.u_ucode.                       50      1    0.65 -
-PNR_UNITS += rpk_ecc_frf
-PNR_UNIT.rpk_ecc_frf      := rpk_top.f u_ecc.u_frf.                         50      1    0.65 -
+# the field register file by its parts, being past 150,000 cells as a whole
+PNR_UNITS += rpk_ecc_frf_store
+PNR_UNIT.rpk_ecc_frf_store := rpk_top.f u_ecc.u_frf.u_store.                 50      1    0.65 -
+PNR_UNITS += rpk_ecc_frf_lane
+PNR_UNIT.rpk_ecc_frf_lane := rpk_top.f u_ecc.u_frf.g_lane[0].u_lane.        50      1    0.65 -
+PNR_UNITS += rpk_ecc_frf_xfer
+PNR_UNIT.rpk_ecc_frf_xfer := rpk_top.f u_ecc.u_frf.u_xfer.                  50      1    0.65 -
+PNR_UNITS += rpk_ecc_frf_load
+PNR_UNIT.rpk_ecc_frf_load := rpk_top.f u_ecc.u_frf.u_load.                  50      1    0.65 -
+PNR_UNITS += rpk_ecc_frf_cap
+PNR_UNIT.rpk_ecc_frf_cap  := rpk_top.f u_ecc.u_frf.g_cap[0].u_cap.          50      1    0.65 -
 
-PNR_TOPS :=
+# the multiplier with its units as macros; the units' layouts also write the
+# abstracts and timing models that it takes
+PNR_TOPS := rpk_mm
+PNR_UNIT.rpk_mm           := rpk_mm.f  u_arith.u_mm0.                        50      1    0.60 mm
+PNR_BLOCKS.rpk_mm         := rpk_mm_ctrl rpk_mm_store rpk_mm_lane rpk_mm_accum rpk_mm_quot rpk_mm_fin
+$(foreach block,$(PNR_BLOCKS.rpk_mm),$(eval PNR_ABSTRACT.$(block) := 1))
