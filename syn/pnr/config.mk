@@ -47,7 +47,12 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(PNR_BC_LIBS)
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 
-# the unit's further settings
-$(foreach setting,$(wordlist 7,$(words $(PNR_ROW)),$(PNR_ROW)),$(eval export $(setting)))
+# the unit's further settings; dense_pins puts pins on every track of the
+# pin layers, not every other one
+PNR_EXTRA := $(wordlist 7,$(words $(PNR_ROW)),$(PNR_ROW))
+ifneq ($(filter dense_pins,$(PNR_EXTRA)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+$(foreach setting,$(filter %=%,$(PNR_EXTRA)),$(eval export $(setting)))
 
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl

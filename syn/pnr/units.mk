@@ -1,14 +1,17 @@
 # One row a unit: file list of rtl/, instance path in rpk_top (its keep list
 # lines), core utilization in percent, aspect ratio, placement density, macros
 # (ram: the operand RAM macro, mm: the multiplier's unit layouts, -: none),
-# then further settings of the flow as NAME=VALUE. make pnr lays out the units
+# then further settings: dense_pins for a unit whose ports outnumber the pin
+# positions of a die of its cells, or a setting of the flow as NAME=VALUE.
+# A unit with many ports gets a low utilization, since its die is set by the
+# positions its pins need. make pnr lays out the units
 # of PNR_UNITS in this order; PNR_TOPS take other layouts as macros.
 
 PNR_UNITS :=
 
 #                              files     instance                           util aspect density macros
 PNR_UNITS += rpk_mm_store
-PNR_UNIT.rpk_mm_store     := rpk_mm.f  u_arith.u_mm0.g_store[0].u_store.    50      1    0.65 -
+PNR_UNIT.rpk_mm_store     := rpk_mm.f  u_arith.u_mm0.g_store[0].u_store.    18      1    0.65 - dense_pins
 PNR_UNITS += rpk_mm_lane
 PNR_UNIT.rpk_mm_lane      := rpk_mm.f  u_arith.u_mm0.g_lane[0].u_xy.        50      1    0.65 -
 PNR_UNITS += rpk_mm_accum
@@ -16,7 +19,7 @@ PNR_UNIT.rpk_mm_accum     := rpk_mm.f  u_arith.u_mm0.u_accum.               50  
 PNR_UNITS += rpk_mm_quot
 PNR_UNIT.rpk_mm_quot      := rpk_mm.f  u_arith.u_mm0.u_quot.                50      1    0.65 -
 PNR_UNITS += rpk_mm_fin
-PNR_UNIT.rpk_mm_fin       := rpk_mm.f  u_arith.u_mm0.u_fin.                 50      1    0.65 -
+PNR_UNIT.rpk_mm_fin       := rpk_mm.f  u_arith.u_mm0.u_fin.                 33      1    0.65 - dense_pins
 PNR_UNITS += rpk_regs
 PNR_UNIT.rpk_regs         := rpk_top.f u_regs.                              50      1    0.65 -
 PNR_UNITS += rpk_ring_sched
@@ -42,7 +45,7 @@ PNR_UNIT.rpk_fault_mon    := rpk_top.f u_fault_mon.                         50  
 PNR_UNITS += rpk_entropy
 PNR_UNIT.rpk_entropy      := rpk_top.f u_entropy.                           50      1    0.65 -
 PNR_UNITS += rpk_cmd_mux
-PNR_UNIT.rpk_cmd_mux      := rpk_top.f u_cmd_mux.                           50      1    0.65 -
+PNR_UNIT.rpk_cmd_mux      := rpk_top.f u_cmd_mux.                           10      1    0.65 -
 PNR_UNITS += rpk_mm_ctrl
 PNR_UNIT.rpk_mm_ctrl      := rpk_mm.f  u_arith.u_mm0.u_ctrl.                50      1    0.65 -
 PNR_UNITS += rpk_arith_route
@@ -57,15 +60,15 @@ PNR_UNITS += rpk_ecc_ucode
 PNR_UNIT.rpk_ecc_ucode    := rpk_top.f u_ecc.u_ucode.                       50      1    0.65 -
 # the field register file by its parts, being past 150,000 cells as a whole
 PNR_UNITS += rpk_ecc_frf_store
-PNR_UNIT.rpk_ecc_frf_store := rpk_top.f u_ecc.u_frf.u_store.                 50      1    0.65 -
+PNR_UNIT.rpk_ecc_frf_store := rpk_top.f u_ecc.u_frf.u_store.                 13      1    0.65 - dense_pins
 PNR_UNITS += rpk_ecc_frf_lane
-PNR_UNIT.rpk_ecc_frf_lane := rpk_top.f u_ecc.u_frf.g_lane[0].u_lane.        50      1    0.65 -
+PNR_UNIT.rpk_ecc_frf_lane := rpk_top.f u_ecc.u_frf.g_lane[0].u_lane.       4.5      1    0.65 - dense_pins
 PNR_UNITS += rpk_ecc_frf_xfer
-PNR_UNIT.rpk_ecc_frf_xfer := rpk_top.f u_ecc.u_frf.u_xfer.                  50      1    0.65 -
+PNR_UNIT.rpk_ecc_frf_xfer := rpk_top.f u_ecc.u_frf.u_xfer.                 1.8      1    0.65 - dense_pins
 PNR_UNITS += rpk_ecc_frf_load
-PNR_UNIT.rpk_ecc_frf_load := rpk_top.f u_ecc.u_frf.u_load.                  50      1    0.65 -
+PNR_UNIT.rpk_ecc_frf_load := rpk_top.f u_ecc.u_frf.u_load.                 1.8      1    0.65 - dense_pins
 PNR_UNITS += rpk_ecc_frf_cap
-PNR_UNIT.rpk_ecc_frf_cap  := rpk_top.f u_ecc.u_frf.g_cap[0].u_cap.          50      1    0.65 -
+PNR_UNIT.rpk_ecc_frf_cap  := rpk_top.f u_ecc.u_frf.g_cap[0].u_cap.          30      1    0.65 -
 
 # the multiplier with its units as macros; the units' layouts also write the
 # abstracts and timing models that it takes
