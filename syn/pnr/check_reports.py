@@ -127,7 +127,7 @@ def seconds(text):
 def run_time(check, logs):
     total = 0.0
     found = 0
-    for log in sorted(logs.glob("*.log")):
+    for log in sorted(logs.glob("[0-9]*.log")):
         for line in log.read_text(errors="replace").splitlines():
             m = re.match(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec", line)
             if m:

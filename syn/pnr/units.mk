@@ -70,9 +70,8 @@ PNR_UNIT.rpk_ecc_frf_load := rpk_top.f u_ecc.u_frf.u_load.                 1.8  
 PNR_UNITS += rpk_ecc_frf_cap
 PNR_UNIT.rpk_ecc_frf_cap  := rpk_top.f u_ecc.u_frf.g_cap[0].u_cap.          30      1    0.65 -
 
-# the multiplier with its units as macros; the units' layouts also write the
-# abstracts and timing models that it takes
+# the multiplier with its units as macros, from the abstracts and timing
+# models of the units' layouts
 PNR_TOPS := rpk_mm
 PNR_UNIT.rpk_mm           := rpk_mm.f  u_arith.u_mm0.                        50      1    0.60 mm
 PNR_BLOCKS.rpk_mm         := rpk_mm_ctrl rpk_mm_store rpk_mm_lane rpk_mm_accum rpk_mm_quot rpk_mm_fin
-$(foreach block,$(PNR_BLOCKS.rpk_mm),$(eval PNR_ABSTRACT.$(block) := 1))
