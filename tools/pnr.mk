@@ -24,7 +24,7 @@ PNR_BOX_LIBS = $(foreach b,$(PNR_BLOCKS.$(1)),$(call PNR_RESULT,$(b))/$(b)_WC.li
 
 PNR_ALL := $(PNR_UNITS) $(PNR_TOPS)
 
-.PHONY: pnr pnr-check equiv $(addprefix pnr-,$(PNR_ALL)) $(addprefix pnr-syn-,$(PNR_ALL)) \
+.PHONY: pnr pnr-check equiv $(addprefix pnr-abstract-,$(PNR_UNITS)) $(addprefix pnr-,$(PNR_ALL)) $(addprefix pnr-syn-,$(PNR_ALL)) \
         $(addprefix pnr-check-,$(PNR_ALL)) $(addprefix equiv-,$(PNR_ALL)) $(addprefix equiv-syn-,$(PNR_ALL))
 
 # every unit, one after the other; the list of those that failed at the end
@@ -46,9 +46,19 @@ $(addprefix pnr-,$(PNR_ALL)): pnr-%: pnr-syn-%
 	set -o pipefail; $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/syn/pnr/config.mk DESIGN_NAME=$* WORK_HOME=$(PNR_BUILD)/$* \
 	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(ROOT)/tools/pnr_hook.tcl \
-	  SYNTH_NETLIST_FILES=$(PNR_SYN)/$*.v finish $(if $(PNR_ABSTRACT.$*),generate_abstract) \
+	  SYNTH_NETLIST_FILES=$(PNR_SYN)/$*.v finish \
 	  2>&1 | tee $(PNR_BUILD)/$*.log
 	python3 syn/pnr/check_reports.py $(PNR_BUILD)/$* $*
+
+# abstract and timing models of a unit's last layout, for a top that takes
+# it as a macro
+$(addprefix pnr-abstract-,$(PNR_UNITS)): pnr-abstract-%:
+	set -o pipefail; $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(ROOT)/syn/pnr/config.mk DESIGN_NAME=$* WORK_HOME=$(PNR_BUILD)/$* \
+	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(ROOT)/tools/pnr_hook.tcl \
+	  SYNTH_NETLIST_FILES=$(PNR_SYN)/$*.v generate_abstract 2>&1 | tee $(PNR_BUILD)/$*.abstract.log
+
+$(addprefix pnr-syn-,$(PNR_TOPS)): pnr-syn-%: $(foreach b,$(PNR_BLOCKS.rpk_mm),pnr-abstract-$(b))
 
 # the report check alone, on the last layouts
 pnr-check:
