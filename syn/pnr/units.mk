@@ -68,7 +68,7 @@ PNR_UNIT.rpk_ecc_frf_xfer := rpk_top.f u_ecc.u_frf.u_xfer.                 1.8  
 PNR_UNITS += rpk_ecc_frf_load
 PNR_UNIT.rpk_ecc_frf_load := rpk_top.f u_ecc.u_frf.u_load.                 1.8      1    0.65 - dense_pins
 PNR_UNITS += rpk_ecc_frf_cap
-PNR_UNIT.rpk_ecc_frf_cap  := rpk_top.f u_ecc.u_frf.g_cap[0].u_cap.          30      1    0.65 -
+PNR_UNIT.rpk_ecc_frf_cap  := rpk_top.f u_ecc.u_frf.g_cap[0].u_cap.          20      1    0.65 - dense_pins
 
 # the multiplier with its units as macros, from the abstracts and timing
 # models of the units' layouts
