@@ -21,6 +21,10 @@ gatesyn ref --top "$top" $(printf -- '--lib %s ' $libs) "${box_args[@]}" --findi
   -o "$out/in/ref.v" -I rtl --ignore-assertions $sources
 
 lib_list=$(printf "'%s', " $libs)
+# a unit without a clock port, such as a table, is checked without a clock
+clock="['clk']"
+grep -Eq '^\s*input\s+clk\s*;' "$netlist" || clock='[]'
+
 cat >"$out/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -31,7 +35,7 @@ liberty_files: [${lib_list%, }]
 mode: replace
 golden_x: free
 coarse_cells: true
-clock: ['clk']
+clock: $clock
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'
