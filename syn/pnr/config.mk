@@ -53,6 +53,6 @@ PNR_EXTRA := $(wordlist 7,$(words $(PNR_ROW)),$(PNR_ROW))
 ifneq ($(filter dense_pins,$(PNR_EXTRA)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
-$(foreach setting,$(filter %=%,$(PNR_EXTRA)),$(eval export $(setting)))
+$(foreach setting,$(PNR_EXTRA),$(if $(findstring =,$(setting)),$(eval export $(setting))))
 
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl
