@@ -48,10 +48,15 @@ export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 
 # the unit's further settings; dense_pins puts pins on every track of the
-# pin layers, not every other one
+# pin layers, not every other one, and pins_on_four_layers adds M6 and M7 to
+# the pin layers M4 and M5
 PNR_EXTRA := $(wordlist 7,$(words $(PNR_ROW)),$(PNR_ROW))
 ifneq ($(filter dense_pins,$(PNR_EXTRA)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+ifneq ($(filter pins_on_four_layers,$(PNR_EXTRA)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 endif
 $(foreach setting,$(PNR_EXTRA),$(if $(findstring =,$(setting)),$(eval export $(setting))))
 

@@ -1,8 +1,9 @@
 # One row a unit: file list of rtl/, instance path in rpk_top (its keep list
 # lines), core utilization in percent, aspect ratio, placement density, macros
 # (ram: the operand RAM macro, mm: the multiplier's unit layouts, -: none),
-# then further settings: dense_pins for a unit whose ports outnumber the pin
-# positions of a die of its cells, or a setting of the flow as NAME=VALUE.
+# then further settings: dense_pins and pins_on_four_layers for a unit whose
+# ports outnumber the pin positions of a die of its cells, or a setting of the
+# flow as NAME=VALUE.
 # A unit with many ports gets a low utilization, since its die is set by the
 # positions its pins need. SLEW_MARGIN and CAP_MARGIN make the repairs before
 # routing keep a share of the limits in hand for wires that routing makes
@@ -66,7 +67,7 @@ PNR_UNIT.rpk_ecc_frf_store := rpk_top.f u_ecc.u_frf.u_store.                 13 
 PNR_UNITS += rpk_ecc_frf_lane
 PNR_UNIT.rpk_ecc_frf_lane := rpk_top.f u_ecc.u_frf.g_lane[0].u_lane.       4.5      1    0.65 - dense_pins
 PNR_UNITS += rpk_ecc_frf_xfer
-PNR_UNIT.rpk_ecc_frf_xfer := rpk_top.f u_ecc.u_frf.u_xfer.                 1.8      1    0.65 - dense_pins SLEW_MARGIN=20 CAP_MARGIN=20
+PNR_UNIT.rpk_ecc_frf_xfer := rpk_top.f u_ecc.u_frf.u_xfer.                   3      1    0.65 - dense_pins pins_on_four_layers SLEW_MARGIN=20 CAP_MARGIN=20
 PNR_UNITS += rpk_ecc_frf_load
 PNR_UNIT.rpk_ecc_frf_load := rpk_top.f u_ecc.u_frf.u_load.                 1.8      1    0.65 - dense_pins
 PNR_UNITS += rpk_ecc_frf_cap
