@@ -63,7 +63,7 @@ PNR_UNITS += rpk_ecc_ucode
 PNR_UNIT.rpk_ecc_ucode    := rpk_top.f u_ecc.u_ucode.                       50      1    0.65 -
 # the field register file by its parts, being past 150,000 cells as a whole
 PNR_UNITS += rpk_ecc_frf_store
-PNR_UNIT.rpk_ecc_frf_store := rpk_top.f u_ecc.u_frf.u_store.                 13      1    0.65 - dense_pins
+PNR_UNIT.rpk_ecc_frf_store := rpk_top.f u_ecc.u_frf.u_store.                  25      1    0.65 - dense_pins pins_on_four_layers SLEW_MARGIN=20 CAP_MARGIN=20
 PNR_UNITS += rpk_ecc_frf_lane
 PNR_UNIT.rpk_ecc_frf_lane := rpk_top.f u_ecc.u_frf.g_lane[0].u_lane.       4.5      1    0.65 - dense_pins
 PNR_UNITS += rpk_ecc_frf_xfer
