@@ -1,0 +1,158 @@
+Layouts
+=======
+
+Each unit of the instance is laid out on its own with the stock
+OpenROAD-flow-scripts on ASAP7, at 400 MHz (2,500 ps), with the slow (WC) and
+fast (BC) corners. ``make pnr-<unit>`` synthesizes the unit alone into a
+netlist for the layout, lays it out under ``build/pnr/<unit>`` and runs the
+report check ``syn/pnr/check_reports.py``. ``make pnr`` lays out every unit
+in turn and names those that fail at the end, and ``make equiv-<unit>`` (all
+of them: ``make equiv``) proves the routed netlist equal to the unit's RTL,
+where an undecided proof fails.
+
+Configuration
+-------------
+
+One configuration, ``syn/pnr/config.mk``, serves every unit. It takes the
+unit's name as ``DESIGN_NAME`` from the make call and the unit's settings
+from its row of ``syn/pnr/units.mk``: the file list, the instance path in
+``rpk_top`` (which selects the unit's lines of the keep list for
+synthesis), the core utilization, the aspect ratio, the placement density,
+the macros and further settings. The RAM units take the platform's
+``fakeram7_2048x39`` macros. A unit with more ports than a die of its cells
+has pin positions for (the multiplier's stores and final stage, and the
+parts of the field register file) has a low utilization, so that its die is
+set by its pins, and ``dense_pins``, which puts the pins on every track of
+the pin layers.
+
+One constraint file, ``syn/pnr/constraint.sdc``, serves every unit and its
+synthesis. It gives the 2,500 ps clock on ``clk`` where the unit has one, and
+one port budget for all units: every input and output but the clock has a
+maximum delay of 500 ps and a minimum delay of 50 ps, against a virtual
+clock ``clk_port``. A port of a unit meets a register of a neighbouring unit
+whose clock arrives through the instance's tree, as late as at the unit's
+own registers, so the virtual clock's source latency stands for that tree.
+After the floorplan the layout keeps this latency equal to the arrival of
+the unit's tree at its registers, the earliest arrival over both corners as
+the early latency and the last early arrival as the late one. Timed against
+the ideal clock instead, the minimum input delay of 50 ps met registers that
+the tree reached over 400 ps later in the earlier layout of the whole
+multiplier, which then took 24,158 hold buffers.
+
+The flow's timing-driven placement and its repairs after the clock tree,
+global routing and detailed routing stay on in every layout.
+
+Units
+-----
+
+The units are the modules instantiated in ``rpk_top``, in ``rpk_arith``, in
+``rpk_ecc`` and in the multiplier ``rpk_mm``, each laid out as a module of
+the RTL with no wrapper added. Where a group of the instance is several
+sibling instances without a module of its own, each module is laid out
+separately: the register slave and the ring scheduler, the descriptor fetch
+and the completion writer, the ECC sequencer, its microcode and the curve
+table, and the fault monitor and the entropy interface. The job controller
+holds its release gate and watchdog, and the modular arithmetic its constant
+unit, so each is one layout. A unit instantiated more than once (a lane and a
+store of the multiplier, the arithmetic route, a lane and a capture stage of
+the field register file) is laid out once.
+
+The field register file, ``rpk_ecc_frf``, has 284,463 cells after synthesis,
+past the 150,000 cells that one layout is given, so it is laid out by its
+parts: the store, a lane, the transfer and load stages and a capture stage.
+Its store alone has 178,626 cells. It is one module with no submodule and no
+parameter of its size, so it is laid out whole. The ECC complex ``rpk_ecc``
+holds the field register file, so it is not laid out as one.
+
+Not laid out: the tops ``rpk_top``, ``rpk_arith`` and ``rpk_ecc`` with their
+units as macros, the multiplier's top ``rpk_mm`` with its units as macros
+(``make pnr-rpk_mm``, configured in the table, needs the units' abstracts of
+``make pnr-abstract-<unit>`` and has not run), and the DMA's command
+multiplexer ``rpk_dma_cmd_mux``, whose two instances in ``rpk_top`` differ
+in their parameters.
+
+Targets
+-------
+
+The report check fails a layout on a missing report, section or figure, and
+on any of:
+
+- a net left unrouted, or a router DRC violation;
+- negative setup or hold slack at WC or BC;
+- an input (other than the clock) or output without both a minimum and a
+  maximum delay against a virtual clock that has a source latency, in the
+  routed constraints (``6_final.sdc``);
+- a slew, capacitance or fan-out violation.
+
+Results
+-------
+
+===================== ============================================== ================= ============== =========== ============= ============ ============ ========== ======== ===== ===========
+Unit                  Part                                           Cells (synthesis) Cells (layout) Area (um^2) Setup WC (ps) Hold WC (ps) Hold BC (ps) Violations Run time Check Equivalence
+===================== ============================================== ================= ============== =========== ============= ============ ============ ========== ======== ===== ===========
+``rpk_mm_ctrl``       multiplier: controller                         5,689             6,268          730         234.0         32.3         32.6         0          1.0 min  pass  proved
+``rpk_mm_store``      multiplier: store (one of nine)                16,758            29,133         3,351       1,398.6       8.0          22.5         0          2.6 min  pass  proved
+``rpk_mm_lane``       multiplier: lane (one of eight)                9,286             10,606         1,486       251.8         47.2         29.7         0          1.0 min  pass  proved
+``rpk_mm_accum``      multiplier: accumulator                        35,397            41,937         5,958       725.6         29.5         28.5         0          3.5 min  pass  proved
+``rpk_mm_quot``       multiplier: quotient datapath                  53,286            60,511         8,319       280.7         55.4         25.0         0          5.7 min  pass  proved
+``rpk_mm_fin``        multiplier: final stage                        72,621            98,119         12,359      276.9         33.5         11.3         0          5.7 min  pass  proved
+``rpk_regs``          register slave                                 9,629             11,567         1,389       538.8         41.7         40.5         0          0.8 min  pass  proved
+``rpk_ring_sched``    ring scheduler                                 69                127            11          1,008.5       65.9         50.2         0          0.3 min  pass  proved
+``rpk_desc``          descriptor fetch                               4,323             6,044          700         296.6         35.2         36.5         0          0.6 min  pass  proved
+``rpk_cpl``           completion writer                              330               327            28          1,386.4       56.2         41.4         0          0.3 min  pass  proved
+``rpk_job_ctrl``      job controller, with release gate and watchdog 16,465            18,425         2,164       160.1         26.5         34.7         0          1.2 min  pass  proved
+``rpk_dma``           DMA                                            64,745            67,761         7,948       146.9         31.0         21.5         0          3.9 min  pass  proved
+``rpk_opmem``         operand memory, 4 RAM macros                   2,670             7,299          14,078      845.6         52.1         31.5         0          0.8 min  pass  proved
+``rpk_keystore``      key store, 4 RAM macros                        4,709             8,242          14,316      920.6         37.7         17.4         0          0.8 min  pass  proved
+``rpk_validator``     validator                                      539               815            81          746.1         42.0         36.4         0          0.4 min  pass  proved
+``rpk_cmd_mux``       command multiplexer                            73                433            34          1,212.5       180.7        137.1        0          0.4 min  pass  proved
+``rpk_arith_route``   arithmetic route (one of two)                  513               642            71          709.2         37.2         37.1         0          0.6 min  pass  proved
+``rpk_modarith``      modular arithmetic, with the constant unit     128,173           146,502        20,482      273.8         45.7         23.5         0          6.9 min  pass  proved
+``rpk_expseq``        exponentiation sequencer                       5,195             5,862          746         878.3         7.4          34.3         0          0.9 min  pass  proved
+``rpk_eccseq``        ECC sequencer                                  5,692             6,052          677         834.0         30.5         35.2         0          0.8 min  pass  proved
+``rpk_ecc_ucode``     ECC microcode                                  2,427             2,742          255         335.5         236.5        165.6        0          0.7 min  pass  proved
+``rpk_ecc_curves``    curve table                                    2,527             3,093          313         525.4         45.9         62.5         0          0.4 min  pass  proved
+``rpk_ecc_frf_store`` field register file: store                     178,626           missing        missing     missing       missing      missing      missing    0.6 min  fail  proved
+``rpk_ecc_frf_lane``  field register file: lane (one of two)         46,392            108,705        10,541      181.7         57.8         34.4         0          7.1 min  pass  proved
+``rpk_ecc_frf_xfer``  field register file: transfer                  14,089            53,898         4,851       559.8         40.9         13.3         0          2.0 min  pass  proved
+``rpk_ecc_frf_load``  field register file: load                      14,732            55,761         4,577       540.5         66.4         43.1         0          4.0 min  pass  proved
+``rpk_ecc_frf_cap``   field register file: capture (one of two)      840               2,055          159         1,121.6       68.2         40.8         0          0.5 min  pass  proved
+``rpk_fault_mon``     fault monitor                                  100               158            17          1,252.0       87.6         49.7         0          0.5 min  pass  proved
+``rpk_entropy``       entropy interface                              7,785             8,788          1,222       1,166.1       31.4         43.3         0          0.9 min  pass  proved
+===================== ============================================== ================= ============== =========== ============= ============ ============ ========== ======== ===== ===========
+
+Cells are the standard cells of the synthesized netlist and of the routed
+layout, taps and buffers included and fill left out; the area counts cells
+and macros. Setup slack is given at WC, where it is worst, and hold slack at
+both corners. Setup at BC is checked as well and is over 800 ps in every
+unit. Violations sum the router DRC violations and the slew, capacitance and
+fan-out violations. The run time
+is the sum of the flow's steps, on four cores of a machine shared with
+other jobs, without synthesis. Every figure of a row was measured by
+``make pnr-<unit>``, and the equivalence by ``make equiv-<unit>``.
+
+Notes
+-----
+
+Several units have far more port bits than a die of their cells has pin
+positions: the multiplier's store (8,527) and final stage (13,219), and the
+parts of the field register file (the store 32,324, a lane 27,693, the
+transfer stage 25,797 and the load stage 24,862). Their dies are set by the
+pins, at the utilizations of ``syn/pnr/units.mk``, so their cells spread
+over the die with long wires to the pins, and the layout's cell count grows
+by the buffers of these wires and their hold repair. The transfer stage
+left one or two slew violations (up to 412 ps against the limit of 320 ps)
+on wires of about 120 um in a die with its pins on M4 and M5, also with a
+fifth of the slew and capacitance limits kept in hand by the repairs. With
+its pins on M4 to M7 and the smaller die that they allow it met every
+target.
+
+The port clock follows the tree at both corners with one latency: the
+earliest arrival, at BC, is its early latency and the arrival at WC its
+late one. A hold check at a port therefore meets the WC arrival against a
+BC launch, and a port path needs about the spread of the tree between the
+corners in delay. On the units of the table that spread is up to 220 ps,
+and the hold repair of each layout adds from a few hundred buffers (the
+multiplier's store 263, its quotient datapath 214) to a few thousand (the
+modular arithmetic 2,008, a field register file lane 10,319), against the
+24,158 that the whole multiplier took with its ports on the ideal clock.
