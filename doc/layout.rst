@@ -112,7 +112,7 @@ Unit                  Part                                           Cells (synt
 ``rpk_eccseq``        ECC sequencer                                  5,692             6,052          677         834.0         30.5         35.2         0          0.8 min  pass  proved
 ``rpk_ecc_ucode``     ECC microcode                                  2,427             2,742          255         335.5         236.5        165.6        0          0.7 min  pass  proved
 ``rpk_ecc_curves``    curve table                                    2,527             3,093          313         525.4         45.9         62.5         0          0.4 min  pass  proved
-``rpk_ecc_frf_store`` field register file: store                     178,626           missing        missing     missing       missing      missing      missing    0.6 min  fail  proved
+``rpk_ecc_frf_store`` field register file: store                     178,626           355,211        39,572      544.4         -139.7       -106.6       0          16.5 min fail  proved
 ``rpk_ecc_frf_lane``  field register file: lane (one of two)         46,392            108,705        10,541      181.7         57.8         34.4         0          7.1 min  pass  proved
 ``rpk_ecc_frf_xfer``  field register file: transfer                  14,089            53,898         4,851       559.8         40.9         13.3         0          2.0 min  pass  proved
 ``rpk_ecc_frf_load``  field register file: load                      14,732            55,761         4,577       540.5         66.4         43.1         0          4.0 min  pass  proved
@@ -156,3 +156,21 @@ and the hold repair of each layout adds from a few hundred buffers (the
 multiplier's store 263, its quotient datapath 214) to a few thousand (the
 modular arithmetic 2,008, a field register file lane 10,319), against the
 24,158 that the whole multiplier took with its ports on the ideal clock.
+
+Misses
+------
+
+The field register file's store (``make pnr-rpk_ecc_frf_store``) misses
+hold at both corners. Every net is routed, with no router DRC violation and
+no slew, capacitance or fan-out violation, setup is met, and the routed
+netlist is proved equal to the RTL, but hold slack is -139.7 ps at WC and
+-106.6 ps at BC. Its tree reaches its 26,112 register pins 548 to 552 ps
+late at WC, so the port clock spans 356 ps (early) to 626 ps (late), and
+each of its 32,324 ports asks for about that spread in delay. The hold
+repair stopped at its buffer limit (49,326 buffers after the clock tree and
+59,196 after global routing), with hold
+still short on the paths from the ``mod_data`` inputs to the modulus
+registers. The figures are those of its second run, at 25% utilization
+with its pins on M4 to M7. Its first run, at 13% with its pins on M4 and
+M5, had a longer tree (659 to 663 ps), hold slack of -127.6 ps at WC and
+-186.1 ps at BC, and five slew violations.
