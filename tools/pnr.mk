@@ -24,7 +24,7 @@ PNR_BOX_LIBS = $(foreach b,$(PNR_BLOCKS.$(1)),$(call PNR_RESULT,$(b))/$(b)_WC.li
 
 PNR_ALL := $(PNR_UNITS) $(PNR_TOPS)
 
-.PHONY: pnr pnr-check equiv $(addprefix pnr-abstract-,$(PNR_UNITS)) $(addprefix pnr-,$(PNR_ALL)) $(addprefix pnr-syn-,$(PNR_ALL)) \
+.PHONY: pnr pnr-check equiv $(addprefix pnr-abstract-,$(PNR_UNITS)) $(addprefix pnr-,$(PNR_ALL)) $(addprefix pnr-syn-,$(PNR_ALL) $(PNR_SPLIT)) \
         $(addprefix pnr-check-,$(PNR_ALL)) $(addprefix equiv-,$(PNR_ALL)) $(addprefix equiv-syn-,$(PNR_ALL))
 
 # every unit, one after the other; the list of those that failed at the end
@@ -33,7 +33,7 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-$$unit || fails="$$fails $$unit"; \
 	done; if [ -n "$$fails" ]; then echo "FAIL: layouts of$$fails"; exit 1; fi
 
-$(addprefix pnr-syn-,$(PNR_ALL)): pnr-syn-%:
+$(addprefix pnr-syn-,$(PNR_ALL) $(PNR_SPLIT)): pnr-syn-%:
 	@mkdir -p $(PNR_SYN)
 	set -o pipefail; TMPDIR=/tmp $(GATESYN) tools/pnr_synth.tcl $* $(call PNR_FILES,$*) $(PNR_SDC) $(PNR_SYN) \
 	  $(call PNR_PREFIX,$*) $(call PNR_BOXES,$*) $(call PNR_BOX_LIBS,$*) 2>&1 | tee $(PNR_SYN)/$*.log
