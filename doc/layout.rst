@@ -23,7 +23,10 @@ the macros and further settings. The RAM units take the platform's
 has pin positions for (the multiplier's stores and final stage, and the
 parts of the field register file) has a low utilization, so that its die is
 set by its pins, and ``dense_pins``, which puts the pins on every track of
-the pin layers.
+the pin layers. The transfer stage and the store of the field register file
+also have ``pins_on_four_layers``, which adds M6 and M7 to the pin layers M4
+and M5, and keep a fifth of the slew and capacitance limits in hand in the
+repairs before routing (``SLEW_MARGIN`` and ``CAP_MARGIN``).
 
 One constraint file, ``syn/pnr/constraint.sdc``, serves every unit and its
 synthesis. It gives the 2,500 ps clock on ``clk`` where the unit has one, and
@@ -39,8 +42,8 @@ the ideal clock instead, the minimum input delay of 50 ps met registers that
 the tree reached over 400 ps later in the earlier layout of the whole
 multiplier, which then took 24,158 hold buffers.
 
-The flow's timing-driven placement and its repairs after the clock tree,
-global routing and detailed routing stay on in every layout.
+The flow's timing-driven placement and its repairs after placement, the
+clock tree and global routing stay on in every layout.
 
 Units
 -----
@@ -57,8 +60,8 @@ unit, so each is one layout. A unit instantiated more than once (a lane and a
 store of the multiplier, the arithmetic route, a lane and a capture stage of
 the field register file) is laid out once.
 
-The field register file, ``rpk_ecc_frf``, has 284,463 cells after synthesis,
-past the 150,000 cells that one layout is given, so it is laid out by its
+The field register file, ``rpk_ecc_frf``, has 284,463 cells after synthesis
+(``make pnr-syn-rpk_ecc_frf``), past the 150,000 cells that one layout is given, so it is laid out by its
 parts: the store, a lane, the transfer and load stages and a capture stage.
 Its store alone has 178,626 cells. It is one module with no submodule and no
 parameter of its size, so it is laid out whole. The ECC complex ``rpk_ecc``
@@ -173,4 +176,7 @@ still short on the paths from the ``mod_data`` inputs to the modulus
 registers. The figures are those of its second run, at 25% utilization
 with its pins on M4 to M7. Its first run, at 13% with its pins on M4 and
 M5, had a longer tree (659 to 663 ps), hold slack of -127.6 ps at WC and
--186.1 ps at BC, and five slew violations.
+-186.1 ps at BC, and five slew violations. A third run at 40% shortened the
+tree to 443 to 446 ps, but its hold repair again stopped at the limit
+(48,575 buffers), and the router still had 81,412 violations to clear after
+its first pass when it was stopped for time, so it gave no figures.
