@@ -132,7 +132,10 @@ unit. Violations sum the router DRC violations and the slew, capacitance and
 fan-out violations. The run time
 is the sum of the flow's steps, on four cores of a machine shared with
 other jobs, without synthesis. Every figure of a row was measured by
-``make pnr-<unit>``, and the equivalence by ``make equiv-<unit>``.
+``make pnr-<unit>``, and the equivalence by ``make equiv-<unit>``. The
+multiplier's six units and its top with them as boxes, each synthesized
+alone with the same constraints, are also proved equal to their RTL (``make
+equiv-units-rpk_mm``, all seven proved).
 
 Notes
 -----
