@@ -556,7 +556,8 @@
 `define RPK_EI_CTL          92:90
 `define RPK_EI_WAIT         102:93
 `define RPK_EI_XSKIP        104:103
-`define RPK_EI_W            105
+`define RPK_EI_OLDER        106:105
+`define RPK_EI_W            107
 // lengths: field words m, ladder scalar words, entropy words m + 1, one word, blinding
 // words, and the blinding words and one, the width of d + r BLIND
 `define RPK_ELEN_W          3

@@ -468,6 +468,15 @@
     end
   endfunction
 
+  // waits for the older of the two products of each multiplier in mask
+  function [W-1:0] older;
+    input [`RPK_EUNITS-1:0] mask;
+    begin
+      older = {W{1'b0}};
+      older[`RPK_EI_OLDER] = mask[1:0];
+    end
+  endfunction
+
   function [W-1:0] swap;
     input [2:0] source;
     begin

@@ -36,15 +36,15 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd17: body = load(1'b0, QX, ST_XA) | after(W_MM0);
       PC_ECDH + 9'd18: body = load(1'b0, QY, ST_XB);
       PC_ECDH + 9'd19: body = load(1'b0, R2, ST_Y) | after(W_FX);
-      PC_ECDH + 9'd20: body = mul(MM0, XM, YM, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd20: body = mul(MM0, XM, YM, CAP_AB) | after(W_MM0 | W_FLD);
       PC_ECDH + 9'd21: body = ldc(GXM, `RPK_EK_GX_M);
       PC_ECDH + 9'd22: body = ldc(GYM, `RPK_EK_GY_M);
-      PC_ECDH + 9'd23: body = mul(MM0, XX, YY, CAP_AB);
+      PC_ECDH + 9'd23: body = mul(MM0, XX, YY, CAP_AB) | after(W_MM0);
       PC_ECDH + 9'd24: body = fl(FL0, ADD, LIN, XM, XM);
       PC_ECDH + 9'd25: body = fl(FL0, ADD, LIN, LIN, XM);
       PC_ECDH + 9'd26: body = fl(FL0, SUB, LIN, RB, LIN);
       PC_ECDH + 9'd27: body = load(1'b0, XM, ST_YA) | after(W_MM0);
-      PC_ECDH + 9'd28: body = mul(MM0, XXX, 5'd0, CAP_A) | after(W_FLD);
+      PC_ECDH + 9'd28: body = mul(MM0, XXX, 5'd0, CAP_A) | after(W_MM0 | W_FLD);
       PC_ECDH + 9'd29: body = fl(FL0, ADD, RHS, XXX, LIN) | after(W_MM0);
       PC_ECDH + 9'd30: body = fl(FL0, CMP, 5'd0, YY, RHS) | check(`RPK_ECHK_POINT, `RPK_ECOND_EQ);
 
@@ -78,14 +78,14 @@ module rpk_ecc_ucode_ecdh (
       // bit L stands for the ladder's first step
       PC_ECDH + 9'd45: body = load(1'b1, RZ, ST_X) | after(W_MM1);
       PC_ECDH + 9'd46: body = load(1'b1, R2, ST_Y);
-      PC_ECDH + 9'd47: body = mul(MM1, Z0, 5'd0, CAP_A) | after(W_FLD);
+      PC_ECDH + 9'd47: body = mul(MM1, Z0, 5'd0, CAP_A) | after(W_MM1 | W_FLD);
       PC_ECDH + 9'd48: body = ldm(KB, SCR_K, LEN_BLINDED) | after(W_CONST);
       PC_ECDH + 9'd49: body = ldc(PAD, `RPK_EK_PAD) | length(LEN_BLIND);
       PC_ECDH + 9'd50: body = fl(FL0, ADDI, KB, KB, PAD) | length(LEN_K) | after(W_FX);
       PC_ECDH + 9'd51: body = load(1'b1, XS, ST_YA) | after(W_MM1);
       PC_ECDH + 9'd52: body = load(1'b1, Z0, ST_XB);
       PC_ECDH + 9'd53: body = load(1'b1, YS, ST_YB);
-      PC_ECDH + 9'd54: body = mul(MM1, X0, Y0, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd54: body = mul(MM1, X0, Y0, CAP_AB) | after(W_MM1 | W_FLD);
       PC_ECDH + 9'd55: body = stm(KB, SCR_K, LEN_K) | after(W_FL0);
 
       // R1 = (0 : z : 0). One pass of the step body without its swaps and probes leaves
@@ -117,14 +117,14 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd69: body = fl(FL1, ADD, AS6, X1, Z1);
 
       // Z0 Z1 and Z0 Z0
-      PC_ECDH + 9'd70: body = mul(MM0, AZZ, DZZ, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd70: body = mul(MM0, AZZ, DZZ, CAP_AB) | after(W_MM0 | W_FLD);
       PC_ECDH + 9'd71: body = load(1'b1, X0, ST_X);
       PC_ECDH + 9'd72: body = load(1'b1, X1, ST_YA);
       PC_ECDH + 9'd73: body = fl(FL0, CSWAP, 5'd0, Y0, Y1) | swap(`RPK_ESW_LADDER) | SHIFT;
       PC_ECDH + 9'd74: body = load(1'b1, Z0, ST_YB);
 
       // X0 X1 and X0 Z0
-      PC_ECDH + 9'd75: body = mul(MM1, AXX, DXZ, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd75: body = mul(MM1, AXX, DXZ, CAP_AB) | after(W_MM1 | W_FLD);
       PC_ECDH + 9'd76: body = load(1'b0, X0, ST_A);
       PC_ECDH + 9'd77: body = load(1'b0, AS5, ST_XB);
       PC_ECDH + 9'd78: body = fl(FL1, ADD, AS1, X0, Y0) | after(W_FL0);
@@ -135,7 +135,7 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd83: body = fl(FL0, ADD, AS4, Y1, Z1);
 
       // X0 X0 and (X0 + Z0)(X1 + Z1)
-      PC_ECDH + 9'd84: body = mul(MM0, DXX, AXZ, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd84: body = mul(MM0, DXX, AXZ, CAP_AB) | after(W_MM0 | W_FLD);
       PC_ECDH + 9'd85: body = load(1'b1, AZZ, ST_YA);
       PC_ECDH + 9'd86: body = fl(FL1, ADD, DZ2, DZZ, DZZ);
       PC_ECDH + 9'd87: body = load(1'b1, DZZ, ST_YB);
@@ -143,7 +143,7 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd89: body = load(1'b0, Y0, ST_XA | ST_XB | ST_YB);
 
       // b t2 of both formulas
-      PC_ECDH + 9'd90:  body = mul(MM1, ABZ, DBZ, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd90:  body = mul(MM1, ABZ, DBZ, CAP_AB) | after(W_MM1 | W_FLD);
       PC_ECDH + 9'd91:  body = fl(FL1, ADD, AXZS, AXX, AZZ);
       PC_ECDH + 9'd92:  body = load(1'b0, Y1, ST_YA);
       PC_ECDH + 9'd93:  body = fl(FL0, ADD, DXZ2, DXZ, DXZ);
@@ -158,7 +158,7 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd102: body = fl(FL1, SUB, AY3, AXZ, AXZS) | after(W_MM0);
 
       // Y0 Y1 and Y0 Y0
-      PC_ECDH + 9'd103: body = mul(MM0, AYY, DYY, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd103: body = mul(MM0, AYY, DYY, CAP_AB) | after(W_MM0 | W_FLD);
       PC_ECDH + 9'd104: body = fl(FL0, ADD, DZ3C, DZ3T, DXX);
       PC_ECDH + 9'd105: body = load(1'b0, X0, ST_XA);
       PC_ECDH + 9'd106: body = fl(FL1, SUB, DT0D, DXX, DZZ);
@@ -166,7 +166,7 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd108: body = fl(FL0, SUB, AX3, AY3, ABZ) | after(W_MM1);
 
       // b 2 X0 Z0, and b Y3 of the addition
-      PC_ECDH + 9'd109: body = mul(MM1, DBX, ABY, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd109: body = mul(MM1, DBX, ABY, CAP_AB) | after(W_MM1 | W_FLD);
       PC_ECDH + 9'd110: body = load(1'b0, Y0, ST_Y);
       PC_ECDH + 9'd111: body = load(1'b0, Z0, ST_XB);
       PC_ECDH + 9'd112: body = fl(FL1, SUB, DY3, DBZ, DXZ2);
@@ -182,13 +182,13 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd122: body = fl(FL1, ADD, DT0, DT0E, DT0D) | after(W_FL0);
 
       // X0 Y0 and Y0 Z0
-      PC_ECDH + 9'd123: body = mul(MM0, DXY, DYZ, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd123: body = mul(MM0, DXY, DYZ, CAP_AB) | after(W_MM0 | W_FLD);
       PC_ECDH + 9'd124: body = fl(FL0, ADD, AX3F, AYY, AX3T);
       PC_ECDH + 9'd125: body = fl(FL1, SUB, AZ3F, AYY, AX3T);
       PC_ECDH + 9'd126: body = fl(FL0, SUB, DX3, DYY, DY3T);
 
       // (X0 + Y0)(X1 + Y1) and (Y0 + Z0)(Y1 + Z1)
-      PC_ECDH + 9'd127: body = mul(MM1, AXY, AYZ, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd127: body = mul(MM1, AXY, AYZ, CAP_AB) | after(W_MM1 | W_FLD);
       PC_ECDH + 9'd128: body = fl(FL1, ADD, DY3F, DYY, DY3T);
       PC_ECDH + 9'd129: body = load(1'b0, AX3F, ST_XB);
       PC_ECDH + 9'd130: body = load(1'b0, AZ3F, ST_YB);
@@ -208,10 +208,10 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd144: body = load(1'b1, DXY, ST_YB) | after(W_MM0);
 
       // X3 Y3 of the doubling, X3 Z3 of the addition
-      PC_ECDH + 9'd145: body = mul(MM0, DYP, AYP, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd145: body = mul(MM0, DYP, AYP, CAP_AB) | after(W_MM0 | W_FLD);
 
       // Y0 Y0 Y0 Z0 and X3 X0 Y0 of the doubling
-      PC_ECDH + 9'd146: body = mul(MM1, DZP, DXP, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd146: body = mul(MM1, DZP, DXP, CAP_AB) | after(W_MM1 | W_FLD);
       PC_ECDH + 9'd147: body = fl(FL0, SUB, AT3, AXY, AXYS);
       PC_ECDH + 9'd148: body = fl(FL1, SUB, AT4, AYZ, AYZS);
       PC_ECDH + 9'd149: body = load(1'b0, AX3F, ST_YA);
@@ -223,10 +223,10 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd155: body = load(1'b1, DYZ, ST_XB);
 
       // t3 X3 and t4 Z3 of the addition
-      PC_ECDH + 9'd156: body = mul(MM0, AXP, AZP, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd156: body = mul(MM0, AXP, AZP, CAP_AB) | after(W_MM0 | W_FLD);
 
       // t0 Z3 and Y0 Z0 Z3 of the doubling
-      PC_ECDH + 9'd157: body = mul(MM1, DYT, DXT, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd157: body = mul(MM1, DYT, DXT, CAP_AB) | after(W_MM1 | W_FLD);
       PC_ECDH + 9'd158: body = load(1'b0, AT3, ST_XA) | after(W_FL0);
       PC_ECDH + 9'd159: body = fl(FL0, ADD, DZS, DZP, DZP);
       PC_ECDH + 9'd160: body = load(1'b0, AT0, ST_YA);
@@ -238,10 +238,10 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd166: body = fl(FL0, ADD, Z0, DZS2, DZS2) | after(W_FL1);
 
       // t3 t0 and t4 Y3 of the addition
-      PC_ECDH + 9'd167: body = mul(MM0, AZT, AXT, CAP_AB) | after(W_FLD);
+      PC_ECDH + 9'd167: body = mul(MM0, AZT, AXT, CAP_AB) | after(W_MM0 | W_FLD);
 
       // t0 Y3 of the addition
-      PC_ECDH + 9'd168: body = mul(MM1, AYT, 5'd0, CAP_A) | after(W_FLD);
+      PC_ECDH + 9'd168: body = mul(MM1, AYT, 5'd0, CAP_A) | after(W_MM1 | W_FLD);
 
       // new R0 and R1
       PC_ECDH + 9'd169: body = fl(FL1, SUB, DXS, DXP, DXT);
@@ -266,25 +266,26 @@ module rpk_ecc_ucode_ecdh (
       PC_ECDH + 9'd181: body = ctl(`RPK_ECTL_NONE);
       PC_ECDH + 9'd182: body = ctl(`RPK_ECTL_NONE);
       PC_ECDH + 9'd183: body = load(1'b0, 5'd0, ST_Y) | skip(`RPK_ESKIP_PCHAIN);
-      PC_ECDH + 9'd184: body = mul(MM0, 5'd0, 5'd0, 2'b00) | skip(`RPK_ESKIP_PCHAIN) | after(W_FLD);
+      PC_ECDH + 9'd184:
+      body = mul(MM0, 5'd0, 5'd0, 2'b00) | skip(`RPK_ESKIP_PCHAIN) | after(W_MM0 | W_FLD);
       PC_ECDH + 9'd185: body = ctl(`RPK_ECTL_NEXT);
 
       // affine x and y, on-curve check of the result
       PC_ECDH + 9'd186: body = load(1'b0, X0, ST_YA) | after(W_MM0);
       PC_ECDH + 9'd187: body = load(1'b0, Y0, ST_YB);
-      PC_ECDH + 9'd188: body = mul(MM0, XA, YA, CAP_AB) | after(W_FLD);
-      PC_ECDH + 9'd189: body = mul(MM0, XX, YY, CAP_AB);
+      PC_ECDH + 9'd188: body = mul(MM0, XA, YA, CAP_AB) | after(W_MM0 | W_FLD);
+      PC_ECDH + 9'd189: body = mul(MM0, XX, YY, CAP_AB) | after(W_MM0);
       PC_ECDH + 9'd190: body = fl(FL0, ADD, LIN, XA, XA) | after(W_MM0);
       PC_ECDH + 9'd191: body = fl(FL0, ADD, LIN, LIN, XA);
       PC_ECDH + 9'd192: body = fl(FL0, SUB, LIN, RB, LIN);
       PC_ECDH + 9'd193: body = load(1'b0, XA, ST_YA) | after(W_MM0);
-      PC_ECDH + 9'd194: body = mul(MM0, XXX, 5'd0, CAP_A) | after(W_FLD);
+      PC_ECDH + 9'd194: body = mul(MM0, XXX, 5'd0, CAP_A) | after(W_MM0 | W_FLD);
       PC_ECDH + 9'd195: body = fl(FL0, ADD, RHS, XXX, LIN) | after(W_MM0);
       PC_ECDH + 9'd196: body = fl(FL0, CMP, 5'd0, YY, RHS) | check(`RPK_ECHK_RESULT, `RPK_ECOND_EQ);
 
       // out of the montgomery domain into RES
       PC_ECDH + 9'd197: body = load(1'b0, XA, ST_XA);
-      PC_ECDH + 9'd198: body = mul(MM0, XO, 5'd0, CAP_A) | yone(2'b01) | after(W_FLD);
+      PC_ECDH + 9'd198: body = mul(MM0, XO, 5'd0, CAP_A) | yone(2'b01) | after(W_MM0 | W_FLD);
 
       // x checked on MM1 as x Z0 = X0 and x / R against the stored words read back. The
       // on-curve check reads x for the last time before its conversion, so only x Z0 sees
@@ -292,7 +293,7 @@ module rpk_ecc_ucode_ecdh (
       // runs in ECDH alone.
       PC_ECDH + 9'd199: body = load(1'b1, XA, ST_X);
       PC_ECDH + 9'd200: body = load(1'b1, Z0, ST_Y);
-      PC_ECDH + 9'd201: body = mul(MM1, CX, CO, CAP_AB) | yone(2'b10) | after(W_FLD);
+      PC_ECDH + 9'd201: body = mul(MM1, CX, CO, CAP_AB) | yone(2'b10) | after(W_MM1 | W_FLD);
       PC_ECDH + 9'd202: body = stm(XO, RES, LEN_M) | after(W_MM0);
       PC_ECDH + 9'd203: body = ldm(XB, RES, LEN_M);
       PC_ECDH + 9'd204:

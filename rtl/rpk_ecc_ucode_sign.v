@@ -121,7 +121,7 @@ module rpk_ecc_ucode_sign (
       body = arith(MM1, `RPK_MM_LOADW, LEN_ONE, SCR_WN, 11'd0, 11'd0, 11'd0) | after(W_FLD);
       PC_SIGN + 10'd72: body = load(1'b1, KN, ST_XA) | after(W_MM1);
       PC_SIGN + 10'd73: body = load(1'b1, R2N, ST_YA);
-      PC_SIGN + 10'd74: body = mul(MM1, NX, 5'd0, CAP_A) | after(W_FLD);
+      PC_SIGN + 10'd74: body = mul(MM1, NX, 5'd0, CAP_A) | after(W_MM1 | W_FLD);
 
       // Z0^(p-2) on multiplier 0 beside k^(n-2) on multiplier 1, each by its chain. The table
       // loads wait five cycles after the later product's issue, which the two empty words
@@ -133,13 +133,15 @@ module rpk_ecc_ucode_sign (
       PC_SIGN + 10'd78: body = ctl(`RPK_ECTL_NONE);
       PC_SIGN + 10'd79: body = load(1'b0, 5'd0, ST_Y) | skip(`RPK_ESKIP_PCHAIN);
       PC_SIGN + 10'd80: body = load(1'b1, 5'd0, ST_Y) | xskip(`RPK_EXSKIP_NCHAIN);
-      PC_SIGN + 10'd81: body = mul(MM0, 5'd0, 5'd0, 2'b00) | skip(`RPK_ESKIP_PCHAIN) | after(W_FLD);
+      PC_SIGN + 10'd81:
+      body = mul(MM0, 5'd0, 5'd0, 2'b00) | skip(`RPK_ESKIP_PCHAIN) | after(W_MM0 | W_FLD);
       PC_SIGN + 10'd82: body = ctl(`RPK_ECTL_NONE);
       PC_SIGN + 10'd83: body = ctl(`RPK_ECTL_NONE);
       PC_SIGN + 10'd84: body = ctl(`RPK_ECTL_NONE);
       PC_SIGN + 10'd85: body = ctl(`RPK_ECTL_NONE);
       PC_SIGN + 10'd86: body = ctl(`RPK_ECTL_NONE);
-      PC_SIGN + 10'd87: body = mul(MM1, 5'd0, 5'd0, 2'b00) | xskip(`RPK_EXSKIP_NCHAIN);
+      PC_SIGN + 10'd87:
+      body = mul(MM1, 5'd0, 5'd0, 2'b00) | xskip(`RPK_EXSKIP_NCHAIN) | after(W_MM1);
       PC_SIGN + 10'd88: body = ctl(`RPK_ECTL_NEXT);
 
       // the n table took the registers of n and R^2 mod n
@@ -151,7 +153,7 @@ module rpk_ecc_ucode_sign (
 
       // x of k G out of the montgomery domain again on multiplier 0, for a second r
       PC_SIGN + 10'd92: body = load(1'b0, XA, ST_XA) | after(W_MM0);
-      PC_SIGN + 10'd93: body = mul(MM0, XR2, 5'd0, CAP_A) | yone(2'b01) | after(W_FLD);
+      PC_SIGN + 10'd93: body = mul(MM0, XR2, 5'd0, CAP_A) | yone(2'b01) | after(W_MM0 | W_FLD);
 
       // the on-curve check again, on the x that both r were formed from
       PC_SIGN + 10'd94: body = load(1'b0, XA, ST_A) | after(W_MM0);
@@ -172,14 +174,14 @@ module rpk_ecc_ucode_sign (
       PC_SIGN + 10'd104: body = load(1'b1, ONN, ST_YA) | after(W_FX | W_MM1);
       PC_SIGN + 10'd105: body = load(1'b1, SR, ST_XB);
       PC_SIGN + 10'd106: body = load(1'b1, R2N, ST_YB);
-      PC_SIGN + 10'd107: body = mul(MM1, KIM, RM, CAP_AB) | after(W_FLD | W_MM0);
+      PC_SIGN + 10'd107: body = mul(MM1, KIM, RM, CAP_AB) | after(W_MM1 | W_FLD | W_MM0);
       PC_SIGN + 10'd108: body = fl(FL1, SUB, RR2, XR2, RNX) | MODN;
       PC_SIGN + 10'd109: body = load(1'b1, SD, ST_YB) | after(W_MM1);
-      PC_SIGN + 10'd110: body = mul(MM1, 5'd0, RDP, 2'b10) | after(W_FLD);
+      PC_SIGN + 10'd110: body = mul(MM1, 5'd0, RDP, 2'b10) | after(W_MM1 | W_FLD);
       PC_SIGN + 10'd111: body = fl(FL0, ADD, WS, RDP, SE) | MODN | after(W_MM1);
       PC_SIGN + 10'd112: body = load(1'b1, KIM, ST_XA);
       PC_SIGN + 10'd113: body = load(1'b1, WS, ST_YA) | after(W_FL0);
-      PC_SIGN + 10'd114: body = mul(MM1, SG, 5'd0, CAP_A) | after(W_FLD);
+      PC_SIGN + 10'd114: body = mul(MM1, SG, 5'd0, CAP_A) | after(W_MM1 | W_FLD);
       PC_SIGN + 10'd115:
       body = fl(FL0, CMP, 5'd0, SG, ZERO) | check(`RPK_ECHK_POINT, `RPK_ECOND_NE) | after(W_MM1);
       PC_SIGN + 10'd116: body = stm(SG, RES_S, LEN_M);
@@ -195,11 +197,11 @@ module rpk_ecc_ucode_sign (
       PC_SIGN + 10'd123: body = load(1'b1, K2, ST_YA);
       PC_SIGN + 10'd124: body = load(1'b1, R2R, ST_XB);
       PC_SIGN + 10'd125: body = load(1'b1, D2, ST_YB);
-      PC_SIGN + 10'd126: body = mul(MM1, LHS, RDC, CAP_AB) | after(W_FLD);
+      PC_SIGN + 10'd126: body = mul(MM1, LHS, RDC, CAP_AB) | after(W_MM1 | W_FLD);
       PC_SIGN + 10'd127:
       body = fl(FL1, CMP, 5'd0, RR2, R2R) | check(`RPK_ECHK_RESULT, `RPK_ECOND_EQ);
       PC_SIGN + 10'd128: body = load(1'b1, E2, ST_XA) | after(W_MM1);
-      PC_SIGN + 10'd129: body = mul(MM1, E2R, 5'd0, CAP_A) | yone(2'b01) | after(W_FLD);
+      PC_SIGN + 10'd129: body = mul(MM1, E2R, 5'd0, CAP_A) | yone(2'b01) | after(W_MM1 | W_FLD);
       PC_SIGN + 10'd130: body = fl(FL0, ADD, CHK, RDC, E2R) | MODN | after(W_MM1);
       PC_SIGN + 10'd131:
       body = fl(FL0, CMP, 5'd0, LHS, CHK) | check(`RPK_ECHK_RESULT, `RPK_ECOND_EQ);

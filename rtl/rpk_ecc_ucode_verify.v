@@ -73,17 +73,17 @@ module rpk_ecc_ucode_verify (
       body = arith(MM1, `RPK_MM_LOADW, LEN_ONE, SCR_WN, 11'd0, 11'd0, 11'd0) | after(W_FLD);
       PC_VERIFY + 10'd42: body = load(1'b1, VSV, ST_X) | after(W_MM1);
       PC_VERIFY + 10'd43: body = load(1'b1, VR2N, ST_Y);
-      PC_VERIFY + 10'd44: body = mul(MM1, VSM, 5'd0, CAP_A) | after(W_FLD);
+      PC_VERIFY + 10'd44: body = mul(MM1, VSM, 5'd0, CAP_A) | after(W_MM1 | W_FLD);
       PC_VERIFY + 10'd45: body = load(1'b1, VSM, ST_ALL) | chains(`RPK_ECHAIN_N) | after(W_MM1);
       PC_VERIFY + 10'd46: body = ctl(`RPK_ECTL_NONE);
       PC_VERIFY + 10'd47: body = ctl(`RPK_ECTL_NONE);
       PC_VERIFY + 10'd48: body = load(1'b1, 5'd0, ST_Y) | xskip(`RPK_EXSKIP_NCHAIN);
       PC_VERIFY + 10'd49:
-      body = mul(MM1, 5'd0, 5'd0, 2'b00) | xskip(`RPK_EXSKIP_NCHAIN) | after(W_FLD);
+      body = mul(MM1, 5'd0, 5'd0, 2'b00) | xskip(`RPK_EXSKIP_NCHAIN) | after(W_MM1 | W_FLD);
       PC_VERIFY + 10'd50: body = ctl(`RPK_ECTL_NEXT);
       PC_VERIFY + 10'd51: body = load(1'b1, EV, ST_YA) | after(W_MM1 | W_LANES);
       PC_VERIFY + 10'd52: body = load(1'b1, VRV, ST_YB);
-      PC_VERIFY + 10'd53: body = mul(MM1, U1, U2, CAP_AB) | after(W_FLD);
+      PC_VERIFY + 10'd53: body = mul(MM1, U1, U2, CAP_AB) | after(W_MM1 | W_FLD);
 
       // u1 as the ladder's scalar with a zero top word, u2 aside, p back into multiplier 1
       PC_VERIFY + 10'd54:

@@ -50,7 +50,7 @@ module rpk_ecc_ucode_x25519 (
       PC_X25519 + 9'd26: body = fl(FL1, ADDI, T255, RP, C19);
       PC_X25519 + 9'd27: body = fl(FL0, SUB, ZERO, ONE, ONE);
       PC_X25519 + 9'd28: body = load(1'b0, C19, ST_ALL) | after(W_FL1 | W_MM0);
-      PC_X25519 + 9'd29: body = mul(MM0, T254, 5'd0, CAP_A) | after(W_FLD);
+      PC_X25519 + 9'd29: body = mul(MM0, T254, 5'd0, CAP_A) | after(W_MM0 | W_FLD);
 
       // k - k[2:0] - k[255] 2^255 - k[254] 2^254 + 2^254, each bit by a select
       PC_X25519 + 9'd30: body = fl(FL0, SEL, PICK, ZERO, C1) | kbit(`RPK_EKB_0) | after(W_FL0);
@@ -69,7 +69,7 @@ module rpk_ecc_ucode_x25519 (
       PC_X25519 + 9'd41: body = load(1'b0, RU, ST_XA);
       PC_X25519 + 9'd42: body = load(1'b0, C19, ST_XB);
       PC_X25519 + 9'd43: body = load(1'b0, R2, ST_Y);
-      PC_X25519 + 9'd44: body = mul(MM0, UM0, C19M, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd44: body = mul(MM0, UM0, C19M, CAP_AB) | after(W_MM0 | W_FLD);
       PC_X25519 + 9'd45: body = fl(FL0, SEL, PICK, ZERO, C19M) | swap(`RPK_ESW_UBIT) | after(W_MM0);
       PC_X25519 + 9'd46: body = fl(FL0, SUB, UM, UM0, PICK);
 
@@ -85,12 +85,12 @@ module rpk_ecc_ucode_x25519 (
       // for the check, then R0 = 2P and R1 = P by one pass of the step body
       PC_X25519 + 9'd52: body = load(1'b1, RZ, ST_X) | after(W_MM1);
       PC_X25519 + 9'd53: body = load(1'b1, R2, ST_Y);
-      PC_X25519 + 9'd54: body = mul(MM1, Z0, 5'd0, CAP_A) | after(W_FLD);
+      PC_X25519 + 9'd54: body = mul(MM1, Z0, 5'd0, CAP_A) | after(W_MM1 | W_FLD);
       PC_X25519 + 9'd55: body = ldm(KB, SCR_K, LEN_BLINDED) | after(W_CONST);
       PC_X25519 + 9'd56: body = ldc(PAD, `RPK_EK_PAD) | length(LEN_BLIND);
       PC_X25519 + 9'd57: body = fl(FL1, ADDI, KB, KB, PAD) | length(LEN_K) | after(W_FX);
       PC_X25519 + 9'd58: body = load(1'b1, UM, ST_Y) | after(W_MM1 | W_FL0);
-      PC_X25519 + 9'd59: body = mul(MM1, X0, 5'd0, CAP_A) | after(W_FLD);
+      PC_X25519 + 9'd59: body = mul(MM1, X0, 5'd0, CAP_A) | after(W_MM1 | W_FLD);
       PC_X25519 + 9'd60: body = stm(KB, SCR_K, LEN_K) | after(W_FL1);
       PC_X25519 + 9'd61: body = fl(FL0, COPY, X1, Z0, 5'd0);
       PC_X25519 + 9'd62: body = fl(FL0, COPY, Z1, ZERO, 5'd0);
@@ -122,26 +122,26 @@ module rpk_ecc_ucode_x25519 (
       // AA, BB and DA, CB
       PC_X25519 + 9'd78: body = load(1'b0, VA, ST_A) | after(W_FL0 | W_MM0);
       PC_X25519 + 9'd79: body = load(1'b0, VB, ST_B) | after(W_FL1);
-      PC_X25519 + 9'd80: body = mul(MM0, AA, BB, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd80: body = mul(MM0, AA, BB, CAP_AB) | after(W_MM0 | W_FLD);
       PC_X25519 + 9'd81: body = load(1'b1, VD, ST_XA) | after(W_MM1);
       PC_X25519 + 9'd82: body = load(1'b1, VA, ST_YA);
       PC_X25519 + 9'd83: body = load(1'b1, VC, ST_XB);
       PC_X25519 + 9'd84: body = load(1'b1, VB, ST_YB);
-      PC_X25519 + 9'd85: body = mul(MM1, DA, CB, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd85: body = mul(MM1, DA, CB, CAP_AB) | after(W_MM1 | W_FLD);
 
       // x_2 = AA BB and a24 E
       PC_X25519 + 9'd86: body = fl(FL0, SUB, EE, AA, BB) | after(W_MM0);
       PC_X25519 + 9'd87: body = load(1'b0, BB, ST_YA);
       PC_X25519 + 9'd88: body = load(1'b0, RB, ST_XB);
       PC_X25519 + 9'd89: body = load(1'b0, EE, ST_YB) | after(W_FL0);
-      PC_X25519 + 9'd90: body = mul(MM0, X0, AE, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd90: body = mul(MM0, X0, AE, CAP_AB) | after(W_MM0 | W_FLD);
 
       // x_3 = (DA + CB)^2 and (DA - CB)^2
       PC_X25519 + 9'd91: body = fl(FL0, ADD, SS, DA, CB) | after(W_MM1);
       PC_X25519 + 9'd92: body = fl(FL1, SUB, DF, DA, CB);
       PC_X25519 + 9'd93: body = load(1'b1, SS, ST_A) | after(W_FL0);
       PC_X25519 + 9'd94: body = load(1'b1, DF, ST_B) | after(W_FL1);
-      PC_X25519 + 9'd95: body = mul(MM1, X1, DF2, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd95: body = mul(MM1, X1, DF2, CAP_AB) | after(W_MM1 | W_FLD);
 
       // z_2 = E (AA + a24 E) and z_3 = u (DA - CB)^2
       PC_X25519 + 9'd96:  body = fl(FL0, ADD, VV, AA, AE) | after(W_MM0);
@@ -149,7 +149,7 @@ module rpk_ecc_ucode_x25519 (
       PC_X25519 + 9'd98:  body = load(1'b0, UM, ST_XB);
       PC_X25519 + 9'd99:  body = load(1'b0, VV, ST_YA) | after(W_FL0);
       PC_X25519 + 9'd100: body = load(1'b0, DF2, ST_YB) | after(W_MM1);
-      PC_X25519 + 9'd101: body = mul(MM0, Z0, Z1, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd101: body = mul(MM0, Z0, Z1, CAP_AB) | after(W_MM0 | W_FLD);
       PC_X25519 + 9'd102: body = ctl(`RPK_ECTL_NEXT) | after(W_MMS);
 
       // last swap and second read of the low scalar word
@@ -168,12 +168,12 @@ module rpk_ecc_ucode_x25519 (
       PC_X25519 + 9'd109: body = load(1'b0, Z1, ST_YA);
       PC_X25519 + 9'd110: body = load(1'b0, X1, ST_XB);
       PC_X25519 + 9'd111: body = load(1'b0, Z0, ST_YB);
-      PC_X25519 + 9'd112: body = mul(MM0, T1, T2, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd112: body = mul(MM0, T1, T2, CAP_AB) | after(W_MM0 | W_FLD);
       PC_X25519 + 9'd113: body = load(1'b1, X0, ST_XA);
       PC_X25519 + 9'd114: body = load(1'b1, X1, ST_YA);
       PC_X25519 + 9'd115: body = load(1'b1, Z0, ST_XB);
       PC_X25519 + 9'd116: body = load(1'b1, Z1, ST_YB);
-      PC_X25519 + 9'd117: body = mul(MM1, T3, T4, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd117: body = mul(MM1, T3, T4, CAP_AB) | after(W_MM1 | W_FLD);
 
       // (X0 Z1 - X1 Z0)^2, (X0 X1 - Z0 Z1)^2 and (X0 X1 + Z0 Z1)(X0 Z1 + X1 Z0), X0 X1 Z0 Z1
       PC_X25519 + 9'd118: body = fl(FL0, SUB, RA, T1, T2) | after(W_MM0);
@@ -182,23 +182,23 @@ module rpk_ecc_ucode_x25519 (
       PC_X25519 + 9'd121: body = fl(FL1, SUB, RD2, T3, T4);
       PC_X25519 + 9'd122: body = load(1'b0, RA, ST_A) | after(W_LANES);
       PC_X25519 + 9'd123: body = load(1'b0, RD2, ST_B);
-      PC_X25519 + 9'd124: body = mul(MM0, Q1, Q2, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd124: body = mul(MM0, Q1, Q2, CAP_AB) | after(W_MM0 | W_FLD);
       PC_X25519 + 9'd125: body = load(1'b1, RC, ST_XA);
       PC_X25519 + 9'd126: body = load(1'b1, RS, ST_YA);
       PC_X25519 + 9'd127: body = load(1'b1, T3, ST_XB);
       PC_X25519 + 9'd128: body = load(1'b1, T4, ST_YB);
-      PC_X25519 + 9'd129: body = mul(MM1, Q3, Q4, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd129: body = mul(MM1, Q3, Q4, CAP_AB) | after(W_MM1 | W_FLD);
 
       // u^2 and A X0 X1 Z0 Z1, then u^2 (X0 Z1 - X1 Z0)^2 and the middle term times u
       PC_X25519 + 9'd130: body = load(1'b1, UM, ST_A) | after(W_MM1);
       PC_X25519 + 9'd131: body = load(1'b1, AM, ST_YB);
-      PC_X25519 + 9'd132: body = mul(MM1, Q5, Q6, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd132: body = mul(MM1, Q5, Q6, CAP_AB) | after(W_MM1 | W_FLD);
       PC_X25519 + 9'd133: body = fl(FL0, ADD, QS, Q3, Q6) | after(W_MM1);
       PC_X25519 + 9'd134: body = fl(FL0, ADD, QS, QS, Q6);
       PC_X25519 + 9'd135: body = load(1'b0, Q5, ST_YA) | after(W_MM0);
       PC_X25519 + 9'd136: body = load(1'b0, UM, ST_YB);
       PC_X25519 + 9'd137: body = load(1'b0, QS, ST_XB) | after(W_FL0);
-      PC_X25519 + 9'd138: body = mul(MM0, TU, TR, CAP_AB) | after(W_FLD);
+      PC_X25519 + 9'd138: body = mul(MM0, TU, TR, CAP_AB) | after(W_MM0 | W_FLD);
       PC_X25519 + 9'd139: body = fl(FL0, SUB, REL, TU, TR) | after(W_MM0);
       PC_X25519 + 9'd140: body = fl(FL0, SUB, REL, REL, TR);
       PC_X25519 + 9'd141: body = fl(FL0, ADD, REL, REL, Q2);
@@ -211,20 +211,20 @@ module rpk_ecc_ucode_x25519 (
       PC_X25519 + 9'd145: body = ctl(`RPK_ECTL_NONE);
       PC_X25519 + 9'd146: body = load(1'b0, 5'd0, ST_Y) | skip(`RPK_ESKIP_PCHAIN);
       PC_X25519 + 9'd147:
-      body = mul(MM0, 5'd0, 5'd0, 2'b00) | skip(`RPK_ESKIP_PCHAIN) | after(W_FLD);
+      body = mul(MM0, 5'd0, 5'd0, 2'b00) | skip(`RPK_ESKIP_PCHAIN) | after(W_MM0 | W_FLD);
       PC_X25519 + 9'd148: body = ctl(`RPK_ECTL_NEXT);
 
       // x = X0 / Z0 out of the montgomery domain, checked on MM1 as x Z0 = X0 and
       // x / R against the stored words read back, never zero
       PC_X25519 + 9'd149: body = load(1'b0, X0, ST_YA) | after(W_MM0);
-      PC_X25519 + 9'd150: body = mul(MM0, XA, 5'd0, CAP_A) | after(W_FLD);
+      PC_X25519 + 9'd150: body = mul(MM0, XA, 5'd0, CAP_A) | after(W_MM0 | W_FLD);
       PC_X25519 + 9'd151: body = load(1'b0, XA, ST_XA) | after(W_MM0);
-      PC_X25519 + 9'd152: body = mul(MM0, XO, 5'd0, CAP_A) | yone(2'b01) | after(W_FLD);
+      PC_X25519 + 9'd152: body = mul(MM0, XO, 5'd0, CAP_A) | yone(2'b01) | after(W_MM0 | W_FLD);
       PC_X25519 + 9'd153: body = load(1'b1, XA, ST_XA);
       PC_X25519 + 9'd154: body = load(1'b1, XA, ST_XB);
       PC_X25519 + 9'd155: body = load(1'b1, ZC, ST_YA);
       PC_X25519 + 9'd156: body = load(1'b1, ZC, ST_YB);
-      PC_X25519 + 9'd157: body = mul(MM1, CX, CO, CAP_AB) | yone(2'b10) | after(W_FLD);
+      PC_X25519 + 9'd157: body = mul(MM1, CX, CO, CAP_AB) | yone(2'b10) | after(W_MM1 | W_FLD);
       PC_X25519 + 9'd158:
       body = fl(FL0, CMP, 5'd0, XO, ZERO) | check(`RPK_ECHK_RESULT, `RPK_ECOND_NE) |
           after(W_MM0 | W_FL0);

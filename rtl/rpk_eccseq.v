@@ -87,7 +87,10 @@ module rpk_eccseq (
 
   // a multiplier takes no quad in the issue cycle of a product and the four
   // cycles after it, so a LOAD into it issues four cycles after the product
-  localparam [2:0] QUAD_GAP = 3'd4;
+  localparam SINCE_W = 6;
+  localparam [SINCE_W-1:0] QUAD_GAP = 6'd4;
+  localparam [SINCE_W-1:0] SINCE_MAX = 6'd63;
+  localparam DUE_W = 7;
 
   // per curve: scalar words of the ladder and blinding words. The ladder's bit above its
   // top word is always set, and P-384 needs an eighth word for it.
@@ -151,8 +154,9 @@ module rpk_eccseq (
   reg  [       CNT_W-1:0] down_next;
 
   reg  [         U_W-1:0] busy_reg;
-  reg  [             2:0] since_mm0_reg;
-  reg  [             2:0] since_mm1_reg;
+  reg  [     SINCE_W-1:0] pair_reg;
+  reg  [       DUE_W-1:0] move_due_reg;
+  reg  [       DUE_W-1:0] mul_due_reg;
   reg  [             1:0] lane_chk_reg                    [0:1];
   reg  [             1:0] lane_cond_reg                   [0:1];
   reg  [`RPK_EPCAP_W-1:0] probe_reg;
@@ -186,9 +190,11 @@ module rpk_eccseq (
   wire [             1:0] i_off = ir_reg[`RPK_EI_OFF];
   wire [             2:0] i_ctl = ir_reg[`RPK_EI_CTL];
   wire [         U_W-1:0] i_wait = ir_reg[`RPK_EI_WAIT];
+  wire [             1:0] i_older = ir_reg[`RPK_EI_OLDER];
   wire [             1:0] i_xskip = ir_reg[`RPK_EI_XSKIP];
 
   wire                    state_mismatch;
+  wire                    due_mismatch;
   wire                    code_mismatch;
   wire                    counter_mismatch;
   wire                    running;
@@ -237,9 +243,26 @@ module rpk_eccseq (
   assign late = (i_swap == `RPK_ESW_POINT) || (i_swap == `RPK_ESW_REJECT) ||
                 (i_swap == `RPK_ESW_SCALAR) || (i_imm == `RPK_EIMM_POINT);
   assign busy_seen = busy_reg & ~(done_now & FORWARD &{U_W{!late}});
-  wire [2:0] since_load = i_mm ? since_mm1_reg : since_mm0_reg;
+  wire [DUE_W-1:0] due_new[0:1];
+  wire [DUE_W-1:0] due_old[0:1];
+  wire [SINCE_W-1:0] since[0:1];
+  wire [1:0] due_split;
+  wire [SINCE_W-1:0] since_load = since[i_mm];
   wire quad_wait = (i_unit == `RPK_EU_FLD) && (since_load < QUAD_GAP);
-  assign ready = !(|(busy_seen & (i_wait | unit_mask))) && !quad_wait;
+
+  // A multiplier holds two products at most. A product waits for the pair period since the
+  // last one and for the older one's done. The wait mask names the newer product's done of a
+  // multiplier, and the older mask the older one's, both in the cycle of the done.
+  wire [1:0] new_due = {due_new[1] != {DUE_W{1'b0}}, due_new[0] != {DUE_W{1'b0}}};
+  wire [1:0] old_due = {due_old[1] != {DUE_W{1'b0}}, due_old[0] != {DUE_W{1'b0}}};
+  wire own_product = product && (i_unit <= `RPK_EU_MM1);
+  wire [SINCE_W-1:0] since_own = since[i_unit[0]];
+  wire pair_wait = own_product && ((since_own < pair_reg) || old_due[i_unit[0]]);
+  wire [U_W-1:0] own_mask = own_product ? {U_W{1'b0}} : unit_mask;
+  wire [U_W-1:0] mm_due = {{(U_W - 2) {1'b0}}, new_due};
+  wire older_wait = |(i_older & old_due);
+  assign ready = !(|(busy_seen & (i_wait | unit_mask))) && !(|(mm_due & (i_wait | own_mask))) &&
+                 !quad_wait && !pair_wait && !older_wait;
 
   // skips inside loops, by the public loop count or the round of an inversion chain
   assign cur_word = len_k_reg - 4'd1 - up_reg[9:6];
@@ -444,33 +467,101 @@ module rpk_eccseq (
     end
   end
 
-  // unit occupancy, from issue to done
+  // a chain round captures context A into its table register
+  wire [1:0] product_cap = chain_active ? {1'b0, chain_capture} : i_cap;
+
+  // unit occupancy from issue to done, for products by their due cycles instead
   always @(posedge clk) begin
     if (!rst_n || !running) begin
       busy_reg <= {U_W{1'b0}};
     end else begin
-      busy_reg <= (busy_reg & ~done_now) | ({U_W{issue}} & unit_mask);
+      busy_reg <= (busy_reg & ~done_now) | ({U_W{issue && !own_product}} & unit_mask);
     end
   end
 
-  // cycles since the last product issue of each multiplier
+  // pair period and product latencies less one, per curve
   always @(posedge clk) begin
-    if (!rst_n || !running) begin
-      since_mm0_reg <= QUAD_GAP;
-      since_mm1_reg <= QUAD_GAP;
-    end else begin
-      if (to_port && product && (i_unit == `RPK_EU_MM0)) begin
-        since_mm0_reg <= 3'd1;
-      end else if (since_mm0_reg < QUAD_GAP) begin
-        since_mm0_reg <= since_mm0_reg + 3'd1;
-      end
-      if (to_port && product && (i_unit == `RPK_EU_MM1)) begin
-        since_mm1_reg <= 3'd1;
-      end else if (since_mm1_reg < QUAD_GAP) begin
-        since_mm1_reg <= since_mm1_reg + 3'd1;
-      end
+    if (!rst_n) begin
+      pair_reg     <= `RPK_MM_ROWS(4);
+      move_due_reg <= `RPK_T_MM_MOVE(4) - 1;
+      mul_due_reg  <= `RPK_T_MM_MUL(4) - 1;
+    end else if (starting) begin
+      case (curve)
+        `RPK_CURVE_P384: begin
+          pair_reg     <= `RPK_MM_ROWS(6);
+          move_due_reg <= `RPK_T_MM_MOVE(6) - 1;
+          mul_due_reg  <= `RPK_T_MM_MUL(6) - 1;
+        end
+        `RPK_CURVE_P521: begin
+          pair_reg     <= `RPK_MM_ROWS(9);
+          move_due_reg <= `RPK_T_MM_MOVE(9) - 1;
+          mul_due_reg  <= `RPK_T_MM_MUL(9) - 1;
+        end
+        default: begin
+          pair_reg     <= `RPK_MM_ROWS(4);
+          move_due_reg <= `RPK_T_MM_MOVE(4) - 1;
+          mul_due_reg  <= `RPK_T_MM_MUL(4) - 1;
+        end
+      endcase
     end
   end
+
+  // Due cycles of the newer and the older product of each multiplier, with complements. Each
+  // counts down to zero, which it reaches in the cycle of its product's done.
+  wire [DUE_W-1:0] due_issue = (product_cap != 2'b00) ? move_due_reg : mul_due_reg;
+
+  function [DUE_W-1:0] count_down;
+    input [DUE_W-1:0] due;
+    begin
+      count_down = (due != {DUE_W{1'b0}}) ? due - 1'b1 : due;
+    end
+  endfunction
+
+  genvar mm;
+  generate
+    for (mm = 0; mm < 2; mm = mm + 1) begin : g_due
+      reg [DUE_W-1:0] due_new_reg;
+      reg [DUE_W-1:0] due_new_n_reg;
+      reg [DUE_W-1:0] due_old_reg;
+      reg [DUE_W-1:0] due_old_n_reg;
+      reg [SINCE_W-1:0] since_reg;
+      wire product_issue = to_port && product && (i_unit == mm);
+      wire [DUE_W-1:0] new_next = product_issue ? due_issue : count_down(due_new_reg);
+      wire [DUE_W-1:0] old_next = product_issue ? count_down(due_new_reg) : count_down(due_old_reg);
+
+      always @(posedge clk) begin
+        if (!rst_n || !running) begin
+          due_new_reg   <= {DUE_W{1'b0}};
+          due_new_n_reg <= {DUE_W{1'b1}};
+          due_old_reg   <= {DUE_W{1'b0}};
+          due_old_n_reg <= {DUE_W{1'b1}};
+        end else begin
+          due_new_reg   <= new_next;
+          due_new_n_reg <= ~new_next;
+          due_old_reg   <= old_next;
+          due_old_n_reg <= ~old_next;
+        end
+      end
+
+      // cycles since the multiplier's last product issue
+      always @(posedge clk) begin
+        if (!rst_n || !running) begin
+          since_reg <= SINCE_MAX;
+        end else if (product_issue) begin
+          since_reg <= {{(SINCE_W - 1) {1'b0}}, 1'b1};
+        end else if (since_reg != SINCE_MAX) begin
+          since_reg <= since_reg + 1'b1;
+        end
+      end
+
+      assign due_new[mm] = due_new_reg;
+      assign due_old[mm] = due_old_reg;
+      assign since[mm] = since_reg;
+      assign due_split[mm] = (due_new_reg != ~due_new_n_reg) || (due_old_reg != ~due_old_n_reg);
+    end
+  endgenerate
+
+  assign due_mismatch = |due_split;
 
   // compares report with their lane's done, probes with lane 1's
   always @(posedge clk) begin
@@ -646,17 +737,15 @@ module rpk_eccseq (
       if (starting) begin
         bad_reg <= 1'b0;
       end else if (counter_mismatch || bits_mismatch || same_mismatch || fault_parity_reg ||
-                   code_mismatch) begin
+                   code_mismatch || due_mismatch) begin
         bad_reg <= 1'b1;
       end
-      fault_state_reg   <= state_mismatch || code_mismatch;
+      fault_state_reg   <= state_mismatch || code_mismatch || due_mismatch;
       fault_counter_reg <= counter_mismatch || bits_mismatch || same_mismatch;
       fault_parity_reg  <= running && !(^ir_reg);
     end
   end
 
-  // a chain round captures context A into its table register
-  wire [1:0] product_cap = chain_active ? {1'b0, chain_capture} : i_cap;
 
   // arithmetic command port
   assign cmd_valid = to_port;

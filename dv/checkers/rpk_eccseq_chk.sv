@@ -36,6 +36,9 @@ module rpk_eccseq_chk (
   int                      steps;
   int                      first_span [0:3][1:4];
   logic [             1:0] job_kind;
+  logic                    cmd_product;
+
+  assign cmd_product = (cmd_unit <= 1) && (cmd_op == `RPK_MM_MUL);
   logic [             2:0] job_curve;
 
   initial begin
@@ -49,7 +52,7 @@ module rpk_eccseq_chk (
       file_busy <= '0;
     end else begin
       port_busy <= (port_busy & ~unit_done) |
-                   ({`RPK_UNITS{cmd_valid}} & (`RPK_UNITS'(1) << cmd_unit));
+                   ({`RPK_UNITS{cmd_valid && !cmd_product}} & (`RPK_UNITS'(1) << cmd_unit));
       file_busy <= (file_busy & ~frf_done) |
                    ({`RPK_FUNITS{frf_valid}} & (`RPK_FUNITS'(1) << frf_unit));
     end
@@ -120,8 +123,25 @@ module rpk_eccseq_chk (
 
   a_issue_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid |-> !port_busy[cmd_unit] || (unit_done[cmd_unit] && PORT_FORWARD[cmd_unit]))
+    (cmd_valid && !cmd_product) |->
+        !port_busy[cmd_unit] || (unit_done[cmd_unit] && PORT_FORWARD[cmd_unit]))
   else $error("ecc command to busy unit %0d", cmd_unit);
+
+  // a multiplier holds two products at most, the third issues in the older one's done
+  // cycle at the earliest, and a non-product waits for both
+  for (genvar u = 0; u < 2; u++) begin : g_products
+    int held;
+    always_ff @(posedge clk) begin
+      if (!rst_n) held <= 0;
+      else held <= held + int'(cmd_valid && cmd_product && (cmd_unit == u)) - int'(unit_done[u]);
+    end
+
+    a_two_products :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_valid && (cmd_unit == u)) |->
+          (held - int'(unit_done[u]) < (cmd_product ? 2 : 1)))
+    else $error("ecc command to multiplier %0d with %0d products held", u, held);
+  end
 
   a_file_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
