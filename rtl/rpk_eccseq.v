@@ -157,6 +157,8 @@ module rpk_eccseq (
   reg  [     SINCE_W-1:0] pair_reg;
   reg  [       DUE_W-1:0] move_due_reg;
   reg  [       DUE_W-1:0] mul_due_reg;
+  reg  [       DUE_W-1:0] stream_lo_reg;
+  reg  [       DUE_W-1:0] stream_hi_reg;
   reg  [             1:0] lane_chk_reg                    [0:1];
   reg  [             1:0] lane_cond_reg                   [0:1];
   reg  [`RPK_EPCAP_W-1:0] probe_reg;
@@ -250,9 +252,12 @@ module rpk_eccseq (
   wire [SINCE_W-1:0] since_load = since[i_mm];
   wire quad_wait = (i_unit == `RPK_EU_FLD) && (since_load < QUAD_GAP);
 
+  // a chain round captures context A into its table register
+  wire [1:0] product_cap = chain_active ? {1'b0, chain_capture} : i_cap;
+
   // A multiplier holds two products at most. A product waits for the pair period since the
   // last one and for the older one's done. The wait mask names the newer product's done of a
-  // multiplier, and the older mask the older one's, both in the cycle of the done.
+  // multiplier, and the OLDER field the older one's, both in the cycle of the done.
   wire [1:0] new_due = {due_new[1] != {DUE_W{1'b0}}, due_new[0] != {DUE_W{1'b0}}};
   wire [1:0] old_due = {due_old[1] != {DUE_W{1'b0}}, due_old[0] != {DUE_W{1'b0}}};
   wire own_product = product && (i_unit <= `RPK_EU_MM1);
@@ -261,8 +266,16 @@ module rpk_eccseq (
   wire [U_W-1:0] own_mask = own_product ? {U_W{1'b0}} : unit_mask;
   wire [U_W-1:0] mm_due = {{(U_W - 2) {1'b0}}, new_due};
   wire older_wait = |(i_older & old_due);
+
+  // The file takes one result stream at a time, so a moving product waits while its stream
+  // would meet one of the other multiplier's, which fill the 2c cycles before their dones.
+  wire [DUE_W-1:0] other_new = due_new[!i_unit[0]];
+  wire [DUE_W-1:0] other_old = due_old[!i_unit[0]];
+  wire stream_wait = own_product && (product_cap != 2'b00) &&
+                     (((other_new > stream_lo_reg) && (other_new < stream_hi_reg)) ||
+                      ((other_old > stream_lo_reg) && (other_old < stream_hi_reg)));
   assign ready = !(|(busy_seen & (i_wait | unit_mask))) && !(|(mm_due & (i_wait | own_mask))) &&
-                 !quad_wait && !pair_wait && !older_wait;
+                 !quad_wait && !pair_wait && !older_wait && !stream_wait;
 
   // skips inside loops, by the public loop count or the round of an inversion chain
   assign cur_word = len_k_reg - 4'd1 - up_reg[9:6];
@@ -467,9 +480,6 @@ module rpk_eccseq (
     end
   end
 
-  // a chain round captures context A into its table register
-  wire [1:0] product_cap = chain_active ? {1'b0, chain_capture} : i_cap;
-
   // unit occupancy from issue to done, for products by their due cycles instead
   always @(posedge clk) begin
     if (!rst_n || !running) begin
@@ -479,28 +489,37 @@ module rpk_eccseq (
     end
   end
 
-  // pair period and product latencies less one, per curve
+  // pair period, product latencies less one, and the dues of the other multiplier whose
+  // stream would meet that of a moving product issued now, per curve
   always @(posedge clk) begin
     if (!rst_n) begin
-      pair_reg     <= `RPK_MM_ROWS(4);
-      move_due_reg <= `RPK_T_MM_MOVE(4) - 1;
-      mul_due_reg  <= `RPK_T_MM_MUL(4) - 1;
+      pair_reg      <= `RPK_MM_ROWS(4);
+      move_due_reg  <= `RPK_T_MM_MOVE(4) - 1;
+      mul_due_reg   <= `RPK_T_MM_MUL(4) - 1;
+      stream_lo_reg <= `RPK_T_MM_MOVE(4) - 2 * `RPK_CEIL4(4);
+      stream_hi_reg <= `RPK_T_MM_MOVE(4) + 2 * `RPK_CEIL4(4);
     end else if (starting) begin
       case (curve)
         `RPK_CURVE_P384: begin
-          pair_reg     <= `RPK_MM_ROWS(6);
-          move_due_reg <= `RPK_T_MM_MOVE(6) - 1;
-          mul_due_reg  <= `RPK_T_MM_MUL(6) - 1;
+          pair_reg      <= `RPK_MM_ROWS(6);
+          move_due_reg  <= `RPK_T_MM_MOVE(6) - 1;
+          mul_due_reg   <= `RPK_T_MM_MUL(6) - 1;
+          stream_lo_reg <= `RPK_T_MM_MOVE(6) - 2 * `RPK_CEIL4(6);
+          stream_hi_reg <= `RPK_T_MM_MOVE(6) + 2 * `RPK_CEIL4(6);
         end
         `RPK_CURVE_P521: begin
-          pair_reg     <= `RPK_MM_ROWS(9);
-          move_due_reg <= `RPK_T_MM_MOVE(9) - 1;
-          mul_due_reg  <= `RPK_T_MM_MUL(9) - 1;
+          pair_reg      <= `RPK_MM_ROWS(9);
+          move_due_reg  <= `RPK_T_MM_MOVE(9) - 1;
+          mul_due_reg   <= `RPK_T_MM_MUL(9) - 1;
+          stream_lo_reg <= `RPK_T_MM_MOVE(9) - 2 * `RPK_CEIL4(9);
+          stream_hi_reg <= `RPK_T_MM_MOVE(9) + 2 * `RPK_CEIL4(9);
         end
         default: begin
-          pair_reg     <= `RPK_MM_ROWS(4);
-          move_due_reg <= `RPK_T_MM_MOVE(4) - 1;
-          mul_due_reg  <= `RPK_T_MM_MUL(4) - 1;
+          pair_reg      <= `RPK_MM_ROWS(4);
+          move_due_reg  <= `RPK_T_MM_MOVE(4) - 1;
+          mul_due_reg   <= `RPK_T_MM_MUL(4) - 1;
+          stream_lo_reg <= `RPK_T_MM_MOVE(4) - 2 * `RPK_CEIL4(4);
+          stream_hi_reg <= `RPK_T_MM_MOVE(4) + 2 * `RPK_CEIL4(4);
         end
       endcase
     end

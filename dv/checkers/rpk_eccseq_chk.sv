@@ -22,7 +22,10 @@ module rpk_eccseq_chk (
     input logic                    cap_valid,
     input logic                    cap_mm,
     input logic [             1:0] state_reg,
-    input logic                    call_reg
+    input logic                    call_reg,
+    input logic                    zeroize,
+    input logic [             6:0] due_new  [0:1],
+    input logic [             6:0] due_old  [0:1]
 );
 
   localparam logic [1:0] S_IDLE = 2'd0;
@@ -127,20 +130,33 @@ module rpk_eccseq_chk (
         !port_busy[cmd_unit] || (unit_done[cmd_unit] && PORT_FORWARD[cmd_unit]))
   else $error("ecc command to busy unit %0d", cmd_unit);
 
+  // a zeroize drops the commands in flight without their dones
+  logic zeroized;
+  always_ff @(posedge clk) begin
+    if (!rst_n) zeroized <= 1'b0;
+    else if (start && (state_reg == S_IDLE)) zeroized <= 1'b0;
+    else if (zeroize) zeroized <= 1'b1;
+  end
+
   // a multiplier holds two products at most, the third issues in the older one's done
-  // cycle at the earliest, and a non-product waits for both
+  // cycle at the earliest, and any other command waits for both
   for (genvar u = 0; u < 2; u++) begin : g_products
     int held;
     always_ff @(posedge clk) begin
-      if (!rst_n) held <= 0;
-      else held <= held + int'(cmd_valid && cmd_product && (cmd_unit == u)) - int'(unit_done[u]);
+      if (!rst_n || zeroize) held <= 0;
+      else held <= held + int'(cmd_valid && (cmd_unit == u)) - int'(unit_done[u]);
     end
 
     a_two_products :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (cmd_valid && (cmd_unit == u)) |->
-          (held - int'(unit_done[u]) < (cmd_product ? 2 : 1)))
-    else $error("ecc command to multiplier %0d with %0d products held", u, held);
+    assert property (@(posedge clk) disable iff (!rst_n || zeroize || zeroized)
+      (cmd_valid && (cmd_unit == u)) |-> (held - int'(unit_done[u]) < (cmd_product ? 2 : 1)))
+    else $error("ecc command to multiplier %0d with %0d commands held", u, held);
+
+    // the multiplier reports each product's done in the cycle that the sequencer counts to
+    a_due_done :
+    assert property (@(posedge clk) disable iff (!rst_n || zeroize || zeroized)
+      ((due_new[u] == 7'd1) || (due_old[u] == 7'd1)) |=> unit_done[u])
+    else $error("multiplier %0d gave no done at its product's due cycle", u);
   end
 
   a_file_idle :
