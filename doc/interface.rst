@@ -850,10 +850,10 @@ which is fixed per opcode and curve:
 =============== ======== ======== ========= ==========
 Opcode          P-256    P-384    P-521     Curve25519
 =============== ======== ======== ========= ==========
-ECDH            103,044  233,655  413,699   .
+ECDH            79,334   181,395  327,905   .
 X25519          .        .        .         101,796
-ECDSA_SIGN      104,663  235,282  415,345   .
-ECDSA_VERIFY    207,118  468,194  827,050   .
+ECDSA_SIGN      80,953   183,022  329,551   .
+ECDSA_VERIFY    159,649  363,609  655,383   .
 =============== ======== ======== ========= ==========
 
 The figures were measured by ``make ecc-step``. ECDH and X25519 jobs reserve
@@ -970,8 +970,9 @@ faults of several causes arrive in one cycle, the lowest code is reported.
 ====== ======== ==========================================================
 Code   Cause    Fault
 ====== ======== ==========================================================
-0x01   STATE    A state register or a write mark differs from its
-                complement or copy, also in the fault monitor itself
+0x01   STATE    A state register, a write mark or a product due count of
+                the ECC sequencer differs from its complement or copy,
+                also in the fault monitor itself
 0x02   COUNTER  Duplicated counters disagree, including the burst and beat
                 counters of the AXI4 master, the pointers, counts and
                 entries of its queues, the addresses, rings, tags and

@@ -1434,7 +1434,8 @@ the file's capture. Instructions issue in program order, at most one a cycle,
 each in the first cycle in which its own unit and every unit of its wait mask
 are idle. A unit is busy from its issue to its done, and every done comes a
 fixed number of cycles after the issue, so the schedule depends only on the
-opcode and the curve. ECDH starts at word 0, X25519 at word 256, ECDSA_SIGN
+opcode and the curve. A multiplier is the exception, because it may hold two
+products, as below. ECDH starts at word 0, X25519 at word 256, ECDSA_SIGN
 at word 512 and ECDSA_VERIFY at word 768. Each program has a ROM module of its
 own (``rpk_ecc_ucode_ecdh``, ``_x25519``, ``_sign`` and ``_verify``), and
 ``rpk_ecc_ucode`` picks one by the top two bits of the address and adds the
@@ -1453,8 +1454,28 @@ compare, so it sees the updated code. The program itself keeps the operand
 memory port to one user at a time, by waiting for every unit that could be
 using it.
 
+The sequencer holds, for each multiplier, the cycles left to the done of its
+newer and its older outstanding product, each with its complement. A product
+issue moves the newer count to the older one and loads the newer with
+``RPK_T_MM_MOVE(m) - 1`` for a product that moves its result, or
+``RPK_T_MM_MUL(m) - 1``, and both count down to zero, which they reach in the
+cycle of the done. A product on a multiplier issues once ``m P(m)`` cycles
+(``RPK_MM_ROWS``, 24, 36 and 54 on the three NIST curves) have passed since
+that multiplier's last product and its older product is done, so the newer
+one may still run. A moving product also waits while its result stream would
+meet one of the other multiplier's, whose streams fill the last ``2c(m)``
+cycles before their dones, because the file takes one stream at a time. A
+non-product command on a multiplier waits for both products. The wait mask
+names the newer product's done of a multiplier (and with it the older's), and
+the OLDER field the older product's done alone, so that a load of a moved
+value waits for exactly the product that writes it. A product that depends
+on the stores its predecessor writes back names its own multiplier in the
+wait mask, because only a product issued at or after its predecessor's done
+keeps that write-back. A count that differs from its complement raises
+``fault_state`` and shuts the gate.
+
 The instruction register holds the fetched word and its parity bit (odd
-parity over 106 bits), and the parity is checked in every cycle of a job.
+parity over 108 bits), and the parity is checked in every cycle of a job.
 
 ============ ======= ==========================================================
 Field        Bits    Meaning
@@ -1490,7 +1511,8 @@ CTL          92:90   Enter the ladder loop, enter the inversion loop (its
                      enter a counted loop (its count named by K)
 WAIT         102:93  Units that must be idle
 XSKIP        104:103 Follow the n chain of the inversion loop (NCHAIN)
-P            105     Parity
+OLDER        106:105 Multipliers whose older product must be done
+P            107     Parity
 ============ ======= ==========================================================
 
 A skipped instruction issues nothing and takes one cycle. A loop runs a fixed
@@ -1713,45 +1735,47 @@ Y0 Z0 Z3 and doubles the difference of the last two afterwards, and its Z3
 is eight times Y0 Y0 Y0 Z0. The addition's t3 t0 reads only first products.
 
 The program issues in order, one instruction a cycle, and its order comes
-from the issue rules. A multiplier's next product is loaded into its operand
-copies while the current one runs, and the addition chains run on both lanes
-between the products. The first products read X and Z only, so the step
-begins with the swaps of X and Z, and the swap of Y with the shift of the
-scalar bit follows their loads. The products of a P-256 step issue in these
-cycles, counted from the step's first instruction (``make ecc-step``, which
-prints them for the middle step of each ladder):
+from the issue rules. Each multiplier holds two products, and its next one
+issues ``m P(m)`` cycles after the previous one while that one's result still
+streams, so a multiplier's seven products take 168 cycles at m = 4. The
+operands of the next product are loaded into the operand copies while the
+current ones run, every product loads all four of its stores, and the
+addition chains run on both lanes between the products. The step begins with
+the swaps of X and Z, and its first products read X and Z only. The products
+that finish Y0 and Y1 (X3 Y3 and X3 Z3, t0 Z3 and t0 Y3) come last, and the
+two sums that form Y0 and Y1 from them run in the next step after its first
+two products, followed by the swap of Y with the shift of the scalar bit. The
+next step therefore starts while they run. R0 enters the ladder with its Y
+held as DYP + DYT = Y + 0 and R1 with AYP + AYT, which the start code sets,
+and the two sums of the last step run after the loop before the last swaps.
+The products of a P-256 step issue in these cycles, counted from the step's
+first instruction (``make ecc-step``, which prints them for the middle step
+of each ladder):
 
 ===== ===== ==================================== ====================================
 Cycle Unit  Context A                            Context B
 ===== ===== ==================================== ====================================
-11    MM0   Z0 Z1 (t2 of the addition)           Z0 Z0
-18    MM1   X0 X1                                X0 Z0
-48    MM0   X0 X0                                (X0 + Z0)(X1 + Z1)
-55    MM1   b t2 of the addition                 b Z0 Z0
-86    MM0   Y0 Y1                                Y0 Y0
-94    MM1   b (2 X0 Z0)                          b Y3 of the addition
-123   MM0   X0 Y0                                Y0 Z0
-131   MM1   (X0 + Y0)(X1 + Y1)                   (Y0 + Z0)(Y1 + Z1)
-164   MM0   X3 Y3 of the doubling                X3 Z3 of the addition
-168   MM1   Y0 Y0 Y0 Z0                          X3 X0 Y0 of the doubling
-201   MM0   t3 X3 of the addition                t4 Z3 of the addition
-205   MM1   t0 Z3 of the doubling                Y0 Z0 Z3
-238   MM0   t3 t0 of the addition                t4 Y3 of the addition
-242   MM1   t0 Y3 of the addition                not captured
+12    MM1   X0 X1                                X0 Z0
+17    MM0   Z0 Z1 (t2 of the addition)           Z0 Z0
+36    MM1   Y0 Y1                                Y0 Y0
+41    MM0   X0 X0                                (X0 + Z0)(X1 + Z1)
+60    MM1   (X0 + Y0)(X1 + Y1)                   (Y0 + Z0)(Y1 + Z1)
+65    MM0   b t2 of the addition                 b Z0 Z0
+88    MM1   b (2 X0 Z0)                          b Y3 of the addition
+90    MM0   X0 Y0                                Y0 Z0
+136   MM1   Y0 Y0 Y0 Z0                          X3 X0 Y0 of the doubling
+147   MM0   Y0 Z0 Z3                             t3 t0 of the addition
+160   MM1   t3 X3 of the addition                t4 Z3 of the addition
+171   MM0   t4 Y3 of the addition                not captured
+184   MM1   t0 Z3 of the doubling                t0 Y3 of the addition
+195   MM0   X3 Y3 of the doubling                X3 Z3 of the addition
 ===== ===== ==================================== ====================================
 
-The step takes 288 cycles on P-256 (``make ecc-step``), against the plan's
-215. Every product moves its results to the file, and a product that moves
-its result reports done ``RPK_T_MM_MOVE(4)`` = 37 cycles after its issue, with
-one move per multiplier at a time. Seven such products keep a multiplier
-busy for 259 cycles of the step. The other 29 cycles are the turn between
-steps. The final additions of a step wait for its last products, the next
-step begins only after them, and its first products wait for the swaps of X
-and Z and for their loads. A P-256 step of 215 cycles would need a
-multiplier to start a product whose result moves every 24 cycles or so, as
-MUL_OUT products do, and the move rule of the multipliers does not allow
-that. The longest chain of the step, three dependent products with additions
-and loads between them, is shorter than seven products and does not bound it.
+The step takes 214 cycles on P-256 (``make ecc-step``), against the plan's
+215. The gaps of a multiplier beyond its 168 cycles of pair periods come from
+the chain of three dependent products with their additions and loads, from
+the first products, which wait for the swaps of X and Z, and from the stream
+rule between the multipliers.
 
 The step of X25519 follows RFC 7748, section 5, with R1 started as
 (u Z : Z):
@@ -1769,9 +1793,9 @@ Measured with ``make ecc-step``:
 ============ ========= ============ ==========
 Curve        T_SEQ     Ladder steps Step
 ============ ========= ============ ==========
-P-256        103,044   320          288
-P-384        233,655   512          410
-P-521        413,699   640          574
+P-256        79,334    320          214
+P-384        181,395   512          308
+P-521        327,905   640          440
 Curve25519   101,796   576          156
 ============ ========= ============ ==========
 
@@ -1783,14 +1807,14 @@ The ECDSA sequencer schedules, measured with ``make ecc-step``:
 ============ ========== ============ ============
 Curve        Sign T_SEQ Verify T_SEQ Ladder steps
 ============ ========== ============ ============
-P-256        104,663    207,118      320, 640
-P-384        235,282    468,194      512, 1,024
-P-521        415,345    827,050      640, 1,280
+P-256        80,953     159,649      320, 640
+P-384        183,022    363,609      512, 1,024
+P-521        329,551    655,383      640, 1,280
 ============ ========== ============ ============
 
 The inversion loops, from the instruction that enters the loop to the first
 one after it, were measured with ``make ecc-step
-ECC_ARGS=+pcs=180,186,399,405,587,601,813,819``, which prints the first
+ECC_ARGS=+pcs=185,191,399,405,587,601,813,819``, which prints the first
 cycle of each job at which the sequencer holds each of those words. Z0^(p-2)
 is the loop of ECDH, measured in an ECDH job on P-256, in the inversion of R
 by ECDSA_VERIFY on P-384 and P-521 and in X25519 on Curve25519.
@@ -1814,9 +1838,8 @@ step and the subtraction, k + 1, both formations of k + r n and their
 compare, the load of Z and its product.
 
 The requirement of at most 90,000 cycles for a P-256 signature at the top
-level is not met. ``make ecdsa-cycles`` measures 104,944 cycles. Of the
-sequencer's 104,663 cycles (``make ecc-step``), the start point, the pass
-that forms 2P and the ladder take 92,535, the shared inversion loop 10,579,
+level is met. ``make ecdsa-cycles`` measures TOPSIGN cycles. Of the
+sequencer's 80,953 cycles (``make ecc-step``), the start point, the pass
+that forms 2P and the ladder take 68,825, the shared inversion loop 10,579,
 the nonce as above 343, the digest shift 448 and the rest, the second
-on-curve check of k G included, 758. A ladder step at the plan's 215 cycles
-would bring the span to about 81,600 cycles.
+on-curve check of k G included, 758.

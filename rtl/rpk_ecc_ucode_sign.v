@@ -108,9 +108,9 @@ module rpk_ecc_ucode_sign (
           check(`RPK_ECHK_NONE, `RPK_ECOND_SAME) | after(W_FX);
 
       // k G by the ladder of ecdh, up to its inversion
-      PC_SIGN + 10'd64: body = call(PC_ECDH + 10'd45, PC_ECDH + 10'd60);
-      PC_SIGN + 10'd65: body = call(PC_ECDH + 10'd66, PC_ECDH + 10'd175) | after(W_MM1 | W_LANES);
-      PC_SIGN + 10'd66: body = call(PC_ECDH + 10'd61, PC_ECDH + 10'd180);
+      PC_SIGN + 10'd64: body = call(PC_ECDH + 10'd45, PC_ECDH + 10'd62);
+      PC_SIGN + 10'd65: body = call(PC_ECDH + 10'd68, PC_ECDH + 10'd178) | after(W_MM1 | W_LANES);
+      PC_SIGN + 10'd66: body = call(PC_ECDH + 10'd63, PC_ECDH + 10'd185);
 
       // n and its W into multiplier 1, k in the montgomery domain of n
       PC_SIGN + 10'd67: body = ldc(RN, `RPK_EK_N) | after(W_AL1);
@@ -149,7 +149,7 @@ module rpk_ecc_ucode_sign (
       PC_SIGN + 10'd90: body = ldc(R2N, `RPK_EK_R2N);
 
       // affine x and the on-curve check of k G by the code of ecdh
-      PC_SIGN + 10'd91: body = call(PC_ECDH + 10'd186, PC_ECDH + 10'd199);
+      PC_SIGN + 10'd91: body = call(PC_ECDH + 10'd191, PC_ECDH + 10'd204);
 
       // x of k G out of the montgomery domain again on multiplier 0, for a second r
       PC_SIGN + 10'd92: body = load(1'b0, XA, ST_XA) | after(W_MM0);
@@ -158,7 +158,7 @@ module rpk_ecc_ucode_sign (
       // the on-curve check again, on the x that both r were formed from
       PC_SIGN + 10'd94: body = load(1'b0, XA, ST_A) | after(W_MM0);
       PC_SIGN + 10'd95: body = load(1'b0, YA, ST_B);
-      PC_SIGN + 10'd96: body = call(PC_ECDH + 10'd189, PC_ECDH + 10'd197) | after(W_FLD);
+      PC_SIGN + 10'd96: body = call(PC_ECDH + 10'd194, PC_ECDH + 10'd202) | after(W_FLD);
 
       // r = x mod n into RES, with x below p < 2n
       PC_SIGN + 10'd97: body = fl(FL0, SUB, SR, XO, RN) | MODN;

@@ -98,9 +98,9 @@ module rpk_ecc_ucode_verify (
       PC_VERIFY + 10'd59: body = ldc(XS, `RPK_EK_GX_M);
       PC_VERIFY + 10'd60: body = ldc(YS, `RPK_EK_GY_M);
       PC_VERIFY + 10'd61: body = fl(FL0, COPY, RZ, I1, 5'd0);
-      PC_VERIFY + 10'd62: body = call(PC_ECDH + 10'd45, PC_ECDH + 10'd60) | after(W_ALL);
-      PC_VERIFY + 10'd63: body = call(PC_ECDH + 10'd66, PC_ECDH + 10'd175) | after(W_MM1 | W_LANES);
-      PC_VERIFY + 10'd64: body = call(PC_ECDH + 10'd61, PC_ECDH + 10'd180);
+      PC_VERIFY + 10'd62: body = call(PC_ECDH + 10'd45, PC_ECDH + 10'd62) | after(W_ALL);
+      PC_VERIFY + 10'd63: body = call(PC_ECDH + 10'd68, PC_ECDH + 10'd178) | after(W_MM1 | W_LANES);
+      PC_VERIFY + 10'd64: body = call(PC_ECDH + 10'd63, PC_ECDH + 10'd185);
       PC_VERIFY + 10'd65: body = stm(X0, SCR_P1X, LEN_M) | after(W_LANES | W_AL1);
       PC_VERIFY + 10'd66: body = stm(Y0, SCR_P1Y, LEN_M);
       PC_VERIFY + 10'd67: body = stm(Z0, SCR_P1Z, LEN_M);
@@ -113,32 +113,36 @@ module rpk_ecc_ucode_verify (
       PC_VERIFY + 10'd71: body = ldm(YS, SCR_QY, LEN_M);
       PC_VERIFY + 10'd72: body = ldm(RZ, SCR_ONE, LEN_ONE);
       PC_VERIFY + 10'd73: body = ldc(R2, `RPK_EK_R2P);
-      PC_VERIFY + 10'd74: body = call(PC_ECDH + 10'd45, PC_ECDH + 10'd60) | after(W_ALL);
-      PC_VERIFY + 10'd75: body = call(PC_ECDH + 10'd66, PC_ECDH + 10'd175) | after(W_MM1 | W_LANES);
-      PC_VERIFY + 10'd76: body = call(PC_ECDH + 10'd61, PC_ECDH + 10'd180);
+      PC_VERIFY + 10'd74: body = call(PC_ECDH + 10'd45, PC_ECDH + 10'd62) | after(W_ALL);
+      PC_VERIFY + 10'd75: body = call(PC_ECDH + 10'd68, PC_ECDH + 10'd178) | after(W_MM1 | W_LANES);
+      PC_VERIFY + 10'd76: body = call(PC_ECDH + 10'd63, PC_ECDH + 10'd185);
 
-      // u1 G + u2 Q by one step of the ecdh ladder. Its sum lands in R1 whatever its swap,
-      // and a short counted loop first ends the ladder's loop state.
+      // u1 G + u2 Q by one step of the ecdh ladder and the sums of Y that end it. Its sum
+      // lands in R1 whatever its swap, and a short counted loop first ends the ladder's loop
+      // state. The step takes Y of R0 as DYP + DYT and Y of R1 as AYP + AYT.
       PC_VERIFY + 10'd77: body = ldm(X1, SCR_P1X, LEN_M) | after(W_LANES | W_AL1);
-      PC_VERIFY + 10'd78: body = ldm(Y1, SCR_P1Y, LEN_M);
+      PC_VERIFY + 10'd78: body = ldm(AYP, SCR_P1Y, LEN_M);
       PC_VERIFY + 10'd79: body = ldm(Z1, SCR_P1Z, LEN_M);
-      PC_VERIFY + 10'd80: body = loop(`RPK_ELOOP_SHIFT) | after(W_FX);
-      PC_VERIFY + 10'd81: body = ctl(`RPK_ECTL_NEXT);
-      PC_VERIFY + 10'd82: body = call(PC_ECDH + 10'd62, PC_ECDH + 10'd176);
+      PC_VERIFY + 10'd80: body = fl(FL0, COPY, DYP, Y0, 5'd0);
+      PC_VERIFY + 10'd81: body = fl(FL1, COPY, DYT, ZERO, 5'd0);
+      PC_VERIFY + 10'd82: body = fl(FL0, COPY, AYT, ZERO, 5'd0);
+      PC_VERIFY + 10'd83: body = loop(`RPK_ELOOP_SHIFT) | after(W_FX);
+      PC_VERIFY + 10'd84: body = ctl(`RPK_ECTL_NEXT);
+      PC_VERIFY + 10'd85: body = call(PC_ECDH + 10'd64, PC_ECDH + 10'd181);
 
       // x(R) by the inversion, affine and on-curve code of ecdh, whose check fails at infinity
-      PC_VERIFY + 10'd83: body = fl(FL0, COPY, X0, X1, 5'd0) | after(W_ALL);
-      PC_VERIFY + 10'd84: body = fl(FL1, COPY, Y0, Y1, 5'd0);
-      PC_VERIFY + 10'd85: body = fl(FL0, COPY, Z0, Z1, 5'd0);
-      PC_VERIFY + 10'd86: body = ldc(RN, `RPK_EK_N);
-      PC_VERIFY + 10'd87: body = call(PC_ECDH + 10'd180, PC_ECDH + 10'd199) | after(W_LANES);
+      PC_VERIFY + 10'd86: body = fl(FL0, COPY, X0, X1, 5'd0) | after(W_ALL);
+      PC_VERIFY + 10'd87: body = fl(FL1, COPY, Y0, Y1, 5'd0);
+      PC_VERIFY + 10'd88: body = fl(FL0, COPY, Z0, Z1, 5'd0);
+      PC_VERIFY + 10'd89: body = ldc(RN, `RPK_EK_N);
+      PC_VERIFY + 10'd90: body = call(PC_ECDH + 10'd185, PC_ECDH + 10'd204) | after(W_LANES);
 
       // x(R) mod n = r
-      PC_VERIFY + 10'd88: body = fl(FL0, SUB, VXR, XO, RN) | MODN | after(W_MM0 | W_FX);
-      PC_VERIFY + 10'd89: body = ldm(VRC, SCR_RV, LEN_M);
-      PC_VERIFY + 10'd90:
+      PC_VERIFY + 10'd91: body = fl(FL0, SUB, VXR, XO, RN) | MODN | after(W_MM0 | W_FX);
+      PC_VERIFY + 10'd92: body = ldm(VRC, SCR_RV, LEN_M);
+      PC_VERIFY + 10'd93:
       body = fl(FL0, CMP, 5'd0, VXR, VRC) | check(`RPK_ECHK_RESULT, `RPK_ECOND_EQ) | after(W_FX);
-      PC_VERIFY + 10'd91: body = ctl(`RPK_ECTL_END) | after(W_ALL);
+      PC_VERIFY + 10'd94: body = ctl(`RPK_ECTL_END) | after(W_ALL);
       default: body = {W{1'b0}};
     endcase
   end

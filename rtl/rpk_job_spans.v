@@ -11,16 +11,16 @@ module rpk_job_spans (
   localparam CLASSES = 8;
 
   // T_SEQ of the ECC sequencer, as the specification's table gives it
-  localparam [W-1:0] T_SEQ_ECDH_P256 = 24'd103044;
-  localparam [W-1:0] T_SEQ_ECDH_P384 = 24'd233655;
-  localparam [W-1:0] T_SEQ_ECDH_P521 = 24'd413699;
+  localparam [W-1:0] T_SEQ_ECDH_P256 = 24'd79334;
+  localparam [W-1:0] T_SEQ_ECDH_P384 = 24'd181395;
+  localparam [W-1:0] T_SEQ_ECDH_P521 = 24'd327905;
   localparam [W-1:0] T_SEQ_X25519 = 24'd101796;
-  localparam [W-1:0] T_SEQ_SIGN_P256 = 24'd104663;
-  localparam [W-1:0] T_SEQ_SIGN_P384 = 24'd235282;
-  localparam [W-1:0] T_SEQ_SIGN_P521 = 24'd415345;
-  localparam [W-1:0] T_SEQ_VERIFY_P256 = 24'd207118;
-  localparam [W-1:0] T_SEQ_VERIFY_P384 = 24'd468194;
-  localparam [W-1:0] T_SEQ_VERIFY_P521 = 24'd827050;
+  localparam [W-1:0] T_SEQ_SIGN_P256 = 24'd80953;
+  localparam [W-1:0] T_SEQ_SIGN_P384 = 24'd183022;
+  localparam [W-1:0] T_SEQ_SIGN_P521 = 24'd329551;
+  localparam [W-1:0] T_SEQ_VERIFY_P256 = 24'd159649;
+  localparam [W-1:0] T_SEQ_VERIFY_P384 = 24'd363609;
+  localparam [W-1:0] T_SEQ_VERIFY_P521 = 24'd655383;
   localparam [W-1:0] T_VAL_ECC = 24'd1;
 
   // command latencies
