@@ -1838,7 +1838,7 @@ step and the subtraction, k + 1, both formations of k + r n and their
 compare, the load of Z and its product.
 
 The requirement of at most 90,000 cycles for a P-256 signature at the top
-level is met. ``make ecdsa-cycles`` measures TOPSIGN cycles. Of the
+level is met. ``make ecdsa-cycles`` measures 81,234 cycles. Of the
 sequencer's 80,953 cycles (``make ecc-step``), the start point, the pass
 that forms 2P and the ladder take 68,825, the shared inversion loop 10,579,
 the nonce as above 343, the digest shift 448 and the rest, the second
