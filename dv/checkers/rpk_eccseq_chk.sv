@@ -24,6 +24,7 @@ module rpk_eccseq_chk (
     input logic [             1:0] state_reg,
     input logic                    call_reg,
     input logic                    zeroize,
+    input logic                    due_mismatch,
     input logic [             6:0] due_new  [0:1],
     input logic [             6:0] due_old  [0:1]
 );
@@ -130,12 +131,13 @@ module rpk_eccseq_chk (
         !port_busy[cmd_unit] || (unit_done[cmd_unit] && PORT_FORWARD[cmd_unit]))
   else $error("ecc command to busy unit %0d", cmd_unit);
 
-  // a zeroize drops the commands in flight without their dones
+  // a zeroize drops the commands in flight without their dones, and an upset due count
+  // moves the cycle that the sequencer expects a done in
   logic zeroized;
   always_ff @(posedge clk) begin
     if (!rst_n) zeroized <= 1'b0;
     else if (start && (state_reg == S_IDLE)) zeroized <= 1'b0;
-    else if (zeroize) zeroized <= 1'b1;
+    else if (zeroize || due_mismatch) zeroized <= 1'b1;
   end
 
   // a multiplier holds two products at most, the third issues in the older one's done
@@ -154,7 +156,7 @@ module rpk_eccseq_chk (
 
     // the multiplier reports each product's done in the cycle that the sequencer counts to
     a_due_done :
-    assert property (@(posedge clk) disable iff (!rst_n || zeroize || zeroized)
+    assert property (@(posedge clk) disable iff (!rst_n || zeroize || zeroized || due_mismatch)
       ((due_new[u] == 7'd1) || (due_old[u] == 7'd1)) |=> unit_done[u])
     else $error("multiplier %0d gave no done at its product's due cycle", u);
   end

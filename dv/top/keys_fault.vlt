@@ -53,6 +53,10 @@ public_flat_rw -module "rpk_eccseq" -var "cmd_sel"
 public_flat_rw -module "rpk_eccseq" -var "cmd_unit"
 public_flat_rw -module "rpk_eccseq" -var "cmd_valid"
 public_flat_rw -module "rpk_eccseq" -var "cmd_yone"
+public_flat_rw -module "rpk_eccseq" -var "due_new_n_reg"
+public_flat_rw -module "rpk_eccseq" -var "due_new_reg"
+public_flat_rw -module "rpk_eccseq" -var "due_old_n_reg"
+public_flat_rw -module "rpk_eccseq" -var "due_old_reg"
 public_flat_rw -module "rpk_eccseq" -var "frf_a"
 public_flat_rw -module "rpk_eccseq" -var "frf_addr"
 public_flat_rw -module "rpk_eccseq" -var "frf_b"
@@ -71,6 +75,13 @@ public_flat_rw -module "rpk_eccseq" -var "up_reg"
 public_flat_rw -module "rpk_eccseq_bits" -var "used_reg"
 public_flat_rw -module "rpk_eccseq_bits" -var "word_f_reg"
 public_flat_rw -module "rpk_eccseq_bits" -var "word_t_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "a_n_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "a_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "b_n_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "en_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "head_n_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "head_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "live_n_reg"
 public_flat_rw -module "rpk_ecc_frf_store" -var "value_reg"
 public_flat_rw -module "rpk_ecc_frf_xfer" -var "buf_reg"
 
@@ -211,3 +222,12 @@ public_flat_rw -module "rpk_addsub_lane" -var "port_we_reg"
 public_flat_rw -module "rpk_addsub_lane" -var "s_carry_reg"
 public_flat_rw -module "rpk_addsub_lane" -var "s_buf"
 public_flat_rw -module "rpk_addsub_lane" -var "t_buf"
+
+// move queues of the multipliers
+public_flat_rw -module "rpk_arith_route" -var "hold_reg"
+public_flat_rw -module "rpk_arith_route" -var "left_n_reg"
+public_flat_rw -module "rpk_arith_route" -var "left_reg"
+public_flat_rw -module "rpk_arith_route" -var "live_n_reg"
+public_flat_rw -module "rpk_arith_route" -var "quads_reg"
+public_flat_rw -module "rpk_arith_route" -var "sel_n_reg"
+public_flat_rw -module "rpk_arith_route" -var "sel_reg"
