@@ -1596,8 +1596,9 @@ ECDH runs in this order:
    scalar bit register enters the ladder with a previous bit of 1, and every
    step works on points randomized by Z. The pass is the same for every
    scalar.
-6. The ladder over the L bits below the implied one, a last CSWAP and the
-   second read of word 0 of the scalar.
+6. The ladder over the L bits below the implied one, the two sums that
+   finish Y0 and Y1 of its last step, a last CSWAP and the second read of
+   word 0 of the scalar.
 7. Z0^(p-2) by the p chain on both contexts of MM0, x and y by one product, the on-curve
    check of the result (result group), the product with ``cmd_yone`` and STM
    of x into RES.
