@@ -128,8 +128,12 @@ module rpk_ecc_ucode_ecdh (
 
       // Z0 Z1 and Z0 Z0
       PC_ECDH + 9'd76: body = mul(MM0, AZZ, DZZ, CAP_AB) | after(W_FLD);
+
+      // Y0 and Y1 of the step before
       PC_ECDH + 9'd77: body = fl(FL0, ADD, Y0, DYP, DYT) | older(W_MM0 | W_MM1);
       PC_ECDH + 9'd78: body = fl(FL1, ADD, Y1, AYP, AYT);
+
+      // operands of X0 X0 and (X0 + Z0)(X1 + Z1), the swap of Y and the shift
       PC_ECDH + 9'd79: body = load(1'b0, X0, ST_A);
       PC_ECDH + 9'd80: body = load(1'b0, AS5, ST_XB);
       PC_ECDH + 9'd81: body = load(1'b0, AS6, ST_YB);
