@@ -154,78 +154,79 @@
   localparam [4:0] XO = 5'd12;
 
   // ladder step of ecdh, A for the addition R0 + R1 and D for the doubling 2 R0.
-  // Values whose lives do not overlap share a register
+  // Values whose lives do not overlap share a register. DYP, DYT, AYP and AYT live on
+  // into the next step, which adds them into Y0 and Y1.
   localparam [4:0] AS1 = 5'd10;
-  localparam [4:0] AS5 = 5'd10;
-  localparam [4:0] AX3D = 5'd10;
-  localparam [4:0] AY3D = 5'd10;
-  localparam [4:0] DY3T = 5'd10;
-  localparam [4:0] DYP = 5'd10;
-  localparam [4:0] DZ3 = 5'd10;
+  localparam [4:0] AX3 = 5'd10;
+  localparam [4:0] AX3T = 5'd10;
+  localparam [4:0] AXZ = 5'd10;
+  localparam [4:0] AY3 = 5'd10;
+  localparam [4:0] AZ3F = 5'd10;
+  localparam [4:0] DYT = 5'd10;
   localparam [4:0] AS2 = 5'd11;
-  localparam [4:0] AS6 = 5'd11;
-  localparam [4:0] AYP = 5'd11;
-  localparam [4:0] DT0E = 5'd11;
-  localparam [4:0] DXY = 5'd11;
-  localparam [4:0] DY3D = 5'd11;
+  localparam [4:0] AYT = 5'd11;
+  localparam [4:0] DXZ2 = 5'd11;
+  localparam [4:0] DY3 = 5'd11;
+  localparam [4:0] DY3F = 5'd11;
+  localparam [4:0] DY3T = 5'd11;
   localparam [4:0] AY3F = 5'd12;
-  localparam [4:0] AZT = 5'd12;
-  localparam [4:0] AZZ = 5'd12;
-  localparam [4:0] DZ3D = 5'd12;
-  localparam [4:0] AX3 = 5'd13;
-  localparam [4:0] AXP = 5'd13;
+  localparam [4:0] AYP = 5'd12;
+  localparam [4:0] AYY = 5'd12;
+  localparam [4:0] DZS = 5'd12;
+  localparam [4:0] DZS2 = 5'd12;
   localparam [4:0] DT0 = 5'd13;
-  localparam [4:0] DZZ = 5'd13;
-  localparam [4:0] AXX = 5'd14;
-  localparam [4:0] AYZS = 5'd14;
-  localparam [4:0] AZP = 5'd14;
-  localparam [4:0] DT0D = 5'd15;
+  localparam [4:0] DT0E = 5'd13;
+  localparam [4:0] DXS = 5'd13;
+  localparam [4:0] DYP = 5'd13;
+  localparam [4:0] DYY = 5'd13;
+  localparam [4:0] AS3 = 5'd14;
+  localparam [4:0] AS5 = 5'd14;
+  localparam [4:0] AXT = 5'd14;
+  localparam [4:0] AXZS = 5'd14;
+  localparam [4:0] DZ3 = 5'd14;
+  localparam [4:0] DZ3C = 5'd14;
+  localparam [4:0] DZ3F = 5'd14;
+  localparam [4:0] ABY = 5'd15;
+  localparam [4:0] AY3B = 5'd15;
+  localparam [4:0] DXT = 5'd15;
   localparam [4:0] DXZ = 5'd15;
-  localparam [4:0] DYT = 5'd15;
-  localparam [4:0] DYZ = 5'd15;
+  localparam [4:0] DZ2 = 5'd15;
   localparam [4:0] DZ3T = 5'd15;
-  localparam [4:0] AS3 = 5'd16;
-  localparam [4:0] AX3T = 5'd16;
-  localparam [4:0] AXT = 5'd16;
-  localparam [4:0] AY3B = 5'd16;
-  localparam [4:0] DX3 = 5'd16;
-  localparam [4:0] DZP = 5'd16;
-  localparam [4:0] DZS2 = 5'd16;
-  localparam [4:0] AS4 = 5'd17;
-  localparam [4:0] AX3F = 5'd17;
-  localparam [4:0] DXT = 5'd17;
+  localparam [4:0] AXX = 5'd16;
+  localparam [4:0] AY3C = 5'd16;
+  localparam [4:0] AZT = 5'd16;
+  localparam [4:0] DZ3D = 5'd16;
+  localparam [4:0] AS6 = 5'd17;
+  localparam [4:0] DT0D = 5'd17;
+  localparam [4:0] DXX = 5'd17;
   localparam [4:0] AT4 = 5'd18;
-  localparam [4:0] AXYS = 5'd18;
-  localparam [4:0] AYT = 5'd18;
-  localparam [4:0] DBX = 5'd18;
-  localparam [4:0] DXX = 5'd18;
-  localparam [4:0] AXZ = 5'd19;
-  localparam [4:0] AYY = 5'd19;
-  localparam [4:0] DXS = 5'd19;
-  localparam [4:0] DZ3F = 5'd19;
-  localparam [4:0] DZS = 5'd19;
-  localparam [4:0] ABY = 5'd20;
-  localparam [4:0] AT0E = 5'd20;
-  localparam [4:0] AY3 = 5'd20;
-  localparam [4:0] AZ3T = 5'd20;
-  localparam [4:0] DXP = 5'd20;
-  localparam [4:0] DZ2 = 5'd20;
-  localparam [4:0] AT0D = 5'd21;
+  localparam [4:0] AYZS = 5'd18;
+  localparam [4:0] AZP = 5'd18;
+  localparam [4:0] AZZ = 5'd18;
+  localparam [4:0] AXP = 5'd19;
+  localparam [4:0] DZZ = 5'd19;
+  localparam [4:0] AS4 = 5'd20;
+  localparam [4:0] AYZ = 5'd20;
   localparam [4:0] AT3 = 5'd21;
-  localparam [4:0] AZ2 = 5'd21;
-  localparam [4:0] DYY = 5'd21;
-  localparam [4:0] ABZ = 5'd22;
-  localparam [4:0] AZ3F = 5'd22;
-  localparam [4:0] DY3 = 5'd22;
-  localparam [4:0] AXY = 5'd23;
-  localparam [4:0] DBZ = 5'd23;
-  localparam [4:0] AXZS = 5'd24;
-  localparam [4:0] DZ3C = 5'd24;
-  localparam [4:0] AYZ = 5'd25;
-  localparam [4:0] DXZ2 = 5'd25;
-  localparam [4:0] AY3C = 5'd26;
-  localparam [4:0] AT0 = 5'd27;
-  localparam [4:0] DY3F = 5'd28;
+  localparam [4:0] AXY = 5'd21;
+  localparam [4:0] AT0 = 5'd22;
+  localparam [4:0] AT0D = 5'd22;
+  localparam [4:0] ABZ = 5'd23;
+  localparam [4:0] DX3 = 5'd23;
+  localparam [4:0] DY3D = 5'd23;
+  localparam [4:0] AX3D = 5'd24;
+  localparam [4:0] AX3F = 5'd24;
+  localparam [4:0] DBZ = 5'd24;
+  localparam [4:0] AT0E = 5'd25;
+  localparam [4:0] AY3D = 5'd25;
+  localparam [4:0] DBX = 5'd25;
+  localparam [4:0] AZ2 = 5'd26;
+  localparam [4:0] AZ3T = 5'd26;
+  localparam [4:0] DXP = 5'd26;
+  localparam [4:0] AXYS = 5'd27;
+  localparam [4:0] DZP = 5'd27;
+  localparam [4:0] DXY = 5'd28;
+  localparam [4:0] DYZ = 5'd29;
 
   // x25519: u in the montgomery domain, integer constants of the clamp
   localparam [4:0] UM = 5'd5;
@@ -465,6 +466,15 @@
     begin
       after = {W{1'b0}};
       after[`RPK_EI_WAIT] = mask;
+    end
+  endfunction
+
+  // waits for the older of the two products of each multiplier in mask
+  function [W-1:0] older;
+    input [`RPK_EUNITS-1:0] mask;
+    begin
+      older = {W{1'b0}};
+      older[`RPK_EI_OLDER] = mask[1:0];
     end
   endfunction
 

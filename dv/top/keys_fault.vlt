@@ -69,6 +69,10 @@ public_flat_rw -module "rpk_eccseq" -var "cmd_sel"
 public_flat_rw -module "rpk_eccseq" -var "cmd_unit"
 public_flat_rw -module "rpk_eccseq" -var "cmd_valid"
 public_flat_rw -module "rpk_eccseq" -var "cmd_yone"
+public_flat_rw -module "rpk_eccseq" -var "due_new_n_reg"
+public_flat_rw -module "rpk_eccseq" -var "due_new_reg"
+public_flat_rw -module "rpk_eccseq" -var "due_old_n_reg"
+public_flat_rw -module "rpk_eccseq" -var "due_old_reg"
 public_flat_rw -module "rpk_eccseq" -var "frf_a"
 public_flat_rw -module "rpk_eccseq" -var "frf_addr"
 public_flat_rw -module "rpk_eccseq" -var "frf_b"
@@ -87,6 +91,13 @@ public_flat_rw -module "rpk_eccseq" -var "up_reg"
 public_flat_rw -module "rpk_eccseq_bits" -var "used_reg"
 public_flat_rw -module "rpk_eccseq_bits" -var "word_f_reg"
 public_flat_rw -module "rpk_eccseq_bits" -var "word_t_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "a_n_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "a_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "b_n_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "en_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "head_n_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "head_reg"
+public_flat_rw -module "rpk_ecc_frf_cap" -var "live_n_reg"
 public_flat_rw -module "rpk_ecc_frf_store" -var "value_reg"
 public_flat_rw -module "rpk_ecc_frf_xfer" -var "buf_reg"
 
@@ -258,3 +269,12 @@ public_flat_rw -module "rpk_dma_rd" -var "cs_err_t_reg"
 public_flat_rw -module "rpk_dma_wr" -var "cmd_word_n_reg"
 public_flat_rw -module "rpk_dma_wr" -var "rc_left_reg"
 public_flat_rw -module "rpk_dma_wr" -var "rc_left_t_reg"
+
+// move queues of the multipliers
+public_flat_rw -module "rpk_arith_route" -var "hold_reg"
+public_flat_rw -module "rpk_arith_route" -var "left_n_reg"
+public_flat_rw -module "rpk_arith_route" -var "left_reg"
+public_flat_rw -module "rpk_arith_route" -var "live_n_reg"
+public_flat_rw -module "rpk_arith_route" -var "quads_reg"
+public_flat_rw -module "rpk_arith_route" -var "sel_n_reg"
+public_flat_rw -module "rpk_arith_route" -var "sel_reg"
