@@ -469,7 +469,9 @@
     end
   endfunction
 
-  // waits for the older of the two products of each multiplier in mask
+  // waits for the older of the two products of each multiplier in mask. It
+  // takes the same unit masks as after, of which only the multipliers' bits apply
+  /* verilator lint_off UNUSEDSIGNAL */
   function [W-1:0] older;
     input [`RPK_EUNITS-1:0] mask;
     begin
@@ -477,6 +479,7 @@
       older[`RPK_EI_OLDER] = mask[1:0];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function [W-1:0] swap;
     input [2:0] source;
