@@ -8,7 +8,9 @@ that they could show. A second review of the plan added DR-11 to DR-16, and a
 review of the fault detectors added after the first fault campaign found
 DR-17 onwards. The row named DH check answers the first fault campaign, and
 the rows named c' formation and key store refusal weaknesses found by
-reasoning. Each finding below has its failing case, its severity, the fix now
+reasoning. A review of the pipelined result moves of the ECC ladder found
+DR-22 to DR-25, and the rows named fetched entry and DH compare length answer
+the fault campaign and a run of every DH class. Each finding below has its failing case, its severity, the fix now
 in the design or the specification, and the test or run that covers it.
 A cover marked *planned* names a test that does not exist yet, because the
 unit it needs is not built.
@@ -500,3 +502,81 @@ unit it needs is not built.
        conversions, a step of multiplier 1, the RSA_PRIVATE_CRT ladder and
        unblinding, and the P-256 ECDH ladder, each ending in FAULT with
        cause CMD)
+   * - DR-22
+     - High
+     - MM0 issues P1 (Z0 Z1, Z0 Z0) at cycle c and P2 at c + 24. P2 arms the
+       field register file's single capture of MM0 while P1's arm is still
+       pending until c + 37, so the command fault trips in the first
+       overlapped pair of every ECC job, and without that check P1's quads
+       would land in P2's registers.
+     - Each capture keeps two arms in issue order, each held with its
+       complement, and a stream takes the oldest. A third arm, an arm or
+       head pointer that differs from its complement is a command fault.
+     - ``test-frf`` (two pending arms, a refused third arm, a third arm in
+       the cycle that spends the oldest, a split arm and a split head
+       pointer), ``test-top-ecc-upsets`` and ``test-top-ecdsa-upsets-sign``
+       (the arms and head pointer upset, FAULT with cause CMD)
+   * - DR-23
+     - High
+     - P2's operand copies move into the stores at c + 28 and its rows read
+       them up to c + 47, but P1, an MM_MUL, writes its results back into X
+       and Y at about c + 33, so P2 multiplies P1's results.
+     - A product whose successor issues before its done writes nothing back
+       into its own stores. A product issued at or after its predecessor's
+       done keeps its write-back, which the inversion chains need. The
+       controller decides at the successor's issue and holds the mark with
+       its complement.
+     - ``test-mm`` (moving pairs at m = 4, 9 and 16, the write-back rule
+       both ways, an upset of the mark), ``test-arith`` (pairs on both
+       multipliers with each result in its place)
+   * - DR-24
+     - Medium
+     - The sequencer waits on units that are busy from issue to done, so P2
+       cannot issue at c + 24. If MM0 is freed after the pair period, a load
+       of t2 (P1's result) either waits for P2's done at c + 61 or reads t2
+       before it is written at c + 35.
+     - The sequencer holds the due cycles of each multiplier's two products
+       with their complements, issues a product once the pair period has
+       passed, and its wait fields name the newer or the older product's
+       done. A due count that differs from its complement is a STATE fault.
+       A capturing product also waits while its stream would meet the other
+       multiplier's, because the file takes one stream at a time, a case the
+       review did not name and the first run on the hardware found.
+     - ``test-ecc``, ``test-ecdsa`` and ``ecc-step`` (the bound checker
+       compares every product's done with the sequencer's due cycle),
+       ``test-top-ecc-upsets`` and ``test-top-ecdsa-upsets-sign`` (each due
+       count upset on ECDH and ECDSA_SIGN, FAULT with cause STATE)
+   * - DR-25
+     - Low
+     - Moving products at 0 and 24 (dones 37 and 61) and an MM_LOAD of
+       m = 4 at 29 whose done falls at 37, so the master sees one done pulse
+       for two commands. No program does this.
+     - A load whose done falls within two cycles of a queued move's done is
+       a command fault, as are a third moving product and a product whose
+       stream would meet a queued one.
+     - ``test-arith`` (each refusal of the route, split queue entries)
+   * - Fetched entry
+     - High
+     - The fault campaign (``make faults``, seed 1) flipped bit 1 of the
+       exponentiation sequencer's unit register at t0 + 11,056 of a DH_MODEXP
+       job of class 1. The ladder step meant for MM0 went to lane 0 as a
+       subtraction of zero words, MM0 skipped one step, and with that step's
+       swap bit clear R1 = R0 b' still held, the pair check on MM1 was
+       untouched and both unblindings started from the same wrong R0, so the
+       job ended OK with a wrong result.
+     - Every field of the fetched program entry is held with its
+       complement, and a split raises STATE and shuts the gate.
+     - ``test-expseq`` (the unit flipped in the DH ladder, a complement in
+       the CRT ladder), ``test-top-upsets-cmd`` (the campaign's upset and
+       eight fields of the RSA_PRIVATE_CRT program, FAULT with cause STATE)
+   * - DH compare length
+     - High
+     - A valid DH_MODEXP job of class 8 compared the two formations of
+       x + k (P - 1), 65 words, in one lane command, above the lane's limit
+       of 64 words. The lane missed its done, the alarm rose with cause CMD
+       and the key store was zeroized, so one valid job erased every key.
+     - The compare is split at the lane's limit. A bound checker asserts
+       that no command of the exponentiation sequencer exceeds its unit's
+       length limit.
+     - ``test-expseq`` (both private programs of every class up to the
+       ladder), ``dh-cycles`` (class 8 to its end)
