@@ -843,10 +843,16 @@ For DH_MODEXP of class L, with M = 8L and S = 64 (M + 1) + 1::
           + 3 (ADD3(M) + 1) + 2 (LOAD(M) + 1) + PAIR(M) + 3 (CMP(M) + 1)
           + (R2(M) + 1) + (LOAD(M) + 1) + 2 (MUL_OUT(M) + 1)
           + (ONE(1) + 1) + (ONE(M) + 1) + (ADD2(M) + 1) + 2 (WMAC(M) + 1)
-          + (CMP(M + 1) + 1) + 6 (LOAD(M) + 1) + (MUL_OUT(M) + 1)
+          + C(M + 1) + 6 (LOAD(M) + 1) + (MUL_OUT(M) + 1)
           + 2 (PROBE(1) + 1) + 1 + S (MUL(M) + 1) + 1
           + 7 (LOAD(M) + 1) + 2 (MUL(M) + 1) + 4 (MUL_OUT(M) + 1)
           + 3 (CMP(M) + 1) + 1
+
+A lane command reads at most RPK_MAX_M (64) words, so the compare of the two
+formations of x', which are M + 1 words long, runs as two commands where
+M + 1 exceeds it. ``C(w)`` is CMP(w) + 1 for w up to 64, and
+(CMP(64) + 1) + (CMP(w - 64) + 1) above, so only class 8 takes the second
+command.
 
 For ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519 the validator issues no
 command, so ``T_VAL`` = 1, and ``T_SEQ`` is the ECC sequencer's schedule,

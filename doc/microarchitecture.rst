@@ -1013,6 +1013,11 @@ RSA_PRIVATE_CRT runs in this order:
 DH_MODEXP refreshes and blinds in the same way with P in place of N, forms
 R^2 mod P with ``CONST_R2`` on multiplier 0, and blinds the exponent as
 x + k (P - 1), which is formed twice and compared like the CRT exponents.
+x' has M + 1 words, and a lane command takes at most RPK_MAX_M (64), so the
+compare runs as two entries. The first compares min(M + 1, 64) words, and
+the second the words above 64. The second is skipped where M + 1 fits,
+which costs no cycle because the entry after it waits for the lane anyway,
+so only class 8 runs it.
 Multiplier 1 then forms the blinded base b'_M = MM(c', R^2) on its own and
 writes it to scratch. Multiplier 0 raises c' = g r' to x', and multiplier 1
 raises the input r to the same x' from the same probe, multiplies by the

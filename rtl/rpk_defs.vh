@@ -401,6 +401,9 @@
 `define RPK_XMK_K2          3'd3
 `define RPK_XMK_ONE         3'd4
 `define RPK_XMK_TWO         3'd5
+// k + 1 words split at the lane limit, the high part skipped where nothing is left
+`define RPK_XMK_K1_LOW      3'd6
+`define RPK_XMK_K1_HIGH     3'd7
 `define RPK_XOFF_W          2
 `define RPK_XOFF_NONE       2'd0
 `define RPK_XOFF_K          2'd1

@@ -45,6 +45,7 @@ module rpk_expseq_run (
   localparam SLOTS = `RPK_XCHK_SLOTS;
   localparam CHK_W = `RPK_XCHK_W;
   localparam TIMER_W = 8;
+  localparam [`RPK_M_W-1:0] LANE_MAX_M = `RPK_MAX_M;
 
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] S_IDLE = 2'd0;
@@ -310,6 +311,8 @@ module rpk_expseq_run (
     end
   endfunction
 
+  wire k1_fits = (fetch_k < LANE_MAX_M);
+
   reg [`RPK_M_W-1:0] fetch_len;
   always @(*) begin
     case (row_mk)
@@ -318,6 +321,8 @@ module rpk_expseq_run (
       `RPK_XMK_K2: fetch_len = fetch_k + 7'd2;
       `RPK_XMK_ONE: fetch_len = 7'd1;
       `RPK_XMK_TWO: fetch_len = 7'd2;
+      `RPK_XMK_K1_LOW: fetch_len = k1_fits ? fetch_k + 1'b1 : LANE_MAX_M;
+      `RPK_XMK_K1_HIGH: fetch_len = fetch_k + 1'b1 - LANE_MAX_M;
       default: fetch_len = fetch_m;
     endcase
   end
@@ -329,7 +334,8 @@ module rpk_expseq_run (
                        (fetch_word_index < {{(CNT_W - `RPK_M_W) {1'b0}}, fetch_k}))) ||
                     ((row_cond == `RPK_XCOND_CMP) &&
                      !((up_next[5:0] == 6'd1) && (fetch_word_index != {CNT_W{1'b0}}))) ||
-                    ((row_cond == `RPK_XCOND_ONCE) && (up_next != {{(CNT_W - 1) {1'b0}}, 1'b1}));
+                    ((row_cond == `RPK_XCOND_ONCE) && (up_next != {{(CNT_W - 1) {1'b0}}, 1'b1})) ||
+                    ((row_mk == `RPK_XMK_K1_HIGH) && k1_fits);
   wire fetch = ((state_reg == S_IDLE) && start) || fire;
 
   wire [AW-1:0] fetch_a = place(row_a_off, row_a_base, fetch_k_wide, fetch_index, fetch_word);

@@ -44,6 +44,12 @@ module rpk_job_spans (
     cmp = 2 * m + 6;
   endfunction
 
+  // a compare longer than a lane command runs as two, the words above the limit second
+  function integer cmp_split;
+    input integer m;
+    cmp_split = (m <= `RPK_MAX_M) ? cmp(m) + 1 : (cmp(`RPK_MAX_M) + 1) + (cmp(m - `RPK_MAX_M) + 1);
+  endfunction
+
   function integer lane3;
     input integer m;
     lane3 = 3 * m + 6;
@@ -165,7 +171,7 @@ module rpk_job_spans (
       dh_seq = 1 + 65 + 2 * (load(m) + 1) + 2 * 6 + 2 * (load(m) + 1) + pair(m) + 2 * (cmp(m) + 1) +
           3 * (add3(m) + 1) + 2 * (load(m) + 1) + pair(m) + 3 * (cmp(m) + 1) + (r2(m) + 1) +
           (load(m) + 1) + 2 * (mul_out(m) + 1) + (probe(1) + 1) + (probe(m) + 1) + (lane3(m) + 1) +
-          2 * (wmac(m) + 1) + (cmp(m + 1) + 1) + 6 * (load(m) + 1) + (mul_out(m) + 1) +
+          2 * (wmac(m) + 1) + cmp_split(m + 1) + 6 * (load(m) + 1) + (mul_out(m) + 1) +
           2 * (probe(1) + 1) + 1 + steps * (mul(m) + 1) + 1 + 7 * (load(m) + 1) + 2 * (mul(m) + 1) +
           4 * (mul_out(m) + 1) + 3 * (cmp(m) + 1) + 1;
     end

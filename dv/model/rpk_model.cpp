@@ -159,6 +159,12 @@ uint64_t dh_val(unsigned cls) {
 
 uint64_t r2prep(uint64_t m) { return m * m + 5 * m + 6; }
 
+// a compare longer than a lane command runs as two, the words above the limit second
+uint64_t cmp_split(uint64_t m) {
+  constexpr uint64_t kLaneWords = 64;
+  return m <= kLaneWords ? cmp(m) + 1 : (cmp(kLaneWords) + 1) + (cmp(m - kLaneWords) + 1);
+}
+
 uint64_t crt_seq(unsigned cls) {
   uint64_t L = cls, M = 8 * L, K = 4 * L, S = 64 * (K + 1) + 1;
   return 1 + (probe(1) + 1) + 3 * (const_w() + 1) + 2 * (load(M) + 1) + 2 * (loadw() + 1) +
@@ -180,7 +186,7 @@ uint64_t dh_seq(unsigned cls) {
          2 * (load(M) + 1) + pair(M) + 2 * (cmp(M) + 1) +
          3 * (add3(M) + 1) + 2 * (load(M) + 1) + pair(M) + 3 * (cmp(M) + 1) +
          (r2(M) + 1) + (load(M) + 1) + 2 * (mul_out(M) + 1) +
-         (one(1) + 1) + (one(M) + 1) + (add2(M) + 1) + 2 * (wmac(M) + 1) + (cmp(M + 1) + 1) +
+         (one(1) + 1) + (one(M) + 1) + (add2(M) + 1) + 2 * (wmac(M) + 1) + cmp_split(M + 1) +
          6 * (load(M) + 1) + (mul_out(M) + 1) + 2 * (probe(1) + 1) + 1 + S * (mul(M) + 1) + 1 +
          7 * (load(M) + 1) + 2 * (mul(M) + 1) + 4 * (mul_out(M) + 1) + 3 * (cmp(M) + 1) + 1;
 }

@@ -1237,7 +1237,7 @@ void cycles(Bench& b, uint8_t opcode) {
 #ifdef RPK_FAULT_BUILD
 
 // program entries of rpk_expseq_prog, each fetched in the cycle after the one before it issues
-constexpr uint64_t kDhLadderMm1 = 128 + 45;
+constexpr uint64_t kDhLadderMm1 = 128 + 46;
 constexpr uint64_t kCrtFormEntries[] = {56, 57, 58, 59};
 constexpr uint64_t kDhFormEntries[] = {128 + 32, 128 + 33};
 // the lane MODSUB that forms c' the first time

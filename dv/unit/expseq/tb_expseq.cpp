@@ -580,6 +580,8 @@ long tWmac(long m) { return 3 * m + 13; }
 long tKey(long w) { return w + 6; }
 
 long tDelay(long m) { return 2 * m + 2; }
+// a compare longer than a lane command runs as two, the words above the limit second
+long tCmpSplit(long m) { return m <= 64 ? tCmp(m) + 1 : (tCmp(64) + 1) + (tCmp(m - 64) + 1); }
 
 // a product and its output on multiplier 0, the loads and output of multiplier 1 behind it
 long pairOut(long m) { return 1 + 2 * (tLoad(m) + 1) + (tMulOut(m) + 1); }
@@ -617,7 +619,7 @@ long expectedPrivateTSeq(bool crt, long cls) {
   t += (tLane3(mm) + 1) + (tCmp(mm) + 1);
   t += (tR2(mm) + 1) + (tMulOut(mm) + 1) + (tLoad(mm) + 1) + (tMulOut(mm) + 1);
   t += (tLane0(1) + 1) + (tLane0(mm) + 1) + (tLane2(mm) + 1) + (tWmac(mm) + 1);
-  t += (tWmac(mm) + 1) + (tCmp(mm + 1) + 1);
+  t += (tWmac(mm) + 1) + tCmpSplit(mm + 1);
   t += 2 * (tLoad(mm) + 1) + (tMulOut(mm) + 1);
   t += 4 * (tLoad(mm) + 1) + (tProbe(1) + 1) + 1;
   t += steps * (tMul(mm) + 1) + 1 + (tProbe(1) + 1);
@@ -944,9 +946,9 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
   // entries fetched while the second formation of d_p' and of x' runs, a load of the DH tail, and R1 out
   constexpr int kFormAgain = 59;
   constexpr int kDhFormAgain = 128 + 34;
-  constexpr int kDhPairCheck = 128 + 52;
+  constexpr int kDhPairCheck = 128 + 53;
   constexpr int kDhR1Out = 896 + 256;
-  constexpr int kDhLadderFirst = 128 + 44;
+  constexpr int kDhLadderFirst = 128 + 45;
   // entries fetched while c' forms the second time, and c' itself
   constexpr int kBlindAgain = 27;
   constexpr int kDhBlindAgain = 128 + 24;
@@ -1188,7 +1190,7 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
     want.required_faults = 1u << kFaultExpBits;
     suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
       const int p = pc(t);
-      if (p < 128 + 44 || p > 128 + 47 || up(t) != 70) return false;
+      if (p < kDhLadderFirst || p > kDhLadderFirst + 3 || up(t) != 70) return false;
       return bench.pokeWhenFree(dpb + 7, xw[7] ^ (uint64_t{1} << 3));
     });
   }
