@@ -71,9 +71,12 @@ test-modarith-wide R mod N and R^2 for P-521 and the Curve25519 order, whose
 test-expseq        RSA_PUBLIC through validator, sequencer, multipliers and
                    operand memory for L = 1 to 8 against BN_mod_exp, every
                    validator code and its order, exact T_VAL and T_SEQ,
-                   injected counter, state and swap-rail faults, and on
-                   class 1 private jobs the upsets of the blinding, among
-                   them a bit of lane 0's write or read register held at 1
+                   injected counter, state and swap-rail faults, the
+                   RSA_PRIVATE_CRT and DH_MODEXP programs of every class up
+                   to the first ladder step with every command's length
+                   checked against its unit's limit, and on class 1
+                   private jobs the upsets of the blinding, among them a
+                   bit of lane 0's write or read register held at 1
                    through both formations of c' and their compare
 test-regs          Every register's reset value and access type, SLVERR
                    rules, refusal of writes while enabled, enable refusals,

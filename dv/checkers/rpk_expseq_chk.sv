@@ -80,6 +80,8 @@ module rpk_expseq_run_chk (
     input logic                    done,
     input logic                    cmd_valid,
     input logic [ `RPK_UNIT_W-1:0] cmd_unit,
+    input logic [`RPK_CMDOP_W-1:0] cmd_op,
+    input logic [    `RPK_M_W-1:0] cmd_m,
     input logic [             6:0] busy_reg,
     input logic [             1:0] state_reg,
     input logic                    lane_done,
@@ -118,6 +120,24 @@ module rpk_expseq_run_chk (
   a_issue_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !busy_reg[cmd_unit])
   else $error("private command to busy unit %0d", cmd_unit);
+
+  // every command carries a length its unit takes, since a unit refuses any
+  // other and never returns its done; the lanes and the constant unit take 1
+  // to RPK_MAX_M words, a multiplier's product at least 4
+  logic multiplier;
+  logic length_free;
+  logic length_legal;
+
+  assign multiplier = (cmd_unit == `RPK_UNIT_MM0) || (cmd_unit == `RPK_UNIT_MM1);
+  assign length_free = (cmd_unit == `RPK_UNIT_KEY) ||
+                       ((cmd_unit == `RPK_UNIT_CONST) && (cmd_op == `RPK_CONST_W)) ||
+                       (multiplier && (cmd_op == `RPK_MM_LOADW));
+  assign length_legal = (cmd_m != '0) && (cmd_m <= `RPK_MAX_M) &&
+                        (!multiplier || (cmd_op == `RPK_MM_LOAD) || (cmd_m >= 7'd4));
+
+  a_cmd_length :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> length_free || length_legal)
+  else $error("private command to unit %0d op %0d with %0d words", cmd_unit, cmd_op, cmd_m);
 
   // each fetched field agrees with its complement outside an upset
   a_held_pair :

@@ -273,6 +273,26 @@ class Bench {
     return o;
   }
 
+  // a private job run until pred holds, then left for a reset; the cycles it took, or -1
+  long runPrivateUntil(uint8_t opcode, int cls, uint64_t ent0, uint64_t ent1,
+                       const std::function<bool(Vtb_expseq*)>& pred, uint64_t limit) {
+    top_->opcode = opcode;
+    top_->job_class = cls;
+    top_->ent_word0 = ent0;
+    top_->ent_word1 = ent1;
+    top_->seq_start = 1;
+    const uint64_t start_cycle = cycle_;
+    tick();
+    top_->seq_start = 0;
+    top_->eval();
+    while (cycle_ - start_cycle <= limit) {
+      if (pred(top_.get())) return static_cast<long>(cycle_ - start_cycle);
+      if (top_->exp_done) return -1;
+      tick();
+    }
+    return -1;
+  }
+
   // one backdoor write in a cycle the arithmetic port leaves free
   bool pokeWhenFree(int addr, uint64_t value) {
     if (top_->port_busy) return false;
@@ -934,6 +954,58 @@ void runPrivateSuite(Bench& bench, Rng& rng, BN_CTX* c, int first, int last, boo
 }
 
 // faults injected into class 1 jobs: each keeps the class's span and shuts the gate
+// the program of every class up to its first ladder step, on random odd moduli, so that the
+// length check of every command before the ladder runs at every class; the ladder and the
+// checks after it repeat lengths of M and K words
+void runPrivatePrefixes(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& failed) {
+  constexpr int kCrtLadder = 81;
+  constexpr int kDhLadder = 128 + 45;
+  auto pc = [](Vtb_expseq* t) { return static_cast<int>(t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__pc_reg); };
+  for (int cls = 1; cls <= 8; ++cls) {
+    const int m = 8 * cls;
+    const int k = 4 * cls;
+    for (const bool crt : {true, false}) {
+      PrivJob j;
+      j.name = "prefix";
+      j.cls = cls;
+      j.crt = crt;
+      if (crt) {
+        j.p = bnFromWords(makeModulus(rng, k, 64 * k));
+        j.q = bnFromWords(makeModulus(rng, k, 64 * k));
+        j.n = bnNew();
+        BN_mul(j.n.get(), j.p.get(), j.q.get(), c);
+        j.e = bnNew();
+        BN_set_word(j.e.get(), 65537);
+        j.dp = bnRandBelow(j.p.get());
+        j.dq = bnRandBelow(j.q.get());
+        j.qinv = bnRandBelow(j.p.get());
+      } else {
+        j.n = bnFromWords(makeModulus(rng, m, 64 * m));
+        j.x = bnRandBelow(j.n.get());
+      }
+      j.msg = bnRandBelow(j.n.get());
+      j.am = bnRandBelow(j.n.get());
+      j.bm = bnRandBelow(j.n.get());
+      loadPrivate(bench, rng, j);
+      const int ladder = crt ? kCrtLadder : kDhLadder;
+      const long t = bench.runPrivateUntil(crt ? kOpRsaCrt : kOpDh, cls, rng.word(), rng.word(),
+                                           [&](Vtb_expseq* top) { return pc(top) == ladder; },
+                                           static_cast<uint64_t>(40 * m * m + 40000));
+      const char* op = crt ? "CRT" : "DH";
+      if (t >= 0 && bench.faults() == 0) {
+        ++passed;
+        printf("PASS %s L=%d program up to the ladder in %ld cycles\n", op, cls, t);
+      } else {
+        ++failed;
+        printf("FAIL %s L=%d program did not reach the ladder, fault outputs %02x\n", op, cls, bench.faults());
+        stopAtFirstFailure();
+      }
+      fflush(stdout);
+      bench.reset();
+    }
+  }
+}
+
 void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& failed) {
   PrivateSuite suite(bench, rng, c, passed, failed);
   const int k = 4;
@@ -1210,6 +1282,7 @@ int main(int argc, char** argv) {
   bool pcrt = true;
   int pdh_last = 8;
   bool pfaults = true;
+  bool pprefix = true;
   for (int i = 1; i < argc; ++i) {
     if (!strncmp(argv[i], "+seed=", 6)) seed = static_cast<unsigned>(atoi(argv[i] + 6));
     if (!strncmp(argv[i], "+randoms=", 9)) randoms = atoi(argv[i] + 9);
@@ -1222,6 +1295,7 @@ int main(int argc, char** argv) {
     if (!strcmp(argv[i], "+nocrt")) pcrt = false;
     if (!strncmp(argv[i], "+dhlast=", 8)) pdh_last = atoi(argv[i] + 8);
     if (!strcmp(argv[i], "+nofaults")) pfaults = false;
+    if (!strcmp(argv[i], "+noprefix")) pprefix = false;
   }
   const bool run_public = suite == "all" || suite == "public";
   const bool run_private = suite == "all" || suite == "private";
@@ -1517,6 +1591,7 @@ int main(int argc, char** argv) {
   }
 
   if (run_private) {
+    if (pprefix) runPrivatePrefixes(bench, rng, bn_ctx, passed, failed);
     runPrivateSuite(bench, rng, bn_ctx, pfirst, plast, pshort, pcrt, pdh_last, passed, failed);
     if (pfaults) runPrivateFaults(bench, rng, bn_ctx, passed, failed);
   }
