@@ -66,8 +66,12 @@ before it.
 
 DH_MODEXP (``make dh-cycles``) takes 38,162, 161,388, 494,992 and 1,128,948
 cycles for classes 1 to 4, each equal to the model. Classes 5 to 8 have not
-been measured since the ladder check, the second formations of x' and c' and
-the unblinding on both multipliers were added, which lengthen every class.
+been measured at the ports since the ladder check, the second formations of
+x' and c' and the unblinding on both multipliers were added. The unit bench
+measured their T_SEQ of 2,159,555, 3,688,803, 5,813,315 and 8,631,402 cycles,
+each equal to the specification's formula, with the results equal to
+OpenSSL's (``test-expseq-dh-long``). Class 8 compares x' in two commands and
+takes 7 cycles more than the single compare the formula gave before.
 
 ``make test`` measures the requirements' two cycle targets at the ports.
 ``test-top-crt-target`` runs one RSA-2048 CRT job against 180,000 cycles, and
