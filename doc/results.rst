@@ -65,13 +65,14 @@ specification's formula. ``make rsa-crt-cycles`` measured 1,183,723 cycles
 before it.
 
 DH_MODEXP (``make dh-cycles``) takes 38,162, 161,388, 494,992 and 1,128,948
-cycles for classes 1 to 4, each equal to the model. Classes 5 to 8 have not
-been measured at the ports since the ladder check, the second formations of
-x' and c' and the unblinding on both multipliers were added. The unit bench
-measured their T_SEQ of 2,159,555, 3,688,803, 5,813,315 and 8,631,402 cycles,
-each equal to the specification's formula, with the results equal to
-OpenSSL's (``test-expseq-dh-long``). Class 8 compares x' in two commands and
-takes 7 cycles more than the single compare the formula gave before.
+cycles for classes 1 to 4, each equal to the model.
+``test-top-dh-classes-large`` measured 3,691,132, 5,815,968 and 8,634,379
+cycles for classes 6 to 8, each equal to the model, each job posting OK with
+the expected result. The unit bench measured the T_SEQ of classes 5 to 8 as
+2,159,555, 3,688,803, 5,813,315 and 8,631,402 cycles, each equal to the
+specification's formula, with the results equal to OpenSSL's
+(``test-expseq-dh-long``). Class 8 compares x' in two commands and takes 7
+cycles more than the single compare the formula gave before.
 
 ``make test`` measures the requirements' two cycle targets at the ports.
 ``test-top-crt-target`` runs one RSA-2048 CRT job against 180,000 cycles, and
