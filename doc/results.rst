@@ -64,15 +64,12 @@ formation of c' was added, which lengthens it by 398 cycles by the
 specification's formula. ``make rsa-crt-cycles`` measured 1,183,723 cycles
 before it.
 
-DH_MODEXP (``make dh-cycles``) takes 38,162, 161,388, 494,992 and 1,128,948
-cycles for classes 1 to 4, each equal to the model.
-``test-top-dh-classes-large`` measured 3,691,132, 5,815,968 and 8,634,379
-cycles for classes 6 to 8, each equal to the model, each job posting OK with
-the expected result. The unit bench measured the T_SEQ of classes 5 to 8 as
-2,159,555, 3,688,803, 5,813,315 and 8,631,402 cycles, each equal to the
-specification's formula, with the results equal to OpenSSL's
-(``test-expseq-dh-long``). Class 8 compares x' in two commands and takes 7
-cycles more than the single compare the formula gave before.
+DH_MODEXP (``make dh-cycles``) takes 38,162, 161,388, 494,992, 1,128,948,
+2,161,560, 3,691,132, 5,815,968 and 8,634,379 cycles for classes 1 to 8, each
+equal to the model, each job posting OK. ``test-top-dh-classes-large``
+measured the same spans for classes 6 to 8 with the expected results. Class 8
+compares x' in two commands, since its M + 1 words exceed a lane command, and
+takes 7 cycles more than the single compare the formula gave before.
 
 ``make test`` measures the requirements' two cycle targets at the ports.
 ``test-top-crt-target`` runs one RSA-2048 CRT job against 180,000 cycles, and
