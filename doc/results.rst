@@ -138,59 +138,65 @@ The ECDSA spans are those of ``make ecdsa-cycles``.
      - Ladder steps
      - Cycles a step
    * - ECDH P-256
-     - 103,325
-     - 103,044
+     - 79,615
+     - 79,334
      - 320
-     - 288
+     - 214
    * - ECDH P-384
-     - 233,944
-     - 233,655
+     - 181,684
+     - 181,395
      - 512
-     - 410
+     - 308
    * - ECDH P-521
-     - 414,004
-     - 413,699
+     - 328,210
+     - 327,905
      - 640
-     - 574
+     - 440
    * - X25519
      - 102,073
      - 101,796
      - 576
      - 156
    * - ECDSA_SIGN P-256
-     - 104,944
-     - 104,663
+     - 81,234
+     - 80,953
      - 320
-     - 288
+     - 214
    * - ECDSA_SIGN P-384
-     - 235,571
-     - 235,282
+     - 183,311
+     - 183,022
      - 512
-     - 410
+     - 308
    * - ECDSA_SIGN P-521
-     - 415,650
-     - 415,345
+     - 329,856
+     - 329,551
      - 640
-     - 574
+     - 440
    * - ECDSA_VERIFY P-256
-     - 207,403
-     - 207,118
+     - 159,934
+     - 159,649
      - 640
-     - 288
+     - 214
    * - ECDSA_VERIFY P-384
-     - 468,489
-     - 468,194
+     - 363,904
+     - 363,609
      - 1,024
-     - 410
+     - 308
    * - ECDSA_VERIFY P-521
-     - 827,365
-     - 827,050
+     - 655,698
+     - 655,383
      - 1,280
-     - 574
+     - 440
 
-The plan's P-256 ladder step is 215 cycles, and the measured step is 288. A
-P-256 signature takes 104,944 cycles against the requirement of at most
-90,000, which is missed (see "Known issues in detail").
+The plan's P-256 ladder step is 215 cycles, and the measured step is 214. A
+P-256 signature takes 81,234 cycles against the requirement of at most
+90,000 (``make ecdsa-cycles``, and ``test-top-ecdsa-sign-target`` in ``make
+test``). Each multiplier holds two products whose results move, the second
+issued at the pair period of 24 cycles at m = 4, and the step issues its
+pairs at that period and overlaps the sums that form Y0 and Y1 with the next
+step's first products. Before the move queue the step took 288 cycles on
+P-256, 410 on P-384 and 574 on P-521, and the signature 104,944 cycles. The
+X25519 step is unchanged, because it is a chain of dependent products.
 
 The inversion loops and the nonce are measured by ``make ecc-step`` with the
 unit bench's ``+pcs`` print (see ``doc/microarchitecture.rst``).
@@ -1029,41 +1035,6 @@ Known issues in detail
 The README lists each known issue on one line. Those that need more than a
 line are given here in full, in the README's order.
 
-ECDSA signing cycles
-~~~~~~~~~~~~~~~~~~~~
-
-A P-256 ECDSA signature takes 104,944 cycles against the requirement of
-90,000. ``make ecdsa-cycles`` fails on this line, as does
-``test-top-ecdsa-sign-target`` in ``make test``, which is listed in
-``dv/known_failures.txt``. Of the sequencer's 104,663 cycles (``make ecc-step``),
-the start point, the pass that forms 2P and the ladder take 92,535, the
-shared inversion loop 10,579, the nonce from the first fold to the conversion
-of Z 343, the digest shift 448 and the rest 758. A ladder step at the plan's
-215 cycles would bring the span to about 81,600. No check or blinding was
-weakened to save cycles.
-
-P-256 ladder step
-~~~~~~~~~~~~~~~~~
-
-The P-256 ladder step takes 288 cycles against the plan's 215 (``make
-ecc-step``). Every product of the step moves its result to the field register
-file, and such a product reports done 37 cycles after its issue
-(``RPK_T_MM_MOVE(4)``) with one move per multiplier at a time, so the seven
-products a multiplier runs in a step take 259 cycles whatever the order. The
-other 29 cycles are the turn between steps, where the final additions, the
-swaps of X and Z and the first loads run while the multipliers wait.
-
-Two schedules were tried against the 215 cycles. The one built orders the
-in-order program so that the next product's operands are loaded into the
-operand copies while a product runs (288 cycles, from 387). The other runs
-the addition's first products on the pair before its swap, since they do not
-depend on it. It was measured only in a cycle model of the issue rules, at
-288 and 308 cycles for two orders, and was not built. Reaching 215 cycles
-needs the multipliers to start a product whose result moves about every 24
-cycles, as MUL_OUT products do, which the arithmetic complex does not offer.
-ECDH on P-256 therefore takes 103,325 cycles (``make ecc-cycles``). The X25519
-step, bound by its chain of three dependent products, takes 156.
-
 Dependent product at m=4
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1118,45 +1089,6 @@ self-check of ``make synth`` proved the netlist step by step except for 622 of
 11,986 word rewrites, which it only simulated, and no equivalence check of
 the whole instance has been run.
 
-Layout of the whole multiplier
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The whole multiplier's layout (``make pnr-rpk_mm``) misses its timing targets
-after two attempts. The first, of 422,162 cells, was stopped in global
-placement after 34 minutes with the machine's load near 30. The second, of
-the 443,542 cells that synthesis then gave, placed them without the placer's
-timing- and routability-driven modes and skipped the repair after global
-routing (``syn/pnr/rpk_mm/config.mk``). Every net is routed with no router DRC
-violation, but the report check fails on -148.2 ps of setup slack at WC,
--0.9 ps of hold slack at BC and one slew violation (figures in the layout
-table). Global placement took 13.2 min, the clock tree and its repair 26.6,
-global routing 12.0 and detailed routing 38.0, on four cores with the
-machine's load between 18 and 39 and at most 8.3 GB.
-
-The repair after the clock tree had met setup and hold with placement wires
-alone, with 24,158 hold buffers, because the tree reaches the registers 430
-to 438 ps late while the ports' minimum input delay of 50 ps is taken against
-the ideal clock. A port clock latency as in the operand memory's constraints
-and the repair after global routing are not yet tried. The abstract and
-timing model had not been written when the run was stopped for the time there
-was, and the routed netlist has not been checked for equivalence. ``make pnr``
-lays out the lane and the quotient datapath of the multiplier instead, each
-synthesized alone.
-
-The rest of the instance, with both multipliers as hard macros
-(``syn/pnr/rpk_top``, ``make pnr-rpk_top``), was not laid out, since it needs
-the multiplier's abstract, which neither attempt at the multiplier reached.
-``make pnr`` lays out the key store and the operand memory, each with its four
-RAM macros at full size, in its place. The DMA, sequencers, ECC complex,
-modular arithmetic, register slave and job controller have no layout.
-
-The equivalence check of the whole multiplier's netlist (``make
-equiv-syn-rpk_mm``) ends with no answer after 3,000 seconds. The machine ran
-out of memory once in that run and stopped its search process at 4.5 GB,
-which the checker started again. The units are proved one by one instead
-(``make equiv-units-rpk_mm``), each synthesized alone, not in the netlist that
-synthesis of the whole multiplier writes.
-
 Gate-level cases
 ~~~~~~~~~~~~~~~~
 
@@ -1164,17 +1096,6 @@ The top-level cases on the netlist (``make test-gate-crt-class-1`` and ``make
 test-gate-ecc-ecdh-p256``) run one seed each, at zero delay, outside ``make
 ci``, and their build needs about 9 GB. The unit harnesses of the multiplier
 and the key store read internal signals, so they do not run on a netlist.
-
-Fault campaign miss
-~~~~~~~~~~~~~~~~~~~
-
-One upset of the current design's fault campaign (``make faults``, seed 1) ends
-OK with a wrong result. It is bit 1 of the exponentiation sequencer's unit
-register (``u_expseq.u_run.unit_reg``), flipped at t0 + 11,056 of a DH_MODEXP
-job of class 1. The register is not held with a complement, and the cause of
-the wrong result (which command went to which unit, and why the ladder, pair
-and unblinding checks agreed) has not been traced. The campaign found it at
-the end of the work on this design, and it has no directed test yet.
 
 Blinded scalars and the nonce
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1223,37 +1144,12 @@ in one word.
 DMA single registers
 ~~~~~~~~~~~~~~~~~~~~
 
-The DMA's write direction votes the pointers and counts of its queues, the
-first mark and length of each queued burst, its response entries, its control
-state and every burst mark, and also the command's address, ring and tag, the
-address and tag of the burst presented, and the code, tag and valid bit of
-its response register. A single upset of these neither moves a beat, nor
-sends a burst to another address, nor posts a response with another tag or
-code, and the job ends with the alarm (``make
-test-top-keys-fault-place-count``). The burst's tag reaches only ``wr_aw_tag``,
-which the top leaves open. An upset of the response in the cycle that
-delivers it raises the alarm after the job has given up its bank, so the job
-posts FAULT and its destination keeps the checked result already
-acknowledged, as the specification has it for a job that holds no bank.
-
-The write command's byte count, first word, bank and byte order and the
-reader's field state stay single. The place check ends an upset of the word,
-bank or order, or of a byte count that changes the number of words, with
-INTEGRITY, but a byte count that changes only within the last word can move
-the strobes of the command's last beat by a few bytes. This was found by
-reasoning and is not tested.
-
-The read direction votes its control state, the pointers, counts and entries
-of its context, end and beat queues (all but the data words), the command's
-address, ring and tag, the burst's address, length and tag, the first, token
-and descriptor marks and the response. A single upset of these neither reads
-another address nor loses, repeats or cuts short a read burst, and the job
-ends with the alarm (the fill rows of the same test). The packer's field
-state is single, namely the word address, index and count, bank and byte
-order of the command being packed, and its error and flush marks. An upset
-there can write a word of the fill to another place in the job's bank or
-leave one unwritten, and can turn a bus error into OK. This was found by
-reasoning and is not tested.
+Both directions hold their control state, queues, commands and field state
+three times or with complements, and each command takes its ring's window
+into voted registers at intake. The command and read-burst records
+(``cmd_record_reg``, ``rb_record_reg``) and the read burst's kind stay single.
+An upset of the kind is caught by the gate pair. The records were found by
+reasoning and are not tested.
 
 Place queue vote
 ~~~~~~~~~~~~~~~~
@@ -1267,38 +1163,19 @@ and the record itself were written as zeros (DONE 0, TAG 0) and the pair area
 went without strobes. The count raised to 8 or 9 left the job without a
 record. In the design this takes the same upset in two of the three copies.
 
-Alarm just after the last write response
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-An alarm that rises one or two cycles after a job's last write response of
-its destination and pair area still finds the job draining. Its destination
-is rewritten with zeros and its pair area keeps the refreshed pair, which the
-specification allows. The fault campaign counts that end as missed (pair area
-changed), and the bench expects the pair's beats without strobes after FAULT,
-so both are stricter than the specification there. This was found by
-reasoning from the RTL, and no test raises the alarm in that window. ``make
-test-top-private-upsets-late`` covers the alarm from the third cycle on, where
-the job keeps its outputs.
-
 Flush request of the DMA
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The flush request of the DMA (``drop``) comes from the engine abort, the
 zeroize and the register that holds it until the master is idle. The hold
-register keeps a complement that follows its own rail, so the request reaches
-the last register before the write data as a true and a complement rail,
-either of which is obeyed, and a hold pair that splits raises STATE (``make
-test-top-keys-fault-place-count``). The zeroize is the OR of the fault
-monitor's two rails, so no single upset lowers it. The engine abort is one
-register of the register file with a parity copy. An upset that clears it
-during an abort raises PARITY, and the zeroize of the alarm takes over the
-flush two cycles later. In those two cycles the DMA can issue a burst and
-load beats with their strobes on, which writes a checked result or zeros over
-a destination but never over a pair area, whose keep pair still holds the
-strobes off. The parity copy is not taken as the complement rail, because an
-upset of it would then hold the flush until reset and keep the failed jobs
-from writing zeros and posting FAULT. This was found by reasoning and is not
-tested.
+register keeps a complement that follows its own rail, and a hold pair that
+splits raises STATE (``make test-top-keys-fault-place-count``). The engine
+abort is one register of the register file with a parity copy. A mismatch of
+the two flushes the DMA at once, on both rails, until the alarm's zeroize
+takes over two cycles later, so an upset that clears the abort during an
+abort lets no burst out (``make test-top-dma-upsets-abort``). An upset of the
+parity copy alone flushes for those two cycles, and the alarm then fails the
+jobs in flight as for any PARITY fault.
 
 Span watchdog
 ~~~~~~~~~~~~~
@@ -1349,6 +1226,37 @@ candidate blinded scalar, but not values derived from Z or the ladder's
 intermediate values. It cannot see the blinded exponents, because the ports
 do not show which entropy words a job took. The entropy words themselves are
 scanned.
+
+Rules checked below the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules of the specification on faults, aborts, zeroization and the
+release gate are checked by unit tests only, or not at all, at the top level:
+
+- a fault of the fault monitor's own state after the alarm zeroizes the stores
+  again, and several causes in one cycle report the lowest code (unit test
+  only);
+- the rewrite of a destination comes only after the zeroization has ended and
+  the master is idle, and its timing is not checked;
+- FAULT ranks ahead of ABORTED, and no test raises the alarm during a ring or
+  engine abort;
+- the key port holds ready low until every zeroization is complete, which is
+  checked after reset only, not after SLOT_ZEROIZE, an engine abort or the
+  alarm;
+- slot storage, the shadow pair included, is cleared within 2,612 cycles of
+  SLOT_ZEROIZE and 2,100 of an engine abort, of which only the status
+  registers are checked at the top level;
+- ABORTING clears only after both operand banks are cleared, and only its
+  clearing with DMA_IDLE set is checked;
+- on INTEGRITY, the beats after the failing word of the same command carry
+  zeros, and only the final memory and the last write are checked;
+- the keep pair's rule that no single upset writes zeros over a pair area is
+  not exercised with a pair area present, because the keep and gate upsets run
+  on RSA_PUBLIC or slot-key jobs;
+- a pair write cut short by a ring or engine abort, or by a write error on a
+  pair beat, is not tested;
+- the SPAN cases of an early done, a done while idle, a done from the wrong
+  sequencer and a start over a due done are checked by the unit test only.
 
 Upsets at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~
