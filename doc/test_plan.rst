@@ -59,7 +59,24 @@ test-mm            Every product against OpenSSL at m in {4, 5, 6, 8, 9, 12,
                    every bit of a product's held operation and write-back
                    cycle and their complements in each of the three
                    stages, in MUL, LADDER and MUL_OUT, each raising
-                   ``fault_cmd`` in the next cycle until the zeroization
+                   ``fault_cmd`` in the next cycle until the zeroization;
+                   moving products in pairs at m = 4, 9 and 16, the
+                   write-back dropped for a product whose successor issues
+                   before its done and kept for one issued at or after it,
+                   an early issue refused, and an upset of the write-back
+                   mark
+test-arith         The arithmetic complex with both multipliers, the lanes
+                   and the routes: moving pairs at m = 4, 9 and 16 on both
+                   multipliers, each done at its own cycle and each result
+                   on the field register port or in the other multiplier's
+                   stores, and each refusal of the route (a third move, a
+                   stream that would meet a queued one, a load whose done
+                   falls within two cycles of a queued move's done) and each
+                   split queue entry raising ``fault_cmd``
+test-frf           The field register file under random traffic with up to
+                   two capture arms pending per multiplier, two pending
+                   arms, a third arm refused, a third arm in the cycle that
+                   spends the oldest, a split arm and a split head pointer
 test-modarith      Every lane operation at m in {4, 6, 9, 16, 32, 64}, word
                    boundary carries and borrows, W for n0 = 1 and 2^64-1,
                    R mod N at the class limits and curve constants, exact
@@ -1025,12 +1042,13 @@ changes that followed are in ``results.rst``.
 Directed upsets of the misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Four targets repeat a campaign's miss at its register, bit and cycle, and
+Five targets repeat a campaign's miss at its register, bit and cycle, and
 flip the same registers at other points of their jobs. Three repeat the
 seed 2 misses of the place FIFO's count, of bit 1 of MM0's pending marks and
 of MM0's quotient context. The fourth repeats a seed 1 miss of the campaign
 run after the start count gained its complement, bit 1 of MM0's row
-operation. They run on the fault-injection build of the key tests
+operation, and the fifth the seed 1 miss of the next run, bit 1 of the
+exponentiation sequencer's unit register. They run on the fault-injection build of the key tests
 (``$(BUILD)/top-fault``), one job a round with an inline key as in the
 campaign, but with the bench's own inputs. The rows are read from
 ``dv/tests/cases/miss_upsets.txt``, and each names the job, the register and
@@ -1083,7 +1101,42 @@ test-top-upsets-rowop    The campaign's flip (bit 1 of MM0's row     FAULT,
                          the row operation in the RSA_PRIVATE_CRT
                          ladder and unblinding and the P-256 ECDH
                          ladder
+test-top-upsets-cmd      The campaign's flip (bit 1 of the           FAULT,
+                         exponentiation sequencer's unit register    STATE
+                         at t0 + 11,056 of DH_MODEXP class 1, on
+                         seed 4), and in RSA_PRIVATE_CRT class 1
+                         the length of a squaring, the operation of
+                         the reduced message's product out, the
+                         store selects of a ladder setup load, the
+                         skip and the unit of MM0's ladder step, the
+                         destination of the Garner product, the swap
+                         select of a check-ladder step and the
+                         complement of the unblinding product's unit
 ======================== =========================================== =========
+
+The campaign's miss in ``test-top-upsets-cmd`` needs the dropped ladder
+step's swap bit clear, so its target runs on seed 4, whose first DH job
+gives that bit as the campaign's job did. On the design before the fetched
+fields gained their complements the flip ended OK with a wrong result on
+seeds 4 and 5 and CHECK_FAILED on seeds 1 to 3. The target takes about 13
+CPU-seconds.
+
+The DMA's command fields, the read packer's field state and marks, the write
+reader's field state and the engine abort register are upset by
+``make test-top-dma-upsets-read``, ``-pack``, ``-write``, ``-strobes`` and
+``-abort``, from the rows of ``dv/tests/cases/dma_upsets.txt``, on the same
+build. The jobs are RSA_PUBLIC of class 1, with SLVERR on a message beat or
+DECERR on a modulus beat for the rows that turn a bus error into OK, and each
+row ends in FAULT with cause COUNTER or STATE, or in the job's own error, with
+the destination zeroed. The abort rows clear the engine abort during an
+abort and check that no beat with a strobe leaves between the upset and the
+alarm. ``test-top-dma-upsets-p521`` moves the strobes of the last beat of a
+P-521 ECDH result by a byte count upset and stays in ``make test-long``. On
+the design before the copies, the read command and packer rows ended OK with
+a wrong result or a false READ_BUS, the cleared error marks turned SLVERR and
+DECERR into OK, a cleared strobe count and the P-521 byte count posted OK
+with wrong strobes, and the abort upset in its first cycle let one beat with
+data out.
 
 Multiplier 0 holds no pending mark in DH_MODEXP or RSA_PRIVATE_CRT, so each
 flip there sets a mark while no load waits, as the campaign's did. A
