@@ -237,7 +237,9 @@ figure that counts is the worst setup slack of the synthesizer's path report,
 which takes the clock as ideal and wires by fan-out alone. Synthesis works to
 its estimate of the layout with a derate of 15%, so that it builds for the
 report's timing too (see ``tools/README.rst``). The clock in the constraints is
-unchanged.
+unchanged. The figures below were measured on the landed RTL (commit
+ef8bbed). The paths between units are timed only here, by ``make synth`` on
+the whole instance, because each layout takes its neighbours as port delays.
 
 .. list-table::
    :header-rows: 1
@@ -251,222 +253,66 @@ unchanged.
      - Worst path of the report
    * - ``make synth-mm``
      - Multiplier
-     - 452,514
-     - 76,923
-     - 66,368
-     - +162.4 ps
+     - 470,945
+     - 77,438
+     - 69,051
+     - +8.3 ps
      - input ``cmd_m`` into ``u_ctrl.final_count_reg``
    * - ``make synth-ecc``
      - ECC complex
-     - 295,742
-     - 34,999
-     - 41,832
-     - +230.0 ps
-     - input ``unit_done`` through the fetch and the microcode ROM into the parity bit of ``u_seq.ir_reg``
+     - 331,459
+     - 35,159
+     - 45,285
+     - +315.1 ps
+     - ``u_seq.ir_reg`` into its own parity bit
    * - ``make synth``
      - Whole instance
-     - 1,479,403
-     - 234,940
-     - 239,642
-     - -96.7 ps
-     - the DMA read path's voted ring (``u_dma.u_rd.cmd_ring_t_reg``) through the window select and compare into the end queue's count
+     - 1,588,793
+     - 237,549
+     - 251,744
+     - -157.1 ps
+     - a copy of the DMA write command's address (``u_dma.u_wr.cmd_addr_n_reg``) through its adder into the write end queue
 
-The estimate of the layout, with the derate, meets the clock with 47 ps to
-spare for ``make synth-mm`` and 86 ps for ``make synth-ecc``, and misses it by
-26 ps for ``make synth``. The figures were measured on the RTL of commit
-5e5450a, with keep lists that name every duplicated, voted and complemented
-register, and every copy was kept. Synthesis took 1.3 minutes and at most
-1.7 GB for ``make synth-mm``, 0.9 minutes and 1.3 GB for ``make synth-ecc`` and
-5.5 minutes and 5.3 GB for ``make synth``, on four threads of a shared machine.
-The multiplier and the ECC complex alone are timed with their ports at the
-constraints' input and output delays of 500 ps.
+The estimate of the layout, with the derate, meets the clock with 16 ps to
+spare for ``make synth-mm`` and 81 ps for ``make synth-ecc``, and misses it by
+150 ps for ``make synth``, on a path of the constant unit's word multiply.
+Every copy of every keep list was kept: 281 lines in ``make synth``, 20 in
+``make synth-mm`` and 31 in ``make synth-ecc``. The report of ``make synth``
+names 35 kept registers whose copies share gates before their inputs and 211
+for which the search for shared gates was cut short. A second run of ``make
+synth`` with three threads instead of four gave the same figures.
 
-The path that misses in ``make synth`` is new with the DMA read path's votes.
-The vote of the command's ring now lies before the select of the ring's
-window, which drives 72 loads, and the window compare and the push into the
-end queue follow. On the RTL of commit 7fbc0d0, before those votes, ``make
-synth`` met the clock by 34.9 ps (1,411,073 cells, 231,964 um^2, worst path in
-MM0's quotient datapath), and ``make synth-mm`` missed it by 8.3 ps on its port
-path from ``cmd_m``, which the run on the current RTL meets.
-
-Before the lane operand copies and the derate, ``make synth-mm`` gave 422,162
-cells and 62,944 um^2 with a worst slack of -193.0 ps (``u_quot.w_carry_reg``
-into ``u_quot.cw_reg``), and ``make synth`` gave 1,333,056 cells and 223,083
-um^2 with -222.9 ps (MM0's ``op_x_reg`` into ``g_lane[3].u_xy.tile_reg``). The
-copies alone brought ``make synth-mm`` to -146.6 ps (443,542 cells, on
-``op_x_reg`` into ``g_lane[0].u_xy.tile_reg``). With a derate of a tenth, ``make
-synth-mm`` gave +41.4 ps (441,561 cells and 65,048 um^2) and ``make synth``
--84.1 ps (1,375,194 cells and 228,645 um^2, nine endpoints short, all in
-MM1's ``g_lane[0].u_tn.tile_reg`` behind ``op_t_reg``). The quotient datapath's
-carry word, the constant unit's word multiply and the lane's 128-bit product
-add are unchanged since, and the word multiply is no longer among the 20
-worst endpoints. The lane operand copies cost about 21,000 cells and
-2,300 um^2 a multiplier, because each copy gets its own select of the X or T
-word.
-
-Each synthesis target checks the netlist for every copy of the registers
-that its keep list names. These are the fault monitor's registers and their
-complements, the release gate pairs, the span watchdog's phase, the swap
-rails, the two multipliers' write-back registers, which carry the duplicated
-blinding products, the four copies of each multiplier's X and T lane
-operands, the multipliers' start counts and pending marks, the complemented
-state of the sequencers, the validator, the descriptor fetch, the job table
-and the key store, the voted fill and drain counters, and the DMA's
-complemented and voted registers and queue entries. The runs on the RTL of
-commit 7fbc0d0 found every copy, on 129 lines in ``make synth``, 9 in ``make
-synth-mm`` and 13 in ``make synth-ecc``. Without these lines synthesis joins
-true copies. In a run of the synthesis script on the DMA alone it kept one
-copy of each response queue entry and one of the three copies of four write
-marks.
+In ``make synth`` one inverter drives 27 loads (490 ps of slew) after the
+adder of the write command's address, and the next endpoints are MM1's lane
+0 tiles behind ``op_t_high_reg`` (-129.2 ps) and a quotient stage
+(``u_quot.sw_reg``, -102.7 ps). With the window taken into voted registers at
+the command's intake, ``make synth`` met the clock by 59.9 ps (1,464,053
+cells). With the DMA's command fields and field state also held three times
+it missed by 57.7 ps (1,471,263 cells) on MM0's lane 0 tiles, where one
+register of T drove 33 loads. With each lane's X and T copies split by the
+half of the Y or N word that they feed (commit 6261207) it met by 94.2 ps
+(1,510,104 cells, 243,154 um^2, worst path from ``op_t_lane1_high_reg`` into
+``g_lane[1].u_tn.tile_reg``), and ``make synth-mm`` by 95.0 ps. The changes
+merged after it (the move queue, the fetched-entry complements, the due
+counts and the DH compare split) add 78,689 cells, and the synthesizer's choices for wide nets then moved the
+worst path to the DMA's write side. Earlier, on commit 5e5450a, ``make
+synth`` missed by 96.7 ps on the DMA read path's window select, and ``make
+synth-mm`` and ``make synth-ecc`` met by 162.4 ps and 230.0 ps.
 
 Layout
 ------
 
-``make pnr`` lays out a lane of the multiplier, the key store, the
-multiplier's quotient datapath and the operand memory in turn with the stock
-OpenROAD-flow-scripts on ASAP7, from a netlist that synthesis writes for the
-layout, at the slow (WC) and fast (BC) corners, on four cores, one layout at
-a time. Each block has its own ``config.mk`` and ``constraint.sdc`` in
-``syn/pnr``, with minimum and maximum delays on every port, and results stay
-under ``build/pnr``. The script ``syn/pnr/check_reports.py`` then reads the
-flow's reports and fails on a missing report, section or figure, on a router
-DRC violation, an unrouted net, a slew, capacitance or fan-out violation, or
-on negative setup or hold slack at either corner.
-
-The multiplier and the other units are laid out apart. ``make pnr-rpk_mm``
-lays out the whole multiplier and writes its abstract and timing model, and
-``make pnr-rpk_top`` then lays out the rest of the instance with both
-multipliers as hard macros and the RAM macros at full size. Neither has yet
-run to its end.
-
-The layouts run at 400 MHz (2,500 ps). Cells are the standard cells after
-layout, taps and buffers included and fill left out. The area counts cells
-and macros. The run time is the sum of the flow's steps on a machine shared
-with other jobs. The targets are every net routed, no router DRC violation
-and no negative setup or hold slack at either corner.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Layout
-     - Cells
-     - Macros
-     - Area (um^2)
-     - Utilization
-     - Setup WC (ps)
-     - Hold WC (ps)
-     - Setup BC (ps)
-     - Hold BC (ps)
-     - Router DRC
-     - Run time
-   * - ``rpk_mm_lane`` (one of the multiplier's 16 lanes)
-     - 10,730
-     - 0
-     - 1,483
-     - 53.9%
-     - 227.4
-     - 64.4
-     - 1,148.0
-     - 29.1
-     - 0
-     - 9.4 min
-   * - ``rpk_keystore`` (key store with its RAM macros)
-     - 9,314
-     - 4
-     - 14,396
-     - 40.8%
-     - 1,041.8
-     - 55.0
-     - 1,331.0
-     - 22.4
-     - 0
-     - 3.4 min
-   * - ``rpk_mm_quot`` (the multiplier's quotient datapath)
-     - 60,609
-     - 0
-     - 8,271
-     - 54.0%
-     - 204.8
-     - 66.6
-     - 1,148.5
-     - 31.7
-     - 0
-     - 20.3 min
-   * - ``rpk_opmem`` (operand memory with its RAM macros)
-     - 7,291
-     - 4
-     - 14,084
-     - 40.6%
-     - 961.6
-     - 98.0
-     - 1,421.5
-     - 43.7
-     - 0
-     - 1.3 min
-   * - ``rpk_mm`` (the whole multiplier), misses its targets
-     - 549,733
-     - 0
-     - 73,030
-     - 56.0%
-     - -148.2
-     - 7.7
-     - 915.7
-     - -0.9
-     - 0
-     - 111.3 min
-
-Every net is routed in each layout. The lane, the key store and the quotient
-datapath met every target at their first run. The operand memory met them at
-its third run, on two cores, with its ports timed against a virtual clock
-whose source latency of 150 ps stands for the clock tree at the registers
-that drive and receive them in the instance. The value lies within the
-insertion delay of the layout's own tree (139 ps at its registers, 160 ps at
-its RAM macros). Its first two runs timed the ports against the ideal clock
-and missed hold at the fast corner, by 12.8 ps on the paths from the write
-data inputs to the RAM macros' data pins, and by 43.3 ps with a hold margin
-of 30 ps for repair.
-
-The quotient datapath holds the worst path of the synthesizer's path report
-for the multiplier before the lane operand copies and the derate
-(``u_quot.w_carry_reg`` into
-``u_quot.cw_reg``, -193.0 ps in ``make synth-mm``). After layout, with a
-propagated clock and routed wires, it meets the slow corner by 204.8 ps. Its
-ports carry the constraints' input and output delays of 500 ps, not the
-timing of its neighbours in the multiplier.
-
-The whole multiplier misses setup at WC and hold at BC, and the rest of the
-instance was not laid out. The attempts are described under "Known issues in
-detail".
+``make pnr`` lays out every unit of the instance from one configuration and
+one constraint file, as ``doc/layout.rst`` describes, with its table of cells,
+slacks at both corners, violations, run times and equivalence for each unit.
 
 Equivalence
 -----------
 
-Only a proof passes, and an undecided check fails.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Netlist
-     - Target
-     - Result
-   * - ``rpk_mm_lane``, routed
-     - ``make equiv``
-     - proved
-   * - ``rpk_keystore``, routed, the four macros compared at their pins
-     - ``make equiv``
-     - proved
-   * - ``rpk_mm_quot``, routed
-     - ``make equiv``
-     - proved
-   * - ``rpk_opmem``, routed, the four macros compared at their pins
-     - ``make equiv``
-     - proved
-   * - ``rpk_mm``, synthesized whole (422,162 cells)
-     - ``make equiv-syn-rpk_mm``
-     - no answer within 3,000 s, a failure
-   * - ``rpk_mm`` unit by unit, each synthesized alone: ``rpk_mm_ctrl`` (2,367 cells), ``rpk_mm_store`` (16,757), ``rpk_mm_lane`` (9,266), ``rpk_mm_accum`` (35,528), ``rpk_mm_quot`` (52,276), ``rpk_mm_fin`` (72,558), and the top with these six as boxes (63,360)
-     - ``make equiv-units-rpk_mm``
-     - all seven proved
+Only a proof passes, and an undecided check fails. ``make equiv`` proves each
+routed unit netlist equal to its RTL, with RAM macros compared at their pins,
+and ``make equiv-units-rpk_mm`` proves the multiplier's six units and its top
+with the units as boxes. ``doc/layout.rst`` gives each unit's result.
 
 Gate-level tests
 ----------------
