@@ -93,36 +93,43 @@ Results
 ===================== ============================================== ================= ============== =========== ============= ============ ============ ========== ======== ===== ===========
 Unit                  Part                                           Cells (synthesis) Cells (layout) Area (um^2) Setup WC (ps) Hold WC (ps) Hold BC (ps) Violations Run time Check Equivalence
 ===================== ============================================== ================= ============== =========== ============= ============ ============ ========== ======== ===== ===========
-``rpk_mm_ctrl``       multiplier: controller                         5,689             6,268          730         234.0         32.3         32.6         0          1.0 min  pass  proved
+``rpk_mm_ctrl``       multiplier: controller                         5,736             6,318          733         211.0         32.0         32.4         0          0.2 min  pass  proved
 ``rpk_mm_store``      multiplier: store (one of nine)                16,758            29,133         3,351       1,398.6       8.0          22.5         0          2.6 min  pass  proved
-``rpk_mm_lane``       multiplier: lane (one of eight)                9,286             10,606         1,486       251.8         47.2         29.7         0          1.0 min  pass  proved
+``rpk_mm_lane``       multiplier: lane (one of eight)                9,305             10,604         1,469       216.5         50.1         31.3         0          0.4 min  pass  proved
 ``rpk_mm_accum``      multiplier: accumulator                        35,397            41,937         5,958       725.6         29.5         28.5         0          3.5 min  pass  proved
 ``rpk_mm_quot``       multiplier: quotient datapath                  53,286            60,511         8,319       280.7         55.4         25.0         0          5.7 min  pass  proved
 ``rpk_mm_fin``        multiplier: final stage                        72,621            98,119         12,359      276.9         33.5         11.3         0          5.7 min  pass  proved
-``rpk_regs``          register slave                                 9,629             11,567         1,389       538.8         41.7         40.5         0          0.8 min  pass  proved
+``rpk_regs``          register slave                                 9,617             11,620         1,392       504.2         42.5         41.6         0          0.3 min  pass  proved
 ``rpk_ring_sched``    ring scheduler                                 69                127            11          1,008.5       65.9         50.2         0          0.3 min  pass  proved
 ``rpk_desc``          descriptor fetch                               4,323             6,044          700         296.6         35.2         36.5         0          0.6 min  pass  proved
 ``rpk_cpl``           completion writer                              330               327            28          1,386.4       56.2         41.4         0          0.3 min  pass  proved
-``rpk_job_ctrl``      job controller, with release gate and watchdog 16,465            18,425         2,164       160.1         26.5         34.7         0          1.2 min  pass  proved
-``rpk_dma``           DMA                                            64,745            67,761         7,948       146.9         31.0         21.5         0          3.9 min  pass  proved
+``rpk_job_ctrl``      job controller, with release gate and watchdog 16,377            18,165         2,148       92.7          25.3         34.9         0          0.6 min  pass  proved
+``rpk_dma``           DMA                                            60,519            60,468         7,274       278.8         34.5         21.4         0          1.2 min  pass  proved
 ``rpk_opmem``         operand memory, 4 RAM macros                   2,670             7,299          14,078      845.6         52.1         31.5         0          0.8 min  pass  proved
 ``rpk_keystore``      key store, 4 RAM macros                        4,709             8,242          14,316      920.6         37.7         17.4         0          0.8 min  pass  proved
 ``rpk_validator``     validator                                      539               815            81          746.1         42.0         36.4         0          0.4 min  pass  proved
 ``rpk_cmd_mux``       command multiplexer                            73                433            34          1,212.5       180.7        137.1        0          0.4 min  pass  proved
-``rpk_arith_route``   arithmetic route (one of two)                  513               642            71          709.2         37.2         37.1         0          0.6 min  pass  proved
+``rpk_arith_route``   arithmetic route (one of two)                  2,203             2,376          268         591.3         43.4         37.5         0          0.2 min  pass  proved
 ``rpk_modarith``      modular arithmetic, with the constant unit     128,173           146,502        20,482      273.8         45.7         23.5         0          6.9 min  pass  proved
-``rpk_expseq``        exponentiation sequencer                       5,195             5,862          746         878.3         7.4          34.3         0          0.9 min  pass  proved
-``rpk_eccseq``        ECC sequencer                                  5,692             6,052          677         834.0         30.5         35.2         0          0.8 min  pass  proved
-``rpk_ecc_ucode``     ECC microcode                                  2,427             2,742          255         335.5         236.5        165.6        0          0.7 min  pass  proved
+``rpk_expseq``        exponentiation sequencer                       7,644             8,264          984         692.6         13.2         35.8         0          0.3 min  pass  proved
+``rpk_eccseq``        ECC sequencer                                  7,722             8,086          906         831.4         18.8         35.5         0          0.3 min  pass  proved
+``rpk_ecc_ucode``     ECC microcode                                  2,545             2,858          263         324.8         226.2        160.3        0          0.2 min  pass  proved
 ``rpk_ecc_curves``    curve table                                    2,527             3,093          313         525.4         45.9         62.5         0          0.4 min  pass  proved
 ``rpk_ecc_frf_store`` field register file: store                     178,626           355,211        39,572      544.4         -139.7       -106.6       0          16.5 min fail  proved
 ``rpk_ecc_frf_lane``  field register file: lane (one of two)         46,392            108,705        10,541      181.7         57.8         34.4         0          7.1 min  pass  proved
 ``rpk_ecc_frf_xfer``  field register file: transfer                  14,089            53,898         4,851       559.8         40.9         13.3         0          2.0 min  pass  proved
 ``rpk_ecc_frf_load``  field register file: load                      14,732            55,761         4,577       540.5         66.4         43.1         0          4.0 min  pass  proved
-``rpk_ecc_frf_cap``   field register file: capture (one of two)      840               2,055          159         1,121.6       68.2         40.8         0          0.5 min  pass  proved
+``rpk_ecc_frf_cap``   field register file: capture (one of two)      1,021             2,264          187         1,131.7       71.8         38.4         0          0.2 min  pass  proved
 ``rpk_fault_mon``     fault monitor                                  100               158            17          1,252.0       87.6         49.7         0          0.5 min  pass  proved
 ``rpk_entropy``       entropy interface                              7,785             8,788          1,222       1,166.1       31.4         43.3         0          0.9 min  pass  proved
 ===================== ============================================== ================= ============== =========== ============= ============ ============ ========== ======== ===== ===========
+
+The rows of ``rpk_arith_route``, ``rpk_ecc_frf_cap``, ``rpk_mm_ctrl``,
+``rpk_mm_lane``, ``rpk_expseq``, ``rpk_eccseq``, ``rpk_ecc_ucode``,
+``rpk_regs``, ``rpk_job_ctrl`` and ``rpk_dma`` were laid out again, one after
+the other on three cores, on the landed RTL (commit ef8bbed), whose changes
+reach these units. The other rows are of the RTL before those changes, which
+leave their units' code as it was.
 
 Cells are the standard cells of the synthesized netlist and of the routed
 layout, taps and buffers included and fill left out; the area counts cells

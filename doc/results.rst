@@ -420,12 +420,14 @@ gives the same sum.
 Fault injection
 ---------------
 
-``make faults`` injects 5,000 upsets on each seed, in eight processes a seed.
-The method is in ``doc/test_plan.rst``. The figure counts as result-changing
-every upset whose job did not end unchanged, so an upset that only tripped a
-check counts as detected. Both seeds ran in full on the current design
-(commit 406ae2d), seed 2 in 3,338 s of wall time beside a CI run and seed 1
-in 1,353 s, and both meet the requirement's 99.5%.
+``make faults`` injects 5,000 upsets on each seed. The method is in
+``doc/test_plan.rst``. The figure counts as result-changing every upset whose
+job did not end unchanged, so an upset that only tripped a check counts as
+detected. Both seeds ran in full on the RTL of commit ef8bbed less its DH
+compare split, which adds one program row that is skipped below class 8, and
+less two comment changes of the microcode. Seed 1 ran in four
+processes (about 58 minutes of wall time beside other work) and seed 2 in
+six (2,206 s). Both meet the requirement's 99.5%.
 
 .. list-table::
    :header-rows: 1
@@ -437,24 +439,30 @@ in 1,353 s, and both meet the requirement's 99.5%.
      - Detected of the upsets that changed the result
      - Target
    * - 1
-     - 4,503
-     - 496
-     - 1
-     - 496 of 497 (99.80%)
+     - 4,290
+     - 710
+     - 0
+     - 710 of 710 (100.00%)
      - 99.5%, met
    * - 2
-     - 4,498
-     - 502
-     - 0
-     - 502 of 502 (100.00%)
+     - 4,289
+     - 710
+     - 1
+     - 710 of 711 (99.86%)
      - 99.5%, met
 
-Seed 1 missed one upset, bit 1 of the exponentiation sequencer's unit
-register (``u_expseq.u_run.unit_reg``) at t0 + 11,056 of a DH_MODEXP job of
-class 1, which ended OK with a wrong result (see "Known issues in detail").
-One upset of each seed ended with FAULT after the job's outputs had been
-written, which the classifier counts as detected because the outputs equal
-the fault-free run.
+Seed 2 missed one upset, bit 2 of the ECC sequencer's length register
+(``u_ecc.u_seq.len_k_reg``) at t0 + 66,679 of an ECDSA_SIGN job on P-256,
+which ended OK with a wrong signature and no alarm. The register is single.
+The miss was found at the end of the session and is not traced, and no
+directed test repeats it. The seed 1 miss of the run before, bit 1 of the
+exponentiation sequencer's unit register, is not missed on this design,
+whose fetched program entry is held with complements, and
+``test-top-upsets-cmd`` repeats it.
+
+The run on commit 406ae2d, before the move queue and the fetched-entry
+complements, detected 496 of 497 upsets on seed 1 (99.80%) and 502 of 502 on
+seed 2 (100.00%), in eight processes a seed.
 
 The run before, on commit 7fbc0d0, had four misses. That run took four
 processes a seed, 5,291 s (seed 1) and 3,760 s (seed 2) of wall time on a
@@ -696,7 +704,7 @@ Coverage
 
 The figures are line and branch coverage of the shipped RTL over the tests of
 ``make test``, each run on its coverage build (``make coverage`` at the end of
-the last ``.ci/run``, on commit 406ae2d). The method is in
+the last ``.ci/run``, on commit ef8bbed). The method is in
 ``doc/test_plan.rst``.
 
 .. list-table::
@@ -709,11 +717,11 @@ the last ``.ci/run``, on commit 406ae2d). The method is in
      - 127 of 128 (99.2%)
      - 111 of 113 (98.2%)
    * - dma
-     - 579 of 580 (99.8%)
-     - 715 of 716 (99.9%)
+     - 663 of 664 (99.8%)
+     - 795 of 796 (99.9%)
    * - ecc
-     - 2,208 of 2,212 (99.8%)
-     - 2,335 of 2,339 (99.8%)
+     - 2,275 of 2,279 (99.8%)
+     - 2,409 of 2,413 (99.8%)
    * - entropy
      - 29 of 29 (100%)
      - 36 of 36 (100%)
@@ -721,8 +729,8 @@ the last ``.ci/run``, on commit 406ae2d). The method is in
      - 56 of 56 (100%)
      - 62 of 62 (100%)
    * - jobpath
-     - 897 of 987 (90.9%)
-     - 658 of 752 (87.5%)
+     - 897 of 989 (90.7%)
+     - 658 of 756 (87.0%)
    * - keystore
      - 379 of 379 (100%)
      - 453 of 454 (99.8%)
@@ -730,8 +738,8 @@ the last ``.ci/run``, on commit 406ae2d). The method is in
      - 461 of 461 (100%)
      - 576 of 576 (100%)
    * - multiplier
-     - 645 of 663 (97.3%)
-     - 804 of 824 (97.6%)
+     - 673 of 691 (97.4%)
+     - 833 of 853 (97.7%)
    * - opmem
      - 110 of 110 (100%)
      - 127 of 127 (100%)
@@ -742,14 +750,14 @@ the last ``.ci/run``, on commit 406ae2d). The method is in
      - 20 of 20 (100%)
      - 24 of 24 (100%)
    * - sequencer
-     - 891 of 901 (98.9%)
-     - 1,036 of 1,047 (98.9%)
+     - 960 of 970 (99.0%)
+     - 1,107 of 1,118 (99.0%)
    * - top
      - 10 of 10 (100%)
      - 4 of 4 (100%)
    * - total
-     - 6,663 of 6,787 (98.2%)
-     - 7,235 of 7,368 (98.2%)
+     - 6,911 of 7,037 (98.2%)
+     - 7,489 of 7,626 (98.2%)
 
 Verilator counts a line point per block and a branch point per arm of an
 ``if``, ``?:`` or ``case``, so these are block figures, not statement figures. No
@@ -762,11 +770,15 @@ above.
 Mutants
 -------
 
-In the last ``.ci/run``, ``make mutants`` killed 41 of the 46 rows of
+In the last ``.ci/run``, ``make mutants`` killed 47 of the 52 rows of
 ``dv/mutants/mutants.tsv`` with their tests and proved the other 5 equivalent,
-so the score is 46 of 46 with no row waived (``dv/mutants/waivers.txt`` is
+so the score is 52 of 52 with no row waived (``dv/mutants/waivers.txt`` is
 empty). M11 moved to ``dv/mutants/retired.tsv`` when its line went with the
-votes of the DMA read path.
+votes of the DMA read path, M14 when the write reader's field state was held
+three times and M20 when the multiplier controller's write-back rule changed
+for moving pairs. M52 to M59 were drawn by ``dv/mutants/draw.sh`` (seed 2612)
+on the move queue of the route, the capture arms, the multiplier controller,
+both sequencers and both DMA directions, and all eight are killed.
 
 The five mutants that survive their tests are proved equivalent to the
 design by eqy, each with the ``ID.eqy`` of its folder under
@@ -821,11 +833,17 @@ starts the longest targets first, by their wall seconds in the last run, or
 in a fresh clone by those of ``dv/test_seconds.txt``, which
 ``dv/test_seconds.sh`` writes from the logs of a run.
 
-The last run of ``.ci/run`` here was on a clean clone of commit 406ae2d with an
+The last run of ``.ci/run`` here was on a clean clone of commit ef8bbed with an
 empty HOME, under ``/usr/bin/time -v``, on eight cores shared with a fault
-campaign of sixteen processes and a synthesis run (a load of about 25). It
-passed every target but the listed known failure, ``make coverage`` among them
-(132 passed, 0 failed).
+campaign of six processes at low priority, a synthesis run and layouts. It
+passed every target, ``make coverage`` among them (140 passed, 0 failed, no
+known failure), in 21.2 minutes of wall time and 119.3 CPU-minutes of user
+time. The shared test models took 1,468 CPU-seconds of user time in 603
+seconds of wall time, and the mutant rows 1,642 CPU-seconds.
+
+The run before, on commit 406ae2d, took 170.3 CPU-minutes and 36.7 minutes
+on a machine loaded by a campaign of sixteen processes (132 passed, 0
+failed, one known failure). Its parts were:
 
 .. list-table::
    :header-rows: 1
@@ -1124,11 +1142,8 @@ because they break the invariants that the checkers hold.
 CPU time of make ci
 ~~~~~~~~~~~~~~~~~~~
 
-``make ci`` meets its CPU aim with little room. Its last run here (``.ci/run`` on
-eight cores shared with a fault campaign) took 170 CPU-minutes of user time
-against about 180 and 36.7 minutes of wall against the aim of thirty, at a
-load of about 25. A two-core machine is not measured. At this CPU time it
-would need at least 85 minutes, and the top-level coverage model, whose build
-takes about 6 CPU-minutes, holds back every top-level test. Tests added to
-``make test`` spend the remaining margin of about 10 CPU-minutes.
-
+``make ci`` took 119.3 CPU-minutes of user time in its last run here, on
+eight cores shared with other work. A two-core machine is not measured. At
+this CPU time it would need at least 60 minutes, and the top-level coverage
+model, whose build takes about 6 CPU-minutes, holds back every top-level
+test.

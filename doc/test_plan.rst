@@ -1332,7 +1332,10 @@ state were voted). Later
 draws add rows for the key store (M31 to M34), the fault monitor (M35 to
 M38), the constant unit (M39), the job drain (M40, M41), the ECC sequencer
 (M42 to M44), its microcode (M45, M46), the field register file (M47,
-M48) and the span watchdog (M49 to M51), and ids keep counting over the
+M48), the span watchdog (M49 to M51) and, with seed 2612, the route's move
+queue (M52, M53), the capture arms (M54), the multiplier controller (M55),
+the ECC and exponentiation sequencers (M56, M57) and the DMA (M58, M59), and
+ids keep counting over the
 retired rows. M46 changes the ECDSA
 signing program, so its row names ``test-top-ecdsa-sign``. The seven ECC
 rows were run on their own when they were drawn and were all killed, M42 once
@@ -1341,7 +1344,5 @@ is held, and M44 by the bench's cycle watchdog, which now ends the run.
 
 ``make mutants`` runs every row and fails unless each is killed, proved
 equivalent or waived in ``dv/mutants/waivers.txt``. The last full run of all
-45 rows, in a clean-clone run of ``make ci``, killed 40 and proved 5
-equivalent (M04, M06, M09, M18 and M33), with no waiver. M09 was proved by
-a Yosys and ABC miter in that run, and its eqy proof has passed since in
-``make mutants MUTANTS=M09``.
+52 rows, in a clean-clone run of ``make ci``, killed 47 and proved 5
+equivalent (M04, M06, M09, M18 and M33) by eqy, with no waiver.

@@ -80,9 +80,9 @@ simulator and the equivalence checker are reached through make includes in
 | Target | What it runs | Checked in `make ci` by |
 |---|---|---|
 | `make synth-mm`, `synth-ecc`, `synth` | synthesis at 400 MHz of the multiplier, the ECC complex and the whole instance, with the check of every kept copy | `make elab` (elaboration only) |
-| `make pnr` | layouts of a multiplier lane, the key store, the quotient datapath and the operand memory, with the report check (`make pnr-check` alone) | nothing |
-| `make pnr-rpk_mm`, `pnr-rpk_top` | layouts of the whole multiplier and of the rest of the instance (neither has run to its end) | nothing |
-| `make equiv`, `equiv-syn-rpk_mm`, `equiv-units-rpk_mm` | equivalence of the routed netlists, the whole multiplier's netlist and its units with the RTL | nothing |
+| `make pnr` | a layout of every unit, one after the other, from one configuration and one constraint file (`syn/pnr`), with the report check (`make pnr-check` alone, `make pnr-<unit>` for one unit); paths between units are timed by `make synth` on the whole instance | nothing |
+| `make pnr-rpk_mm` | the multiplier over its units' abstracts (not yet run) | nothing |
+| `make equiv`, `equiv-units-rpk_mm` | equivalence of every routed netlist with its RTL, and of the multiplier's units and its top with the units as boxes | nothing |
 | `make test-gate` | `test-gate-reset`, `test-gate-cells`, `test-gate-crt-class-1` and `test-gate-ecc-ecdh-p256` on the netlist of `make synth` | nothing on a netlist (the same jobs on the RTL in `test-top-crt-classes` and `test-top-ecc-ecdh`) |
 | `make welch`, `welch-negative` | the fixed-versus-random leakage campaign on the design and on a copy without blinding | nothing |
 | `make faults` | 5,000 single-bit upsets a seed (`FAULTS_SEED=N`) | the directed upsets of earlier misses (`test-top-upsets-*`, `test-top-private-upsets-*`), not the rate |
@@ -109,6 +109,7 @@ simulator and the equivalence checker are reached through make includes in
 | `test-top-ecdsa-verify-full` | a second OpenSSL signature and a flipped low digest bit on P-256 | the same test (one signature, a flipped digest bit) |
 | `test-top-ecdsa-verify-reject-full` | s = 0 and r = n on P-256 | `test-top-ecdsa-verify-reject` (r = 0, s = n), `test-ecdsa-verify` (all four) |
 | `test-top-ecdsa-verify-p384-full` | a valid signature and a flipped digest bit on P-384 | `test-top-ecdsa-verify-p384` (OK and BAD_SIGNATURE with x(R) in [n, p)) |
+| `test-top-dma-upsets-p521` | a byte count upset that moves the strobes of a P-521 result's last beat | `test-top-dma-upsets-strobes` (the strobe count of an RSA_PUBLIC result) |
 | `test-topsmoke-full` | ECDH on P-521 and second P-384 and X25519 jobs in the smoke harness | `test-topsmoke`, `test-top-ecc-ecdh` (P-521) |
 
 ## Measured results
@@ -120,23 +121,23 @@ by class, curve, unit and seed, and the figures of earlier runs are in
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
 | RSA-2048 CRT private operation | 177,161 cycles | at most 180,000, met | `make rsa-crt-cycles`, `test-top-crt-target` |
-| P-256 ECDSA signature | 104,944 cycles | at most 90,000, missed | `make ecdsa-cycles`, `test-top-ecdsa-sign-target` |
-| P-256 ladder step | 288 cycles | 215 (plan), missed | `make ecc-step` |
+| P-256 ECDSA signature | 81,234 cycles | at most 90,000, met | `make ecdsa-cycles`, `test-top-ecdsa-sign-target` |
+| P-256 ladder step | 214 cycles | 215 (plan), met | `make ecc-step` |
 | Welch max \|t\|, design | 3.32 | below 4.5, met | `make welch` |
 | Welch max \|t\|, copy without blinding | 99.37 | at or above 4.5, met | `make welch-negative` |
-| Fault detection, seed 1 | 496 of 497 (99.80%) | 99.5%, met | `make faults` |
-| Fault detection, seed 2 | 502 of 502 (100.00%) | 99.5%, met | `make faults FAULTS_SEED=2` |
-| Synthesis slack at 400 MHz, multiplier | +162.4 ps | 0 or more, met | `make synth-mm` |
-| Synthesis slack at 400 MHz, ECC complex | +230.0 ps | 0 or more, met | `make synth-ecc` |
-| Synthesis slack at 400 MHz, whole instance | -96.7 ps | 0 or more, missed | `make synth` |
-| Line coverage | 6,663 of 6,787 (98.2%) | 90%, met | `make coverage` |
-| Branch coverage | 7,235 of 7,368 (98.2%) | 90%, met | `make coverage` |
+| Fault detection, seed 1 | 710 of 710 (100.00%) | 99.5%, met | `make faults` |
+| Fault detection, seed 2 | 710 of 711 (99.86%) | 99.5%, met | `make faults FAULTS_SEED=2` |
+| Synthesis slack at 400 MHz, multiplier | +8.3 ps | 0 or more, met | `make synth-mm` |
+| Synthesis slack at 400 MHz, ECC complex | +315.1 ps | 0 or more, met | `make synth-ecc` |
+| Synthesis slack at 400 MHz, whole instance | -157.1 ps (best this session +94.2 ps, commit 6261207) | 0 or more, missed | `make synth` |
+| Line coverage | 6,911 of 7,037 (98.2%) | 90%, met | `make coverage` |
+| Branch coverage | 7,489 of 7,626 (98.2%) | 90%, met | `make coverage` |
 | Formal proofs | 6 of 6 pass, unbounded | all pass, met | `make formal` |
-| Mutants | 46 of 46 (41 killed, 5 proved equivalent) | every row killed or proved, met | `make mutants` |
-| CPU time of `make ci` | 170.3 CPU-minutes (user) | about 180, met | `.ci/run` |
-| Wall time of `make ci`, eight shared cores | 36.7 minutes | about 30, missed | `.ci/run` |
-| Layouts | 4 of 5 meet every target. `rpk_mm` misses setup (-148.2 ps WC) and hold (-0.9 ps BC). The rest of the instance is not laid out. | every net routed, no DRC, no negative slack | `make pnr`, `make pnr-rpk_mm` |
-| Equivalence | 4 routed layouts proved. The whole multiplier is undecided (a failure), and its 7 units are proved. | proved | `make equiv`, `make equiv-syn-rpk_mm`, `make equiv-units-rpk_mm` |
+| Mutants | 52 of 52 (47 killed, 5 proved equivalent) | every row killed or proved, met | `make mutants` |
+| CPU time of `make ci` | 119.3 CPU-minutes (user) | about 180, met | `.ci/run` |
+| Wall time of `make ci`, eight shared cores | 21.2 minutes | about 30, met | `.ci/run` |
+| Layouts of the units | 28 of 29 meet every target. The field register file's store misses hold (-139.7 ps WC, -106.6 ps BC). Table in [doc/layout.rst](doc/layout.rst). | every net routed, no DRC, no negative slack, no slew, capacitance or fan-out violation | `make pnr` |
+| Equivalence | 29 of 29 routed unit netlists proved, and the multiplier's six units and its top with them as boxes | proved | `make equiv`, `make equiv-units-rpk_mm` |
 | Gate-level tests | reset, cells and both top-level cases pass | pass | `make test-gate` |
 
 ## Known issues
@@ -145,29 +146,30 @@ Each line names a feature not yet built, a missed figure, a failing test or a
 weakness, with its reason. [doc/results.rst](doc/results.rst), "Known issues in
 detail", gives the longer ones in full.
 
-- A P-256 ECDSA signature takes 104,944 cycles against 90,000 (`make ecdsa-cycles`, and `test-top-ecdsa-sign-target`, listed in `dv/known_failures.txt`). The start point, the pass that forms 2P and the ladder take 92,535 of its cycles, and no check or blinding was weakened to save cycles.
-- The P-256 ladder step takes 288 cycles against the plan's 215 (`make ecc-step`). Each product moves its result to the field register file one move per multiplier at a time, so a multiplier's seven products take 259 cycles whatever the order.
 - The m=4 dependent product takes 34 cycles against the plan's 30 or less (`make mm-figures`). Its first quotient needs word 0 of the previous result, final only a cycle before the done.
-- `make synth` misses 400 MHz by 96.7 ps. The DMA read command's voted ring drives the window select (72 loads) and compare, and selecting the window into voted registers at intake is not yet done.
+- `make synth` misses 400 MHz by 157.1 ps on the landed RTL (1,588,793 cells), on a path from a copy of the DMA write command's address through its adder into the write end queue, where one inverter drives 27 loads, with MM1's lane 0 tiles (-129.2 ps) and a quotient stage (-102.7 ps) next. Two attempts this session, the window taken into voted registers at intake and each lane operand copy split by halves, met the clock by +94.2 ps on commit 6261207 (1,510,104 cells), before the move queue and the fetched-entry complements were merged, and the synthesizer's buffering of wide nets then moved the worst path back.
+- The field register file's store (`make pnr-rpk_ecc_frf_store`) misses hold by 139.7 ps at WC and 106.6 ps at BC after three runs, because each of its 32,324 ports needs the port clock's spread between corners in delay and the hold repair stops at its buffer limit.
+- The multiplier with its units as macros (`make pnr-rpk_mm`), and `rpk_top`, `rpk_arith` and `rpk_ecc` as tops, are not laid out, because the units' abstracts take minutes each. `rpk_dma_cmd_mux` is not laid out, because its two instances differ in parameters.
+- The port constraints of the layouts give the virtual clock one latency for both corners, so port hold checks are pessimistic, and units whose die is set by their pins spread their cells thinly, so their area and wire figures do not stand for the instance's floorplan.
+- One upset of `make faults` seed 2 ends OK with a wrong signature: bit 2 of the ECC sequencer's `len_k_reg` at t0 + 66,679 of an ECDSA_SIGN job on P-256. The register is single and the miss was found at the end of the session, so it is not traced and has no directed test. Both seeds ran on the landed RTL without the DH compare split, which adds one program row skipped below class 8.
+- A flip of a field of the exponentiation sequencer's fetched entry can still send one wrong command in the cycle of the flip. STATE follows a cycle later, because the complement compare is kept off the issue path, and the zeroization clears what the command wrote.
+- A fault in the exponentiation sequencer's program table or in the fetch logic ahead of its registers writes both copies of a field alike and is not caught by their compare.
+- `test-top-upsets-cmd` runs on seed 4, because the campaign's miss needs the dropped step's swap bit clear, which seed 1's first DH job does not give.
+- The length check of every command against its unit's limit runs in `test-expseq` only up to the first ladder step of each class, and after it only in the long runs.
+- The ECC sequencer's due-count complements are formed from the next value each cycle, so a split is seen for one cycle, which the every-cycle compare catches, but they do not count on their own as the route's complements do.
+- The X25519 step and the inversion chains keep one move per multiplier at a time, because each is a chain of dependent products that pairing cannot shorten.
+- The DMA's command and read-burst records (`cmd_record_reg`, `rb_record_reg`) and the read burst's kind are single. An upset of the kind is caught by the gate pair, and the records were found by reasoning and are not tested.
+- Eleven rules of the specification on faults, aborts and zeroization are checked only by unit tests or not at all, among them FAULT ranking ahead of ABORTED and the slot storage cleared within its bound after SLOT_ZEROIZE (listed in [doc/results.rst](doc/results.rst)).
 - The path report meets 400 MHz only with the synthesis derate of 15%. Without it the multiplier missed by 146.6 ps on earlier RTL, and `make synth-ecc` has never run without it.
 - One upset can reach more than one copy of some registers, because synthesis reports shared gates before their inputs or cut its search for them short. Its self-check only simulated 622 of 11,986 word rewrites, and no equivalence check of the whole instance has run.
-- The whole multiplier's layout (`make pnr-rpk_mm`) misses setup at WC by 148.2 ps and hold at BC by 0.9 ps, with one slew violation. It ran without timing-driven placement or repair after global routing, wrote no abstract, and its routed netlist is not checked for equivalence.
-- The rest of the instance (`make pnr-rpk_top`) is not laid out, because it needs the multiplier's abstract. The DMA, sequencers, ECC complex, modular arithmetic, register slave and job controller have no layout.
-- `make equiv-syn-rpk_mm` gives no answer within 3,000 s, a failure. Its units are proved one by one, each synthesized alone, not in the whole multiplier's netlist.
 - The gate-level cases run one seed each at zero delay, outside `make ci`, with a 9 GB build. The multiplier's and key store's unit harnesses read internal signals, so they do not run on a netlist.
-- RSA_PRIVATE_CRT class 8 and DH_MODEXP classes 5 to 8 have no span measured on the current design. The second formation of c' and the DH checks added since lengthen them.
-- One upset of `make faults` seed 1 ends OK with a wrong result (bit 1 of `u_expseq.u_run.unit_reg`, t0 + 11,056, DH_MODEXP class 1). The register has no complement, the cause is not traced and no directed test repeats it.
 - A fault that gives the same wrong words in both formations of a blinded scalar is not caught, because both run on the same word multiply-accumulate with the same inputs.
 - An upset of the ECDSA nonce fold itself goes unseen. It gives another nonce, which the sign checks accept because s is formed and checked with the nonce as stored.
 - A lasting fault of the arithmetic unit's one memory port outside SECDED bends both formations of c' alike, so their compare misses it. No test holds a bit of the shared port.
 - The place fold misses an upset of the issuing state (active bank, an arithmetic address counter, the drain list's first word), because the word read matches the place issued.
 - The place fold misses a read moved to a place that shares its fold, because eight check bits hold 128 folds (for example addresses that differ in bits 0, 1 and 6).
 - A word with a single-bit error that is also read from another place can be corrected into a wrong word without a flag. This takes two faults in one word.
-- An upset of the DMA write command's byte count within the last word can move the last beat's strobes by a few bytes, because the byte count is single. Found by reasoning, not tested.
-- An upset of the DMA read packer's field state can misplace or drop a fill word, or turn a bus error into OK, because that state is single. Found by reasoning, not tested.
 - The place queue's vote is the only guard of its count and pointers. On a copy built without it five rows of `test-top-upsets-place` ended OK over a wrong destination, and in the design this takes two of three copies.
-- An alarm one or two cycles after a job's last write response zeroes the destination but leaves the refreshed pair, as the specification allows. The campaign and the bench are stricter there. Found by reasoning, and no test raises the alarm in that window.
-- An upset that clears the engine abort during an abort lets the DMA write a checked result or zeros over a destination (never a pair area) for two cycles, because the abort is one register with a parity copy. Found by reasoning, not tested.
 - The span watchdog misses a hang before the validator starts or after the release decision, because it watches a job only from its validator's start to its sequencer's done. No formal proof covers it.
 - The ECC T_SEQ figures are held twice, in the specification and in `rtl/rpk_job_spans.v`, so a microcode change must update both (`make test-watchdog` fails while they differ).
 - SLOT_ZEROIZE requests of one RAM back to back over several jobs can fail the jobs of its other slots with KEY_SLOT, because the sweep yields to them for at most 512 cycles. A waiting load header holds the key port for every slot.
@@ -182,6 +184,6 @@ detail", gives the longer ones in full.
 - The field register file is flops with a write port per writer and a read port per reader, so no access waits on another, and it is not banked as the plan has it.
 - The P-384 ladder of ECDH and ECDSA runs eight scalar words (512 steps) instead of seven, because d + r n with 64 blinding bits leaves no room below 2^448 for the fixed top bit.
 - Z is not drawn nonzero, so a Z of 0 modulo p fails a valid job, with the codes and the probabilities (at most 3 2^-256) that the specification gives.
-- `make ci` meets its CPU aim with about 10 CPU-minutes to spare, and a two-core machine is not measured. At this CPU time it would need at least 85 minutes.
+- `make ci` took 119.3 CPU-minutes of user time and 21.2 minutes on eight cores shared with a fault campaign and layouts, and a two-core machine is not measured. At this CPU time it would need at least 60 minutes there.
 - `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY and the edge digests on P-521 at the top level, or the campaigns' short runs. Nothing shorter in it checks them, and they run in `make test-long`.
 - `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v` (635), `rpk_keystore.v` (657) and `rpk_eccseq.v` (679) exceed 600 lines in total, with fewer than 600 lines of logic each.
