@@ -128,8 +128,9 @@ The rows of ``rpk_arith_route``, ``rpk_ecc_frf_cap``, ``rpk_mm_ctrl``,
 ``rpk_mm_lane``, ``rpk_expseq``, ``rpk_eccseq``, ``rpk_ecc_ucode``,
 ``rpk_regs``, ``rpk_job_ctrl`` and ``rpk_dma`` were laid out again, one after
 the other on three cores, on the landed RTL (commit ef8bbed), whose changes
-reach these units. The other rows are of the RTL before those changes, which
-leave their units' code as it was.
+reach these units. The other rows are layouts of the RTL before those changes,
+and ``make equiv`` proved each of their routed netlists equal to the landed
+RTL as well.
 
 Cells are the standard cells of the synthesized netlist and of the routed
 layout, taps and buffers included and fill left out; the area counts cells
