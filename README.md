@@ -138,7 +138,7 @@ by class, curve, unit and seed, and the figures of earlier runs are in
 | Wall time of `make ci`, eight shared cores | 21.2 minutes | about 30, met | `.ci/run` |
 | Layouts of the units | 28 of 29 meet every target. The field register file's store misses hold (-139.7 ps WC, -106.6 ps BC). Table in [doc/layout.rst](doc/layout.rst). | every net routed, no DRC, no negative slack, no slew, capacitance or fan-out violation | `make pnr` |
 | Equivalence | 29 of 29 routed unit netlists proved, and the multiplier's six units and its top with them as boxes | proved | `make equiv`, `make equiv-units-rpk_mm` |
-| Gate-level tests | reset, cells and both top-level cases pass | pass | `make test-gate` |
+| Gate-level tests on the netlist of the landed RTL | reset, cells and both top-level cases pass | pass | `make test-gate` |
 
 ## Known issues
 
