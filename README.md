@@ -129,7 +129,7 @@ by class, curve, unit and seed, and the figures of earlier runs are in
 | Fault detection, seed 2 | 710 of 711 (99.86%) | 99.5%, met | `make faults FAULTS_SEED=2` |
 | Synthesis slack at 400 MHz, multiplier | +8.3 ps | 0 or more, met | `make synth-mm` |
 | Synthesis slack at 400 MHz, ECC complex | +315.1 ps | 0 or more, met | `make synth-ecc` |
-| Synthesis slack at 400 MHz, whole instance | -157.1 ps (best this session +94.2 ps, commit 6261207) | 0 or more, missed | `make synth` |
+| Synthesis slack at 400 MHz, whole instance | -157.1 ps (best +94.2 ps, on commit 6261207) | 0 or more, missed | `make synth` |
 | Line coverage | 6,911 of 7,037 (98.2%) | 90%, met | `make coverage` |
 | Branch coverage | 7,489 of 7,626 (98.2%) | 90%, met | `make coverage` |
 | Formal proofs | 6 of 6 pass, unbounded | all pass, met | `make formal` |
@@ -147,7 +147,7 @@ weakness, with its reason. [doc/results.rst](doc/results.rst), "Known issues in
 detail", gives the longer ones in full.
 
 - The m=4 dependent product takes 34 cycles against the plan's 30 or less (`make mm-figures`). Its first quotient needs word 0 of the previous result, final only a cycle before the done.
-- `make synth` misses 400 MHz by 157.1 ps on the landed RTL (1,588,793 cells), on a path from a copy of the DMA write command's address through its adder into the write end queue, where one inverter drives 27 loads, with MM1's lane 0 tiles (-129.2 ps) and a quotient stage (-102.7 ps) next. Two attempts this session, the window taken into voted registers at intake and each lane operand copy split by halves, met the clock by +94.2 ps on commit 6261207 (1,510,104 cells), before the move queue and the fetched-entry complements were merged, and the synthesizer's buffering of wide nets then moved the worst path back.
+- `make synth` misses 400 MHz by 157.1 ps on the landed RTL (1,588,793 cells), on a path from a copy of the DMA write command's address through its adder into the write end queue, where one inverter drives 27 loads, with MM1's lane 0 tiles (-129.2 ps) and a quotient stage (-102.7 ps) next. Two fixes, the window taken into voted registers at intake and each lane operand copy split by halves, met the clock by +94.2 ps on commit 6261207 (1,510,104 cells), before the move queue and the fetched-entry complements were merged, and the synthesizer's buffering of wide nets then moved the worst path back.
 - The field register file's store (`make pnr-rpk_ecc_frf_store`) misses hold by 139.7 ps at WC and 106.6 ps at BC after three runs, because each of its 32,324 ports needs the port clock's spread between corners in delay and the hold repair stops at its buffer limit.
 - The multiplier with its units as macros (`make pnr-rpk_mm`), and `rpk_top`, `rpk_arith` and `rpk_ecc` as tops, are not laid out, because the units' abstracts take minutes each. `rpk_dma_cmd_mux` is not laid out, because its two instances differ in parameters.
 - The port constraints of the layouts give the virtual clock one latency for both corners, so port hold checks are pessimistic, and units whose die is set by their pins spread their cells thinly, so their area and wire figures do not stand for the instance's floorplan.
