@@ -455,8 +455,7 @@ six (2,206 s). Both meet the requirement's 99.5%.
 Seed 2 missed one upset, bit 2 of the ECC sequencer's length register
 (``u_ecc.u_seq.len_k_reg``) at t0 + 66,679 of an ECDSA_SIGN job on P-256,
 which ended OK with a wrong signature and no alarm. The register is single.
-The miss was found at the end of the session and is not traced, and no
-directed test repeats it. The seed 1 miss of the run before, bit 1 of the
+The miss is not yet traced, and no directed test repeats it. The seed 1 miss of the run before, bit 1 of the
 exponentiation sequencer's unit register, is not missed on this design,
 whose fetched program entry is held with complements, and
 ``test-top-upsets-cmd`` repeats it.

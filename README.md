@@ -151,7 +151,7 @@ detail", gives the longer ones in full.
 - The field register file's store (`make pnr-rpk_ecc_frf_store`) misses hold by 139.7 ps at WC and 106.6 ps at BC after three runs, because each of its 32,324 ports needs the port clock's spread between corners in delay and the hold repair stops at its buffer limit.
 - The multiplier with its units as macros (`make pnr-rpk_mm`), and `rpk_top`, `rpk_arith` and `rpk_ecc` as tops, are not laid out, because the units' abstracts take minutes each. `rpk_dma_cmd_mux` is not laid out, because its two instances differ in parameters.
 - The port constraints of the layouts give the virtual clock one latency for both corners, so port hold checks are pessimistic, and units whose die is set by their pins spread their cells thinly, so their area and wire figures do not stand for the instance's floorplan.
-- One upset of `make faults` seed 2 ends OK with a wrong signature: bit 2 of the ECC sequencer's `len_k_reg` at t0 + 66,679 of an ECDSA_SIGN job on P-256. The register is single and the miss was found at the end of the session, so it is not traced and has no directed test. Both seeds ran on the landed RTL without the DH compare split, which adds one program row skipped below class 8.
+- One upset of `make faults` seed 2 ends OK with a wrong signature: bit 2 of the ECC sequencer's `len_k_reg` at t0 + 66,679 of an ECDSA_SIGN job on P-256. The register is single, and the miss is not yet traced and has no directed test. Both seeds ran on the landed RTL without the DH compare split, which adds one program row skipped below class 8.
 - A flip of a field of the exponentiation sequencer's fetched entry can still send one wrong command in the cycle of the flip. STATE follows a cycle later, because the complement compare is kept off the issue path, and the zeroization clears what the command wrote.
 - A fault in the exponentiation sequencer's program table or in the fetch logic ahead of its registers writes both copies of a field alike and is not caught by their compare.
 - `test-top-upsets-cmd` runs on seed 4, because the campaign's miss needs the dropped step's swap bit clear, which seed 1's first DH job does not give.
