@@ -16,7 +16,8 @@ rm -rf "$out"
 mkdir -p "$out/in"
 cp "$netlist" "$out/in/net.v"
 cp -r "$stages" "$out/in/stages"
-sources=$(sed -n 's/^\(rtl\/.*\.v\)$/\1/p' "$file_list")
+# sources of rtl/, and the headers of a list in syn/ that sets a layout's own size
+sources=$(sed -n 's/^\(rtl\/.*\.v\|syn\/.*\.vh\)$/\1/p' "$file_list")
 gatesyn ref --top "$top" $(printf -- '--lib %s ' $libs) "${box_args[@]}" --findings "$out/in/ref.findings" \
   -o "$out/in/ref.v" -I rtl --ignore-assertions $sources
 
