@@ -23,9 +23,9 @@ the macros and further settings. The RAM units take the platform's
 has pin positions for (the multiplier's stores and final stage, and the
 parts of the field register file) has a low utilization, so that its die is
 set by its pins, and ``dense_pins``, which puts the pins on every track of
-the pin layers. The transfer stage and the store of the field register file
-also have ``pins_on_four_layers``, which adds M6 and M7 to the pin layers M4
-and M5, and keep a fifth of the slew and capacitance limits in hand in the
+the pin layers. The transfer stage of the field register file also has
+``pins_on_four_layers``, which adds M6 and M7 to the pin layers M4 and M5,
+and keeps a fifth of the slew and capacitance limits in hand in the
 repairs before routing (``SLEW_MARGIN`` and ``CAP_MARGIN``).
 
 One constraint file, ``syn/pnr/constraint.sdc``, serves every unit and its
@@ -60,12 +60,21 @@ unit, so each is one layout. A unit instantiated more than once (a lane and a
 store of the multiplier, the arithmetic route, a lane and a capture stage of
 the field register file) is laid out once.
 
-The field register file, ``rpk_ecc_frf``, has 284,463 cells after synthesis
-(``make pnr-syn-rpk_ecc_frf``), past the 150,000 cells that one layout is given, so it is laid out by its
-parts: the store, a lane, the transfer and load stages and a capture stage.
-Its store alone has 178,626 cells. It is one module with no submodule and no
-parameter of its size, so it is laid out whole. The ECC complex ``rpk_ecc``
-holds the field register file, so it is not laid out as one.
+The field register file, ``rpk_ecc_frf``, is laid out as one block, so that
+the file bus between its store and the lanes, transfer and load stages that
+read it stays inside the layout. Synthesized as for its layout, its full
+size of 32 registers has 285,841 cells and 16 registers still have 161,401,
+both past the 150,000 cells that one layout is given, so the block is laid
+out at 8 registers with a register index of 3 bits (104,276 cells). The size
+is set for the layout alone by its file list ``syn/pnr/rpk_ecc_frf.f``,
+whose first source ``rpk_ecc_frf_size.vh`` redefines ``RPK_FRF_REGS`` and
+``RPK_FRF_RW`` after ``rpk_defs.vh``. The RTL is not changed, and the
+equivalence check reads the same list. Every index then names a register, so
+no read falls past the end of the file. The lane, the transfer and load
+stages and the capture stage are also laid out alone at the full size, as
+parts of the block. The full 32 registers have not been laid out as one
+block. The ECC complex ``rpk_ecc`` holds the field register file, so it is
+not laid out as one.
 
 Not laid out: the tops ``rpk_top``, ``rpk_arith`` and ``rpk_ecc`` with their
 units as macros, the multiplier's top ``rpk_mm`` with its units as macros
@@ -115,7 +124,7 @@ Unit                  Part                                           Cells (synt
 ``rpk_eccseq``        ECC sequencer                                  7,722             8,086          906         831.4         18.8         35.5         0          0.3 min  pass  proved
 ``rpk_ecc_ucode``     ECC microcode                                  2,545             2,858          263         324.8         226.2        160.3        0          0.2 min  pass  proved
 ``rpk_ecc_curves``    curve table                                    2,527             3,093          313         525.4         45.9         62.5         0          0.4 min  pass  proved
-``rpk_ecc_frf_store`` field register file: store                     178,626           355,211        39,572      544.4         -139.7       -106.6       0          16.5 min fail  proved
+``rpk_ecc_frf``       field register file, 8 registers, one block    104,276           123,766        16,162      453.1         50.3         16.1         0          5.4 min  pass  proved
 ``rpk_ecc_frf_lane``  field register file: lane (one of two)         46,392            108,705        10,541      181.7         57.8         34.4         0          7.1 min  pass  proved
 ``rpk_ecc_frf_xfer``  field register file: transfer                  14,089            53,898         4,851       559.8         40.9         13.3         0          2.0 min  pass  proved
 ``rpk_ecc_frf_load``  field register file: load                      14,732            55,761         4,577       540.5         66.4         43.1         0          4.0 min  pass  proved
@@ -139,7 +148,7 @@ both corners. Setup at BC is checked as well and is over 800 ps in every
 unit. Violations sum the router DRC violations and the slew, capacitance and
 fan-out violations. The run time
 is the sum of the flow's steps, on four cores of a machine shared with
-other jobs, without synthesis. Every figure of a row was measured by
+other jobs (two for ``rpk_ecc_frf``), without synthesis. Every figure of a row was measured by
 ``make pnr-<unit>``, and the equivalence by ``make equiv-<unit>``. The
 multiplier's six units and its top with them as boxes, each synthesized
 alone with the same constraints, are also proved equal to their RTL (``make
@@ -150,7 +159,7 @@ Notes
 
 Several units have far more port bits than a die of their cells has pin
 positions: the multiplier's store (8,527) and final stage (13,219), and the
-parts of the field register file (the store 32,324, a lane 27,693, the
+parts of the field register file laid out alone (a lane 27,693, the
 transfer stage 25,797 and the load stage 24,862). Their dies are set by the
 pins, at the utilizations of ``syn/pnr/units.mk``, so their cells spread
 over the die with long wires to the pins, and the layout's cell count grows
@@ -171,23 +180,10 @@ multiplier's store 263, its quotient datapath 214) to a few thousand (the
 modular arithmetic 2,008, a field register file lane 10,319), against the
 24,158 that the whole multiplier took with its ports on the ideal clock.
 
-Misses
-------
-
-The field register file's store (``make pnr-rpk_ecc_frf_store``) misses
-hold at both corners. Every net is routed, with no router DRC violation and
-no slew, capacitance or fan-out violation, setup is met, and the routed
-netlist is proved equal to the RTL, but hold slack is -139.7 ps at WC and
--106.6 ps at BC. Its tree reaches its 26,112 register pins 548 to 552 ps
-late at WC, so the port clock spans 356 ps (early) to 626 ps (late), and
-each of its 32,324 ports asks for about that spread in delay. The hold
-repair stopped at its buffer limit (49,326 buffers after the clock tree and
-59,196 after global routing), with hold
-still short on the paths from the ``mod_data`` inputs to the modulus
-registers. The figures are those of its second run, at 25% utilization
-with its pins on M4 to M7. Its first run, at 13% with its pins on M4 and
-M5, had a longer tree (659 to 663 ps), hold slack of -127.6 ps at WC and
--186.1 ps at BC, and five slew violations. A third run at 40% shortened the
-tree to 443 to 446 ps, but its hold repair again stopped at the limit
-(48,575 buffers), and the router still had 81,412 violations to clear after
-its first pass when it was stopped for time, so it gave no figures.
+The field register file's store is not laid out alone. Its 32,324 ports
+(the whole file as an output bus and every write port as inputs) each asked
+for the spread of its tree between the corners in delay. Its hold repair
+stopped at its buffer limit in each of three runs, and the best of them
+missed hold by 139.7 ps at WC and 106.6 ps at BC. In the layout of the
+whole block the file bus has no ports, and the hold repair of
+``rpk_ecc_frf`` added 1,806 buffers.

@@ -61,12 +61,11 @@ PNR_UNITS += rpk_eccseq
 PNR_UNIT.rpk_eccseq       := rpk_top.f u_ecc.u_seq.                         50      1    0.65 -
 PNR_UNITS += rpk_ecc_ucode
 PNR_UNIT.rpk_ecc_ucode    := rpk_top.f u_ecc.u_ucode.                       50      1    0.65 -
-# the field register file by its parts, being past 150,000 cells as a whole;
-# its own row serves its synthesis alone (PNR_SPLIT)
-PNR_SPLIT := rpk_ecc_frf
-PNR_UNIT.rpk_ecc_frf      := rpk_top.f u_ecc.u_frf.                         50      1    0.65 -
-PNR_UNITS += rpk_ecc_frf_store
-PNR_UNIT.rpk_ecc_frf_store := rpk_top.f u_ecc.u_frf.u_store.                  25      1    0.65 - dense_pins pins_on_four_layers SLEW_MARGIN=20 CAP_MARGIN=20
+# the field register file as one block, so that its file bus stays inside, at 8
+# registers (syn/pnr/rpk_ecc_frf.f), since the full 32 are past 150,000 cells;
+# its lanes, transfer, load and capture stages also at full size by their parts
+PNR_UNITS += rpk_ecc_frf
+PNR_UNIT.rpk_ecc_frf      := ../syn/pnr/rpk_ecc_frf.f u_ecc.u_frf.          50      1    0.65 -
 PNR_UNITS += rpk_ecc_frf_lane
 PNR_UNIT.rpk_ecc_frf_lane := rpk_top.f u_ecc.u_frf.g_lane[0].u_lane.       4.5      1    0.65 - dense_pins
 PNR_UNITS += rpk_ecc_frf_xfer
