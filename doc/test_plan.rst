@@ -250,7 +250,7 @@ test-top-ecc-x25519, -full          Random k and u, one job with an inline
                                     ``-full``, outside ``make test``), the
                                     RFC 7748 vectors of sections 5.2 and 6.1
                                     (``rfc7748_vectors.txt`` in
-                                    ``dv/tests/cases``), bit 255 of u set,
+                                    ``dv/tests/fixtures``), bit 255 of u set,
                                     u = p + 9
 test-top-ecc-reject                 P-256: x = p, y = p, x all ones, Q off
                                     the curve, x = y = 0 (BAD_POINT), d = 0,

@@ -317,7 +317,7 @@ struct Vector {
 };
 
 std::vector<Vector> rfc7748_vectors(Bench& b) {
-  const char* path = "dv/tests/cases/rfc7748_vectors.txt";
+  const char* path = "dv/tests/fixtures/rfc7748_vectors.txt";
   std::ifstream file(path);
   std::vector<Vector> out;
   if (!b.check(bool(file), "cannot open %s", path)) return out;
