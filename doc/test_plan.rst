@@ -708,6 +708,103 @@ The tests read the specification as follows where it leaves a point open:
   The test also requires slot 1 to read LOCKED in the class 8 job's
   sequencer, the sign that its secret fields were copied.
 
+Abort, integrity, pair-area and span rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These targets run on the fault-injection build and take the rule of each row
+at its word, with the section of the specification it comes from. The
+registers that they set beyond ``dv/top/keys_fault.vlt`` are made public in
+that build by ``dv/top/rules_pair.vlt``. A done or a start is raised by
+setting a state register and its complement together to a valid pair, so
+that the state checks see nothing and only the watchdog can tell.
+
+============================== ===================================================
+Target                         Rule (section) and check
+============================== ===================================================
+test-top-rules-abort-banks     "ABORTING clears when the master is idle, the
+                               arithmetic has finished and both operand banks
+                               are cleared" (Ordering and contention, engine
+                               abort). Both banks hold words at the abort, with an
+                               RSA_PRIVATE_CRT job in mid-sequencer and another
+                               filled or in mid-fill, or an RSA_PUBLIC job of
+                               class 4 draining and another filled. STATUS is
+                               read back to back, and at the first response with
+                               ABORTING clear both banks must read zero through
+                               the operand memory entries of
+                               ``zeroize_probes.txt``, with DMA_IDLE set and no
+                               record posted
+test-top-rules-integrity-beats "Its beat and the rest of the command carry zeros,
+                               the job ends with INTEGRITY, and its destination
+                               is rewritten with zeros" (Error codes), and "The
+                               pair area is never written with zeros" (Private
+                               operations). A word read from its neighbour's
+                               place or a SECDED error in the write beat buffer,
+                               in RSA_PUBLIC of class 5 (two bursts), in the
+                               destination of RSA_PRIVATE_CRT of class 2 and in
+                               the pair of class 1: every beat of the command up
+                               to the failing one carries the model's data, the
+                               failing beat leaves after the upset, every later
+                               beat carries zeros (in the pair with no strobes),
+                               the destination is rewritten with zeros, no alarm,
+                               and the pair area holds the refreshed pair ahead
+                               of the failing beat and the input pair after it
+test-top-rules-keep-pair       "A pair that is not complementary raises the alarm
+                               and keeps memory, so no single upset of them
+                               writes zeros or an unchecked result over a pair
+                               area or a destination" (Private operations). Each
+                               rail of the keep pairs of the write command, the
+                               burst reader and the last register before the
+                               write data, flipped while the refreshed pair of an
+                               RSA_PRIVATE_CRT job with an inline key goes out:
+                               GATE, FAULT, zeros over the destination, no pair
+                               beat with a strobe other than the refreshed pair,
+                               and every pair beat in memory old or refreshed
+test-top-rules-pair-cut        "A write error on the pair area itself comes back
+                               after the pair's beats have gone out with their
+                               strobes, so memory holds the refreshed pair except
+                               in the failed burst, and the job posts WRITE_BUS.
+                               A pair area whose write is cut short by a fault,
+                               an abort or a write error is therefore left partly
+                               old and partly new" (Private operations), and the
+                               engine abort row of Ordering and contention. The
+                               key block sits so that a page boundary splits the
+                               pair into two bursts. A ring abort and an engine
+                               abort after the first pair beat, with the write
+                               channel slowed, and SLVERR and DECERR on each
+                               burst: the code, the pair area beat by beat, no
+                               strobed pair beat other than the refreshed pair,
+                               and the destination
+test-top-rules-span            "Cause SPAN is raised by a done before or after
+                               its due cycle, ..., by a done of the sequencer
+                               that does not run the job, by a done while no job
+                               runs, and by a validator start while the previous
+                               job's sequencer done is still due" (Reset,
+                               zeroization and interrupts). An early done of the
+                               validator, of the exponent sequencer and of its
+                               private program, a done while a job fills and
+                               while none is in flight, a done of the ECC
+                               sequencer in an RSA_PUBLIC job and of the exponent
+                               sequencer in an X25519 job, and the running job's
+                               table entry moved from its sequencer to its drain
+                               so that the prefetched job's validator starts: the
+                               watchdog's SPAN fault, the alarm before the
+                               sequencer done is due with cause SPAN (or a lower
+                               cause raised in the same cycle), FAULT and zeros
+                               for every job in flight
+============================== ===================================================
+
+Where the specification leaves a point open, these tests take every outcome
+it allows, each whole:
+
+* A ring abort that arrives while a released job writes its pair may leave
+  the job alone (OK, the result and the refreshed pair) or end it with
+  ABORTED and zeros over its destination.
+* After an engine abort or a write error on the pair area, the destination
+  may hold the result or zeros.
+* A lower cause raised in the same cycle as SPAN is reported in its place, so
+  a done of the other sequencer passes with that cause when the watchdog's
+  SPAN fault rose one cycle ahead of the alarm.
+
 Formal proofs
 -------------
 
