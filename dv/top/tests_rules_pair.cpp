@@ -256,8 +256,8 @@ bool bank_clear(std::vector<BankProbe>& probes, unsigned bank, std::string* firs
 }
 
 // Two jobs hold the two operand banks when the engine abort is written: a running RSA_PRIVATE_CRT job in
-// mid-sequencer with another prefetched (sequencer), or an RSA_PUBLIC job of class 4 whose result bursts are out
-// with another prefetched (drain). STATUS is read back to back until ABORTING clears, and at the response that
+// mid-sequencer with another prefetched and filled (sequencer) or in mid-fill with reads outstanding (fill), or an
+// RSA_PUBLIC job of class 4 whose result bursts are out with another prefetched (drain). STATUS is read back to back until ABORTING clears, and at the response that
 // first shows it clear both banks must read zero through the probes, with DMA_IDLE set.
 void abort_banks_round(Bench& b, std::vector<BankProbe>& probes, const std::string& moment) {
   begin_round(b);
@@ -268,7 +268,7 @@ void abort_banks_round(Bench& b, std::vector<BankProbe>& probes, const std::stri
   const char* what = moment.c_str();
   Job* running = nullptr;
   Job* prefetched = nullptr;
-  if (moment == "sequencer") {
+  if (moment != "drain") {
     running = place_crt(b, 1).job.job;
     prefetched = place_crt(b, 1).job.job;
   } else {
@@ -279,14 +279,23 @@ void abort_banks_round(Bench& b, std::vector<BankProbe>& probes, const std::stri
   BusTap tap(b, [&](const SeenBeat& beat) {
     if (!first_result && running->fetched && running->pred.dst.holds_beat(beat.addr)) first_result = beat.cycle;
   });
-  b.doorbell(0, 2);
-  bool fetched = b.wait_until([&] { return running->fetched && prefetched->fetched; }, 8000);
+  bool late = moment == "fill";
+  b.doorbell(0, late ? 1 : 2);
+  bool fetched = b.wait_until([&] { return running->fetched && (late || prefetched->fetched); }, 8000);
   if (!b.check(fetched, "%s: jobs not fetched", what)) return;
   const JobPrediction& p = running->pred;
-  if (moment == "sequencer") {
+  if (moment != "drain") {
     uint64_t at = running->t0 + p.fill + p.val + p.seq / 2;
     if (at > b.cycle()) b.tick(unsigned(at - b.cycle()));
-  } else {
+  }
+  if (late) {
+    // the prefetched job's fill is under way, with reads outstanding
+    b.doorbell(0, 1);
+    bool filling = b.wait_until([&] {
+      return prefetched->fetched && prefetched->read_beats.size() >= 24 && b.memory().reads_outstanding() > 0;
+    }, 8000);
+    if (!b.check(filling, "%s: the prefetched job's fill never got under way", what)) return;
+  } else if (moment == "drain") {
     bool draining = b.wait_until([&] { return first_result != 0; }, p.fill + p.val + p.seq + p.drain + 4000);
     if (!b.check(draining, "%s: no result beat", what)) return;
   }
@@ -336,7 +345,7 @@ void rules_abort_banks(Bench& b) {
   std::vector<BankProbe> probes;
   begin_round(b);
   if (!bank_probes(b, &probes)) return;
-  for (const char* moment : {"sequencer", "drain"}) abort_banks_round(b, probes, moment);
+  for (const char* moment : {"sequencer", "fill", "drain"}) abort_banks_round(b, probes, moment);
   end_rounds(b);
 }
 
