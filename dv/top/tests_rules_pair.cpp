@@ -211,9 +211,7 @@ void expect_strobed_pair_refreshed(Bench& b, const char* what, const BusTap& tap
   }
 }
 
-//
-// ABORTING against the operand banks
-//
+// engine abort against the operand banks
 
 struct BankProbe {
   unsigned bank = 0;
@@ -257,8 +255,9 @@ bool bank_clear(std::vector<BankProbe>& probes, unsigned bank, std::string* firs
 
 // Two jobs hold the two operand banks when the engine abort is written: a running RSA_PRIVATE_CRT job in
 // mid-sequencer with another prefetched and filled (sequencer) or in mid-fill with reads outstanding (fill), or an
-// RSA_PUBLIC job of class 4 whose result bursts are out with another prefetched (drain). STATUS is read back to back until ABORTING clears, and at the response that
-// first shows it clear both banks must read zero through the probes, with DMA_IDLE set.
+// RSA_PUBLIC job of class 4 whose result bursts are out with another prefetched (drain). STATUS is read back to
+// back until ABORTING clears, and at the response that first shows it clear both banks must read zero through
+// the probes, with DMA_IDLE set.
 void abort_banks_round(Bench& b, std::vector<BankProbe>& probes, const std::string& moment) {
   begin_round(b);
   AxiMemoryConfig cfg = b.memory().config;
@@ -349,9 +348,7 @@ void rules_abort_banks(Bench& b) {
   end_rounds(b);
 }
 
-//
-// INTEGRITY, beat by beat
-//
+// integrity, beat by beat
 
 // One upset of the word path while a write command of a job is read out: a word read from its neighbour's place
 // (address bit 0 of the operand-memory port) or a codeword bit of every write beat buffer entry (SECDED). Every
@@ -527,15 +524,13 @@ void rules_integrity_beats(Bench& b) {
   end_rounds(b);
 }
 
-//
 // keep pair
-//
 
 // One rail of a keep pair flipped while the refreshed pair of an RSA_PRIVATE_CRT job with an inline key goes out,
 // once its destination is acknowledged and a set number of pair beats are out: the write command's pair, the
-// burst reader's pair, or the pair of the last register before the write data. The
-// alarm rises with cause GATE, the job posts FAULT, its destination reads zeros, no pair beat with a strobe
-// carries anything but the refreshed pair, and every beat of the pair area holds the input or the refreshed pair.
+// burst reader's pair, or the pair of the last register before the write data. The alarm rises with cause GATE,
+// the job posts FAULT, its destination reads zeros, no pair beat with a strobe carries anything but the refreshed
+// pair, and every beat of the pair area holds the input or the refreshed pair.
 struct KeepCase {
   const char* rail;
   const char* arm;
@@ -624,9 +619,7 @@ void rules_keep_pair(Bench& b) {
   end_rounds(b);
 }
 
-//
 // a pair write cut short
-//
 
 // An RSA_PRIVATE_CRT job of class 1 with an inline key placed so that its pair goes out in two bursts, A_M and
 // B_M, on either side of a page boundary. A ring abort or an engine abort lands once the pair's first beat is out,
@@ -769,9 +762,7 @@ void rules_pair_cut(Bench& b) {
   end_rounds(b);
 }
 
-//
 // span watchdog
-//
 
 // A done raised by setting a sequencer's or the validator's state and its complement together to the finish
 // state, so that the state check sees a valid pair and only the watchdog can tell: early (in mid-validator or
