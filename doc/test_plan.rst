@@ -735,19 +735,25 @@ test-top-rules-abort-banks     "ABORTING clears when the master is idle, the
                                record posted
 test-top-rules-integrity-beats "Its beat and the rest of the command carry zeros,
                                the job ends with INTEGRITY, and its destination
-                               is rewritten with zeros" (Error codes), and "The
-                               pair area is never written with zeros" (Private
-                               operations). A word read from its neighbour's
-                               place or a SECDED error in the write beat buffer,
-                               in RSA_PUBLIC of class 5 (two bursts), in the
-                               destination of RSA_PRIVATE_CRT of class 2 and in
-                               the pair of class 1: every beat of the command up
-                               to the failing one carries the model's data, the
-                               failing beat leaves after the upset, every later
-                               beat carries zeros (in the pair with no strobes),
-                               the destination is rewritten with zeros, no alarm,
-                               and the pair area holds the refreshed pair ahead
-                               of the failing beat and the input pair after it
+                               is rewritten with zeros" (Error codes). A word
+                               read from its neighbour's place or a SECDED error
+                               in the write beat buffer, in RSA_PUBLIC of class 5
+                               (two bursts) and in the destination of
+                               RSA_PRIVATE_CRT of class 2: every beat of the
+                               command up to the failing one carries the model's
+                               data, the failing beat leaves after the upset,
+                               every later beat carries zeros, the destination is
+                               rewritten with zeros, no alarm, and the pair beats
+                               go out with no strobes over the input pair
+test-top-rules-integrity-pair  The same rule with "The pair area is never written
+                               with zeros" (Private operations), the upsets met
+                               while the refreshed pair of RSA_PRIVATE_CRT of
+                               class 1 goes out. A_M and B_M are commands of
+                               their own: from the failing beat to the end of its
+                               field the beats carry zeros with no strobes, a
+                               later field goes out refreshed or with no strobes,
+                               and memory holds the refreshed pair where it went
+                               out and the input pair elsewhere
 test-top-rules-keep-pair       "A pair that is not complementary raises the alarm
                                and keeps memory, so no single upset of them
                                writes zeros or an unchecked result over a pair

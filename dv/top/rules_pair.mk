@@ -3,7 +3,7 @@
 # dv/top/keys.mk makes; this file is included ahead of keys.mk so that build lists tests_rules_pair.cpp among its
 # sources, and dv/top/rules_pair.vlt makes the registers these tests set public in that build alone
 TOP_HARNESS       += dv/top/tests_rules_pair.cpp
-RULES_PAIR_TESTS  := abort-banks integrity-beats keep-pair pair-cut span
+RULES_PAIR_TESTS  := abort-banks integrity-beats integrity-pair keep-pair pair-cut span
 RULES_PAIR_PROBES := dv/tests/cases/zeroize_probes.txt
 TOP_TESTS         += $(addprefix test-top-rules-,$(RULES_PAIR_TESTS))
 

@@ -354,7 +354,9 @@ void rules_abort_banks(Bench& b) {
 // (address bit 0 of the operand-memory port) or a codeword bit of every write beat buffer entry (SECDED). Every
 // beat of the command must carry the result up to the failing one and zeros from there to the command's end,
 // and the failing beat must leave after the upset. The job posts INTEGRITY without the alarm, its destination
-// is rewritten with zeros, and a pair area it had not begun keeps the input pair.
+// is rewritten with zeros, and a pair area it had not begun keeps the input pair. In the pair, whose fields A_M
+// and B_M are commands of their own, the zeros go out with no strobes, since the pair area is never written with
+// zeros, and a field after the failing one goes out as the refreshed pair or with no strobes.
 struct IntegrityCase {
   const char* name;
   unsigned opcode_class;
@@ -466,22 +468,32 @@ void integrity_round(Bench& b, const IntegrityCase& c) {
     }
   if (!b.check(failing < pass.size(), "%s: every beat of the command carries the result, none failed", what)) return;
   b.check(failing >= before, "%s: beat %zu failed, but %u beats had left before the upset", what, failing, before);
-  unsigned data_after = 0, strobes_after = 0;
-  for (size_t i = failing; i < pass.size(); i++) {
+  // the pair's fields, A_M and B_M, are written by commands of their own
+  size_t command_end = pass.size();
+  if (c.in_pair && failing < pass.size() / 2) command_end = pass.size() / 2;
+  unsigned data_after = 0, strobes_after = 0, later_bad = 0;
+  for (size_t i = failing; i < command_end; i++) {
     bool zero = all_zero(pass[i].data.data(), kBeatBytes);
     if (!zero && data_after++ == 0)
       b.check(false, "%s: beat %zu at 0x%llx, %zu after the failing beat %zu, carries data", what, i,
               (unsigned long long)pass[i].addr, i - failing, failing);
     if (c.in_pair && pass[i].strobe) strobes_after++;
   }
-  b.check(data_after == 0, "%s: %u of the %zu beats from the failing one on carry data", what, data_after,
-          pass.size() - failing);
-  b.check(strobes_after == 0, "%s: %u pair beats from the failing one on carry strobes, so zeros reach the pair area",
-          what, strobes_after);
+  b.check(data_after == 0, "%s: %u of the %zu beats of the command from the failing one on carry data", what,
+          data_after, command_end - failing);
+  b.check(strobes_after == 0, "%s: %u pair beats of zeros from the failing one on carry strobes, so zeros reach the "
+          "pair area", what, strobes_after);
+  // a later field of the pair goes out as the refreshed pair or with no strobes
+  for (size_t i = command_end; i < pass.size(); i++) {
+    bool fresh = pass[i].strobe == 0xffff && beat_equal(pass[i], want, pass[i].addr - command.addr);
+    later_bad += !fresh && pass[i].strobe != 0;
+  }
+  b.check(later_bad == 0, "%s: %u beats of the pair's later field carry strobes without the refreshed pair", what,
+          later_bad);
   for (size_t i = 0; i < failing; i++)
     b.check(pass[i].strobe != 0, "%s: beat %zu ahead of the failing one went out without strobes", what, i);
-  b.info("%s: beat %zu of %zu failed, %zu beats of zeros from there", what, failing, pass.size(),
-         pass.size() - failing);
+  b.info("%s: beat %zu of %zu failed, %zu beats of zeros to the end of its command", what, failing, pass.size(),
+         command_end - failing);
 
   // the destination rewritten with zeros, and the pair
   std::vector<SeenBeat> dst_beats = tap.in(p.dst);
@@ -503,11 +515,12 @@ void integrity_round(Bench& b, const IntegrityCase& c) {
     unsigned wrong = 0;
     for (size_t i = 0; i < pass.size(); i++) {
       uint64_t at = pass[i].addr - crt.job.pair.addr;
-      const Bytes& source = i < failing ? expected_pair : crt.pair;
+      bool kept = (i >= failing && i < command_end) || (i >= command_end && pass[i].strobe == 0);
+      const Bytes& source = kept ? crt.pair : expected_pair;
       wrong += memcmp(&seen[at], &source[at], kBeatBytes) != 0;
     }
-    b.check(wrong == 0, "%s: %u pair beats differ from the refreshed pair ahead of the failing beat and the input "
-            "pair from it on", what, wrong);
+    b.check(wrong == 0, "%s: %u pair beats differ from the refreshed pair where it went out and the input pair "
+            "where the failing command or no strobes kept it", what, wrong);
     expect_pair_old_or_new(b, what, crt.job.pair, crt.pair, expected_pair);
   }
   b.wait_until([&] { return b.memory().writes_outstanding() == 0; }, 4000);
@@ -518,7 +531,16 @@ void rules_integrity_beats(Bench& b) {
       {"rsa5-place", 5, false, false, false, 6},
       {"rsa5-secded", 5, false, false, true, 3},
       {"crt2-dst-place", 2, true, false, false, 2},
+  };
+  for (const IntegrityCase& c : cases) integrity_round(b, c);
+  end_rounds(b);
+}
+
+// the same upsets while the refreshed pair goes out, where the zeros must not reach the pair area
+void rules_integrity_pair(Bench& b) {
+  const IntegrityCase cases[] = {
       {"crt1-pair-place", 1, true, true, false, 2},
+      {"crt1-pair-secded", 1, true, true, true, 2},
   };
   for (const IntegrityCase& c : cases) integrity_round(b, c);
   end_rounds(b);
@@ -948,6 +970,7 @@ const std::vector<TestCase>& rules_pair_test_cases() {
 #ifdef RPK_FAULT_BUILD
       {"rules-abort-banks", nullptr, rules_abort_banks},
       {"rules-integrity-beats", nullptr, rules_integrity_beats},
+      {"rules-integrity-pair", nullptr, rules_integrity_pair},
       {"rules-keep-pair", nullptr, rules_keep_pair},
       {"rules-pair-cut", nullptr, rules_pair_cut},
       {"rules-span", nullptr, rules_span},
