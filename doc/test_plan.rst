@@ -754,9 +754,10 @@ rules-cause-order            "When faults of several causes arrive in one
                              up-counter, and the first three together. Runs of
                              each upset alone give the cycle in which its fault
                              reaches the monitor, and the upsets are then timed
-                             to arrive in one cycle: the alarm must rise in
-                             that cycle with the lowest cause. With the higher
-                             cause one cycle ahead, its cause must be kept
+                             to arrive in one cycle. The alarm must then rise
+                             in that cycle with the lowest cause. With the
+                             higher cause one cycle ahead, its cause must be
+                             kept
 rules-rewrite-timing         "Once the zeroization has ended and the master is
                              idle, each job that holds an operand bank writes
                              zeros over its whole destination" (Reset,
@@ -778,10 +779,11 @@ rules-fault-abort            "When a job meets several causes, the code
                              ABORTED, ..." (Error codes). The alarm 200 cycles
                              into a ring abort of a running RSA_PUBLIC job of
                              class 4 with a job prefetched and two descriptors
-                             queued: both fetched jobs must post FAULT. The
-                             alarm 1 and about 200 cycles into an engine abort
-                             of the same pair of jobs: no job may post ABORTED,
-                             and a job that posts must post FAULT
+                             queued, after which both fetched jobs must post
+                             FAULT. The alarm 1 and about 200 cycles into an
+                             engine abort of the same pair of jobs, after which
+                             no job may post ABORTED, and a job that posts must
+                             post FAULT
 rules-key-ready              "The key port holds ``s_key_ready`` low until
                              every zeroization is complete" (Zeroization),
                              after SLOT_ZEROIZE of slot 1 followed by slots 2
@@ -795,23 +797,37 @@ rules-key-ready              "The key port holds ``s_key_ready`` low until
                              store of the probe list must read zero with the
                              monitor's zeroize low. A key load offered from the
                              request on must then complete
+rules-alarm-read-register    "On the alarm the engine ... zeroizes these
+                             stores: ... and the SRAM read registers.
+                             Zeroization starts in the cycle the alarm rises
+                             and ends within 2,100 cycles" (Reset, zeroization
+                             and interrupts). Slots 1 and 6 hold RSA keys of
+                             class 1 and the last word of every slot holds
+                             data, as the last word of a class 8 key's shadow
+                             B_M does. Every slot and every store of the probe
+                             list, the key store's SRAM read registers
+                             included, must read zero 2,100 cycles after the
+                             alarm
 rules-slot-bounds            "Its storage, including the shadow pair, is
                              overwritten with zeros ... within 2,100 cycles of
                              the request ... when it comes from an engine abort
                              ... and within 2,612 cycles when it comes from
                              SLOT_ZEROIZE" (Zeroization). RSA keys of class 1
-                             in every slot, a passed job on one slot of each
-                             group, so that both its pair banks hold a pair.
-                             SLOT_ZEROIZE
-                             of slots 0 to 2 and then slot 3, which waits for
-                             three sweeps; SLOT_ZEROIZE of slots 5 and 6 and
-                             then 7 as a job on slot 4 copies its key, whose
-                             sweeps must give way to it at least once; an
-                             engine abort with a slot job in its sequencer.
-                             Each slot's 512 words must be non-zero in the key
-                             fields and in each filled pair bank before its
-                             request and zero at its bound, and the slot job
-                             beside the sweeps must pass
+                             in every slot, and a passed job on one slot of
+                             each group, so that both its pair banks hold a
+                             pair. The requests are SLOT_ZEROIZE of slots 0 to
+                             2 and then slot 3, which waits for three sweeps,
+                             SLOT_ZEROIZE of slots 5 and 6 and then 7 as a job
+                             on slot 4 copies its key, SLOT_ZEROIZE of slots 0
+                             to 2 as a class 8 job on slot 3 copies its key,
+                             and an engine abort with a slot job in its
+                             sequencer. The sweeps must give way to each key
+                             copy at least once. A bit is set in the last word
+                             of each slot, so that only a sweep over the whole
+                             slot clears it. Each slot's 512 words must be
+                             non-zero in the key fields and in each filled pair
+                             bank before its request and zero at its bound, and
+                             the class 1 job beside the sweeps must pass
 ============================ ==================================================
 
 The key store RAM is read through the probes of ``zeroize_probes.txt``, slot

@@ -2,7 +2,8 @@
 # that dv/top/keys.mk makes; this file is included ahead of keys.mk so that build lists tests_rules_zeroize.cpp
 # among its sources, and the fault monitor's rails and the key port join the names it makes public
 TOP_HARNESS        += dv/top/tests_rules_zeroize.cpp
-RULES_ZEROIZE      := monitor-refault monitor-refault-during cause-order rewrite-timing fault-abort key-ready slot-bounds
+RULES_ZEROIZE      := monitor-refault monitor-refault-during cause-order rewrite-timing fault-abort key-ready \
+                      alarm-read-register slot-bounds
 RULES_ZEROIZE_VLT  := dv/top/rules_zeroize.vlt
 RULES_ZEROIZE_LIST := +fault-points=$(ROOT)/dv/tests/cases/fault_points.txt \
                       +zeroize-probes=$(ROOT)/dv/tests/cases/zeroize_probes.txt

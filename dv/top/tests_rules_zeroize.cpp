@@ -156,6 +156,16 @@ void expect_slot_loaded(Bench& b, const KeyStoreView& store, unsigned slot, bool
     b.check(store.set_words(slot, kPairBank1, kSlotWords) > 0, "%s: slot %u pair bank 1 reads zero", when, slot);
 }
 
+// sets a bit of the slot's last word, which a class 1 key leaves at zero, so that only a sweep over the whole slot
+// clears it
+void mark_last_word(Bench& b, unsigned slot) {
+  unsigned index = kSlotWords * (slot % 4) + kSlotWords - 1;
+  Signal word = named(b, "u_keystore.u_mem.gen_ram[" + std::to_string(slot / 4) +
+                             "].u_ram.gen_macro.gen_row[0].gen_col[0].u_macro.mem[" + std::to_string(index) + "]");
+  std::string error, first_set;
+  if (word.resolved() && word.zero(&first_set)) b.check(word.flip({0}, &error), "%s", error.c_str());
+}
+
 bool load(Bench& b, uint8_t slot, const std::vector<uint64_t>& words, const std::vector<bool>& secret = {}) {
   size_t id = b.keys().load(slot, words, secret);
   bool done = b.wait_until([&] { return b.keys().loads[id].finished; }, 8 * words.size() + 4 * reg::kZeroizeBound);
@@ -809,6 +819,7 @@ void key_ready(Bench& b) {
     keys.push_back(std::make_unique<RsaCrtKey>(b.rng(), 1));
     load_rsa(b, s, *keys.back());
   }
+  for (unsigned s : {1u, 2u, 5u}) mark_last_word(b, s);
   uint64_t first = request(b, reg::kSlotZeroize, 1u << 1);
   b.keys().ready_seen = false;
   b.tick(300);
@@ -826,6 +837,7 @@ void key_ready(Bench& b) {
     keys.push_back(std::make_unique<RsaCrtKey>(b.rng(), 1));
     load_rsa(b, s, *keys.back());
   }
+  for (unsigned s = 0; s < kSlots; s++) mark_last_word(b, s);
   uint64_t abort = request(b, reg::kCtrl, 1u << 0);
   expect_port_closed(b, store, abort, {0, 1, 2, 3, 4, 5, 6, 7}, nullptr, 4 * reg::kZeroizeBound, "engine abort");
   b.check(b.keys().ready_seen, "engine abort: s_key_ready never rose after the zeroization");
@@ -842,6 +854,33 @@ void key_ready(Bench& b) {
     b.check(!b.keys().ready_seen, "alarm: s_key_ready high in the cycle the alarm rose");
     expect_port_closed(b, store, rise, {0, 1, 2, 3, 4, 5, 6, 7}, &probes, 4 * reg::kZeroizeBound, "alarm");
   }
+  fresh(b);
+}
+
+// the alarm's zeroization of the key store's read registers
+
+// Every slot's last word holds data, as the last word of a class 8 key's shadow B_M does, and slots 1 and 6 hold
+// class 1 keys. The alarm must leave every store of the probe list at zero within the zeroization bound, the
+// SRAM read registers of the key store included.
+void alarm_read_register(Bench& b) {
+  std::vector<ZeroizeProbe> probes;
+  if (!read_probes(b, &probes)) return;
+  fresh(b);
+  KeyStoreView store;
+  if (!store.open(b)) return;
+  std::vector<std::unique_ptr<RsaCrtKey>> keys;
+  for (uint8_t s : {1, 6}) {
+    keys.push_back(std::make_unique<RsaCrtKey>(b.rng(), 1));
+    load_rsa(b, s, *keys.back());
+  }
+  for (unsigned s = 0; s < kSlots; s++) mark_last_word(b, s);
+  for (unsigned s = 0; s < kSlots; s++)
+    b.check(store.set_words(s, kSlotWords - 1, kSlotWords) == 1, "slot %u: last word not set", s);
+  uint64_t rise = raise_alarm(b, kParityPoint, 16);
+  if (!rise) return;
+  b.tick(unsigned(rise + reg::kZeroizeBound - b.cycle()));
+  for (unsigned s = 0; s < kSlots; s++) slot_clear(b, store, s, "2,100 cycles after the alarm");
+  stores_set(b, probes, "2,100 cycles after the alarm");
   fresh(b);
 }
 
@@ -894,6 +933,7 @@ void slot_bounds(Bench& b) {
     load_rsa(b, s, *keys[s]);
   }
   fill_shadow(b, 1, *keys[1]);
+  for (unsigned s = 0; s < 4; s++) mark_last_word(b, s);
   for (unsigned s = 0; s < 4; s++) expect_slot_loaded(b, store, s, s == 1, "before SLOT_ZEROIZE");
   SweepWatch first;
   uint64_t group = request(b, reg::kSlotZeroize, 0x7);
@@ -909,6 +949,7 @@ void slot_bounds(Bench& b) {
 
   // ram 1: slots 5 and 6, then 7, as a job on slot 4 copies its key, so the sweeps give way to it
   fill_shadow(b, 5, *keys[5]);
+  for (unsigned s = 5; s < 8; s++) mark_last_word(b, s);
   for (unsigned s = 4; s < 8; s++) expect_slot_loaded(b, store, s, s == 5, "before SLOT_ZEROIZE");
   Job* tenant = place_crt(b, 0, 4, *keys[4]);
   b.doorbell(0, 1);
@@ -931,6 +972,28 @@ void slot_bounds(Bench& b) {
           tenant->done ? code_name(tenant->code) : "nothing");
   expect_slot_loaded(b, store, 4, true, "slot 4 after its job");
 
+  // ram 0 again: slots 0 to 2 reloaded and zeroized as a class 8 job on slot 3 copies its key, 353 words that the
+  // sweeps give way to; the job is dropped by the reset that follows
+  RsaCrtKey wide(b.rng(), 8);
+  for (uint8_t s = 0; s < 3; s++) load_rsa(b, s, *keys[s]);
+  load_rsa(b, 3, wide);
+  for (unsigned s = 0; s < 3; s++) mark_last_word(b, s);
+  for (unsigned s = 0; s < 4; s++) expect_slot_loaded(b, store, s, false, "before SLOT_ZEROIZE");
+  Job* copier = place_crt(b, 0, 3, wide);
+  b.doorbell(0, 1);
+  b.wait_until([&] { return copier->fetched; }, 8000);
+  uint64_t validator = copier->t0 + copier->pred.fill;
+  if (b.check(copier->fetched && validator > b.cycle() + 2, "class 8 job not fetched in time"))
+    b.tick(unsigned(validator - 2 - b.cycle()));
+  SweepWatch yielded;
+  uint64_t three = request(b, reg::kSlotZeroize, 0x7);
+  watch_until(b, store, {0, 1, 2}, three + kSlotZeroizeBound, &yielded);
+  for (unsigned s = 0; s < 3; s++) slot_clear(b, store, s, "2,612 cycles after SLOT_ZEROIZE beside a class 8 key copy");
+  for (unsigned s = 0; s < 3; s++) report_clear(b, yielded, s, three, kSlotZeroizeBound);
+  b.info("the sweeps of ram 0 gave way to key commands in %llu cycles", (unsigned long long)yielded.gave_way[0]);
+  b.check(yielded.gave_way[0] > 0, "no sweep of ram 0 gave way to the class 8 key copy, so the round missed its case");
+  expect_slot_loaded(b, store, 3, false, "slot 3 beside the zeroizations");
+
   // engine abort with every slot loaded, two with their shadow pairs, and a job on slot 0 in its sequencer
   fresh(b);
   for (uint8_t s = 0; s < kSlots; s++) {
@@ -945,6 +1008,7 @@ void slot_bounds(Bench& b) {
   uint64_t midway = running->t0 + running->pred.fill + running->pred.val + running->pred.seq / 2;
   if (b.check(running->fetched && midway > b.cycle(), "slot 0 job not fetched in time"))
     b.tick(unsigned(midway - b.cycle()));
+  for (unsigned s = 0; s < kSlots; s++) mark_last_word(b, s);
   for (unsigned s = 0; s < kSlots; s++) expect_slot_loaded(b, store, s, s == 2 || s == 6, "before the engine abort");
   b.engine_abort();
   uint64_t abort = b.axil().write_done_cycle;
@@ -971,6 +1035,7 @@ const std::vector<TestCase>& rules_zeroize_test_cases() {
       {"rules-rewrite-timing", nullptr, rewrite_timing},
       {"rules-fault-abort", nullptr, fault_abort},
       {"rules-key-ready", nullptr, key_ready},
+      {"rules-alarm-read-register", nullptr, alarm_read_register},
       {"rules-slot-bounds", nullptr, slot_bounds},
 #endif
   };
