@@ -802,12 +802,12 @@ rules-alarm-read-register    "On the alarm the engine ... zeroizes these
                              Zeroization starts in the cycle the alarm rises
                              and ends within 2,100 cycles" (Reset, zeroization
                              and interrupts). Slots 1 and 6 hold RSA keys of
-                             class 1 and the last word of every slot holds
-                             data, as the last word of a class 8 key's shadow
-                             B_M does. Every slot and every store of the probe
-                             list, the key store's SRAM read registers
-                             included, must read zero 2,100 cycles after the
-                             alarm
+                             class 1, the last word of every slot holds data,
+                             as the last word of a class 8 key's shadow B_M
+                             does, and so does the last word of each operand
+                             bank. Every slot and every store of the probe
+                             list, the SRAM read registers included, must read
+                             zero 2,100 cycles after the alarm
 rules-slot-bounds            "Its storage, including the shadow pair, is
                              overwritten with zeros ... within 2,100 cycles of
                              the request ... when it comes from an engine abort

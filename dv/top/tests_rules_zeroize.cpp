@@ -24,6 +24,7 @@ namespace {
 
 constexpr uint64_t kSlotZeroizeBound = 2612;
 constexpr unsigned kSlotWords = 512;
+constexpr unsigned kOpmemWords = 2048;
 constexpr unsigned kPairBank0 = 256;
 constexpr unsigned kPairBank1 = 384;
 constexpr uint16_t kRingAbortingBit = 1u << 2;
@@ -859,8 +860,8 @@ void key_ready(Bench& b) {
 
 // the alarm's zeroization of the key store's read registers
 
-// Every slot's last word holds data, as the last word of a class 8 key's shadow B_M does, and slots 1 and 6 hold
-// class 1 keys. The alarm must leave every store of the probe list at zero within the zeroization bound, the
+// Every slot's last word holds data, as the last word of a class 8 key's shadow B_M does, slots 1 and 6 hold
+// class 1 keys, and the last word of each operand bank holds data, as a private job of class 8 leaves it. The alarm must leave every store of the probe list at zero within the zeroization bound, the
 // SRAM read registers of the key store included.
 void alarm_read_register(Bench& b) {
   std::vector<ZeroizeProbe> probes;
@@ -876,6 +877,13 @@ void alarm_read_register(Bench& b) {
   for (unsigned s = 0; s < kSlots; s++) mark_last_word(b, s);
   for (unsigned s = 0; s < kSlots; s++)
     b.check(store.set_words(s, kSlotWords - 1, kSlotWords) == 1, "slot %u: last word not set", s);
+  for (unsigned bank = 0; bank < 2; bank++) {
+    Signal word = named(b, "u_opmem.gen_bank[" + std::to_string(bank) +
+                               "].u_ram.gen_macro.gen_row[0].gen_col[0].u_macro.mem[" +
+                               std::to_string(kOpmemWords - 1) + "]");
+    std::string error;
+    if (word.resolved()) b.check(word.flip({0}, &error), "%s", error.c_str());
+  }
   uint64_t rise = raise_alarm(b, kParityPoint, 16);
   if (!rise) return;
   b.tick(unsigned(rise + reg::kZeroizeBound - b.cycle()));
