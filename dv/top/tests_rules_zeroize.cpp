@@ -325,8 +325,8 @@ const char* const kDeposits[] = {
 
 void refault_round(Bench& b, const std::vector<ZeroizeProbe>& probes, const std::string& rail, bool during) {
   fresh(b);
-  std::string name = (rail.empty() ? std::string("no flip") : rail) + (during ? " during" : " after");
-  const char* what = name.c_str();
+  std::string label = (rail.empty() ? std::string("no flip") : rail) + (during ? " during" : " after");
+  const char* what = label.c_str();
   Signal alarm = named(b, "alarm"), cause = named(b, "alarm_cause"), zeroize = named(b, kMonitorZeroize);
   if (!alarm.resolved() || !cause.resolved() || !zeroize.resolved()) return;
 
@@ -377,15 +377,15 @@ void refault_round(Bench& b, const std::vector<ZeroizeProbe>& probes, const std:
   }
   bool cause_rail = rail.find("cause") != std::string::npos;
   uint64_t low_cycles = 0, cause_changes = 0, rezeroize = 0, zeroize_end = 0, reopened = 0;
-  b.tick();
-  b.keys().ready_seen = false;
   while (b.cycle() < flipped + reg::kZeroizeBound) {
+    // the port is judged from the cycle after the flip
+    if (b.cycle() <= flipped + 1) b.keys().ready_seen = false;
     b.tick();
     if (!alarm.low_bits()) low_cycles++;
     if (cause.low_bits() != first_cause) cause_changes++;
     if (!rezeroize && zeroize.low_bits()) rezeroize = b.cycle();
     if (zeroize.low_bits()) zeroize_end = b.cycle();
-    if (reopened || !b.keys().ready_seen || rail.empty()) continue;
+    if (reopened || b.cycle() <= flipped + 1 || !b.keys().ready_seen || rail.empty()) continue;
     // the key port opens again only once the second zeroization is complete
     reopened = b.keys().first_ready;
     std::string when = rail + ": s_key_ready high again";
