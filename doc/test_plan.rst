@@ -713,122 +713,131 @@ Alarm, zeroization and key port rules
 
 These tests run on the fault-injection build, one or more rounds each, and
 raise the alarm with the parity upset of ring 0's base register from
-``dv/tests/cases/fault_points.txt`` (cause PARITY). Each is in ``make test``
-and runs in a few seconds. A register write counts as requested in the cycle
-of its write response, since the slave changes nothing before it answers.
+``dv/tests/cases/fault_points.txt`` (cause PARITY). Each runs in a few
+seconds in ``make test``, except ``rules-alarm-read-register-wide``, which
+takes about a minute and runs in ``make test-long``. A register write counts
+as requested in the cycle of its write response, since the slave changes
+nothing before it answers.
 
-============================ ==================================================
-Target                       Rule (section of the specification) and check
-============================ ==================================================
-rules-monitor-refault        "A fault of the fault monitor's own state after
-                             the alarm zeroizes the stores again" and "The
-                             alarm ... stays high until reset" (Reset,
-                             zeroization and interrupts). After the alarm's
-                             zeroization a bit is set in words of the key
-                             store, the operand memory and the multipliers,
-                             then bit 0 of one rail of the monitor (alarm,
-                             zeroize, hold and cause, true and complement) is
-                             flipped. ``alarm`` must stay high in every cycle,
-                             ``alarm_cause`` must keep the first cause unless a
-                             cause rail was flipped, every store of
-                             ``zeroize_probes.txt`` must read zero 2,100 cycles
-                             after the flip, every slot must read empty with
-                             its generation advanced once more, and
-                             ``s_key_ready``, high before the flip, may rise
-                             again only with the zeroize and the key store
-                             sweeps idle and every store zero. A round without
-                             a flip shows that the set words stay set
-rules-monitor-refault-during The same with each rail flipped 1,000 cycles into
-                             the alarm's zeroization, after bits were set in
-                             words of the key store and the operand memory that
-                             its sweeps had passed. The stores must read zero
-                             2,100 cycles after the flip, so the zeroization
-                             must start again
-rules-cause-order            "When faults of several causes arrive in one
-                             cycle, the lowest code is reported" (Reset,
-                             zeroization and interrupts). In an RSA_PUBLIC job
-                             of class 1, the exponent sequencer's state
-                             complement (STATE) with the parity upset, its
-                             up-counter (COUNTER) with the parity upset, the
-                             descriptor fetch's state complement with the
-                             up-counter, and the first three together. Runs of
-                             each upset alone give the cycle in which its fault
-                             reaches the monitor, and the upsets are then timed
-                             to arrive in one cycle. The alarm must then rise
-                             in that cycle with the lowest cause. With the
-                             higher cause one cycle ahead, its cause must be
-                             kept
-rules-rewrite-timing         "Once the zeroization has ended and the master is
-                             idle, each job that holds an operand bank writes
-                             zeros over its whole destination" (Reset,
-                             zeroization and interrupts). The alarm meets an
-                             RSA_PUBLIC job of class 4 at its first result
-                             beat, or in its fill with reads outstanding. The
-                             fault monitor's zeroize must fall within 2,100
-                             cycles of the alarm, the first write address of
-                             the zeros must be valid only after it has fallen
-                             and after the last read or write response, every
-                             store of the probe list must read zero then, and
-                             the destination must end as zeros with the job's
-                             FAULT record. Two of the rounds hold every write
-                             response, or every read beat, from the alarm until
-                             400 cycles after the zeroization bound, so that
-                             the master is the later of the two
-rules-fault-abort            "When a job meets several causes, the code
-                             reported is the first in this order: FAULT,
-                             ABORTED, ..." (Error codes). The alarm 200 cycles
-                             into a ring abort of a running RSA_PUBLIC job of
-                             class 4 with a job prefetched and two descriptors
-                             queued, after which both fetched jobs must post
-                             FAULT. The alarm 1 and about 200 cycles into an
-                             engine abort of the same pair of jobs, after which
-                             no job may post ABORTED, and a job that posts must
-                             post FAULT
-rules-key-ready              "The key port holds ``s_key_ready`` low until
-                             every zeroization is complete" (Zeroization),
-                             after SLOT_ZEROIZE of slot 1 followed by slots 2
-                             and 5, after an engine abort with every slot
-                             loaded and after the alarm. ``s_key_ready`` must
-                             be low from the cycle after the request (and in
-                             the cycle the alarm rises), and in the first cycle
-                             it is high again every slot the requests named
-                             must read zero over its 512 words, no key store
-                             sweep may be active and, after the alarm, every
-                             store of the probe list must read zero with the
-                             monitor's zeroize low. A key load offered from the
-                             request on must then complete
-rules-alarm-read-register    "On the alarm the engine ... zeroizes these
-                             stores: ... and the SRAM read registers.
-                             Zeroization starts in the cycle the alarm rises
-                             and ends within 2,100 cycles" (Reset, zeroization
-                             and interrupts). Slots 1 and 6 hold RSA keys of
-                             class 1, the last word of every slot holds data,
-                             as the last word of a class 8 key's shadow B_M
-                             does, and so does the last word of each operand
-                             bank. Every slot and every store of the probe
-                             list, the SRAM read registers included, must read
-                             zero 2,100 cycles after the alarm
-rules-slot-bounds            "Its storage, including the shadow pair, is
-                             overwritten with zeros ... within 2,100 cycles of
-                             the request ... when it comes from an engine abort
-                             ... and within 2,612 cycles when it comes from
-                             SLOT_ZEROIZE" (Zeroization). RSA keys of class 1
-                             in every slot, and a passed job on one slot of
-                             each group, so that both its pair banks hold a
-                             pair. The requests are SLOT_ZEROIZE of slots 0 to
-                             2 and then slot 3, which waits for three sweeps,
-                             SLOT_ZEROIZE of slots 5 and 6 and then 7 as a job
-                             on slot 4 copies its key, SLOT_ZEROIZE of slots 0
-                             to 2 as a class 8 job on slot 3 copies its key,
-                             and an engine abort with a slot job in its
-                             sequencer. The sweeps must give way to each key
-                             copy at least once. A bit is set in the last word
-                             of each slot, so that only a sweep over the whole
-                             slot clears it. Each slot's 512 words must be
-                             non-zero in the key fields and in each filled pair
-                             bank before its request and zero at its bound, and
-                             the class 1 job beside the sweeps must pass
-============================ ==================================================
+============================== ================================================
+Target                         Rule (section of the specification) and check
+============================== ================================================
+rules-monitor-refault          "A fault of the fault monitor's own state after
+                               the alarm zeroizes the stores again" and "The
+                               alarm ... stays high until reset" (Reset,
+                               zeroization and interrupts). After the alarm's
+                               zeroization a bit is set in words of the key
+                               store, the operand memory and the multipliers,
+                               then bit 0 of one rail of the monitor (alarm,
+                               zeroize, hold and cause, true and complement) is
+                               flipped. ``alarm`` must stay high in every
+                               cycle, ``alarm_cause`` must keep the first cause
+                               unless a cause rail was flipped, every store of
+                               ``zeroize_probes.txt`` must read zero 2,100
+                               cycles after the flip, every slot must read
+                               empty with its generation advanced once more,
+                               and ``s_key_ready``, high before the flip, may
+                               rise again only with the zeroize and the key
+                               store sweeps idle and every store zero. A round
+                               without a flip shows that the set words stay set
+rules-monitor-refault-during   The same with each rail flipped 1,000 cycles
+                               into the alarm's zeroization, after bits were
+                               set in words of the key store and the operand
+                               memory that its sweeps had passed. The stores
+                               must read zero 2,100 cycles after the flip, so
+                               the zeroization must start again
+rules-cause-order              "When faults of several causes arrive in one
+                               cycle, the lowest code is reported" (Reset,
+                               zeroization and interrupts). In an RSA_PUBLIC
+                               job of class 1, the exponent sequencer's state
+                               complement (STATE) with the parity upset, its
+                               up-counter (COUNTER) with the parity upset, the
+                               descriptor fetch's state complement with the
+                               up-counter, and the first three together. Runs
+                               of each upset alone give the cycle in which its
+                               fault reaches the monitor, and the upsets are
+                               then timed to arrive in one cycle. The alarm
+                               must then rise in that cycle with the lowest
+                               cause. With the higher cause one cycle ahead,
+                               its cause must be kept
+rules-rewrite-timing           "Once the zeroization has ended and the master
+                               is idle, each job that holds an operand bank
+                               writes zeros over its whole destination" (Reset,
+                               zeroization and interrupts). The alarm meets an
+                               RSA_PUBLIC job of class 4 at its first result
+                               beat, or in its fill with reads outstanding. The
+                               fault monitor's zeroize must fall within 2,100
+                               cycles of the alarm, the first write address of
+                               the zeros must be valid only after it has fallen
+                               and after the last read or write response, every
+                               store of the probe list must read zero then, and
+                               the destination must end as zeros with the job's
+                               FAULT record. Two of the rounds hold every write
+                               response, or every read beat, from the alarm
+                               until 400 cycles after the zeroization bound, so
+                               that the master is the later of the two
+rules-fault-abort              "When a job meets several causes, the code
+                               reported is the first in this order: FAULT,
+                               ABORTED, ..." (Error codes). The alarm 200
+                               cycles into a ring abort of a running RSA_PUBLIC
+                               job of class 4 with a job prefetched and two
+                               descriptors queued, after which both fetched
+                               jobs must post FAULT. The alarm 1 and about 200
+                               cycles into an engine abort of the same pair of
+                               jobs, after which no job may post ABORTED, and a
+                               job that posts must post FAULT
+rules-key-ready                "The key port holds ``s_key_ready`` low until
+                               every zeroization is complete" (Zeroization),
+                               after SLOT_ZEROIZE of slot 1 followed by slots 2
+                               and 5, after an engine abort with every slot
+                               loaded and after the alarm. ``s_key_ready`` must
+                               be low from the cycle after the request (and in
+                               the cycle the alarm rises), and in the first
+                               cycle it is high again every slot the requests
+                               named must read zero over its 512 words, no key
+                               store sweep may be active and, after the alarm,
+                               every store of the probe list must read zero
+                               with the monitor's zeroize low. A key load
+                               offered from the request on must then complete
+rules-alarm-read-register      "On the alarm the engine ... zeroizes these
+                               stores: ... and the SRAM read registers.
+                               Zeroization starts in the cycle the alarm rises
+                               and ends within 2,100 cycles" (Reset,
+                               zeroization and interrupts). Slots 1 and 6 hold
+                               RSA keys of class 1, the last word of every slot
+                               holds data, as the last word of a class 8 key's
+                               shadow B_M does, and so does the last word of
+                               each operand bank. Every slot and every store of
+                               the probe list, the SRAM read registers
+                               included, must read zero 2,100 cycles after the
+                               alarm
+rules-alarm-read-register-wide The same with real data, outside ``make test``.
+                               Slots 0 to 3 hold one RSA key of class 8, and a
+                               passed job on slot 3 fills its shadow pair bank
+                               up to the slot's last word, the last word that
+                               the sweep of its RAM passes
+rules-slot-bounds              "Its storage, including the shadow pair, is
+                               overwritten with zeros ... within 2,100 cycles
+                               of the request ... when it comes from an engine
+                               abort ... and within 2,612 cycles when it comes
+                               from SLOT_ZEROIZE" (Zeroization). RSA keys of
+                               class 1 in every slot, and a passed job on one
+                               slot of each group, so that both its pair banks
+                               hold a pair. The requests are SLOT_ZEROIZE of
+                               slots 0 to 2 and then slot 3, which waits for
+                               three sweeps, SLOT_ZEROIZE of slots 5 and 6 and
+                               then 7 as a job on slot 4 copies its key,
+                               SLOT_ZEROIZE of slots 0 to 2 as a class 8 job on
+                               slot 3 copies its key, and an engine abort with
+                               a slot job in its sequencer. The sweeps must
+                               give way to each key copy at least once. A bit
+                               is set in the last word of each slot, so that
+                               only a sweep over the whole slot clears it. Each
+                               slot's 512 words must be non-zero in the key
+                               fields and in each filled pair bank before its
+                               request and zero at its bound, and the class 1
+                               job beside the sweeps must pass
+============================== ================================================
 
 The key store RAM is read through the probes of ``zeroize_probes.txt``, slot
 s at words 512 (s mod 4) to 512 (s mod 4) + 511 of the RAM of its group, the

@@ -7,13 +7,17 @@ RULES_ZEROIZE      := monitor-refault monitor-refault-during cause-order rewrite
 RULES_ZEROIZE_VLT  := dv/top/rules_zeroize.vlt
 RULES_ZEROIZE_LIST := +fault-points=$(ROOT)/dv/tests/cases/fault_points.txt \
                       +zeroize-probes=$(ROOT)/dv/tests/cases/zeroize_probes.txt
+# a class 8 job fills the slot that the alarm's sweep passes last, about 1.2 million cycles, so it stays outside
+# make ci
+RULES_ZEROIZE_LONG := alarm-read-register-wide
 TOP_TESTS          += $(addprefix test-top-rules-,$(RULES_ZEROIZE))
+LONG_TESTS         += $(addprefix test-top-rules-,$(RULES_ZEROIZE_LONG))
 
-.PHONY: $(addprefix test-top-rules-,$(RULES_ZEROIZE))
+.PHONY: $(addprefix test-top-rules-,$(RULES_ZEROIZE) $(RULES_ZEROIZE_LONG))
 
 $(BUILD)/top-fault/Vrpk_top: $(RULES_ZEROIZE_VLT)
 $(BUILD)/top-fault/Vrpk_top: TOP_SIMFLAGS += $(ROOT)/$(RULES_ZEROIZE_VLT)
 
-$(addprefix test-top-rules-,$(RULES_ZEROIZE)): test-top-rules-%: $(BUILD)/top-fault/Vrpk_top \
+$(addprefix test-top-rules-,$(RULES_ZEROIZE) $(RULES_ZEROIZE_LONG)): test-top-rules-%: $(BUILD)/top-fault/Vrpk_top \
                                                 dv/tests/cases/fault_points.txt dv/tests/cases/zeroize_probes.txt
 	$(BUILD)/top-fault/Vrpk_top +test=rules-$* $(TOP_RUNFLAGS) $(RULES_ZEROIZE_LIST)

@@ -861,8 +861,9 @@ void key_ready(Bench& b) {
 // the alarm's zeroization of the key store's read registers
 
 // Every slot's last word holds data, as the last word of a class 8 key's shadow B_M does, slots 1 and 6 hold
-// class 1 keys, and the last word of each operand bank holds data, as a private job of class 8 leaves it. The alarm must leave every store of the probe list at zero within the zeroization bound, the
-// SRAM read registers of the key store included.
+// class 1 keys, and the last word of each operand bank holds data, as a private job of class 8 leaves it. The
+// alarm must leave every store of the probe list at zero within the zeroization bound, the SRAM read registers
+// included.
 void alarm_read_register(Bench& b) {
   std::vector<ZeroizeProbe> probes;
   if (!read_probes(b, &probes)) return;
@@ -884,6 +885,26 @@ void alarm_read_register(Bench& b) {
     std::string error;
     if (word.resolved()) b.check(word.flip({0}, &error), "%s", error.c_str());
   }
+  uint64_t rise = raise_alarm(b, kParityPoint, 16);
+  if (!rise) return;
+  b.tick(unsigned(rise + reg::kZeroizeBound - b.cycle()));
+  for (unsigned s = 0; s < kSlots; s++) slot_clear(b, store, s, "2,100 cycles after the alarm");
+  stores_set(b, probes, "2,100 cycles after the alarm");
+  fresh(b);
+}
+
+// The same with real data: RSA keys of class 8 in slots 0 to 3 and a passed job on slot 3, whose refreshed B_M
+// fills the slot's last word, the last that the sweep of ram 0 passes.
+void alarm_read_register_wide(Bench& b) {
+  std::vector<ZeroizeProbe> probes;
+  if (!read_probes(b, &probes)) return;
+  fresh(b);
+  KeyStoreView store;
+  if (!store.open(b)) return;
+  RsaCrtKey wide(b.rng(), 8);
+  for (uint8_t s = 0; s < 4; s++) load_rsa(b, s, wide);
+  fill_shadow(b, 3, wide);
+  b.check(store.set_words(3, kSlotWords - 1, kSlotWords) == 1, "slot 3: the job left its last word at zero");
   uint64_t rise = raise_alarm(b, kParityPoint, 16);
   if (!rise) return;
   b.tick(unsigned(rise + reg::kZeroizeBound - b.cycle()));
@@ -1044,6 +1065,7 @@ const std::vector<TestCase>& rules_zeroize_test_cases() {
       {"rules-fault-abort", nullptr, fault_abort},
       {"rules-key-ready", nullptr, key_ready},
       {"rules-alarm-read-register", nullptr, alarm_read_register},
+      {"rules-alarm-read-register-wide", nullptr, alarm_read_register_wide},
       {"rules-slot-bounds", nullptr, slot_bounds},
 #endif
   };
