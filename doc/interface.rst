@@ -115,7 +115,9 @@ address and write data in either order and answers once it has both. Every
 register is 32 bits wide and the low two address bits are ignored. A write
 with any strobe clear, a write to a read-only or unmapped address, a read of
 an unmapped address and a write refused by the rules below all answer SLVERR
-and change nothing. Reads have no side effects.
+and change nothing. Reads have no side effects. A write takes effect in the
+cycle of its response, so a register read or a port that follows it sees the
+new value from the next cycle on.
 
 Entropy and key ports
 ~~~~~~~~~~~~~~~~~~~~~
@@ -688,7 +690,10 @@ bank, the output vector of the opcode and class and its own count of the
 command's beats. A word from another place, because a beat was repeated,
 skipped or read from a wrong address or bank, fails the check as a changed
 word does. Its beat and the rest of the command carry zeros, the job ends
-with INTEGRITY, and its destination is rewritten with zeros. A word that the
+with INTEGRITY, and its destination is rewritten with zeros. Each field of
+the pair area is written by a command of its own, and there the failing beat
+and the rest of its command go out with every strobe clear, so memory keeps
+the input words of those beats. A word that the
 arithmetic, a key copy or an ECC load reads from a place other than the one
 it addressed is an uncorrectable error and raises the ECC fault.
 
@@ -916,9 +921,11 @@ Two rings with overlapping windows  Each job's accesses stay in its own
                                     to a shared address is the dispatch order
                                     of their jobs for reads after writes
                                     (above), and otherwise free
-Ring abort against a running job    The job of that ring runs to the end of
-                                    its schedule with the gate closed and
-                                    posts ABORTED
+Ring abort against a running job    Before the job's release decision, the
+                                    job runs to the end of its schedule with
+                                    the gate closed and posts ABORTED. After
+                                    it, the job completes as it would
+                                    without the abort
 Ring abort against queued work      Every descriptor between TAIL and HEAD
                                     that has not started gets an ABORTED
                                     record in order, with TAG 0 when it was
@@ -932,7 +939,9 @@ Engine abort                        Every ring is disabled, queued commands
                                     which AXI requires to stay stable and
                                     which completes as presented), jobs in
                                     flight post no record and
-                                    TAIL does not advance past them, key slots
+                                    TAIL does not advance past them, beats
+                                    already acknowledged stay in memory as
+                                    written, key slots
                                     are zeroized; ABORTING clears when the
                                     master is idle, the arithmetic has
                                     finished and both operand banks are
@@ -977,6 +986,7 @@ Every unit checks its own state and reports faults by cause. The alarm
 rises in the cycle after the first fault and stays high until reset, and
 ``alarm_cause`` and ALARM bits 15:8 keep the cause of that first fault. When
 faults of several causes arrive in one cycle, the lowest code is reported.
+A split of the monitor's own cause register reports STATE from then on.
 
 ====== ======== ==========================================================
 Code   Cause    Fault
@@ -1056,7 +1066,8 @@ The pair area is not written again. A job whose pair had not begun to go out
 sends its pair beats after those zeros with every strobe clear, so memory
 keeps the input pair, and a pair cut short by the alarm stays partly old and
 partly new. Each job in flight then posts FAULT. A
-job that held no bank when the alarm rose writes nothing to its destination.
+job that held no bank when the alarm rose writes nothing to its destination,
+and neither does a job that a ring abort ended before it started.
 The drain sees a write response two cycles after the bus, so a job whose last
 write response of its result and pair area came three or more cycles before
 the alarm rose has given up its bank. Such a job posts FAULT and leaves its
