@@ -981,7 +981,8 @@ faults of several causes arrive in one cycle, the lowest code is reported.
 ====== ======== ==========================================================
 Code   Cause    Fault
 ====== ======== ==========================================================
-0x01   STATE    A state register, a write mark, a mark of the read packer,
+0x01   STATE    A state register, a write mark, the kind of a write command
+                or burst, a mark of the read packer,
                 a field of the exponentiation sequencer's fetched program
                 entry or a product due count of the ECC sequencer differs
                 from its complement or copy, also in the fault monitor
@@ -990,10 +991,11 @@ Code   Cause    Fault
                 counters of the AXI4 master, the pointers, counts and
                 entries of its queues, the addresses, rings, windows,
                 tags, byte counts, first words, banks, byte orders and
-                read lengths of its commands and bursts, the field state
+                read lengths of its commands and bursts, the records of
+                its write commands and bursts, the field state
                 of its read packer and write reader and the codes and
                 tags of its responses, and the
-                command counters of the fill and the drain, the exponent
+                command and response counters of the fill and the drain, the exponent
                 bits consumed by a ladder differ from a second read of the
                 exponent, the two formations of a blinded exponent, scalar,
                 message or base differ, or the low word that a Montgomery

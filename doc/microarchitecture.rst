@@ -595,6 +595,20 @@ command is taken, so no burst issues later than before. A ring's window
 cannot be written while the ring is enabled, so the copy equals the
 register file's value for the life of the command.
 
+The adders of the check and of the burst split work at intake too. A
+command holds at most 512 beats, so its beats end in its first 4 KiB page or
+in one of the next two. When the command is taken, the count of pages it touches (one to three) comes from the low
+twelve address bits and the beats, and the numbers of the next two pages
+are summed from the address alone. The issue cycle then only compares
+registers: the first page against the base, the last page touched against
+the limit, and the beats left against 16 and against the beats to the next
+4 KiB edge, which decides the last burst. The count of bursts with the
+presented one is kept beside the count issued, so the response entry is a
+choice between registers. A burst that ends on the edge takes the next page
+from its register, so the next burst address needs only an 8-bit sum. The
+one check stands for the window checks of the field and of its last beat,
+since a last page below the limit holds both.
+
 Write commands (``wrc_*``): ``valid``, ``ready``, ``ring``, ``addr``,
 ``bytes``, ``le``, ``kind`` (0 field from the operand memory, 1 completion
 record in ``record`` (128)) with ``kind_n`` (its complement), ``bank``,
@@ -672,15 +686,17 @@ latency line, the valid bit of the last register, and the last and first-beat
 marks of each beat also travel with a complement and a second true copy, from
 the reader through the beat queue to the last register, and are read through
 a vote where they decide a push, a load or ``m_axi_wlast``. The write
-direction's control state and its command's first-burst mark keep a second
-true copy beside the complement and are read through a vote as well. The
+direction's control state, its command's first-burst mark and kind and the
+kind of the burst being read keep a second true copy beside the complement
+and are read through a vote as well, the burst's kind also in the queue. The
 command-first mark of each beat and the line's read bit travel as pairs. Any
 disagreement among these pulses ``fault_state``. A single upset of them therefore neither moves a beat
 nor changes the framing of a burst, and the job ends with the alarm.
 
 The write direction also keeps three copies of the command's address, ring,
-window, tag, byte count, first word, bank and byte order, of the address and
-tag of the burst presented, and of the code and tag of the response
+window, page count, next two pages, edge count, tag, byte count, first word,
+bank, byte order and record, of the record of the burst being read, of the
+address and tag of the burst presented, and of the code and tag of the response
 register. Each queued burst carries the field's byte count, first word,
 bank and byte order three times as well, and the reader keeps its field
 state (word address, index and count, bank, byte order, pad and the bytes
@@ -699,9 +715,9 @@ disagreement pulses ``fault_state``.
 The read direction is held the same way. Its context, end and beat queues
 vote their pointers and counts, and each entry is queued three times apart
 from the data words of a beat, voted at the head of its queue. The command's
-address, ring, window, tag, byte count, first word, bank, byte order and
-descriptor mark, the burst's address, length and tag, the code and tag of
-the beat being packed, the packer's field state (word address, index and
+address, ring, window, page count, next two pages, edge count, tag, byte
+count, first word, bank, byte order and descriptor mark, the burst's
+address, length and tag, the code and tag of the beat being packed, the packer's field state (word address, index and
 count, byte remainder, bank and byte order) and the response register are
 kept three times and compared while in use, with a disagreement pulsing
 ``fault_counter``. The first marks of the command and of the burst

@@ -60,6 +60,7 @@ module rpk_dma_rd (
   localparam [CTL_W-1:0] CTL_RESET = 7'b0010000;
   localparam WIN_LO = `RPK_WIN_SHIFT;
   localparam WIN_W = `RPK_AXI_AW - WIN_LO;
+  localparam EDGE_W = 9;
 
   // command register
   reg                             cmd_valid_reg;
@@ -142,6 +143,12 @@ module rpk_dma_rd (
   reg  [             BEATS_W-1:0] cmd_beats_t_reg;
   reg  [            BURSTS_W-1:0] cmd_bursts_n_reg;
   reg  [            BURSTS_W-1:0] cmd_bursts_t_reg;
+  reg  [            BURSTS_W-1:0] cmd_bursts_up_reg;
+  reg  [            BURSTS_W-1:0] cmd_bursts_up_n_reg;
+  reg  [            BURSTS_W-1:0] cmd_bursts_up_t_reg;
+  reg  [              EDGE_W-1:0] cmd_edge_reg;
+  reg  [              EDGE_W-1:0] cmd_edge_n_reg;
+  reg  [              EDGE_W-1:0] cmd_edge_t_reg;
   reg  [               OUT_W-1:0] out_count_n_reg;
   reg  [               OUT_W-1:0] out_count_t_reg;
   reg  [            BURSTS_W-1:0] done_bursts_n_reg;
@@ -230,6 +237,26 @@ module rpk_dma_rd (
   reg  [               WIN_W-1:0] cmd_limit_t_reg;
   wire [               WIN_W-1:0] cmd_base_vote;
   wire [               WIN_W-1:0] cmd_limit_vote;
+  reg  [                     1:0] cmd_pages_reg;
+  reg  [                     1:0] cmd_pages_n_reg;
+  reg  [                     1:0] cmd_pages_t_reg;
+  wire [                     1:0] cmd_pages_vote;
+  wire [                     1:0] pages_in;
+  wire [                 WIN_W:0] page_one;
+  wire [                 WIN_W:0] page_two;
+  wire [                    13:0] low_sum;
+  wire [                 WIN_W:0] page_up_next;
+  wire [               WIN_W-1:0] page_next;
+  wire [                     7:0] line_next;
+  wire [                 WIN_W:0] cmd_page_up_vote;
+  wire [                 WIN_W:0] cmd_page_two_vote;
+  wire                            at_edge;
+  reg  [                 WIN_W:0] cmd_page_up_reg;
+  reg  [                 WIN_W:0] cmd_page_two_reg;
+  reg  [                 WIN_W:0] cmd_page_up_n_reg;
+  reg  [                 WIN_W:0] cmd_page_two_n_reg;
+  reg  [                 WIN_W:0] cmd_page_up_t_reg;
+  reg  [                 WIN_W:0] cmd_page_two_t_reg;
   wire [               WIN_W-1:0] base_in;
   wire [               WIN_W-1:0] limit_in;
   wire [         `RPK_AXI_AW-1:0] cmd_addr_vote;
@@ -262,6 +289,11 @@ module rpk_dma_rd (
   wire [              META_W-1:0] meta_vote;
   wire [             BEATS_W-1:0] cmd_beats_vote;
   wire [            BURSTS_W-1:0] cmd_bursts_vote;
+  wire [            BURSTS_W-1:0] cmd_bursts_up_vote;
+  wire [              EDGE_W-1:0] cmd_edge_vote;
+  wire [              EDGE_W-1:0] edge_in;
+  wire [              EDGE_W-1:0] edge_next;
+  wire [             BEATS_W-1:0] beats_next;
   wire [               OUT_W-1:0] out_count_vote;
   wire [            BURSTS_W-1:0] done_bursts_vote;
 
@@ -282,12 +314,9 @@ module rpk_dma_rd (
   wire [               CTL_W-1:0] ctl_next;
   wire                            unused_rresp_low;
   wire [             BEATS_W-1:0] beats_in;
-  wire [         `RPK_AXI_AW-1:0] ring_base;
-  wire [         `RPK_AXI_AW-1:0] ring_limit;
-  wire [         `RPK_AXI_AW-1:0] last_beat_addr;
-  wire                            inside_field;
-  wire                            inside_last;
-  wire [                     8:0] to_edge;
+  wire                            in_window;
+  wire                            within_max;
+  wire                            within_edge;
   wire [                     4:0] cap_beats;
   wire [                     4:0] len_beats;
   wire                            last_burst;
@@ -405,6 +434,16 @@ module rpk_dma_rd (
   assign cs_err_vote = (cs_err_reg && !cs_err_n_reg) || (cs_err_reg && cs_err_t_reg) || (!cs_err_n_reg && cs_err_t_reg);
   assign cs_flushed_vote = (cs_flushed_reg && !cs_flushed_n_reg) || (cs_flushed_reg && cs_flushed_t_reg) ||
       (!cs_flushed_n_reg && cs_flushed_t_reg);
+  assign cmd_pages_vote = (cmd_pages_reg & ~cmd_pages_n_reg) | (cmd_pages_reg & cmd_pages_t_reg) |
+      (~cmd_pages_n_reg & cmd_pages_t_reg);
+  assign cmd_page_two_vote = (cmd_page_two_reg & ~cmd_page_two_n_reg) | (cmd_page_two_reg & cmd_page_two_t_reg) |
+      (~cmd_page_two_n_reg & cmd_page_two_t_reg);
+  assign cmd_page_up_vote = (cmd_page_up_reg & ~cmd_page_up_n_reg) | (cmd_page_up_reg & cmd_page_up_t_reg) |
+      (~cmd_page_up_n_reg & cmd_page_up_t_reg);
+  assign cmd_edge_vote = (cmd_edge_reg & ~cmd_edge_n_reg) | (cmd_edge_reg & cmd_edge_t_reg) |
+      (~cmd_edge_n_reg & cmd_edge_t_reg);
+  assign cmd_bursts_up_vote = (cmd_bursts_up_reg & ~cmd_bursts_up_n_reg) | (cmd_bursts_up_reg & cmd_bursts_up_t_reg) |
+      (~cmd_bursts_up_n_reg & cmd_bursts_up_t_reg);
   assign cmd_base_vote = (cmd_base_reg & ~cmd_base_n_reg) | (cmd_base_reg & cmd_base_t_reg) |
       (~cmd_base_n_reg & cmd_base_t_reg);
   assign cmd_limit_vote = (cmd_limit_reg & ~cmd_limit_n_reg) | (cmd_limit_reg & cmd_limit_t_reg) |
@@ -430,35 +469,40 @@ module rpk_dma_rd (
   // window of the command's ring, checked once over all of its beats
   assign base_in = win_base[rdc_ring*`RPK_AXI_AW+WIN_LO+:WIN_W];
   assign limit_in = win_limit[rdc_ring*`RPK_AXI_AW+WIN_LO+:WIN_W];
-  assign ring_base = {cmd_base_vote, {WIN_LO{1'b0}}};
-  assign ring_limit = {cmd_limit_vote, {WIN_LO{1'b0}}};
-  assign last_beat_addr = cmd_addr_vote + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_vote - 1'b1, 4'h0};
 
-  rpk_dma_window u_window_field (
-      .addr     (cmd_addr_vote),
-      .bytes    (cmd_bytes_vote),
-      .win_base (ring_base),
-      .win_limit(ring_limit),
-      .in_window(inside_field)
+  // The pages that the beats touch and the two pages after the first are
+  // summed at intake, so that no adder stands between the command registers
+  // and the queues in the issue cycle. The beats end at most two pages past
+  // the first.
+  assign low_sum = {2'b00, rdc_addr[WIN_LO-1:0]} + {beats_in, 4'h0};
+  assign pages_in = low_sum[13:12] + {1'b0, |low_sum[WIN_LO-1:0]};
+  assign page_one = {1'b0, rdc_addr[`RPK_AXI_AW-1:WIN_LO]} + 1'b1;
+  assign page_two = {1'b0, rdc_addr[`RPK_AXI_AW-1:WIN_LO]} + {{(WIN_W - 1) {1'b0}}, 2'd2};
+
+  rpk_dma_window u_window (
+      .page     (cmd_addr_vote[`RPK_AXI_AW-1:WIN_LO]),
+      .page_up  (cmd_page_up_vote),
+      .page_two (cmd_page_two_vote),
+      .pages    (cmd_pages_vote),
+      .empty    (cmd_bytes_vote == 13'd0),
+      .win_base (cmd_base_vote),
+      .win_limit(cmd_limit_vote),
+      .in_window(in_window)
   );
 
-  rpk_dma_window u_window_last (
-      .addr     (last_beat_addr),
-      .bytes    (13'd16),
-      .win_base (ring_base),
-      .win_limit(ring_limit),
-      .in_window(inside_last)
-  );
-
-  // burst split at 16 beats and at 4 KiB
-  assign to_edge = 9'd256 - {1'b0, cmd_addr_vote[11:4]};
-  assign cap_beats = (cmd_beats_vote > {{(BEATS_W - 5) {1'b0}}, BURST_MAX}) ? BURST_MAX : cmd_beats_vote[4:0];
-  assign len_beats = ({4'h0, cap_beats} > to_edge) ? to_edge[4:0] : cap_beats;
-  assign last_burst = cmd_beats_vote == {{(BEATS_W - 5) {1'b0}}, len_beats};
+  // burst split at 16 beats and at 4 KiB, the beats to the next edge kept apart
+  assign edge_in = 9'd256 - {1'b0, rdc_addr[11:4]};
+  assign within_max = cmd_beats_vote <= {{(BEATS_W - 5) {1'b0}}, BURST_MAX};
+  assign within_edge = cmd_beats_vote <= {1'b0, cmd_edge_vote};
+  assign cap_beats = within_max ? cmd_beats_vote[4:0] : BURST_MAX;
+  assign len_beats = ({4'h0, cap_beats} > cmd_edge_vote) ? cmd_edge_vote[4:0] : cap_beats;
+  assign last_burst = within_max && within_edge;
+  assign beats_next = cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
+  assign edge_next = at_edge ? 9'd256 : cmd_edge_vote - {4'h0, len_beats};
 
   assign ar_free = !ar_valid || m_axi_arready;
   assign out_room = out_count_vote < OUT_MAX;
-  assign refuse = cmd_first && !(inside_field && inside_last);
+  assign refuse = cmd_first && !in_window;
 
   assign issue = cmd_valid && !drop && !refuse && ar_free && out_room && end_s_ready &&
                  (!cmd_first || ctx_s_ready);
@@ -471,59 +515,81 @@ module rpk_dma_rd (
     cmd_desc_vote, cmd_le_vote, cmd_bank_vote, cmd_word_vote, cmd_bytes_vote, cmd_tag_vote
   };
   assign end_push = (issue && last_burst) || retire;
-  assign end_s_data = retire ? {cmd_bursts_vote, retire_code} : {cmd_bursts_vote + 1'b1, `RPK_DERR_OK};
+  assign end_s_data = retire ? {cmd_bursts_vote, retire_code} : {cmd_bursts_up_vote, `RPK_DERR_OK};
 
   assign cmd_valid_next = accept || (cmd_valid && !((issue && last_burst) || retire));
-  assign cmd_addr_next = accept ? rdc_addr : cmd_addr_vote + {{(`RPK_AXI_AW - 9) {1'b0}}, len_beats, 4'h0};
+
+  // a burst never crosses 4 KiB, so the next address takes the next page
+  // from registers of its own when the burst ends on the edge
+  assign at_edge = cmd_edge_vote == {4'h0, len_beats};
+  assign line_next = cmd_addr_vote[WIN_LO-1:4] + {3'b000, len_beats};
+  assign page_next = at_edge ? cmd_page_up_vote[WIN_W-1:0] : cmd_addr_vote[`RPK_AXI_AW-1:WIN_LO];
+  assign page_up_next = cmd_page_up_vote + 1'b1;
+  assign cmd_addr_next = accept ? rdc_addr : {page_next, line_next, cmd_addr_vote[3:0]};
 
   always @(posedge clk) begin
     if (accept) begin
-      cmd_ring_reg     <= rdc_ring;
-      cmd_ring_n_reg   <= ~rdc_ring;
-      cmd_ring_t_reg   <= rdc_ring;
-      cmd_base_reg     <= base_in;
-      cmd_base_n_reg   <= ~base_in;
-      cmd_base_t_reg   <= base_in;
-      cmd_limit_reg    <= limit_in;
-      cmd_limit_n_reg  <= ~limit_in;
-      cmd_limit_t_reg  <= limit_in;
-      cmd_beats_reg    <= beats_in;
-      cmd_beats_n_reg  <= ~(beats_in);
-      cmd_beats_t_reg  <= beats_in;
-      cmd_bytes_reg    <= rdc_bytes;
-      cmd_bytes_n_reg  <= ~rdc_bytes;
-      cmd_bytes_t_reg  <= rdc_bytes;
-      cmd_desc_reg     <= rdc_desc;
-      cmd_desc_n_reg   <= !rdc_desc;
-      cmd_desc_t_reg   <= rdc_desc;
-      cmd_bank_reg     <= rdc_bank;
-      cmd_bank_n_reg   <= !rdc_bank;
-      cmd_bank_t_reg   <= rdc_bank;
-      cmd_word_reg     <= rdc_word;
-      cmd_word_n_reg   <= ~rdc_word;
-      cmd_word_t_reg   <= rdc_word;
-      cmd_le_reg       <= rdc_le;
-      cmd_le_n_reg     <= !rdc_le;
-      cmd_le_t_reg     <= rdc_le;
-      cmd_tag_reg      <= rdc_tag;
-      cmd_tag_n_reg    <= ~rdc_tag;
-      cmd_tag_t_reg    <= rdc_tag;
-      cmd_first_reg    <= 1'b1;
-      cmd_first_n_reg  <= 1'b0;
-      cmd_first_t_reg  <= 1'b1;
-      cmd_bursts_reg   <= {BURSTS_W{1'b0}};
-      cmd_bursts_n_reg <= ~({BURSTS_W{1'b0}});
-      cmd_bursts_t_reg <= {BURSTS_W{1'b0}};
+      cmd_ring_reg        <= rdc_ring;
+      cmd_ring_n_reg      <= ~rdc_ring;
+      cmd_ring_t_reg      <= rdc_ring;
+      cmd_base_reg        <= base_in;
+      cmd_base_n_reg      <= ~base_in;
+      cmd_base_t_reg      <= base_in;
+      cmd_limit_reg       <= limit_in;
+      cmd_limit_n_reg     <= ~limit_in;
+      cmd_limit_t_reg     <= limit_in;
+      cmd_beats_reg       <= beats_in;
+      cmd_beats_n_reg     <= ~(beats_in);
+      cmd_beats_t_reg     <= beats_in;
+      cmd_pages_reg       <= pages_in;
+      cmd_pages_n_reg     <= ~pages_in;
+      cmd_pages_t_reg     <= pages_in;
+      cmd_edge_reg        <= edge_in;
+      cmd_edge_n_reg      <= ~edge_in;
+      cmd_edge_t_reg      <= edge_in;
+      cmd_bytes_reg       <= rdc_bytes;
+      cmd_bytes_n_reg     <= ~rdc_bytes;
+      cmd_bytes_t_reg     <= rdc_bytes;
+      cmd_desc_reg        <= rdc_desc;
+      cmd_desc_n_reg      <= !rdc_desc;
+      cmd_desc_t_reg      <= rdc_desc;
+      cmd_bank_reg        <= rdc_bank;
+      cmd_bank_n_reg      <= !rdc_bank;
+      cmd_bank_t_reg      <= rdc_bank;
+      cmd_word_reg        <= rdc_word;
+      cmd_word_n_reg      <= ~rdc_word;
+      cmd_word_t_reg      <= rdc_word;
+      cmd_le_reg          <= rdc_le;
+      cmd_le_n_reg        <= !rdc_le;
+      cmd_le_t_reg        <= rdc_le;
+      cmd_tag_reg         <= rdc_tag;
+      cmd_tag_n_reg       <= ~rdc_tag;
+      cmd_tag_t_reg       <= rdc_tag;
+      cmd_first_reg       <= 1'b1;
+      cmd_first_n_reg     <= 1'b0;
+      cmd_first_t_reg     <= 1'b1;
+      cmd_bursts_reg      <= {BURSTS_W{1'b0}};
+      cmd_bursts_n_reg    <= ~({BURSTS_W{1'b0}});
+      cmd_bursts_t_reg    <= {BURSTS_W{1'b0}};
+      cmd_bursts_up_reg   <= {{(BURSTS_W - 1) {1'b0}}, 1'b1};
+      cmd_bursts_up_n_reg <= ~({{(BURSTS_W - 1) {1'b0}}, 1'b1});
+      cmd_bursts_up_t_reg <= {{(BURSTS_W - 1) {1'b0}}, 1'b1};
     end else if (issue) begin
-      cmd_beats_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
-      cmd_beats_n_reg <= ~(cmd_beats_vote -{{(BEATS_W - 5) {1'b0}}, len_beats});
-      cmd_beats_t_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
+      cmd_beats_reg <= beats_next;
+      cmd_beats_n_reg <= ~beats_next;
+      cmd_beats_t_reg <= beats_next;
+      cmd_edge_reg <= edge_next;
+      cmd_edge_n_reg <= ~edge_next;
+      cmd_edge_t_reg <= edge_next;
       cmd_first_reg <= 1'b0;
       cmd_first_n_reg <= 1'b1;
       cmd_first_t_reg <= 1'b0;
-      cmd_bursts_reg <= cmd_bursts_vote + 1'b1;
-      cmd_bursts_n_reg <= ~(cmd_bursts_vote + 1'b1);
-      cmd_bursts_t_reg <= cmd_bursts_vote + 1'b1;
+      cmd_bursts_reg <= cmd_bursts_up_vote;
+      cmd_bursts_n_reg <= ~cmd_bursts_up_vote;
+      cmd_bursts_t_reg <= cmd_bursts_up_vote;
+      cmd_bursts_up_reg <= cmd_bursts_up_vote + 1'b1;
+      cmd_bursts_up_n_reg <= ~(cmd_bursts_up_vote + 1'b1);
+      cmd_bursts_up_t_reg <= cmd_bursts_up_vote + 1'b1;
     end
   end
 
@@ -532,6 +598,18 @@ module rpk_dma_rd (
       cmd_addr_reg   <= cmd_addr_next;
       cmd_addr_n_reg <= ~cmd_addr_next;
       cmd_addr_t_reg <= cmd_addr_next;
+    end
+    if (accept) begin
+      cmd_page_up_reg    <= page_one;
+      cmd_page_up_n_reg  <= ~page_one;
+      cmd_page_up_t_reg  <= page_one;
+      cmd_page_two_reg   <= page_two;
+      cmd_page_two_n_reg <= ~page_two;
+      cmd_page_two_t_reg <= page_two;
+    end else if (issue && at_edge) begin
+      cmd_page_up_reg   <= page_up_next;
+      cmd_page_up_n_reg <= ~page_up_next;
+      cmd_page_up_t_reg <= page_up_next;
     end
   end
 
@@ -830,7 +908,10 @@ module rpk_dma_rd (
       fault_counter_reg <= (out_count_reg != ~out_count_n_reg) || (out_count_reg != out_count_t_reg) ||
           (done_bursts_reg != ~done_bursts_n_reg) || (done_bursts_reg != done_bursts_t_reg) ||
           (cmd_valid && ((cmd_beats_reg != ~cmd_beats_n_reg) || (cmd_beats_reg != cmd_beats_t_reg) ||
-                         (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg))) ||
+                         (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg) ||
+                         (cmd_bursts_up_reg != ~cmd_bursts_up_n_reg) ||
+                         (cmd_bursts_up_reg != cmd_bursts_up_t_reg) ||
+                         (cmd_edge_reg != ~cmd_edge_n_reg) || (cmd_edge_reg != cmd_edge_t_reg))) ||
           ctx_fault || end_fault || beat_fault || entries_bad || names_bad || fields_bad;
     end
   end
@@ -840,6 +921,9 @@ module rpk_dma_rd (
                      (cmd_base_reg != ~cmd_base_n_reg) || (cmd_base_reg != cmd_base_t_reg) ||
                      (cmd_limit_reg != ~cmd_limit_n_reg) || (cmd_limit_reg != cmd_limit_t_reg) ||
                      (cmd_addr_reg != ~cmd_addr_n_reg) || (cmd_addr_reg != cmd_addr_t_reg) ||
+                     (cmd_pages_reg != ~cmd_pages_n_reg) || (cmd_pages_reg != cmd_pages_t_reg) ||
+                     (cmd_page_two_reg != ~cmd_page_two_n_reg) || (cmd_page_two_reg != cmd_page_two_t_reg) ||
+                     (cmd_page_up_reg != ~cmd_page_up_n_reg) || (cmd_page_up_reg != cmd_page_up_t_reg) ||
                      (cmd_tag_reg != ~cmd_tag_n_reg) || (cmd_tag_reg != cmd_tag_t_reg))) ||
       (ar_valid && ((ar_addr_reg != ~ar_addr_n_reg) || (ar_addr_reg != ar_addr_t_reg) ||
                     (ar_len_reg != ~ar_len_n_reg) || (ar_len_reg != ar_len_t_reg) ||

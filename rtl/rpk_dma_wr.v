@@ -67,7 +67,7 @@ module rpk_dma_wr (
   localparam [LEN_W:0] ONE_BEAT = 1;
   localparam FIELD_W = 1 + 1 + `RPK_OPM_AW + BYTES_W;
   localparam BURST_W = 1 + LEN_W + 1 + 2 + 2 + 2 * `RPK_GATE_W + `RPK_AXI_DW;
-  localparam SHAPE_W = 1 + LEN_W;
+  localparam SHAPE_W = 1 + LEN_W + 1;
   localparam BURST_ENTRY_W = 2 * SHAPE_W + 3 * FIELD_W + BURST_W;
   localparam END_W = BURSTS_W + DERR_W + `RPK_SLOT_W;
   localparam END_ENTRY_W = 3 * END_W;
@@ -80,6 +80,7 @@ module rpk_dma_wr (
   localparam [CTL_W-1:0] CTL_RESET = {3'b000, SLOT_PRIME, 1'b0};
   localparam WIN_LO = `RPK_WIN_SHIFT;
   localparam WIN_W = `RPK_AXI_AW - WIN_LO;
+  localparam EDGE_W = 9;
 
   // command register
   reg                              cmd_valid_reg;
@@ -164,6 +165,12 @@ module rpk_dma_wr (
   reg  [              BEATS_W-1:0] cmd_beats_t_reg;
   reg  [             BURSTS_W-1:0] cmd_bursts_n_reg;
   reg  [             BURSTS_W-1:0] cmd_bursts_t_reg;
+  reg  [             BURSTS_W-1:0] cmd_bursts_up_reg;
+  reg  [             BURSTS_W-1:0] cmd_bursts_up_n_reg;
+  reg  [             BURSTS_W-1:0] cmd_bursts_up_t_reg;
+  reg  [               EDGE_W-1:0] cmd_edge_reg;
+  reg  [               EDGE_W-1:0] cmd_edge_n_reg;
+  reg  [               EDGE_W-1:0] cmd_edge_t_reg;
   reg  [                  LEN_W:0] rb_beats_n_reg;
   reg  [                  LEN_W:0] rb_beats_t_reg;
   reg  [                OUT_W-1:0] out_count_n_reg;
@@ -199,6 +206,14 @@ module rpk_dma_wr (
   reg                              cmd_le_t_reg;
   reg                              cmd_bank_n_reg;
   reg                              cmd_bank_t_reg;
+  reg                              cmd_kind_n_reg;
+  reg                              cmd_kind_t_reg;
+  reg  [          `RPK_AXI_DW-1:0] cmd_record_n_reg;
+  reg  [          `RPK_AXI_DW-1:0] cmd_record_t_reg;
+  reg                              rb_kind_n_reg;
+  reg                              rb_kind_t_reg;
+  reg  [          `RPK_AXI_DW-1:0] rb_record_n_reg;
+  reg  [          `RPK_AXI_DW-1:0] rb_record_t_reg;
   reg  [          `RPK_OPM_AW-1:0] cmd_word_n_reg;
   reg  [          `RPK_OPM_AW-1:0] cmd_word_t_reg;
   reg                              rc_le_n_reg;
@@ -218,6 +233,10 @@ module rpk_dma_wr (
   wire [              BYTES_W-1:0] cmd_bytes_vote;
   wire                             cmd_le_vote;
   wire                             cmd_bank_vote;
+  wire                             cmd_kind;
+  wire [          `RPK_AXI_DW-1:0] cmd_record_vote;
+  wire                             rb_kind;
+  wire [          `RPK_AXI_DW-1:0] rb_record_vote;
   wire [          `RPK_OPM_AW-1:0] cmd_word_vote;
   wire                             rc_le_vote;
   wire                             rc_bank_vote;
@@ -246,6 +265,26 @@ module rpk_dma_wr (
   reg  [                WIN_W-1:0] cmd_limit_t_reg;
   wire [                WIN_W-1:0] cmd_base_vote;
   wire [                WIN_W-1:0] cmd_limit_vote;
+  reg  [                      1:0] cmd_pages_reg;
+  reg  [                      1:0] cmd_pages_n_reg;
+  reg  [                      1:0] cmd_pages_t_reg;
+  wire [                      1:0] cmd_pages_vote;
+  wire [                      1:0] pages_in;
+  wire [                  WIN_W:0] page_one;
+  wire [                  WIN_W:0] page_two;
+  wire [                     13:0] low_sum;
+  wire [                  WIN_W:0] page_up_next;
+  wire [                WIN_W-1:0] page_next;
+  wire [                      7:0] line_next;
+  wire [                  WIN_W:0] cmd_page_up_vote;
+  wire [                  WIN_W:0] cmd_page_two_vote;
+  wire                             at_edge;
+  reg  [                  WIN_W:0] cmd_page_up_reg;
+  reg  [                  WIN_W:0] cmd_page_two_reg;
+  reg  [                  WIN_W:0] cmd_page_up_n_reg;
+  reg  [                  WIN_W:0] cmd_page_two_n_reg;
+  reg  [                  WIN_W:0] cmd_page_up_t_reg;
+  reg  [                  WIN_W:0] cmd_page_two_t_reg;
   wire [                WIN_W-1:0] base_in;
   wire [                WIN_W-1:0] limit_in;
   wire [          `RPK_AXI_AW-1:0] cmd_addr_vote;
@@ -261,6 +300,11 @@ module rpk_dma_wr (
   wire                             b_bus_next;
   wire [              BEATS_W-1:0] cmd_beats_vote;
   wire [             BURSTS_W-1:0] cmd_bursts_vote;
+  wire [             BURSTS_W-1:0] cmd_bursts_up_vote;
+  wire [               EDGE_W-1:0] cmd_edge_vote;
+  wire [               EDGE_W-1:0] edge_in;
+  wire [               EDGE_W-1:0] edge_next;
+  wire [              BEATS_W-1:0] beats_next;
   wire [                  LEN_W:0] rb_beats_vote;
   wire [                OUT_W-1:0] out_count_vote;
   wire [                OUT_W-1:0] aw_credit_vote;
@@ -300,12 +344,9 @@ module rpk_dma_wr (
   wire [              BEATS_W-1:0] beats_in;
   wire [              WORDS_W-1:0] words_in;
   wire                             place_room;
-  wire [          `RPK_AXI_AW-1:0] ring_base;
-  wire [          `RPK_AXI_AW-1:0] ring_limit;
-  wire [          `RPK_AXI_AW-1:0] last_beat_addr;
-  wire                             inside_field;
-  wire                             inside_last;
-  wire [                      8:0] to_edge;
+  wire                             in_window;
+  wire                             within_max;
+  wire                             within_edge;
   wire [                  LEN_W:0] cap_beats;
   wire [                  LEN_W:0] len_beats;
   wire                             last_burst;
@@ -431,6 +472,23 @@ module rpk_dma_wr (
       (~rc_addr_n_reg & rc_addr_t_reg);
   assign rc_left_vote = (rc_left_reg & ~rc_left_n_reg) | (rc_left_reg & rc_left_t_reg) |
       (~rc_left_n_reg & rc_left_t_reg);
+  assign cmd_pages_vote = (cmd_pages_reg & ~cmd_pages_n_reg) | (cmd_pages_reg & cmd_pages_t_reg) |
+      (~cmd_pages_n_reg & cmd_pages_t_reg);
+  assign cmd_page_two_vote = (cmd_page_two_reg & ~cmd_page_two_n_reg) | (cmd_page_two_reg & cmd_page_two_t_reg) |
+      (~cmd_page_two_n_reg & cmd_page_two_t_reg);
+  assign cmd_page_up_vote = (cmd_page_up_reg & ~cmd_page_up_n_reg) | (cmd_page_up_reg & cmd_page_up_t_reg) |
+      (~cmd_page_up_n_reg & cmd_page_up_t_reg);
+  assign cmd_edge_vote = (cmd_edge_reg & ~cmd_edge_n_reg) | (cmd_edge_reg & cmd_edge_t_reg) |
+      (~cmd_edge_n_reg & cmd_edge_t_reg);
+  assign cmd_bursts_up_vote = (cmd_bursts_up_reg & ~cmd_bursts_up_n_reg) | (cmd_bursts_up_reg & cmd_bursts_up_t_reg) |
+      (~cmd_bursts_up_n_reg & cmd_bursts_up_t_reg);
+  assign cmd_kind = (cmd_kind_reg && !cmd_kind_n_reg) || (cmd_kind_reg && cmd_kind_t_reg) ||
+      (!cmd_kind_n_reg && cmd_kind_t_reg);
+  assign cmd_record_vote = (cmd_record_reg & ~cmd_record_n_reg) | (cmd_record_reg & cmd_record_t_reg) |
+      (~cmd_record_n_reg & cmd_record_t_reg);
+  assign rb_kind = (rb_kind_reg && !rb_kind_n_reg) || (rb_kind_reg && rb_kind_t_reg) || (!rb_kind_n_reg && rb_kind_t_reg);
+  assign rb_record_vote = (rb_record_reg & ~rb_record_n_reg) | (rb_record_reg & rb_record_t_reg) |
+      (~rb_record_n_reg & rb_record_t_reg);
   assign cmd_base_vote = (cmd_base_reg & ~cmd_base_n_reg) | (cmd_base_reg & cmd_base_t_reg) |
       (~cmd_base_n_reg & cmd_base_t_reg);
   assign cmd_limit_vote = (cmd_limit_reg & ~cmd_limit_n_reg) | (cmd_limit_reg & cmd_limit_t_reg) |
@@ -452,36 +510,41 @@ module rpk_dma_wr (
   // window of the command's ring, checked once over all of its beats
   assign base_in = win_base[wrc_ring*`RPK_AXI_AW+WIN_LO+:WIN_W];
   assign limit_in = win_limit[wrc_ring*`RPK_AXI_AW+WIN_LO+:WIN_W];
-  assign ring_base = {cmd_base_vote, {WIN_LO{1'b0}}};
-  assign ring_limit = {cmd_limit_vote, {WIN_LO{1'b0}}};
-  assign last_beat_addr = cmd_addr_vote + {{(`RPK_AXI_AW - BEATS_W - 4) {1'b0}}, cmd_beats_vote - 1'b1, 4'h0};
 
-  rpk_dma_window u_window_field (
-      .addr     (cmd_addr_vote),
-      .bytes    (cmd_bytes_vote),
-      .win_base (ring_base),
-      .win_limit(ring_limit),
-      .in_window(inside_field)
+  // The pages that the beats touch and the two pages after the first are
+  // summed at intake, so that no adder stands between the command registers
+  // and the queues in the issue cycle. The beats end at most two pages past
+  // the first.
+  assign low_sum = {2'b00, wrc_addr[WIN_LO-1:0]} + {beats_in, 4'h0};
+  assign pages_in = low_sum[13:12] + {1'b0, |low_sum[WIN_LO-1:0]};
+  assign page_one = {1'b0, wrc_addr[`RPK_AXI_AW-1:WIN_LO]} + 1'b1;
+  assign page_two = {1'b0, wrc_addr[`RPK_AXI_AW-1:WIN_LO]} + {{(WIN_W - 1) {1'b0}}, 2'd2};
+
+  rpk_dma_window u_window (
+      .page     (cmd_addr_vote[`RPK_AXI_AW-1:WIN_LO]),
+      .page_up  (cmd_page_up_vote),
+      .page_two (cmd_page_two_vote),
+      .pages    (cmd_pages_vote),
+      .empty    (cmd_bytes_vote == {BYTES_W{1'b0}}),
+      .win_base (cmd_base_vote),
+      .win_limit(cmd_limit_vote),
+      .in_window(in_window)
   );
 
-  rpk_dma_window u_window_last (
-      .addr     (last_beat_addr),
-      .bytes    (BEAT_BYTES),
-      .win_base (ring_base),
-      .win_limit(ring_limit),
-      .in_window(inside_last)
-  );
-
-  // burst split at 16 beats and at 4 KiB
-  assign to_edge = 9'd256 - {1'b0, cmd_addr_vote[11:4]};
-  assign cap_beats = (cmd_beats_vote > {{(BEATS_W - 5) {1'b0}}, BURST_MAX}) ? BURST_MAX : cmd_beats_vote[LEN_W:0];
-  assign len_beats = ({4'h0, cap_beats} > to_edge) ? to_edge[LEN_W:0] : cap_beats;
-  assign last_burst = cmd_beats_vote == {{(BEATS_W - 5) {1'b0}}, len_beats};
+  // burst split at 16 beats and at 4 KiB, the beats to the next edge kept apart
+  assign edge_in = 9'd256 - {1'b0, wrc_addr[11:4]};
+  assign within_max = cmd_beats_vote <= {{(BEATS_W - 5) {1'b0}}, BURST_MAX};
+  assign within_edge = cmd_beats_vote <= {1'b0, cmd_edge_vote};
+  assign cap_beats = within_max ? cmd_beats_vote[LEN_W:0] : BURST_MAX;
+  assign len_beats = ({4'h0, cap_beats} > cmd_edge_vote) ? cmd_edge_vote[LEN_W:0] : cap_beats;
+  assign last_burst = within_max && within_edge;
+  assign beats_next = cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
+  assign edge_next = at_edge ? 9'd256 : cmd_edge_vote - {4'h0, len_beats};
 
   // the first burst is issued in the cycle after the command is taken
   assign aw_free = !aw_valid || m_axi_awready;
   assign out_room = out_count_vote < OUT_MAX;
-  assign refuse = cmd_first && !(inside_field && inside_last);
+  assign refuse = cmd_first && !in_window;
 
   assign issue = cmd_valid && !drop && !refuse && aw_free && out_room && burst_s_ready && end_s_ready &&
       (!cmd_first || place_room);
@@ -491,75 +554,99 @@ module rpk_dma_wr (
   assign burst_s_data = {
     cmd_first,
     len_beats[LEN_W-1:0] - 1'b1,
-    cmd_kind_reg,
+    cmd_kind,
     cmd_kind_pair_reg,
     cmd_keep_reg,
     cmd_keep_n_reg,
     cmd_gate_reg,
     cmd_gate_n_reg,
-    cmd_kind_reg ? cmd_record_reg :
+    cmd_kind ? cmd_record_vote :
                          {{(`RPK_AXI_DW - FIELD_W) {1'b0}}, cmd_le_vote, cmd_bank_vote, cmd_word_vote, cmd_bytes_vote}
   };
   // the field's place is queued three times above the payload, which zeroize clears
   assign field_s_data = {cmd_le_vote, cmd_bank_vote, cmd_word_vote, cmd_bytes_vote};
   assign end_push = (issue && last_burst) || retire;
   assign end_s_data = retire ? {cmd_bursts_vote, retire_code, cmd_tag_vote} :
-                      {cmd_bursts_vote + 1'b1, `RPK_DERR_OK, cmd_tag_vote};
+                      {cmd_bursts_up_vote, `RPK_DERR_OK, cmd_tag_vote};
 
   assign cmd_valid_next = accept || (cmd_valid && !((issue && last_burst) || retire));
-  assign cmd_addr_next = accept ? wrc_addr : cmd_addr_vote + {{(`RPK_AXI_AW - 9) {1'b0}}, len_beats, 4'h0};
+
+  // a burst never crosses 4 KiB, so the next address takes the next page
+  // from registers of its own when the burst ends on the edge
+  assign at_edge = cmd_edge_vote == {4'h0, len_beats};
+  assign line_next = cmd_addr_vote[WIN_LO-1:4] + {3'b000, len_beats};
+  assign page_next = at_edge ? cmd_page_up_vote[WIN_W-1:0] : cmd_addr_vote[`RPK_AXI_AW-1:WIN_LO];
+  assign page_up_next = cmd_page_up_vote + 1'b1;
+  assign cmd_addr_next = accept ? wrc_addr : {page_next, line_next, cmd_addr_vote[3:0]};
 
   always @(posedge clk) begin
     if (accept) begin
-      cmd_ring_reg      <= wrc_ring;
-      cmd_ring_n_reg    <= ~wrc_ring;
-      cmd_ring_t_reg    <= wrc_ring;
-      cmd_base_reg      <= base_in;
-      cmd_base_n_reg    <= ~base_in;
-      cmd_base_t_reg    <= base_in;
-      cmd_limit_reg     <= limit_in;
-      cmd_limit_n_reg   <= ~limit_in;
-      cmd_limit_t_reg   <= limit_in;
-      cmd_beats_reg     <= beats_in;
-      cmd_beats_n_reg   <= ~(beats_in);
-      cmd_beats_t_reg   <= beats_in;
-      cmd_bytes_reg     <= bytes_in;
-      cmd_bytes_n_reg   <= ~bytes_in;
-      cmd_bytes_t_reg   <= bytes_in;
-      cmd_le_reg        <= wrc_le;
-      cmd_le_n_reg      <= !wrc_le;
-      cmd_le_t_reg      <= wrc_le;
-      cmd_kind_reg      <= record_in;
-      cmd_kind_pair_reg <= {wrc_kind, wrc_kind_n};
-      cmd_bank_reg      <= wrc_bank;
-      cmd_bank_n_reg    <= !wrc_bank;
-      cmd_bank_t_reg    <= wrc_bank;
-      cmd_word_reg      <= wrc_word;
-      cmd_word_n_reg    <= ~wrc_word;
-      cmd_word_t_reg    <= wrc_word;
-      cmd_gate_reg      <= wrc_gate;
-      cmd_gate_n_reg    <= wrc_gate_n;
-      cmd_keep_reg      <= wrc_keep;
-      cmd_keep_n_reg    <= wrc_keep_n;
-      cmd_tag_reg       <= wrc_tag;
-      cmd_tag_n_reg     <= ~wrc_tag;
-      cmd_tag_t_reg     <= wrc_tag;
-      cmd_first_reg     <= 1'b1;
-      cmd_first_n_reg   <= 1'b0;
-      cmd_first_t_reg   <= 1'b1;
-      cmd_bursts_reg    <= {BURSTS_W{1'b0}};
-      cmd_bursts_n_reg  <= ~({BURSTS_W{1'b0}});
-      cmd_bursts_t_reg  <= {BURSTS_W{1'b0}};
+      cmd_ring_reg        <= wrc_ring;
+      cmd_ring_n_reg      <= ~wrc_ring;
+      cmd_ring_t_reg      <= wrc_ring;
+      cmd_base_reg        <= base_in;
+      cmd_base_n_reg      <= ~base_in;
+      cmd_base_t_reg      <= base_in;
+      cmd_limit_reg       <= limit_in;
+      cmd_limit_n_reg     <= ~limit_in;
+      cmd_limit_t_reg     <= limit_in;
+      cmd_beats_reg       <= beats_in;
+      cmd_beats_n_reg     <= ~(beats_in);
+      cmd_beats_t_reg     <= beats_in;
+      cmd_bytes_reg       <= bytes_in;
+      cmd_bytes_n_reg     <= ~bytes_in;
+      cmd_bytes_t_reg     <= bytes_in;
+      cmd_le_reg          <= wrc_le;
+      cmd_le_n_reg        <= !wrc_le;
+      cmd_le_t_reg        <= wrc_le;
+      cmd_kind_reg        <= record_in;
+      cmd_kind_n_reg      <= !record_in;
+      cmd_kind_t_reg      <= record_in;
+      cmd_pages_reg       <= pages_in;
+      cmd_pages_n_reg     <= ~pages_in;
+      cmd_pages_t_reg     <= pages_in;
+      cmd_edge_reg        <= edge_in;
+      cmd_edge_n_reg      <= ~edge_in;
+      cmd_edge_t_reg      <= edge_in;
+      cmd_kind_pair_reg   <= {wrc_kind, wrc_kind_n};
+      cmd_bank_reg        <= wrc_bank;
+      cmd_bank_n_reg      <= !wrc_bank;
+      cmd_bank_t_reg      <= wrc_bank;
+      cmd_word_reg        <= wrc_word;
+      cmd_word_n_reg      <= ~wrc_word;
+      cmd_word_t_reg      <= wrc_word;
+      cmd_gate_reg        <= wrc_gate;
+      cmd_gate_n_reg      <= wrc_gate_n;
+      cmd_keep_reg        <= wrc_keep;
+      cmd_keep_n_reg      <= wrc_keep_n;
+      cmd_tag_reg         <= wrc_tag;
+      cmd_tag_n_reg       <= ~wrc_tag;
+      cmd_tag_t_reg       <= wrc_tag;
+      cmd_first_reg       <= 1'b1;
+      cmd_first_n_reg     <= 1'b0;
+      cmd_first_t_reg     <= 1'b1;
+      cmd_bursts_reg      <= {BURSTS_W{1'b0}};
+      cmd_bursts_n_reg    <= ~({BURSTS_W{1'b0}});
+      cmd_bursts_t_reg    <= {BURSTS_W{1'b0}};
+      cmd_bursts_up_reg   <= {{(BURSTS_W - 1) {1'b0}}, 1'b1};
+      cmd_bursts_up_n_reg <= ~({{(BURSTS_W - 1) {1'b0}}, 1'b1});
+      cmd_bursts_up_t_reg <= {{(BURSTS_W - 1) {1'b0}}, 1'b1};
     end else if (issue) begin
-      cmd_beats_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
-      cmd_beats_n_reg <= ~(cmd_beats_vote -{{(BEATS_W - 5) {1'b0}}, len_beats});
-      cmd_beats_t_reg <= cmd_beats_vote - {{(BEATS_W - 5) {1'b0}}, len_beats};
+      cmd_beats_reg <= beats_next;
+      cmd_beats_n_reg <= ~beats_next;
+      cmd_beats_t_reg <= beats_next;
+      cmd_edge_reg <= edge_next;
+      cmd_edge_n_reg <= ~edge_next;
+      cmd_edge_t_reg <= edge_next;
       cmd_first_reg <= 1'b0;
       cmd_first_n_reg <= 1'b1;
       cmd_first_t_reg <= 1'b0;
-      cmd_bursts_reg <= cmd_bursts_vote + 1'b1;
-      cmd_bursts_n_reg <= ~(cmd_bursts_vote + 1'b1);
-      cmd_bursts_t_reg <= cmd_bursts_vote + 1'b1;
+      cmd_bursts_reg <= cmd_bursts_up_vote;
+      cmd_bursts_n_reg <= ~cmd_bursts_up_vote;
+      cmd_bursts_t_reg <= cmd_bursts_up_vote;
+      cmd_bursts_up_reg <= cmd_bursts_up_vote + 1'b1;
+      cmd_bursts_up_n_reg <= ~(cmd_bursts_up_vote + 1'b1);
+      cmd_bursts_up_t_reg <= cmd_bursts_up_vote + 1'b1;
     end
   end
 
@@ -568,6 +655,18 @@ module rpk_dma_wr (
       cmd_addr_reg   <= cmd_addr_next;
       cmd_addr_n_reg <= ~cmd_addr_next;
       cmd_addr_t_reg <= cmd_addr_next;
+    end
+    if (accept) begin
+      cmd_page_up_reg    <= page_one;
+      cmd_page_up_n_reg  <= ~page_one;
+      cmd_page_up_t_reg  <= page_one;
+      cmd_page_two_reg   <= page_two;
+      cmd_page_two_n_reg <= ~page_two;
+      cmd_page_two_t_reg <= page_two;
+    end else if (issue && at_edge) begin
+      cmd_page_up_reg   <= page_up_next;
+      cmd_page_up_n_reg <= ~page_up_next;
+      cmd_page_up_t_reg <= page_up_next;
     end
   end
 
@@ -587,9 +686,13 @@ module rpk_dma_wr (
   // records are not secret, but are cleared with the other buffers
   always @(posedge clk) begin
     if (zeroize) begin
-      cmd_record_reg <= {`RPK_AXI_DW{1'b0}};
+      cmd_record_reg   <= {`RPK_AXI_DW{1'b0}};
+      cmd_record_n_reg <= {`RPK_AXI_DW{1'b1}};
+      cmd_record_t_reg <= {`RPK_AXI_DW{1'b0}};
     end else if (accept) begin
-      cmd_record_reg <= wrc_record;
+      cmd_record_reg   <= wrc_record;
+      cmd_record_n_reg <= ~wrc_record;
+      cmd_record_t_reg <= wrc_record;
     end
   end
 
@@ -718,7 +821,7 @@ module rpk_dma_wr (
   assign {end_bursts, end_code, end_tag} = end_m_data;
 
   // operand reader: one leading word per command, then two words per beat
-  assign slot_read = !rb_kind_reg && (rc_index_vote < rc_words_vote) && !drop;
+  assign slot_read = !rb_kind && (rc_index_vote < rc_words_vote) && !drop;
   assign slot_needs_room = rb_slot == SLOT_SECOND;
 
   assign drain_req = rb_valid && slot_read && (!slot_needs_room || beat_room);
@@ -728,11 +831,11 @@ module rpk_dma_wr (
   assign slot_burst_end = slot_fire && slot_needs_room && (rb_beats_vote == ONE_BEAT);
   assign burst_pop = burst_m_valid && (!rb_valid || slot_burst_end);
 
-  assign slot_literal = !rb_kind_reg ? {`RPK_WORD_W{1'b0}} :
-                        (rb_slot == SLOT_PRIME) ? rb_record_reg[`RPK_WORD_W-1:0] :
-                        (rb_slot == SLOT_FIRST) ? rb_record_reg[`RPK_AXI_DW-1:`RPK_WORD_W] :
+  assign slot_literal = !rb_kind ? {`RPK_WORD_W{1'b0}} :
+                        (rb_slot == SLOT_PRIME) ? rb_record_vote[`RPK_WORD_W-1:0] :
+                        (rb_slot == SLOT_FIRST) ? rb_record_vote[`RPK_AXI_DW-1:`RPK_WORD_W] :
                         {`RPK_WORD_W{1'b0}};
-  assign slot_strb = (rb_kind_reg || (rc_left_vote >= BEAT_BYTES)) ? {`RPK_AXI_SW{1'b1}} :
+  assign slot_strb = (rb_kind || (rc_left_vote >= BEAT_BYTES)) ? {`RPK_AXI_SW{1'b1}} :
                      ~({`RPK_AXI_SW{1'b1}} << rc_left_vote[3:0]);
 
   assign rb_valid_next = burst_pop || (rb_valid && !slot_burst_end);
@@ -769,9 +872,13 @@ module rpk_dma_wr (
 
   always @(posedge clk) begin
     if (zeroize) begin
-      rb_record_reg <= {`RPK_AXI_DW{1'b0}};
+      rb_record_reg   <= {`RPK_AXI_DW{1'b0}};
+      rb_record_n_reg <= {`RPK_AXI_DW{1'b1}};
+      rb_record_t_reg <= {`RPK_AXI_DW{1'b0}};
     end else if (burst_pop) begin
-      rb_record_reg <= bq_payload;
+      rb_record_reg   <= bq_payload;
+      rb_record_n_reg <= ~bq_payload;
+      rb_record_t_reg <= bq_payload;
     end
   end
 
@@ -786,6 +893,8 @@ module rpk_dma_wr (
       rb_cmd_first_reg     <= bq_first;
       rb_cmd_first_n_reg   <= !bq_first;
       rb_kind_reg          <= bq_kind;
+      rb_kind_n_reg        <= !bq_kind;
+      rb_kind_t_reg        <= bq_kind;
       rb_kind_pair_reg     <= bq_kind_pair;
       rb_keep_reg          <= bq_keep;
       rb_keep_n_reg        <= bq_keep_n;
@@ -834,7 +943,7 @@ module rpk_dma_wr (
       rc_left_reg    <= bq_bytes;
       rc_left_n_reg  <= ~bq_bytes;
       rc_left_t_reg  <= bq_bytes;
-    end else if (slot_fire && !rb_kind_reg) begin
+    end else if (slot_fire && !rb_kind) begin
       rc_index_reg   <= next_index;
       rc_index_n_reg <= ~next_index;
       rc_index_t_reg <= next_index;
@@ -890,8 +999,8 @@ module rpk_dma_wr (
       .slot_keep_n       (rb_keep_n_reg),
       .slot_gate         (rb_gate_reg),
       .slot_gate_n       (rb_gate_n_reg),
-      .slot_pad          (rb_kind_reg ? 3'd0 : rc_pad_vote),
-      .slot_le           (rb_kind_reg || rc_le_vote),
+      .slot_pad          (rb_kind ? 3'd0 : rc_pad_vote),
+      .slot_le           (rb_kind || rc_le_vote),
       .d_rcode           (d_rcode),
       .place_push        (issue && cmd_first),
       .place_record      (place_record_reg),
@@ -995,7 +1104,9 @@ module rpk_dma_wr (
       (aw_credit_reg != ~aw_credit_n_reg) || (aw_credit_reg != aw_credit_t_reg) ||
       (b_count_reg != ~b_count_n_reg) || (b_count_reg != b_count_t_reg) ||
       (cmd_valid && ((cmd_beats_reg != ~cmd_beats_n_reg) || (cmd_beats_reg != cmd_beats_t_reg) ||
-                     (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg))) ||
+                     (cmd_bursts_reg != ~cmd_bursts_n_reg) || (cmd_bursts_reg != cmd_bursts_t_reg) ||
+                     (cmd_bursts_up_reg != ~cmd_bursts_up_n_reg) || (cmd_bursts_up_reg != cmd_bursts_up_t_reg) ||
+                     (cmd_edge_reg != ~cmd_edge_n_reg) || (cmd_edge_reg != cmd_edge_t_reg))) ||
       (rb_valid && ((rb_beats_reg != ~rb_beats_n_reg) || (rb_beats_reg != rb_beats_t_reg))) ||
       (aw_valid && ((aw_len_reg != ~aw_len_n_reg) || (aw_len_reg != aw_len_t_reg))) ||
       burst_fault || end_fault || int_fault || data_fault_counter || entries_bad || names_bad || fields_bad;
@@ -1006,18 +1117,25 @@ module rpk_dma_wr (
                      (cmd_base_reg != ~cmd_base_n_reg) || (cmd_base_reg != cmd_base_t_reg) ||
                      (cmd_limit_reg != ~cmd_limit_n_reg) || (cmd_limit_reg != cmd_limit_t_reg) ||
                      (cmd_addr_reg != ~cmd_addr_n_reg) || (cmd_addr_reg != cmd_addr_t_reg) ||
+                     (cmd_pages_reg != ~cmd_pages_n_reg) || (cmd_pages_reg != cmd_pages_t_reg) ||
+                     (cmd_page_two_reg != ~cmd_page_two_n_reg) || (cmd_page_two_reg != cmd_page_two_t_reg) ||
+                     (cmd_page_up_reg != ~cmd_page_up_n_reg) || (cmd_page_up_reg != cmd_page_up_t_reg) ||
+                     (cmd_record_reg != ~cmd_record_n_reg) || (cmd_record_reg != cmd_record_t_reg) ||
                      (cmd_tag_reg != ~cmd_tag_n_reg) || (cmd_tag_reg != cmd_tag_t_reg))) ||
+      (rb_valid && ((rb_record_reg != ~rb_record_n_reg) || (rb_record_reg != rb_record_t_reg))) ||
       (aw_valid && ((aw_addr_reg != ~aw_addr_n_reg) || (aw_addr_reg != aw_addr_t_reg) ||
                     (aw_tag_reg != ~aw_tag_n_reg) || (aw_tag_reg != aw_tag_t_reg))) ||
       (wrr_valid_vote && ((wrr_err_reg != ~wrr_err_n_reg) || (wrr_err_reg != wrr_err_t_reg) ||
                           (wrr_tag_reg != ~wrr_tag_n_reg) || (wrr_tag_reg != wrr_tag_t_reg)));
 
-  assign first_bad = cmd_valid && ((cmd_first_reg == cmd_first_n_reg) || (cmd_first_reg != cmd_first_t_reg));
+  assign first_bad = cmd_valid && ((cmd_first_reg == cmd_first_n_reg) || (cmd_first_reg != cmd_first_t_reg) ||
+                                   (cmd_kind_reg == cmd_kind_n_reg) || (cmd_kind_reg != cmd_kind_t_reg));
 
   // burst marks of the reader
   assign rb_marks_bad = rb_valid && ((rb_burst_first_reg == rb_burst_first_n_reg) ||
                                      (rb_burst_first_reg != rb_burst_first_t_reg) ||
-                                     (rb_cmd_first_reg == rb_cmd_first_n_reg));
+                                     (rb_cmd_first_reg == rb_cmd_first_n_reg) ||
+                                     (rb_kind_reg == rb_kind_n_reg) || (rb_kind_reg != rb_kind_t_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin

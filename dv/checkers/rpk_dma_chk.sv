@@ -365,6 +365,8 @@ bind rpk_dma rpk_dma_chk u_dma_chk (
         (|u_rd.u_beat_fifo.gen_flops.mem_reg[2][`RPK_AXI_DW-1:0]) ||
         (|u_rd.u_beat_fifo.gen_flops.mem_reg[3][`RPK_AXI_DW-1:0]) ||
         (|u_wr.cmd_record_reg) || (|u_wr.rb_record_reg) ||
+        (|u_wr.cmd_record_t_reg) || (|u_wr.rb_record_t_reg) ||
+        (~&u_wr.cmd_record_n_reg) || (~&u_wr.rb_record_n_reg) ||
         (|u_wr.u_burst_fifo.gen_flops.mem_reg[0][`RPK_AXI_DW-1:0]) ||
         (|u_wr.u_burst_fifo.gen_flops.mem_reg[1][`RPK_AXI_DW-1:0]) ||
         (|u_wr.u_burst_fifo.gen_flops.mem_reg[2][`RPK_AXI_DW-1:0]) ||
