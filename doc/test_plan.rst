@@ -1138,6 +1138,19 @@ DECERR into OK, a cleared strobe count and the P-521 byte count posted OK
 with wrong strobes, and the abort upset in its first cycle let one beat with
 data out.
 
+``make test-top-dma-upsets-records`` upsets the record registers of the
+write command and of the burst being read, the command's kind and the kind
+of the burst being read, while the result's command or burst is held, and
+each row must end in FAULT with a zeroed destination. On the design before
+their copies the two record upsets ended OK with no alarm, and the burst
+kind turned a record ended INTEGRITY with no alarm and the destination's
+beats written twice. ``make test-top-dma-upsets-counts`` upsets each voted
+counter of both directions (beats and bursts of the command being split,
+bursts outstanding, write address credits, write responses and read bursts
+received) and the response counts of the fill and the drain. Each of these
+counters is voted, so each row ends in FAULT with cause COUNTER and a
+zeroed destination.
+
 Multiplier 0 holds no pending mark in DH_MODEXP or RSA_PRIVATE_CRT, so each
 flip there sets a mark while no load waits, as the campaign's did. A
 quotient context flipped while its stage is valid sends that row's

@@ -270,6 +270,27 @@ public_flat_rw -module "rpk_dma_wr" -var "cmd_word_n_reg"
 public_flat_rw -module "rpk_dma_wr" -var "rc_left_reg"
 public_flat_rw -module "rpk_dma_wr" -var "rc_left_t_reg"
 
+// records, kinds, page counts, edge counts and voted counters of the DMA, and the response counts of the fill and the drain
+public_flat_rw -module "rpk_dma_wr" -var "cmd_record_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rb_record_reg"
+public_flat_rw -module "rpk_dma_wr" -var "rb_kind_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_kind_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_pages_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_edge_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_page_up_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_pages_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_edge_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_beats_reg"
+public_flat_rw -module "rpk_dma_wr" -var "cmd_bursts_reg"
+public_flat_rw -module "rpk_dma_wr" -var "out_count_reg"
+public_flat_rw -module "rpk_dma_wr" -var "aw_credit_reg"
+public_flat_rw -module "rpk_dma_wr" -var "b_count_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_beats_reg"
+public_flat_rw -module "rpk_dma_rd" -var "cmd_bursts_reg"
+public_flat_rw -module "rpk_dma_rd" -var "done_bursts_reg"
+public_flat_rw -module "rpk_job_fill" -var "rsp_reg"
+public_flat_rw -module "rpk_job_drain" -var "rsp_reg"
+
 // move queues of the multipliers
 public_flat_rw -module "rpk_arith_route" -var "hold_reg"
 public_flat_rw -module "rpk_arith_route" -var "left_n_reg"

@@ -463,6 +463,8 @@ const std::vector<TestCase>& dma_upset_test_cases() {
       {"dma-upsets-pack", nullptr, [](Bench& b) { upset_rounds(b, "pack"); }},
       {"dma-upsets-write", nullptr, [](Bench& b) { upset_rounds(b, "write"); }},
       {"dma-upsets-strobes", nullptr, [](Bench& b) { upset_rounds(b, "strobes"); }},
+      {"dma-upsets-records", nullptr, [](Bench& b) { upset_rounds(b, "records"); }},
+      {"dma-upsets-counts", nullptr, [](Bench& b) { upset_rounds(b, "counts"); }},
       {"dma-upsets-p521", nullptr, [](Bench& b) { upset_rounds(b, "p521"); }},
       {"dma-upsets-abort", nullptr, abort_upsets},
 #endif
