@@ -1142,9 +1142,9 @@ data out.
 write command and of the burst being read, the command's kind and the kind
 of the burst being read, while the result's command or burst is held, and
 each row must end in FAULT with a zeroed destination. On the design before
-their copies the two record upsets ended OK with no alarm, and the burst
-kind turned a record ended INTEGRITY with no alarm and the destination's
-beats written twice. ``make test-top-dma-upsets-counts`` upsets each voted
+their copies the two record upsets ended OK with no alarm, and the kind of
+the command or of the burst turned a record ended INTEGRITY with no alarm
+and the destination's beats not written once each. ``make test-top-dma-upsets-counts`` upsets each voted
 counter of both directions (beats and bursts of the command being split,
 bursts outstanding, write address credits, write responses and read bursts
 received) and the response counts of the fill and the drain. Each of these
