@@ -884,6 +884,79 @@ void test_windows(Tb& tb) {
   tb.check_memories("windows");
 }
 
+// the window rule: every beat of the access lies in [base, limit)
+bool window_admits(uint64_t base, uint64_t limit, uint64_t addr, int bytes) {
+  uint64_t end = addr + 16 * static_cast<uint64_t>((bytes + 15) / 16);
+  return bytes > 0 && addr >= base && end <= limit;
+}
+
+// fields of one to three pages at the edges of a window of three pages, and
+// a window at the top of the address space, past which a third page wraps
+void test_window_pages(Tb& tb) {
+  std::printf("windows over pages\n");
+  tb.reset();
+  open_windows(tb);
+  const uint64_t base = 0x50000000ULL;
+  const uint64_t limit = base + 3 * 4096;
+  const uint64_t top_base = 0xffffffffe000ULL;
+  const uint64_t top_limit = 0xfffffffff000ULL;
+  tb.set_window(3, base, limit);
+  tb.set_window(0, top_base, top_limit);
+  struct Case {
+    int ring;
+    uint64_t addr;
+    int bytes;
+  };
+  std::vector<Case> cases;
+  for (uint64_t start : {base - 16, base, base + 16, base + 0xff0, base + 0x1000, base + 0x1ff0, limit - 0x1010,
+                         limit - 16}) {
+    int fit = static_cast<int>(std::min<uint64_t>(limit > start ? limit - start : 16, 8191));
+    for (int bytes : {fit, fit + 1, fit - 15, 1, 4096, 4097, 4096 + 16, 8191}) {
+      if (bytes > 0 && bytes <= 8191) cases.push_back({3, start, bytes});
+    }
+  }
+  cases.push_back({0, top_base + 0xff0, 4096 + 32});
+  cases.push_back({0, top_base + 0xff0, 16});
+  cases.push_back({0, top_base, 4096});
+  cases.push_back({0, top_limit - 16, 32});
+  long admitted = 0, refused = 0;
+  for (const Case& c : cases) {
+    uint64_t b = c.ring == 3 ? base : top_base;
+    uint64_t l = c.ring == 3 ? limit : top_limit;
+    bool admit = window_admits(b, l, c.addr, c.bytes);
+    long ar0 = tb.ar_bursts, aw0 = tb.aw_bursts;
+    RdCmd r;
+    r.ring = c.ring;
+    r.addr = c.addr;
+    r.bytes = c.bytes;
+    r.word = 0;
+    r.expect = admit ? kDerrOk : kDerrWindow;
+    r.tag = tag();
+    tb.expect_read(r);
+    int words = (c.bytes + 7) / 8;
+    tb.fill_opm(1, 1024, words);
+    WrCmd w;
+    w.ring = c.ring;
+    w.addr = c.addr;
+    w.bytes = c.bytes;
+    w.bank = 1;
+    w.word = 1024;
+    w.expect = admit ? kDerrOk : kDerrWindow;
+    w.tag = tag();
+    tb.expect_write(w);
+    tb.run_until_done();
+    char what[160];
+    std::snprintf(what, sizeof what, "0x%llx, %d bytes on ring %d %s", static_cast<unsigned long long>(c.addr),
+                  c.bytes, c.ring, admit ? "issues both directions" : "issues nothing");
+    tb.score.expect(admit ? (tb.ar_bursts > ar0 && tb.aw_bursts > aw0) : (tb.ar_bursts == ar0 && tb.aw_bursts == aw0),
+                    what, tb.cycle);
+    (admit ? admitted : refused)++;
+  }
+  std::printf("  %ld commands admitted and %ld refused in each direction\n", admitted, refused);
+  tb.score.expect(admitted > 0 && refused > 0, "both outcomes exercised", tb.cycle);
+  tb.check_memories("windows over pages");
+}
+
 // slave errors on reads, writes, records and a descriptor
 void test_bus_errors(Tb& tb) {
   std::printf("bus errors\n");
@@ -1536,6 +1609,7 @@ int main(int argc, char** argv) {
   test_curve_fields(tb, false);
   test_curve_fields(tb, true);
   test_windows(tb);
+  test_window_pages(tb);
   test_bus_errors(tb);
   test_gate(tb);
   test_kind_pair(tb);
