@@ -597,17 +597,20 @@ register file's value for the life of the command.
 
 The adders of the check and of the burst split work at intake too. A
 command holds at most 512 beats, so its beats end in its first 4 KiB page or
-in one of the next two. When the command is taken, the count of pages it touches (one to three) comes from the low
-twelve address bits and the beats, and the numbers of the next two pages
-are summed from the address alone. The issue cycle then only compares
-registers: the first page against the base, the last page touched against
-the limit, and the beats left against 16 and against the beats to the next
-4 KiB edge, which decides the last burst. The count of bursts with the
-presented one is kept beside the count issued, so the response entry is a
-choice between registers. A burst that ends on the edge takes the next page
-from its register, so the next burst address needs only an 8-bit sum. The
-one check stands for the window checks of the field and of its last beat,
-since a last page below the limit holds both.
+in one of the next two. When the command is taken, the count of pages it
+touches (one to three) comes from the low twelve address bits and the beats,
+and the number of the next page is summed from the address alone. The issue
+cycle then has no adder: it compares the first page with the base and the
+limit, in parts of ten bits, and refuses a command of two or three pages
+whose first page plus one or two equals the limit, which is checked bit by
+bit from the carries that the sum would need. The beats left are compared
+against 16 and against the beats to the next 4 KiB edge, which decides the
+last burst. The count of bursts with the presented one is kept beside the
+count issued, so the response entry is a choice between registers. A burst
+that ends on the edge takes the next page from its register, so the next
+burst address needs only an 8-bit sum. The one check stands for the window
+checks of the field and of its last beat, since a last page below the limit
+holds both.
 
 Write commands (``wrc_*``): ``valid``, ``ready``, ``ring``, ``addr``,
 ``bytes``, ``le``, ``kind`` (0 field from the operand memory, 1 completion
@@ -694,7 +697,7 @@ disagreement among these pulses ``fault_state``. A single upset of them therefor
 nor changes the framing of a burst, and the job ends with the alarm.
 
 The write direction also keeps three copies of the command's address, ring,
-window, page count, next two pages, edge count, tag, byte count, first word,
+window, page count, next page, edge count, tag, byte count, first word,
 bank, byte order and record, of the record of the burst being read, of the
 address and tag of the burst presented, and of the code and tag of the response
 register. Each queued burst carries the field's byte count, first word,
@@ -715,7 +718,7 @@ disagreement pulses ``fault_state``.
 The read direction is held the same way. Its context, end and beat queues
 vote their pointers and counts, and each entry is queued three times apart
 from the data words of a beat, voted at the head of its queue. The command's
-address, ring, window, page count, next two pages, edge count, tag, byte
+address, ring, window, page count, next page, edge count, tag, byte
 count, first word, bank, byte order and descriptor mark, the burst's
 address, length and tag, the code and tag of the beat being packed, the packer's field state (word address, index and
 count, byte remainder, bank and byte order) and the response register are

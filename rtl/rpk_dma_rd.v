@@ -242,21 +242,16 @@ module rpk_dma_rd (
   reg  [                     1:0] cmd_pages_t_reg;
   wire [                     1:0] cmd_pages_vote;
   wire [                     1:0] pages_in;
-  wire [                 WIN_W:0] page_one;
-  wire [                 WIN_W:0] page_two;
+  wire [               WIN_W-1:0] page_one;
   wire [                    13:0] low_sum;
-  wire [                 WIN_W:0] page_up_next;
+  wire [               WIN_W-1:0] page_up_next;
   wire [               WIN_W-1:0] page_next;
   wire [                     7:0] line_next;
-  wire [                 WIN_W:0] cmd_page_up_vote;
-  wire [                 WIN_W:0] cmd_page_two_vote;
+  wire [               WIN_W-1:0] cmd_page_up_vote;
   wire                            at_edge;
-  reg  [                 WIN_W:0] cmd_page_up_reg;
-  reg  [                 WIN_W:0] cmd_page_two_reg;
-  reg  [                 WIN_W:0] cmd_page_up_n_reg;
-  reg  [                 WIN_W:0] cmd_page_two_n_reg;
-  reg  [                 WIN_W:0] cmd_page_up_t_reg;
-  reg  [                 WIN_W:0] cmd_page_two_t_reg;
+  reg  [               WIN_W-1:0] cmd_page_up_reg;
+  reg  [               WIN_W-1:0] cmd_page_up_n_reg;
+  reg  [               WIN_W-1:0] cmd_page_up_t_reg;
   wire [               WIN_W-1:0] base_in;
   wire [               WIN_W-1:0] limit_in;
   wire [         `RPK_AXI_AW-1:0] cmd_addr_vote;
@@ -436,8 +431,6 @@ module rpk_dma_rd (
       (!cs_flushed_n_reg && cs_flushed_t_reg);
   assign cmd_pages_vote = (cmd_pages_reg & ~cmd_pages_n_reg) | (cmd_pages_reg & cmd_pages_t_reg) |
       (~cmd_pages_n_reg & cmd_pages_t_reg);
-  assign cmd_page_two_vote = (cmd_page_two_reg & ~cmd_page_two_n_reg) | (cmd_page_two_reg & cmd_page_two_t_reg) |
-      (~cmd_page_two_n_reg & cmd_page_two_t_reg);
   assign cmd_page_up_vote = (cmd_page_up_reg & ~cmd_page_up_n_reg) | (cmd_page_up_reg & cmd_page_up_t_reg) |
       (~cmd_page_up_n_reg & cmd_page_up_t_reg);
   assign cmd_edge_vote = (cmd_edge_reg & ~cmd_edge_n_reg) | (cmd_edge_reg & cmd_edge_t_reg) |
@@ -470,19 +463,15 @@ module rpk_dma_rd (
   assign base_in = win_base[rdc_ring*`RPK_AXI_AW+WIN_LO+:WIN_W];
   assign limit_in = win_limit[rdc_ring*`RPK_AXI_AW+WIN_LO+:WIN_W];
 
-  // The pages that the beats touch and the two pages after the first are
-  // summed at intake, so that no adder stands between the command registers
-  // and the queues in the issue cycle. The beats end at most two pages past
-  // the first.
+  // The pages that the beats touch and the page after the first are summed
+  // at intake, so that no adder stands between the command registers and the
+  // queues in the issue cycle. The beats end at most two pages past the first.
   assign low_sum = {2'b00, rdc_addr[WIN_LO-1:0]} + {beats_in, 4'h0};
   assign pages_in = low_sum[13:12] + {1'b0, |low_sum[WIN_LO-1:0]};
-  assign page_one = {1'b0, rdc_addr[`RPK_AXI_AW-1:WIN_LO]} + 1'b1;
-  assign page_two = {1'b0, rdc_addr[`RPK_AXI_AW-1:WIN_LO]} + {{(WIN_W - 1) {1'b0}}, 2'd2};
+  assign page_one = rdc_addr[`RPK_AXI_AW-1:WIN_LO] + 1'b1;
 
   rpk_dma_window u_window (
       .page     (cmd_addr_vote[`RPK_AXI_AW-1:WIN_LO]),
-      .page_up  (cmd_page_up_vote),
-      .page_two (cmd_page_two_vote),
       .pages    (cmd_pages_vote),
       .empty    (cmd_bytes_vote == 13'd0),
       .win_base (cmd_base_vote),
@@ -523,7 +512,7 @@ module rpk_dma_rd (
   // from registers of its own when the burst ends on the edge
   assign at_edge = cmd_edge_vote == {4'h0, len_beats};
   assign line_next = cmd_addr_vote[WIN_LO-1:4] + {3'b000, len_beats};
-  assign page_next = at_edge ? cmd_page_up_vote[WIN_W-1:0] : cmd_addr_vote[`RPK_AXI_AW-1:WIN_LO];
+  assign page_next = at_edge ? cmd_page_up_vote : cmd_addr_vote[`RPK_AXI_AW-1:WIN_LO];
   assign page_up_next = cmd_page_up_vote + 1'b1;
   assign cmd_addr_next = accept ? rdc_addr : {page_next, line_next, cmd_addr_vote[3:0]};
 
@@ -600,12 +589,9 @@ module rpk_dma_rd (
       cmd_addr_t_reg <= cmd_addr_next;
     end
     if (accept) begin
-      cmd_page_up_reg    <= page_one;
-      cmd_page_up_n_reg  <= ~page_one;
-      cmd_page_up_t_reg  <= page_one;
-      cmd_page_two_reg   <= page_two;
-      cmd_page_two_n_reg <= ~page_two;
-      cmd_page_two_t_reg <= page_two;
+      cmd_page_up_reg   <= page_one;
+      cmd_page_up_n_reg <= ~page_one;
+      cmd_page_up_t_reg <= page_one;
     end else if (issue && at_edge) begin
       cmd_page_up_reg   <= page_up_next;
       cmd_page_up_n_reg <= ~page_up_next;
@@ -922,7 +908,6 @@ module rpk_dma_rd (
                      (cmd_limit_reg != ~cmd_limit_n_reg) || (cmd_limit_reg != cmd_limit_t_reg) ||
                      (cmd_addr_reg != ~cmd_addr_n_reg) || (cmd_addr_reg != cmd_addr_t_reg) ||
                      (cmd_pages_reg != ~cmd_pages_n_reg) || (cmd_pages_reg != cmd_pages_t_reg) ||
-                     (cmd_page_two_reg != ~cmd_page_two_n_reg) || (cmd_page_two_reg != cmd_page_two_t_reg) ||
                      (cmd_page_up_reg != ~cmd_page_up_n_reg) || (cmd_page_up_reg != cmd_page_up_t_reg) ||
                      (cmd_tag_reg != ~cmd_tag_n_reg) || (cmd_tag_reg != cmd_tag_t_reg))) ||
       (ar_valid && ((ar_addr_reg != ~ar_addr_n_reg) || (ar_addr_reg != ar_addr_t_reg) ||
