@@ -104,7 +104,7 @@ Unit                  Part                                           Cells (synt
 ``rpk_desc``          descriptor fetch                               4,323             6,044          700         296.6         35.2         36.5         0          0.6 min  pass  proved
 ``rpk_cpl``           completion writer                              330               327            28          1,386.4       56.2         41.4         0          0.3 min  pass  proved
 ``rpk_job_ctrl``      job controller, with release gate and watchdog 16,377            18,165         2,148       92.7          25.3         34.9         0          0.6 min  pass  proved
-``rpk_dma``           DMA                                            60,519            60,468         7,274       278.8         34.5         21.4         0          1.2 min  pass  proved
+``rpk_dma``           DMA                                            67,378            65,569         8,025       835.5         31.9         18.5         0          1.1 min  pass  proved
 ``rpk_opmem``         operand memory, 4 RAM macros                   2,670             7,299          14,078      845.6         52.1         31.5         0          0.8 min  pass  proved
 ``rpk_keystore``      key store, 4 RAM macros                        4,709             8,242          14,316      920.6         37.7         17.4         0          0.8 min  pass  proved
 ``rpk_validator``     validator                                      539               815            81          746.1         42.0         36.4         0          0.4 min  pass  proved
@@ -126,11 +126,13 @@ Unit                  Part                                           Cells (synt
 
 The rows of ``rpk_arith_route``, ``rpk_ecc_frf_cap``, ``rpk_mm_ctrl``,
 ``rpk_mm_lane``, ``rpk_expseq``, ``rpk_eccseq``, ``rpk_ecc_ucode``,
-``rpk_regs``, ``rpk_job_ctrl`` and ``rpk_dma`` were laid out again, one after
-the other on three cores, on the landed RTL (commit ef8bbed), whose changes
-reach these units. The other rows are layouts of the RTL before those changes,
-and ``make equiv`` proved each of their routed netlists equal to the landed
-RTL as well.
+``rpk_regs`` and ``rpk_job_ctrl`` were laid out again, one after the other on
+three cores, on the landed RTL (commit ef8bbed), whose changes reach these
+units. The row of ``rpk_dma`` is a layout on two cores of the RTL whose DMA
+sums its window pages and burst edges at intake, and ``make equiv-rpk_dma``
+proved its routed netlist equal to that RTL. The other rows are layouts of
+the RTL before those changes, and ``make equiv`` proved each of their routed
+netlists equal to the landed RTL as well.
 
 Cells are the standard cells of the synthesized netlist and of the routed
 layout, taps and buffers included and fill left out; the area counts cells
