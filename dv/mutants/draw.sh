@@ -4,7 +4,9 @@
 # Lines are drawn with shuf from a fixed seed, and each drawn line takes the
 # first operator of operators.tsv (in an order also drawn with shuf) that
 # applies to it. Control lines hold a condition or a handshake, state, count or
-# enable name; the rest are data lines. Rows are only ever appended.
+# enable name; the rest are data lines. Rows are only ever appended. With
+# DRAW_SINCE set to a commit, only lines added or changed since that commit
+# are candidates.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -19,12 +21,20 @@ shift 5
 
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
+changed=$(mktemp)
+trap 'rm -f "$candidates" "$changed"' EXIT
 for file in "$@"; do
-  awk -v file="$file" '
+  if [ -n "${DRAW_SINCE:-}" ]; then
+    git diff -U0 "$DRAW_SINCE" -- "$file" |
+      perl -ne 'if (/^@@ -\S+ \+(\d+)(?:,(\d+))? @@/) { my $n = defined $2 ? $2 : 1; print "$_\n" for $1 .. $1 + $n - 1 }' >"$changed"
+  fi
+  awk -v file="$file" -v only="${DRAW_SINCE:+$changed}" '
+    BEGIN { if (only != "") while ((getline l < only) > 0) keep[l] = 1 }
+    only != "" && !(FNR in keep) {next}
     /^[ \t]*(\/\/|`|module|endmodule|localparam|parameter|input|output|assert|cover|property|genvar|\))/ {next}
     /for \(/ {next}
     /^[ \t]*$/ {next}
-    {print file "\t" NR "\t" $0}
+    {print file "\t" FNR "\t" $0}
   ' "$file"
 done >"$candidates"
 
