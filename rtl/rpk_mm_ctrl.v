@@ -73,13 +73,64 @@ module rpk_mm_ctrl (
   // write-back fall on that cycle, with no padding
   localparam [CYC_W-1:0] LAST_CHUNK_TAIL = ROW_START + 12'd10;
 
+  // The figures of a product are a product of m and its row period, which
+  // would leave no time for the issue rule after the command's input delay.
+  // They are read from constant tables over every value of cmd_m instead
+  localparam M_COUNT = 1 << `RPK_M_W;
+  localparam FIGURE_ROWS = 0;
+  localparam FIGURE_SPAN = 1;
+  localparam FIGURE_LAST_START = 2;
+  localparam FIGURE_T_MUL = 3;
+  localparam FIGURE_T_OUT = 4;
+  localparam FIGURE_FINAL = 5;
+
+  function [CYC_W-1:0] figure;
+    input integer kind;
+    input [`RPK_M_W-1:0] m;
+    reg [CYC_W-1:0] groups;
+    reg [CYC_W-1:0] period;
+    reg [CYC_W-1:0] span;
+    reg [CYC_W-1:0] t_mul;
+    begin
+      groups = ({5'd0, m} + 12'd3) >> 2;
+      period = (2 * groups > 12'd6) ? 2 * groups : 12'd6;
+      span   = {5'd0, m} * period - period;
+      t_mul  = span + LAST_CHUNK_TAIL + 2 * groups;
+      case (kind)
+        FIGURE_ROWS:       figure = {5'd0, m} * period;
+        FIGURE_SPAN:       figure = span;
+        FIGURE_LAST_START: figure = span + ROW_START + 12'd1;
+        FIGURE_T_MUL:      figure = t_mul;
+        FIGURE_T_OUT:      figure = t_mul + 2 * {5'd0, m} + 12'd2;
+        default:           figure = t_mul + 2 * groups - 12'd1;
+      endcase
+    end
+  endfunction
+
+  function [M_COUNT*CYC_W-1:0] figure_table;
+    input integer kind;
+    integer m;
+    begin
+      for (m = 0; m < M_COUNT; m = m + 1)
+      figure_table[m*CYC_W+:CYC_W] = figure(kind, m[`RPK_M_W-1:0]);
+    end
+  endfunction
+
+  localparam [M_COUNT*CYC_W-1:0] ROWS_TABLE = figure_table(FIGURE_ROWS);
+  localparam [M_COUNT*CYC_W-1:0] SPAN_TABLE = figure_table(FIGURE_SPAN);
+  localparam [M_COUNT*CYC_W-1:0] LAST_START_TABLE = figure_table(FIGURE_LAST_START);
+  localparam [M_COUNT*CYC_W-1:0] T_MUL_TABLE = figure_table(FIGURE_T_MUL);
+  localparam [M_COUNT*CYC_W-1:0] T_OUT_TABLE = figure_table(FIGURE_T_OUT);
+  localparam [M_COUNT*CYC_W-1:0] FINAL_TABLE = figure_table(FIGURE_FINAL);
+
   // latency of the incoming command
   wire [5:0] in_groups = {1'b0, cmd_m[6:2]} + {5'd0, cmd_m[1:0] != 2'd0};
-  wire [6:0] in_period = ({in_groups, 1'b0} > 7'd6) ? {in_groups, 1'b0} : 7'd6;
-  wire [CYC_W-1:0] in_rows = {5'd0, cmd_m} * {5'd0, in_period};
-  wire [CYC_W-1:0] in_span = in_rows - {5'd0, in_period};
-  wire [CYC_W-1:0] in_t_mul = in_rows + LAST_CHUNK_TAIL + {5'd0, in_groups, 1'b0} - {5'd0, in_period};
-  wire [CYC_W-1:0] in_t_out = in_t_mul + {4'd0, cmd_m, 1'b0} + 12'd2;
+  wire [5:0] in_period = ({in_groups, 1'b0} > 7'd6) ? {in_groups[4:0], 1'b0} : 6'd6;
+  wire [CYC_W-1:0] in_rows = ROWS_TABLE[cmd_m*CYC_W+:CYC_W];
+  wire [CYC_W-1:0] in_span = SPAN_TABLE[cmd_m*CYC_W+:CYC_W];
+  wire [CYC_W-1:0] in_t_mul = T_MUL_TABLE[cmd_m*CYC_W+:CYC_W];
+  wire [CYC_W-1:0] in_t_out = T_OUT_TABLE[cmd_m*CYC_W+:CYC_W];
+  wire [CYC_W-1:0] in_load_end = `RPK_T_MM_LOAD({5'd0, cmd_m});
   wire in_out = cmd_op == `RPK_MM_MUL_OUT;
   wire in_product = (cmd_op == `RPK_MM_MUL) || (cmd_op == `RPK_MM_LADDER) || in_out;
   wire in_moving = in_product && !in_out && (cmd_sel != {`RPK_SEL_W{1'b0}});
@@ -90,7 +141,7 @@ module rpk_mm_ctrl (
 
   always @(*) begin
     case (cmd_op)
-      `RPK_MM_LOAD:    in_end = `RPK_T_MM_LOAD({5'd0, cmd_m});
+      `RPK_MM_LOAD:    in_end = in_load_end;
       `RPK_MM_LOADW:   in_end = `RPK_T_MM_LOADW;
       `RPK_MM_MUL_OUT: in_end = in_t_out;
       default:         in_end = in_t_mul;
@@ -98,7 +149,7 @@ module rpk_mm_ctrl (
   end
 
   // the last cycle in which a product reads its result, counted from its issue
-  wire [CYC_W-1:0] in_final = in_out ? in_t_out : in_t_mul + {5'd0, in_groups, 1'b0} - 12'd1;
+  wire [CYC_W-1:0] in_final = in_out ? in_t_out : FINAL_TABLE[cmd_m*CYC_W+:CYC_W];
 
   // issue rule. Products and loads are counted apart, so that a LOAD can run
   // inside a product; the counts reach 1 in the cycle of the done
@@ -125,10 +176,23 @@ module rpk_mm_ctrl (
                                                       product_free;
   // a product may overlap a MUL_OUT, or a MUL or LADDER that moves its
   // result, before that product's done, once the rows are free and its last
-  // row starts after the previous product's last read of its result
+  // row starts after the previous product's last read of its result. The last
+  // start of every length is compared before cmd_m arrives, which only selects
+  wire [M_COUNT-1:0] starts_late;
+
+  // the figure of length 0 wraps to the largest count, which no count exceeds
+  genvar k;
+  generate
+    for (k = 0; k < M_COUNT; k = k + 1) begin : g_starts_late
+      /* verilator lint_off CMPCONST */
+      assign starts_late[k] = LAST_START_TABLE[k*CYC_W+:CYC_W] >= final_count_reg;
+      /* verilator lint_on CMPCONST */
+    end
+  endgenerate
+
   wire            may_overlap = (out_last_reg || (move_last_reg && !product_free)) &&
                                 row_count_reg <= 12'd1 &&
-                                (in_span + ROW_START + 12'd1 >= final_count_reg);
+                                starts_late[cmd_m];
 
   // a LOAD inside a product fills the operand copies of X and Y only, after
   // the copies of the product's own operands, reads the memory port outside
@@ -136,7 +200,7 @@ module rpk_mm_ctrl (
   wire copy_ahead = start_count_reg != 3'd0 && start_count_reg < ROW_START[2:0];
   wire may_load_inside = cmd_op == `RPK_MM_LOAD && !cmd_sel[`RPK_SEL_N] && !copy_ahead &&
                          out_count_reg == {CYC_W{1'b0}} &&
-                         in_end + 12'd3 <= product_count_reg;
+                         in_load_end + 12'd3 <= product_count_reg;
   wire accept_product = cmd_valid && in_legal && in_product && load_free &&
                         (may_follow || may_overlap);
   wire accept_load = cmd_valid && in_legal && !in_product && load_free &&
@@ -263,7 +327,7 @@ module rpk_mm_ctrl (
       next_swap_t_reg <= cmd_swap_t;
       next_swap_f_reg <= cmd_swap_f;
       next_groups_reg <= in_groups[4:0];
-      next_period_reg <= in_period[5:0];
+      next_period_reg <= in_period;
       next_span_reg   <= in_span;
       next_end_reg    <= in_end;
       for (j = 0; j < 64; j = j + 1) next_word_mask_reg[j] <= j < cmd_m;
