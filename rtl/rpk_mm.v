@@ -160,26 +160,26 @@ module rpk_mm (
 
   wire [`RPK_SEL_W*STORE_W-1:0] store_words;
   wire [`RPK_SEL_W*STORE_W-1:0] next_words;
-  reg  [        `RPK_SEL_W-1:0] pending_reg;
-  reg  [        `RPK_SEL_W-1:0] pending_n_reg;
+  reg [`RPK_SEL_W-1:0] pending_reg;
+  reg [`RPK_SEL_W-1:0] pending_n_reg;
 
   // N has one copy. X and Y of each context have a second copy that takes
   // the loads made while a product runs, or after one while its copy is
   // pending. The pending copy moves into the store in the cycle before the
   // next product's first row, when the last row of an overlapped MUL_OUT
   // has read the store
-  wire [        `RPK_SEL_W-1:0] to_next = {{(`RPK_SEL_W - 1) {product_live}}, 1'b0} | pending_reg;
-  wire [        `RPK_SEL_W-1:0] load_clear = {`RPK_SEL_W{clear_valid}} & sel_reg;
-  wire [        `RPK_SEL_W-1:0] load_word = {`RPK_SEL_W{load_valid}} & sel_reg;
-  wire [        `RPK_SEL_W-1:0] load_quad = {`RPK_SEL_W{xin_accept}} & xin_sel;
-  wire [        `RPK_SEL_W-1:0] copy = {`RPK_SEL_W{copy_valid}} & pending_reg;
-  wire [        `RPK_SEL_W-1:0] loads = load_clear | load_word | load_quad;
+  wire [`RPK_SEL_W-1:0] to_next = {{(`RPK_SEL_W - 1) {product_live}}, 1'b0} | pending_reg;
+  wire [`RPK_SEL_W-1:0] load_clear = {`RPK_SEL_W{clear_valid}} & sel_reg;
+  wire [`RPK_SEL_W-1:0] load_word = {`RPK_SEL_W{load_valid}} & sel_reg;
+  wire [`RPK_SEL_W-1:0] load_quad = {`RPK_SEL_W{xin_accept}} & xin_sel;
+  wire [`RPK_SEL_W-1:0] copy = {`RPK_SEL_W{copy_valid}} & pending_reg;
+  wire [`RPK_SEL_W-1:0] loads = load_clear | load_word | load_quad;
 
   // a stray mark moves the second copy, which can be zero and then passes the
   // ladder check, so the marks are also kept inverted from their own state
   // and a disagreement is raised as fault_cmd
-  wire [        `RPK_SEL_W-1:0] to_store_n = {{(`RPK_SEL_W - 1) {!product_live}}, 1'b1} & pending_n_reg;
-  reg                           fault_pending_reg;
+  wire [`RPK_SEL_W-1:0] to_store_n = {{(`RPK_SEL_W - 1) {!product_live}}, 1'b1} & pending_n_reg;
+  reg fault_pending_reg;
 
   always @(posedge clk) begin
     if (!rst_n || zeroize) begin
@@ -249,32 +249,52 @@ module rpk_mm (
   // operand registers
   reg [63:0] op_x_reg;
   reg [255:0] op_y_reg;
+  reg [255:0] op_y_high_reg;
   reg [255:0] op_n_reg;
+  reg [255:0] op_n_high_reg;
   reg [63:0] op_t_reg;
   reg [63:0] t_row_a_reg;
   reg [63:0] t_row_b_reg;
   wire [63:0] quot_a;
   wire [63:0] quot_b;
 
-  // Each lane reads two copies of X and T of its own, one for the tiles of
-  // the low half of its Y or N word and one for the high half, so that one
-  // register bit drives two tiles. op_x_reg and op_t_reg are lane 0's low
-  // copies. The keep list of synthesis holds each copy, which would otherwise
-  // be joined with the others
+  // Each lane reads four copies of X and T of its own, one for the tiles of
+  // each 16-bit quarter of its Y or N word, so that one register bit drives
+  // one tile. op_x_reg and op_t_reg are lane 0's quarter 0 copies, and the
+  // _high_reg copies feed quarter 2. Y and N have two copies, op_y_reg and
+  // op_n_reg for the tiles of the low half of X or T and the _high_reg
+  // copies for its high half. The keep list of synthesis holds each copy,
+  // which would otherwise be joined with the others
+  reg [63:0] op_x_quarter1_reg;
   reg [63:0] op_x_high_reg;
+  reg [63:0] op_x_quarter3_reg;
   reg [63:0] op_x_lane1_reg;
+  reg [63:0] op_x_lane1_quarter1_reg;
   reg [63:0] op_x_lane1_high_reg;
+  reg [63:0] op_x_lane1_quarter3_reg;
   reg [63:0] op_x_lane2_reg;
+  reg [63:0] op_x_lane2_quarter1_reg;
   reg [63:0] op_x_lane2_high_reg;
+  reg [63:0] op_x_lane2_quarter3_reg;
   reg [63:0] op_x_lane3_reg;
+  reg [63:0] op_x_lane3_quarter1_reg;
   reg [63:0] op_x_lane3_high_reg;
+  reg [63:0] op_x_lane3_quarter3_reg;
+  reg [63:0] op_t_quarter1_reg;
   reg [63:0] op_t_high_reg;
+  reg [63:0] op_t_quarter3_reg;
   reg [63:0] op_t_lane1_reg;
+  reg [63:0] op_t_lane1_quarter1_reg;
   reg [63:0] op_t_lane1_high_reg;
+  reg [63:0] op_t_lane1_quarter3_reg;
   reg [63:0] op_t_lane2_reg;
+  reg [63:0] op_t_lane2_quarter1_reg;
   reg [63:0] op_t_lane2_high_reg;
+  reg [63:0] op_t_lane2_quarter3_reg;
   reg [63:0] op_t_lane3_reg;
+  reg [63:0] op_t_lane3_quarter1_reg;
   reg [63:0] op_t_lane3_high_reg;
+  reg [63:0] op_t_lane3_quarter3_reg;
 
   // the quotient has its own copies, loaded for group 0 only, so that the
   // lane operands drive the lane tiles alone
@@ -307,51 +327,87 @@ module rpk_mm (
 
   always @(posedge clk) begin
     if (zeroize) begin
-      op_x_reg            <= 64'd0;
-      op_y_reg            <= 256'd0;
-      op_n_reg            <= 256'd0;
-      op_t_reg            <= 64'd0;
-      op_x_high_reg       <= 64'd0;
-      op_x_lane1_reg      <= 64'd0;
-      op_x_lane1_high_reg <= 64'd0;
-      op_x_lane2_reg      <= 64'd0;
-      op_x_lane2_high_reg <= 64'd0;
-      op_x_lane3_reg      <= 64'd0;
-      op_x_lane3_high_reg <= 64'd0;
-      op_t_high_reg       <= 64'd0;
-      op_t_lane1_reg      <= 64'd0;
-      op_t_lane1_high_reg <= 64'd0;
-      op_t_lane2_reg      <= 64'd0;
-      op_t_lane2_high_reg <= 64'd0;
-      op_t_lane3_reg      <= 64'd0;
-      op_t_lane3_high_reg <= 64'd0;
-      t_row_a_reg         <= 64'd0;
-      t_row_b_reg         <= 64'd0;
-      quot_t_reg          <= 64'd0;
-      quot_x_reg          <= 64'd0;
-      quot_y_reg          <= 128'd0;
-      quot_n_reg          <= 128'd0;
-      quot_x_next_reg     <= 64'd0;
+      op_x_reg                <= 64'd0;
+      op_y_reg                <= 256'd0;
+      op_y_high_reg           <= 256'd0;
+      op_n_reg                <= 256'd0;
+      op_n_high_reg           <= 256'd0;
+      op_t_reg                <= 64'd0;
+      op_x_quarter1_reg       <= 64'd0;
+      op_x_high_reg           <= 64'd0;
+      op_x_quarter3_reg       <= 64'd0;
+      op_x_lane1_reg          <= 64'd0;
+      op_x_lane1_quarter1_reg <= 64'd0;
+      op_x_lane1_high_reg     <= 64'd0;
+      op_x_lane1_quarter3_reg <= 64'd0;
+      op_x_lane2_reg          <= 64'd0;
+      op_x_lane2_quarter1_reg <= 64'd0;
+      op_x_lane2_high_reg     <= 64'd0;
+      op_x_lane2_quarter3_reg <= 64'd0;
+      op_x_lane3_reg          <= 64'd0;
+      op_x_lane3_quarter1_reg <= 64'd0;
+      op_x_lane3_high_reg     <= 64'd0;
+      op_x_lane3_quarter3_reg <= 64'd0;
+      op_t_quarter1_reg       <= 64'd0;
+      op_t_high_reg           <= 64'd0;
+      op_t_quarter3_reg       <= 64'd0;
+      op_t_lane1_reg          <= 64'd0;
+      op_t_lane1_quarter1_reg <= 64'd0;
+      op_t_lane1_high_reg     <= 64'd0;
+      op_t_lane1_quarter3_reg <= 64'd0;
+      op_t_lane2_reg          <= 64'd0;
+      op_t_lane2_quarter1_reg <= 64'd0;
+      op_t_lane2_high_reg     <= 64'd0;
+      op_t_lane2_quarter3_reg <= 64'd0;
+      op_t_lane3_reg          <= 64'd0;
+      op_t_lane3_quarter1_reg <= 64'd0;
+      op_t_lane3_high_reg     <= 64'd0;
+      op_t_lane3_quarter3_reg <= 64'd0;
+      t_row_a_reg             <= 64'd0;
+      t_row_b_reg             <= 64'd0;
+      quot_t_reg              <= 64'd0;
+      quot_x_reg              <= 64'd0;
+      quot_y_reg              <= 128'd0;
+      quot_n_reg              <= 128'd0;
+      quot_x_next_reg         <= 64'd0;
     end else begin
       if (issue_valid) begin
         op_x_reg <= x_word;
         op_y_reg <= y_quad;
+        op_y_high_reg <= y_quad;
         op_n_reg <= n_quad;
+        op_n_high_reg <= n_quad;
         op_t_reg <= t_word;
+        op_x_quarter1_reg <= x_word;
         op_x_high_reg <= x_word;
+        op_x_quarter3_reg <= x_word;
         op_x_lane1_reg <= x_word;
+        op_x_lane1_quarter1_reg <= x_word;
         op_x_lane1_high_reg <= x_word;
+        op_x_lane1_quarter3_reg <= x_word;
         op_x_lane2_reg <= x_word;
+        op_x_lane2_quarter1_reg <= x_word;
         op_x_lane2_high_reg <= x_word;
+        op_x_lane2_quarter3_reg <= x_word;
         op_x_lane3_reg <= x_word;
+        op_x_lane3_quarter1_reg <= x_word;
         op_x_lane3_high_reg <= x_word;
+        op_x_lane3_quarter3_reg <= x_word;
+        op_t_quarter1_reg <= t_word;
         op_t_high_reg <= t_word;
+        op_t_quarter3_reg <= t_word;
         op_t_lane1_reg <= t_word;
+        op_t_lane1_quarter1_reg <= t_word;
         op_t_lane1_high_reg <= t_word;
+        op_t_lane1_quarter3_reg <= t_word;
         op_t_lane2_reg <= t_word;
+        op_t_lane2_quarter1_reg <= t_word;
         op_t_lane2_high_reg <= t_word;
+        op_t_lane2_quarter3_reg <= t_word;
         op_t_lane3_reg <= t_word;
+        op_t_lane3_quarter1_reg <= t_word;
         op_t_lane3_high_reg <= t_word;
+        op_t_lane3_quarter3_reg <= t_word;
       end
       if (issue_valid && group0) begin
         quot_t_reg      <= new_t;
@@ -410,27 +466,27 @@ module rpk_mm (
   // four x * y_j lanes and four t * n_j lanes
   wire [127:0] xy_product [0:3];
   wire [127:0] tn_product [0:3];
-  wire [ 63:0] lane_x     [0:3];
-  wire [ 63:0] lane_x_high[0:3];
-  wire [ 63:0] lane_t     [0:3];
-  wire [ 63:0] lane_t_high[0:3];
+  wire [127:0] lane_x     [0:3];
+  wire [127:0] lane_x_high[0:3];
+  wire [127:0] lane_t     [0:3];
+  wire [127:0] lane_t_high[0:3];
 
-  assign lane_x[0]      = op_x_reg;
-  assign lane_x[1]      = op_x_lane1_reg;
-  assign lane_x[2]      = op_x_lane2_reg;
-  assign lane_x[3]      = op_x_lane3_reg;
-  assign lane_x_high[0] = op_x_high_reg;
-  assign lane_x_high[1] = op_x_lane1_high_reg;
-  assign lane_x_high[2] = op_x_lane2_high_reg;
-  assign lane_x_high[3] = op_x_lane3_high_reg;
-  assign lane_t[0]      = op_t_reg;
-  assign lane_t[1]      = op_t_lane1_reg;
-  assign lane_t[2]      = op_t_lane2_reg;
-  assign lane_t[3]      = op_t_lane3_reg;
-  assign lane_t_high[0] = op_t_high_reg;
-  assign lane_t_high[1] = op_t_lane1_high_reg;
-  assign lane_t_high[2] = op_t_lane2_high_reg;
-  assign lane_t_high[3] = op_t_lane3_high_reg;
+  assign lane_x[0]      = {op_x_quarter1_reg, op_x_reg};
+  assign lane_x_high[0] = {op_x_quarter3_reg, op_x_high_reg};
+  assign lane_x[1]      = {op_x_lane1_quarter1_reg, op_x_lane1_reg};
+  assign lane_x_high[1] = {op_x_lane1_quarter3_reg, op_x_lane1_high_reg};
+  assign lane_x[2]      = {op_x_lane2_quarter1_reg, op_x_lane2_reg};
+  assign lane_x_high[2] = {op_x_lane2_quarter3_reg, op_x_lane2_high_reg};
+  assign lane_x[3]      = {op_x_lane3_quarter1_reg, op_x_lane3_reg};
+  assign lane_x_high[3] = {op_x_lane3_quarter3_reg, op_x_lane3_high_reg};
+  assign lane_t[0]      = {op_t_quarter1_reg, op_t_reg};
+  assign lane_t_high[0] = {op_t_quarter3_reg, op_t_high_reg};
+  assign lane_t[1]      = {op_t_lane1_quarter1_reg, op_t_lane1_reg};
+  assign lane_t_high[1] = {op_t_lane1_quarter3_reg, op_t_lane1_high_reg};
+  assign lane_t[2]      = {op_t_lane2_quarter1_reg, op_t_lane2_reg};
+  assign lane_t_high[2] = {op_t_lane2_quarter3_reg, op_t_lane2_high_reg};
+  assign lane_t[3]      = {op_t_lane3_quarter1_reg, op_t_lane3_reg};
+  assign lane_t_high[3] = {op_t_lane3_quarter3_reg, op_t_lane3_high_reg};
 
   generate
     for (q = 0; q < 4; q = q + 1) begin : g_lane
@@ -439,7 +495,7 @@ module rpk_mm (
           .zeroize(zeroize),
           .a      (lane_x[q]),
           .a_high (lane_x_high[q]),
-          .b      (op_y_reg[64*q+:64]),
+          .b      ({op_y_high_reg[64*q+:64], op_y_reg[64*q+:64]}),
           .product(xy_product[q])
       );
 
@@ -448,7 +504,7 @@ module rpk_mm (
           .zeroize(zeroize),
           .a      (lane_t[q]),
           .a_high (lane_t_high[q]),
-          .b      (op_n_reg[64*q+:64]),
+          .b      ({op_n_high_reg[64*q+:64], op_n_reg[64*q+:64]}),
           .product(tn_product[q])
       );
     end
@@ -735,7 +791,8 @@ module rpk_mm (
 
   always @(posedge clk) begin
     if (!rst_n || zeroize) fault_low_reg <= 1'b0;
-    else fault_low_reg <= pipe_valid[5] && (pipe_group[5] == 4'd0) && n_words[0] &&
+    else
+      fault_low_reg <= pipe_valid[5] && (pipe_group[5] == 4'd0) && n_words[0] &&
                           (acc_sum_reg[63:0] != 64'd0);
   end
 

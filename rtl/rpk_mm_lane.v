@@ -1,9 +1,9 @@
 module rpk_mm_lane (
     input  wire         clk,
     input  wire         zeroize,
-    input  wire [ 63:0] a,
-    input  wire [ 63:0] a_high,
-    input  wire [ 63:0] b,
+    input  wire [127:0] a,
+    input  wire [127:0] a_high,
+    input  wire [127:0] b,
     output wire [127:0] product
 );
 
@@ -17,10 +17,13 @@ module rpk_mm_lane (
   reg  [127:0] carry_reg;
   reg  [127:0] product_reg;
 
-  // a feeds the tiles of b's low half and a_high those of its high half
+  // each 16-bit quarter of b has its own copy of a, two in a for the low
+  // half and two in a_high for the high half. b has two copies, the low one
+  // for the tiles of a's low half and the high one for its high half
   rpk_mm_tiles #(
-      .LOW   (0),
-      .COPIES(2)
+      .LOW     (0),
+      .COPIES  (4),
+      .B_COPIES(2)
   ) u_tiles (
       .a    ({a_high, a}),
       .b    (b),

@@ -13,20 +13,37 @@ public_flat_rw -module "rpk_mm" -var "acc_sum_reg"
 public_flat_rw -module "rpk_mm" -var "mem_en_reg"
 public_flat_rw -module "rpk_mm" -var "op_t_high_reg"
 public_flat_rw -module "rpk_mm" -var "op_t_lane1_high_reg"
+public_flat_rw -module "rpk_mm" -var "op_t_lane1_quarter1_reg"
+public_flat_rw -module "rpk_mm" -var "op_t_lane1_quarter3_reg"
 public_flat_rw -module "rpk_mm" -var "op_t_lane1_reg"
 public_flat_rw -module "rpk_mm" -var "op_t_lane2_high_reg"
+public_flat_rw -module "rpk_mm" -var "op_t_lane2_quarter1_reg"
+public_flat_rw -module "rpk_mm" -var "op_t_lane2_quarter3_reg"
 public_flat_rw -module "rpk_mm" -var "op_t_lane2_reg"
 public_flat_rw -module "rpk_mm" -var "op_t_lane3_high_reg"
+public_flat_rw -module "rpk_mm" -var "op_t_lane3_quarter1_reg"
+public_flat_rw -module "rpk_mm" -var "op_t_lane3_quarter3_reg"
 public_flat_rw -module "rpk_mm" -var "op_t_lane3_reg"
+public_flat_rw -module "rpk_mm" -var "op_t_quarter1_reg"
+public_flat_rw -module "rpk_mm" -var "op_t_quarter3_reg"
 public_flat_rw -module "rpk_mm" -var "op_t_reg"
 public_flat_rw -module "rpk_mm" -var "op_x_high_reg"
 public_flat_rw -module "rpk_mm" -var "op_x_lane1_high_reg"
+public_flat_rw -module "rpk_mm" -var "op_x_lane1_quarter1_reg"
+public_flat_rw -module "rpk_mm" -var "op_x_lane1_quarter3_reg"
 public_flat_rw -module "rpk_mm" -var "op_x_lane1_reg"
 public_flat_rw -module "rpk_mm" -var "op_x_lane2_high_reg"
+public_flat_rw -module "rpk_mm" -var "op_x_lane2_quarter1_reg"
+public_flat_rw -module "rpk_mm" -var "op_x_lane2_quarter3_reg"
 public_flat_rw -module "rpk_mm" -var "op_x_lane2_reg"
 public_flat_rw -module "rpk_mm" -var "op_x_lane3_high_reg"
+public_flat_rw -module "rpk_mm" -var "op_x_lane3_quarter1_reg"
+public_flat_rw -module "rpk_mm" -var "op_x_lane3_quarter3_reg"
 public_flat_rw -module "rpk_mm" -var "op_x_lane3_reg"
+public_flat_rw -module "rpk_mm" -var "op_x_quarter1_reg"
+public_flat_rw -module "rpk_mm" -var "op_x_quarter3_reg"
 public_flat_rw -module "rpk_mm" -var "op_x_reg"
+public_flat_rw -module "rpk_mm" -var "op_y_high_reg"
 public_flat_rw -module "rpk_mm" -var "op_y_reg"
 public_flat_rw -module "rpk_mm" -var "pending_reg"
 public_flat_rw -module "rpk_mm" -var "pipe_valid"
