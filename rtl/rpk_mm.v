@@ -48,6 +48,9 @@ module rpk_mm (
   wire                    ctrl_fault_cmd;
   wire                    start_valid;
   wire                    start_ctx;
+  wire                    start_x_b_reg;
+  wire                    start_y_b_reg;
+  wire                    start_w_b_reg;
   wire [             1:0] start_one;
   wire                    issue_valid;
   wire                    issue_ctx;
@@ -102,6 +105,9 @@ module rpk_mm (
       .copy_valid      (copy_valid),
       .start_valid     (start_valid),
       .start_ctx       (start_ctx),
+      .start_x_b_reg   (start_x_b_reg),
+      .start_y_b_reg   (start_y_b_reg),
+      .start_w_b_reg   (start_w_b_reg),
       .start_one       (start_one),
       .issue_valid     (issue_valid),
       .issue_ctx       (issue_ctx),
@@ -297,9 +303,25 @@ module rpk_mm (
   reg [63:0] op_t_lane3_quarter3_reg;
 
   // the quotient has its own copies, loaded for group 0 only, so that the
-  // lane operands drive the lane tiles alone
+  // lane operands drive the lane tiles alone. T and X have one copy for each
+  // quarter of the full products with n_0 and y_0 and of the low products
+  // with n_1 and y_1, each as wide as the quarters that its tiles read
   reg [63:0] quot_t_reg;
+  reg [63:0] quot_t_quarter1_reg;
+  reg [63:0] quot_t_quarter2_reg;
+  reg [63:0] quot_t_quarter3_reg;
+  reg [63:0] quot_t_n1_reg;
+  reg [47:0] quot_t_n1_quarter1_reg;
+  reg [31:0] quot_t_n1_quarter2_reg;
+  reg [15:0] quot_t_n1_quarter3_reg;
   reg [63:0] quot_x_reg;
+  reg [63:0] quot_x_quarter1_reg;
+  reg [63:0] quot_x_quarter2_reg;
+  reg [63:0] quot_x_quarter3_reg;
+  reg [63:0] quot_x_y1_reg;
+  reg [47:0] quot_x_y1_quarter1_reg;
+  reg [31:0] quot_x_y1_quarter2_reg;
+  reg [15:0] quot_x_y1_quarter3_reg;
   reg [127:0] quot_y_reg;
   reg [127:0] quot_n_reg;
   reg [63:0] quot_x_next_reg;
@@ -366,7 +388,21 @@ module rpk_mm (
       t_row_a_reg             <= 64'd0;
       t_row_b_reg             <= 64'd0;
       quot_t_reg              <= 64'd0;
+      quot_t_quarter1_reg     <= 64'd0;
+      quot_t_quarter2_reg     <= 64'd0;
+      quot_t_quarter3_reg     <= 64'd0;
+      quot_t_n1_reg           <= 64'd0;
+      quot_t_n1_quarter1_reg  <= 48'd0;
+      quot_t_n1_quarter2_reg  <= 32'd0;
+      quot_t_n1_quarter3_reg  <= 16'd0;
       quot_x_reg              <= 64'd0;
+      quot_x_quarter1_reg     <= 64'd0;
+      quot_x_quarter2_reg     <= 64'd0;
+      quot_x_quarter3_reg     <= 64'd0;
+      quot_x_y1_reg           <= 64'd0;
+      quot_x_y1_quarter1_reg  <= 48'd0;
+      quot_x_y1_quarter2_reg  <= 32'd0;
+      quot_x_y1_quarter3_reg  <= 16'd0;
       quot_y_reg              <= 128'd0;
       quot_n_reg              <= 128'd0;
       quot_x_next_reg         <= 64'd0;
@@ -410,11 +446,25 @@ module rpk_mm (
         op_t_lane3_quarter3_reg <= t_word;
       end
       if (issue_valid && group0) begin
-        quot_t_reg      <= new_t;
-        quot_x_reg      <= x_word;
-        quot_y_reg      <= y_quad[127:0];
-        quot_n_reg      <= n_quad[127:0];
-        quot_x_next_reg <= issue_last_row ? 64'd0 : x_words[64*next_row+:64];
+        quot_t_reg             <= new_t;
+        quot_t_quarter1_reg    <= new_t;
+        quot_t_quarter2_reg    <= new_t;
+        quot_t_quarter3_reg    <= new_t;
+        quot_t_n1_reg          <= new_t;
+        quot_t_n1_quarter1_reg <= new_t[47:0];
+        quot_t_n1_quarter2_reg <= new_t[31:0];
+        quot_t_n1_quarter3_reg <= new_t[15:0];
+        quot_x_reg             <= x_word;
+        quot_x_quarter1_reg    <= x_word;
+        quot_x_quarter2_reg    <= x_word;
+        quot_x_quarter3_reg    <= x_word;
+        quot_x_y1_reg          <= x_word;
+        quot_x_y1_quarter1_reg <= x_word[47:0];
+        quot_x_y1_quarter2_reg <= x_word[31:0];
+        quot_x_y1_quarter3_reg <= x_word[15:0];
+        quot_y_reg             <= y_quad[127:0];
+        quot_n_reg             <= n_quad[127:0];
+        quot_x_next_reg        <= issue_last_row ? 64'd0 : x_words[64*next_row+:64];
         if (issue_ctx) t_row_b_reg <= quot_b;
         else t_row_a_reg <= quot_a;
       end
@@ -547,39 +597,47 @@ module rpk_mm (
                            (forward_reg ? forward_word_reg : ya_words[63:0]);
   wire [63:0] start_x0_b = pending_reg[`RPK_SEL_XB] ? next_xb0 : xb_words[63:0];
   wire [63:0] start_y0_b = pending_reg[`RPK_SEL_YB] ? next_yb0 : yb_words[63:0];
-  wire [63:0] start_y0 = start_ctx ? start_y0_b : start_y0_a;
-  wire [63:0] start_x0 = start_ctx ? start_x0_b : start_x0_a;
+  wire [63:0] start_y0 = start_y_b_reg ? start_y0_b : start_y0_a;
+  wire [63:0] start_x0 = start_x_b_reg ? start_x0_b : start_x0_a;
+  wire [63:0] start_y0_w = start_w_b_reg ? start_y0_b : start_y0_a;
 
   rpk_mm_quot u_quot (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .zeroize     (zeroize),
-      .w           (w_reg),
-      .start_valid (start_valid),
-      .start_ctx   (start_ctx),
-      .start_y0    (start_y0),
-      .start_x0    (start_x0),
-      .start_one   (start_one),
-      .row_valid   (pipe_valid[1] && pipe_group[1] == 4'd0 && !pipe_last_row[1]),
-      .row_ctx     (pipe_ctx[1]),
-      .row_first   (pipe_first_row[1]),
-      .t           (quot_t_reg),
-      .x           (quot_x_reg),
-      .y0          (quot_y_reg[63:0]),
-      .y1          (quot_y_reg[127:64]),
-      .n0          (quot_n_reg[63:0]),
-      .n1          (quot_n_reg[127:64]),
-      .x_next      (quot_x_next_reg),
-      .acc_sum0_a  (sum0_a),
+      .clk(clk),
+      .rst_n(rst_n),
+      .zeroize(zeroize),
+      .w(w_reg),
+      .start_valid(start_valid),
+      .start_ctx(start_ctx),
+      .start_y0(start_y0),
+      .start_y0_w(start_y0_w),
+      .start_x0(start_x0),
+      .start_one(start_one),
+      .row_valid(pipe_valid[1] && pipe_group[1] == 4'd0 && !pipe_last_row[1]),
+      .row_ctx(pipe_ctx[1]),
+      .row_first(pipe_first_row[1]),
+      .t({quot_t_quarter3_reg, quot_t_quarter2_reg, quot_t_quarter1_reg, quot_t_reg}),
+      .t_n1({
+        quot_t_n1_quarter3_reg, quot_t_n1_quarter2_reg, quot_t_n1_quarter1_reg, quot_t_n1_reg
+      }),
+      .x({quot_x_quarter3_reg, quot_x_quarter2_reg, quot_x_quarter1_reg, quot_x_reg}),
+      .x_y1({
+        quot_x_y1_quarter3_reg, quot_x_y1_quarter2_reg, quot_x_y1_quarter1_reg, quot_x_y1_reg
+      }),
+      .y0(quot_y_reg[63:0]),
+      .y1(quot_y_reg[127:64]),
+      .n0(quot_n_reg[63:0]),
+      .n1(quot_n_reg[127:64]),
+      .x_next(quot_x_next_reg),
+      .acc_sum0_a(sum0_a),
       .acc_carry0_a(carry0_a),
-      .acc_sum1_a  (sum1_a),
+      .acc_sum1_a(sum1_a),
       .acc_carry1_a(carry1_a),
-      .acc_sum0_b  (sum0_b),
+      .acc_sum0_b(sum0_b),
       .acc_carry0_b(carry0_b),
-      .acc_sum1_b  (sum1_b),
+      .acc_sum1_b(sum1_b),
       .acc_carry1_b(carry1_b),
-      .quot_a      (quot_a),
-      .quot_b      (quot_b)
+      .quot_a(quot_a),
+      .quot_b(quot_b)
   );
 
   // column j adds its stored value, the low halves of x y_j and t n_j and

@@ -27,6 +27,10 @@ module rpk_mm_ctrl (
     // first quotient, context A in the issue cycle and B in the next
     output wire                    start_valid,
     output wire                    start_ctx,
+    // copies of the second start cycle for the selects of the start words
+    output reg                     start_x_b_reg,
+    output reg                     start_y_b_reg,
+    output reg                     start_w_b_reg,
     output wire [             1:0] start_one,
     // column groups
     output wire                    issue_valid,
@@ -367,8 +371,14 @@ module rpk_mm_ctrl (
       start_count_reg   <= 3'd0;
       start_count_n_reg <= 3'b111;
       start_b_reg       <= 1'b0;
+      start_x_b_reg     <= 1'b0;
+      start_y_b_reg     <= 1'b0;
+      start_w_b_reg     <= 1'b0;
     end else begin
       start_b_reg       <= accept_product;
+      start_x_b_reg     <= accept_product;
+      start_y_b_reg     <= accept_product;
+      start_w_b_reg     <= accept_product;
       start_count_reg   <= start_count_next;
       start_count_n_reg <= ~start_count_next;
     end

@@ -1,42 +1,49 @@
 module rpk_mm_quot (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        zeroize,
-    input  wire [63:0] w,
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         zeroize,
+    input  wire [ 63:0] w,
     // first quotient of a product
-    input  wire        start_valid,
-    input  wire        start_ctx,
-    input  wire [63:0] start_y0,
-    input  wire [63:0] start_x0,
-    input  wire [ 1:0] start_one,
+    input  wire         start_valid,
+    input  wire         start_ctx,
+    input  wire [ 63:0] start_y0,
+    input  wire [ 63:0] start_y0_w,
+    input  wire [ 63:0] start_x0,
+    input  wire [  1:0] start_one,
     // row i of a context, operands of its first column group
-    input  wire        row_valid,
-    input  wire        row_ctx,
-    input  wire        row_first,
-    input  wire [63:0] t,
-    input  wire [63:0] x,
-    input  wire [63:0] y0,
-    input  wire [63:0] y1,
-    input  wire [63:0] n0,
-    input  wire [63:0] n1,
-    input  wire [63:0] x_next,
+    input  wire         row_valid,
+    input  wire         row_ctx,
+    input  wire         row_first,
+    // t and x have one copy for each quarter of n0 and y0, and t_n1 and
+    // x_y1 one for each quarter of n1 and y1, as wide as its tiles read
+    input  wire [255:0] t,
+    input  wire [159:0] t_n1,
+    input  wire [255:0] x,
+    input  wire [159:0] x_y1,
+    input  wire [ 63:0] y0,
+    input  wire [ 63:0] y1,
+    input  wire [ 63:0] n0,
+    input  wire [ 63:0] n1,
+    input  wire [ 63:0] x_next,
     // accumulator columns 0 and 1 as row i reads them
-    input  wire [63:0] acc_sum0_a,
-    input  wire [ 2:0] acc_carry0_a,
-    input  wire [63:0] acc_sum1_a,
-    input  wire [ 2:0] acc_carry1_a,
-    input  wire [63:0] acc_sum0_b,
-    input  wire [ 2:0] acc_carry0_b,
-    input  wire [63:0] acc_sum1_b,
-    input  wire [ 2:0] acc_carry1_b,
-    output wire [63:0] quot_a,
-    output wire [63:0] quot_b
+    input  wire [ 63:0] acc_sum0_a,
+    input  wire [  2:0] acc_carry0_a,
+    input  wire [ 63:0] acc_sum1_a,
+    input  wire [  2:0] acc_carry1_a,
+    input  wire [ 63:0] acc_sum0_b,
+    input  wire [  2:0] acc_carry0_b,
+    input  wire [ 63:0] acc_sum1_b,
+    input  wire [  2:0] acc_carry1_b,
+    output wire [ 63:0] quot_a,
+    output wire [ 63:0] quot_b
 );
 
   // first quotient as (x0 y0) W, with x0 y0 left in carry-save form for the
   // W tiles of stage 3, and y0 W for the later rows resolved a cycle after
   // its carry-save sum. A context that multiplies by one takes x0 and W
-  // itself, chosen after the tiles so that no command input reaches them
+  // itself, chosen after the tiles so that no command input reaches them.
+  // The y0 W tiles read start_y0_w, the same word selected apart, so that
+  // each select drives the tiles of one product only
   wire [511:0] xy_start_tiles;
   wire [511:0] yw_tiles;
   reg  [511:0] xy_start_tile_reg;
@@ -47,8 +54,6 @@ module rpk_mm_quot (
   wire [ 63:0] xy_start_carry;
   wire [ 63:0] yw_csa_sum;
   wire [ 63:0] yw_csa_carry;
-  reg  [ 63:0] start_sum_reg;
-  reg  [ 63:0] start_carry_reg;
   reg  [ 63:0] yw_sum_reg;
   reg  [ 63:0] yw_carry_reg;
   reg  [ 63:0] yw_a_reg;
@@ -70,7 +75,7 @@ module rpk_mm_quot (
   rpk_mm_tiles #(
       .LOW(1)
   ) u_yw_tiles (
-      .a    (start_y0),
+      .a    (start_y0_w),
       .b    (w),
       .tiles(yw_tiles)
   );
@@ -158,8 +163,6 @@ module rpk_mm_quot (
       xy_start_tile_reg <= 512'd0;
       yw_tile_reg       <= 512'd0;
       start_x0_reg      <= 64'd0;
-      start_sum_reg     <= 64'd0;
-      start_carry_reg   <= 64'd0;
       yw_sum_reg        <= 64'd0;
       yw_carry_reg      <= 64'd0;
       yw_a_reg          <= 64'd0;
@@ -171,10 +174,8 @@ module rpk_mm_quot (
         start_x0_reg      <= start_x0;
       end
       if (start1_valid_reg) begin
-        start_sum_reg   <= start1_one ? start_x0_reg : xy_start_sum;
-        start_carry_reg <= start1_one ? 64'd0 : xy_start_carry;
-        yw_sum_reg      <= yw_csa_sum;
-        yw_carry_reg    <= yw_csa_carry;
+        yw_sum_reg   <= yw_csa_sum;
+        yw_carry_reg <= yw_csa_carry;
       end
       if (start2_valid_reg) begin
         if (start2_ctx_reg) yw_b_reg <= start_one[1] ? w : yw_sum + yw_carry;
@@ -198,7 +199,8 @@ module rpk_mm_quot (
   reg          q1_first_reg;
 
   rpk_mm_tiles #(
-      .LOW(0)
+      .LOW   (0),
+      .COPIES(4)
   ) u_tn0 (
       .a    (t),
       .b    (n0),
@@ -206,15 +208,17 @@ module rpk_mm_quot (
   );
 
   rpk_mm_tiles #(
-      .LOW(1)
+      .LOW   (1),
+      .COPIES(4)
   ) u_tn1 (
-      .a    (t),
+      .a    ({48'd0, t_n1[159:144], 32'd0, t_n1[143:112], 16'd0, t_n1[111:64], t_n1[63:0]}),
       .b    (n1),
       .tiles(tn1_tiles)
   );
 
   rpk_mm_tiles #(
-      .LOW(0)
+      .LOW   (0),
+      .COPIES(4)
   ) u_xy0 (
       .a    (x),
       .b    (y0),
@@ -222,9 +226,10 @@ module rpk_mm_quot (
   );
 
   rpk_mm_tiles #(
-      .LOW(1)
+      .LOW   (1),
+      .COPIES(4)
   ) u_xy1 (
-      .a    (x),
+      .a    ({48'd0, x_y1[159:144], 32'd0, x_y1[143:112], 16'd0, x_y1[111:64], x_y1[63:0]}),
       .b    (y1),
       .tiles(xy1_tiles)
   );
@@ -241,11 +246,8 @@ module rpk_mm_quot (
   wire [3967:0] column_terms;
   wire [ 127:0] column_sum;
   wire [ 127:0] column_carry;
-  reg  [ 127:0] column_sum_reg;
-  reg  [  63:0] column_high_carry_reg;
-  reg  [  63:0] x_next2_reg;
+  reg  [  63:0] column_low_reg;
   reg           q2_valid_reg;
-  reg           q2_ctx_reg;
 
   rpk_mm_rows u_tn0_rows (
       .tiles(tn0_reg),
@@ -296,15 +298,71 @@ module rpk_mm_quot (
       .carry   (column_carry)
   );
 
+  // The operands of stage 3 are chosen a stage early, between the first
+  // quotient and a row, and each 16-bit quarter of the W tiles has its own
+  // copy of them, so that one register bit drives one tile. A copy holds
+  // only the quarters that its tiles read. The keep list of synthesis holds
+  // each copy
+  wire        stage3_load = q1_valid_reg || start1_valid_reg;
+  wire        start_ctx_or_row = start1_valid_reg ? start1_ctx_reg : q1_ctx_reg;
+  wire [63:0] start_sum = start1_one ? start_x0_reg : xy_start_sum;
+  wire [63:0] start_carry = start1_one ? 64'd0 : xy_start_carry;
+  wire [63:0] high_sum_next = start1_valid_reg ? start_sum : column_sum[127:64];
+  wire [63:0] high_carry_next = start1_valid_reg ? start_carry : column_carry[127:64];
+  wire [63:0] next_x_next = start1_valid_reg ? 64'd0 : x_next1_reg;
+  reg  [63:0] high_sum_reg;
+  reg  [47:0] high_sum_quarter1_reg;
+  reg  [31:0] high_sum_quarter2_reg;
+  reg  [15:0] high_sum_quarter3_reg;
+  reg  [63:0] high_carry_reg;
+  reg  [47:0] high_carry_quarter1_reg;
+  reg  [31:0] high_carry_quarter2_reg;
+  reg  [15:0] high_carry_quarter3_reg;
+  reg  [63:0] next_x_reg;
+  reg  [47:0] next_x_quarter1_reg;
+  reg  [31:0] next_x_quarter2_reg;
+  reg  [15:0] next_x_quarter3_reg;
+  reg  [63:0] next_yw_reg;
+  reg         next_ctx_reg;
+
+  always @(posedge clk) begin
+    if (zeroize) begin
+      high_sum_reg            <= 64'd0;
+      high_sum_quarter1_reg   <= 48'd0;
+      high_sum_quarter2_reg   <= 32'd0;
+      high_sum_quarter3_reg   <= 16'd0;
+      high_carry_reg          <= 64'd0;
+      high_carry_quarter1_reg <= 48'd0;
+      high_carry_quarter2_reg <= 32'd0;
+      high_carry_quarter3_reg <= 16'd0;
+      next_x_reg              <= 64'd0;
+      next_x_quarter1_reg     <= 48'd0;
+      next_x_quarter2_reg     <= 32'd0;
+      next_x_quarter3_reg     <= 16'd0;
+      next_yw_reg             <= 64'd0;
+      next_ctx_reg            <= 1'b0;
+    end else if (stage3_load) begin
+      high_sum_reg            <= high_sum_next;
+      high_sum_quarter1_reg   <= high_sum_next[47:0];
+      high_sum_quarter2_reg   <= high_sum_next[31:0];
+      high_sum_quarter3_reg   <= high_sum_next[15:0];
+      high_carry_reg          <= high_carry_next;
+      high_carry_quarter1_reg <= high_carry_next[47:0];
+      high_carry_quarter2_reg <= high_carry_next[31:0];
+      high_carry_quarter3_reg <= high_carry_next[15:0];
+      next_x_reg              <= next_x_next;
+      next_x_quarter1_reg     <= next_x_next[47:0];
+      next_x_quarter2_reg     <= next_x_next[31:0];
+      next_x_quarter3_reg     <= next_x_next[15:0];
+      next_yw_reg             <= start_ctx_or_row ? yw_b_reg : yw_a_reg;
+      next_ctx_reg            <= start_ctx_or_row;
+    end
+  end
+
   // stage 3, where the low word of the sum is zero and so carries out
   // exactly when its sum half is non-zero. The high halves go to the W tiles
   // unresolved
   wire         low_nonzero;
-  wire [ 63:0] high_sum;
-  wire [ 63:0] high_carry;
-  wire [ 63:0] next_x;
-  wire [ 63:0] next_yw;
-  wire         next_ctx;
   wire [511:0] sw_tiles;
   wire [511:0] cw_tiles;
   wire [511:0] xw_tiles;
@@ -315,34 +373,56 @@ module rpk_mm_quot (
   reg          q3_valid_reg;
   reg          q3_ctx_reg;
 
-  assign low_nonzero = !start2_valid_reg && (column_sum_reg[63:0] != 64'd0);
-  assign high_sum    = start2_valid_reg ? start_sum_reg : column_sum_reg[127:64];
-  assign high_carry  = start2_valid_reg ? start_carry_reg : column_high_carry_reg;
-  assign next_x      = start2_valid_reg ? 64'd0 : x_next2_reg;
-  assign next_ctx    = start2_valid_reg ? start2_ctx_reg : q2_ctx_reg;
-  assign next_yw     = next_ctx ? yw_b_reg : yw_a_reg;
+  assign low_nonzero = !start2_valid_reg && (column_low_reg != 64'd0);
 
   rpk_mm_tiles #(
-      .LOW(1)
+      .LOW   (1),
+      .COPIES(4)
   ) u_sw (
-      .a    (high_sum),
-      .b    (w_sum_reg),
+      .a({
+        48'd0,
+        high_sum_quarter3_reg,
+        32'd0,
+        high_sum_quarter2_reg,
+        16'd0,
+        high_sum_quarter1_reg,
+        high_sum_reg
+      }),
+      .b(w_sum_reg),
       .tiles(sw_tiles)
   );
 
   rpk_mm_tiles #(
-      .LOW(1)
+      .LOW   (1),
+      .COPIES(4)
   ) u_cw (
-      .a    (high_carry),
-      .b    (w_carry_reg),
+      .a({
+        48'd0,
+        high_carry_quarter3_reg,
+        32'd0,
+        high_carry_quarter2_reg,
+        16'd0,
+        high_carry_quarter1_reg,
+        high_carry_reg
+      }),
+      .b(w_carry_reg),
       .tiles(cw_tiles)
   );
 
   rpk_mm_tiles #(
-      .LOW(1)
+      .LOW   (1),
+      .COPIES(4)
   ) u_xw (
-      .a    (next_x),
-      .b    (next_yw),
+      .a({
+        48'd0,
+        next_x_quarter3_reg,
+        32'd0,
+        next_x_quarter2_reg,
+        16'd0,
+        next_x_quarter1_reg,
+        next_x_reg
+      }),
+      .b(next_yw_reg),
       .tiles(xw_tiles)
   );
 
@@ -425,7 +505,6 @@ module rpk_mm_quot (
       q4_valid_reg <= 1'b0;
       q1_ctx_reg   <= 1'b0;
       q1_first_reg <= 1'b0;
-      q2_ctx_reg   <= 1'b0;
       q3_ctx_reg   <= 1'b0;
       q4_ctx_reg   <= 1'b0;
     end else begin
@@ -435,30 +514,27 @@ module rpk_mm_quot (
       q4_valid_reg <= q3_valid_reg;
       q1_ctx_reg   <= row_ctx;
       q1_first_reg <= row_first;
-      q2_ctx_reg   <= q1_ctx_reg;
-      q3_ctx_reg   <= next_ctx;
+      q3_ctx_reg   <= next_ctx_reg;
       q4_ctx_reg   <= q3_ctx_reg;
     end
   end
 
   always @(posedge clk) begin
     if (zeroize) begin
-      tn0_reg               <= 512'd0;
-      tn1_reg               <= 512'd0;
-      xy0_reg               <= 512'd0;
-      xy1_reg               <= 512'd0;
-      x_next1_reg           <= 64'd0;
-      column_sum_reg        <= 128'd0;
-      column_high_carry_reg <= 64'd0;
-      x_next2_reg           <= 64'd0;
-      sw_reg                <= 512'd0;
-      cw_reg                <= 512'd0;
-      xw_reg                <= 512'd0;
-      low_nonzero_reg       <= 1'b0;
-      quot_sum_reg          <= 64'd0;
-      quot_carry_reg        <= 64'd0;
-      quot_a_reg            <= 64'd0;
-      quot_b_reg            <= 64'd0;
+      tn0_reg         <= 512'd0;
+      tn1_reg         <= 512'd0;
+      xy0_reg         <= 512'd0;
+      xy1_reg         <= 512'd0;
+      x_next1_reg     <= 64'd0;
+      column_low_reg  <= 64'd0;
+      sw_reg          <= 512'd0;
+      cw_reg          <= 512'd0;
+      xw_reg          <= 512'd0;
+      low_nonzero_reg <= 1'b0;
+      quot_sum_reg    <= 64'd0;
+      quot_carry_reg  <= 64'd0;
+      quot_a_reg      <= 64'd0;
+      quot_b_reg      <= 64'd0;
     end else begin
       if (row_valid) begin
         tn0_reg     <= tn0_tiles;
@@ -468,9 +544,7 @@ module rpk_mm_quot (
         x_next1_reg <= x_next;
       end
       if (q1_valid_reg) begin
-        column_sum_reg        <= column_sum;
-        column_high_carry_reg <= column_carry[127:64];
-        x_next2_reg           <= x_next1_reg;
+        column_low_reg <= column_sum[63:0];
       end
       if (q2_valid_reg || start2_valid_reg) begin
         sw_reg          <= sw_tiles;
