@@ -1071,9 +1071,11 @@ The leakage test reads these registers of both multipliers each cycle and
 sums their Hamming distance over an operation:
 ``u_arith.u_mm0.op_x_reg``, ``op_y_reg``, ``op_t_reg``, ``acc_sum_reg`` and
 ``acc_carry_reg``, and the same names under ``u_arith.u_mm1``. The lanes of
-a multiplier also read seven copies each of ``op_x_reg`` and ``op_t_reg``
-(``op_x_high_reg``, ``op_x_lane1_reg`` to ``op_x_lane3_high_reg`` and the same
-for T), which load in the same cycles with the same values and are not probed.
+a multiplier also read fifteen copies each of ``op_x_reg`` and ``op_t_reg``
+(``op_x_quarter1_reg``, ``op_x_high_reg``, ``op_x_quarter3_reg``,
+``op_x_lane1_reg`` to ``op_x_lane3_quarter3_reg`` and the same for T), which
+load in the same cycles with the same values and are not probed. The same
+holds for the second copy of ``op_y_reg`` (``op_y_high_reg``).
 
 Implementation status
 ---------------------

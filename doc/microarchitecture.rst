@@ -432,24 +432,55 @@ Lane operands
 
 Each multiplier has eight 64x64 lanes, four for x y_j and four for t n_j.
 The word of X and the quotient word T of a row reach the lanes through
-registers of their own, two for each lane. The low copy feeds the eight tiles
-that multiply the low half of the lane's Y or N word, and the high copy the
-eight tiles of its high half, so each register bit drives two 16x16 tiles.
+registers of their own, four for each lane. Each copy feeds the four tiles
+that multiply one 16-bit quarter of the lane's Y or N word, so each register
+bit drives one 16x16 tile.
 
-======== ==================== ========================= ==================== =========================
-Lane     X, low half          X, high half              T, low half          T, high half
-======== ==================== ========================= ==================== =========================
-0        ``op_x_reg``         ``op_x_high_reg``         ``op_t_reg``         ``op_t_high_reg``
-1        ``op_x_lane1_reg``   ``op_x_lane1_high_reg``   ``op_t_lane1_reg``   ``op_t_lane1_high_reg``
-2        ``op_x_lane2_reg``   ``op_x_lane2_high_reg``   ``op_t_lane2_reg``   ``op_t_lane2_high_reg``
-3        ``op_x_lane3_reg``   ``op_x_lane3_high_reg``   ``op_t_lane3_reg``   ``op_t_lane3_high_reg``
-======== ==================== ========================= ==================== =========================
+The copies of X are named below. The copies of T have the same names with
+``op_t`` in place of ``op_x``.
 
-All eight copies of a word load in the same cycle with the same value, so no
-latency changes. With one copy a lane, an operand bit drove the partial
-products of four tiles, and how well synthesis buffered that net decided
-whether the lanes met the clock. Synthesis keeps the copies apart by its keep
-list.
+==== ================== =========================== ======================= ===========================
+Lane Quarter 0          Quarter 1                   Quarter 2               Quarter 3
+==== ================== =========================== ======================= ===========================
+0    ``op_x_reg``       ``op_x_quarter1_reg``       ``op_x_high_reg``       ``op_x_quarter3_reg``
+1    ``op_x_lane1_reg`` ``op_x_lane1_quarter1_reg`` ``op_x_lane1_high_reg`` ``op_x_lane1_quarter3_reg``
+2    ``op_x_lane2_reg`` ``op_x_lane2_quarter1_reg`` ``op_x_lane2_high_reg`` ``op_x_lane2_quarter3_reg``
+3    ``op_x_lane3_reg`` ``op_x_lane3_quarter1_reg`` ``op_x_lane3_high_reg`` ``op_x_lane3_quarter3_reg``
+==== ================== =========================== ======================= ===========================
+
+Y and N reach the lanes through two copies each, ``op_y_reg`` and
+``op_n_reg`` for the tiles of the low half of X or T and ``op_y_high_reg``
+and ``op_n_high_reg`` for those of its high half. All copies of a word load
+in the same cycle with the same value, so no latency changes. With one copy
+a lane, an operand bit drove the partial products of four tiles, and how well
+synthesis buffered that net decided whether the lanes met the clock.
+Synthesis keeps the copies apart by its keep list.
+
+The quotient's own copies of T and X (``quot_t_reg``, ``quot_x_reg``) are
+split the same way, one for each quarter of n_0 and y_0, whose full products
+read every quarter, and one for each quarter of n_1 and y_1, whose low
+products read 64, 48, 32 and 16 bits of theirs.
+
+The W tiles of the quotient's third stage read the high halves of the
+column sum and carry and the next word of X. These are chosen between a row
+and the first quotient of a product in the stage before, and held in four
+copies, one for each quarter of W, each as wide as the quarters that its
+low-product tiles read (64, 48, 32 and 16 bits). The Y W word of the row's
+context is chosen in the same stage. The first quotient selects its words
+x0 and y0 by context with three copies of the controller's second start
+cycle, one for x0, one for the y0 of the x0 y0 tiles and one for the y0 of
+the y0 W tiles, so that no select or selected word drives more than one set
+of tiles. No latency changes.
+
+Controller figures
+~~~~~~~~~~~~~~~~~~
+
+The figures of an incoming product (its row count, span, T, T + 2m + 2 and
+last read) depend on cmd_m alone. The controller reads them from constant
+tables with one entry for each value of cmd_m instead of multiplying m by
+the row period, and it compares the last-row start of every length with the
+count of the previous product's last read before cmd_m arrives, so that
+cmd_m only selects the result. The figures are those of ``rpk_defs.vh``.
 
 Low word check
 ~~~~~~~~~~~~~~
