@@ -92,6 +92,23 @@ module rpk_eccseq (
   localparam [SINCE_W-1:0] SINCE_MAX = 6'd63;
   localparam DUE_W = 7;
 
+  // product timing per field length
+  localparam [SINCE_W-1:0] PAIR_4 = `RPK_MM_ROWS(4);
+  localparam [SINCE_W-1:0] PAIR_6 = `RPK_MM_ROWS(6);
+  localparam [SINCE_W-1:0] PAIR_9 = `RPK_MM_ROWS(9);
+  localparam [DUE_W-1:0] MOVE_4 = `RPK_T_MM_MOVE(4) - 1;
+  localparam [DUE_W-1:0] MOVE_6 = `RPK_T_MM_MOVE(6) - 1;
+  localparam [DUE_W-1:0] MOVE_9 = `RPK_T_MM_MOVE(9) - 1;
+  localparam [DUE_W-1:0] MUL_4 = `RPK_T_MM_MUL(4) - 1;
+  localparam [DUE_W-1:0] MUL_6 = `RPK_T_MM_MUL(6) - 1;
+  localparam [DUE_W-1:0] MUL_9 = `RPK_T_MM_MUL(9) - 1;
+  localparam [DUE_W-1:0] LO_4 = `RPK_T_MM_MOVE(4) - 2 * `RPK_CEIL4(4);
+  localparam [DUE_W-1:0] LO_6 = `RPK_T_MM_MOVE(6) - 2 * `RPK_CEIL4(6);
+  localparam [DUE_W-1:0] LO_9 = `RPK_T_MM_MOVE(9) - 2 * `RPK_CEIL4(9);
+  localparam [DUE_W-1:0] HI_4 = `RPK_T_MM_MOVE(4) + 2 * `RPK_CEIL4(4);
+  localparam [DUE_W-1:0] HI_6 = `RPK_T_MM_MOVE(6) + 2 * `RPK_CEIL4(6);
+  localparam [DUE_W-1:0] HI_9 = `RPK_T_MM_MOVE(9) + 2 * `RPK_CEIL4(9);
+
   // per curve: scalar words of the ladder and blinding words. The ladder's bit above its
   // top word is always set, and P-384 needs an eighth word for it.
   function [3:0] scalar_words;
@@ -126,7 +143,7 @@ module rpk_eccseq (
   reg  [        PC_W-1:0] pc_next;
   reg  [          IW-1:0] ir_reg;
 
-  // job parameters
+  // job parameters, each with its complement
   reg  [    `RPK_M_W-1:0] len_m_reg;
   reg  [             1:0] len_q_reg;
   reg  [             3:0] len_k_reg;
@@ -135,6 +152,25 @@ module rpk_eccseq (
   reg  [             1:0] k_q_reg;
   reg  [       CNT_W-1:0] ladder_last_reg;
   reg  [       CNT_W-1:0] shift_last_reg;
+  reg  [     SINCE_W-1:0] pair_reg;
+  reg  [       DUE_W-1:0] move_due_reg;
+  reg  [       DUE_W-1:0] mul_due_reg;
+  reg  [       DUE_W-1:0] stream_lo_reg;
+  reg  [       DUE_W-1:0] stream_hi_reg;
+  reg  [    `RPK_M_W-1:0] len_m_n_reg;
+  reg  [             1:0] len_q_n_reg;
+  reg  [             3:0] len_k_n_reg;
+  reg  [             3:0] len_blind_n_reg;
+  reg  [             1:0] blind_q_n_reg;
+  reg  [             1:0] k_q_n_reg;
+  reg  [       CNT_W-1:0] ladder_last_n_reg;
+  reg  [       CNT_W-1:0] shift_last_n_reg;
+  reg  [     SINCE_W-1:0] pair_n_reg;
+  reg  [       DUE_W-1:0] move_due_n_reg;
+  reg  [       DUE_W-1:0] mul_due_n_reg;
+  reg  [       DUE_W-1:0] stream_lo_n_reg;
+  reg  [       DUE_W-1:0] stream_hi_n_reg;
+  reg                     job_split_reg;
 
   // a call into another program, left where that program reaches the exit
   reg                     call_reg;
@@ -150,15 +186,12 @@ module rpk_eccseq (
   reg  [       CNT_W-1:0] count_last_reg;
   reg  [        PC_W-1:0] loop_pc_reg;
   reg                     loop_ladder_reg;
+  reg  [        PC_W-1:0] loop_pc_n_reg;
+  reg                     loop_ladder_n_reg;
   reg  [       CNT_W-1:0] up_next;
   reg  [       CNT_W-1:0] down_next;
 
   reg  [         U_W-1:0] busy_reg;
-  reg  [     SINCE_W-1:0] pair_reg;
-  reg  [       DUE_W-1:0] move_due_reg;
-  reg  [       DUE_W-1:0] mul_due_reg;
-  reg  [       DUE_W-1:0] stream_lo_reg;
-  reg  [       DUE_W-1:0] stream_hi_reg;
   reg  [             1:0] lane_chk_reg                    [0:1];
   reg  [             1:0] lane_cond_reg                   [0:1];
   reg  [`RPK_EPCAP_W-1:0] probe_reg;
@@ -197,6 +230,7 @@ module rpk_eccseq (
 
   wire                    state_mismatch;
   wire                    due_mismatch;
+  wire                    job_mismatch;
   wire                    code_mismatch;
   wire                    counter_mismatch;
   wire                    running;
@@ -401,26 +435,122 @@ module rpk_eccseq (
     end
   end
 
-  // job parameters
+  // job parameters of the curve
+  wire [`RPK_M_W-1:0] job_m = `RPK_ECC_M(curve);
+  wire [1:0] job_q = `RPK_ECC_Q(curve);
+  wire [3:0] job_k = scalar_words(curve);
+  wire [3:0] job_blind = blind_words(curve);
+  wire [1:0] job_blind_q = (curve == `RPK_CURVE_P256) ? 2'd1 : (curve == `RPK_CURVE_P521) ? 2'd3 : 2'd2;
+  wire [1:0] job_k_q = ((curve == `RPK_CURVE_P521) || (curve == `RPK_CURVE_X25519)) ? 2'd3 : 2'd2;
+  wire [CNT_W-1:0] job_ladder_last = {job_k - 4'd1, 6'd63};
+  wire [CNT_W-1:0] job_shift_last = (curve == `RPK_CURVE_P521) ? 10'd56 : 10'd63;
+
+  // pair period, product latencies less one, and the dues of the other multiplier whose
+  // stream would meet that of a moving product issued now
+  reg [SINCE_W-1:0] job_pair;
+  reg [DUE_W-1:0] job_move;
+  reg [DUE_W-1:0] job_mul;
+  reg [DUE_W-1:0] job_lo;
+  reg [DUE_W-1:0] job_hi;
+  always @(*) begin
+    case (curve)
+      `RPK_CURVE_P384: begin
+        job_pair = PAIR_6;
+        job_move = MOVE_6;
+        job_mul  = MUL_6;
+        job_lo   = LO_6;
+        job_hi   = HI_6;
+      end
+      `RPK_CURVE_P521: begin
+        job_pair = PAIR_9;
+        job_move = MOVE_9;
+        job_mul  = MUL_9;
+        job_lo   = LO_9;
+        job_hi   = HI_9;
+      end
+      default: begin
+        job_pair = PAIR_4;
+        job_move = MOVE_4;
+        job_mul  = MUL_4;
+        job_lo   = LO_4;
+        job_hi   = HI_4;
+      end
+    endcase
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      len_m_reg       <= 7'd4;
-      len_q_reg       <= 2'd1;
-      len_k_reg       <= 4'd5;
-      len_blind_reg   <= 4'd4;
-      blind_q_reg     <= 2'd1;
-      k_q_reg         <= 2'd2;
-      ladder_last_reg <= {CNT_W{1'b0}};
-      shift_last_reg  <= {CNT_W{1'b0}};
+      len_m_reg         <= 7'd4;
+      len_m_n_reg       <= ~7'd4;
+      len_q_reg         <= 2'd1;
+      len_q_n_reg       <= ~2'd1;
+      len_k_reg         <= 4'd5;
+      len_k_n_reg       <= ~4'd5;
+      len_blind_reg     <= 4'd4;
+      len_blind_n_reg   <= ~4'd4;
+      blind_q_reg       <= 2'd1;
+      blind_q_n_reg     <= ~2'd1;
+      k_q_reg           <= 2'd2;
+      k_q_n_reg         <= ~2'd2;
+      ladder_last_reg   <= {CNT_W{1'b0}};
+      ladder_last_n_reg <= {CNT_W{1'b1}};
+      shift_last_reg    <= {CNT_W{1'b0}};
+      shift_last_n_reg  <= {CNT_W{1'b1}};
+      pair_reg          <= PAIR_4;
+      pair_n_reg        <= ~PAIR_4;
+      move_due_reg      <= MOVE_4;
+      move_due_n_reg    <= ~MOVE_4;
+      mul_due_reg       <= MUL_4;
+      mul_due_n_reg     <= ~MUL_4;
+      stream_lo_reg     <= LO_4;
+      stream_lo_n_reg   <= ~LO_4;
+      stream_hi_reg     <= HI_4;
+      stream_hi_n_reg   <= ~HI_4;
     end else if (starting) begin
-      len_m_reg <= `RPK_ECC_M(curve);
-      len_q_reg <= `RPK_ECC_Q(curve);
-      len_k_reg <= scalar_words(curve);
-      len_blind_reg <= blind_words(curve);
-      blind_q_reg <= (curve == `RPK_CURVE_P256) ? 2'd1 : (curve == `RPK_CURVE_P521) ? 2'd3 : 2'd2;
-      k_q_reg <= ((curve == `RPK_CURVE_P521) || (curve == `RPK_CURVE_X25519)) ? 2'd3 : 2'd2;
-      ladder_last_reg <= {scalar_words(curve) - 4'd1, 6'd63};
-      shift_last_reg <= (curve == `RPK_CURVE_P521) ? 10'd56 : 10'd63;
+      len_m_reg         <= job_m;
+      len_m_n_reg       <= ~job_m;
+      len_q_reg         <= job_q;
+      len_q_n_reg       <= ~job_q;
+      len_k_reg         <= job_k;
+      len_k_n_reg       <= ~job_k;
+      len_blind_reg     <= job_blind;
+      len_blind_n_reg   <= ~job_blind;
+      blind_q_reg       <= job_blind_q;
+      blind_q_n_reg     <= ~job_blind_q;
+      k_q_reg           <= job_k_q;
+      k_q_n_reg         <= ~job_k_q;
+      ladder_last_reg   <= job_ladder_last;
+      ladder_last_n_reg <= ~job_ladder_last;
+      shift_last_reg    <= job_shift_last;
+      shift_last_n_reg  <= ~job_shift_last;
+      pair_reg          <= job_pair;
+      pair_n_reg        <= ~job_pair;
+      move_due_reg      <= job_move;
+      move_due_n_reg    <= ~job_move;
+      mul_due_reg       <= job_mul;
+      mul_due_n_reg     <= ~job_mul;
+      stream_lo_reg     <= job_lo;
+      stream_lo_n_reg   <= ~job_lo;
+      stream_hi_reg     <= job_hi;
+      stream_hi_n_reg   <= ~job_hi;
+    end
+  end
+
+  // the split of these and of the loop registers is registered before it reaches the alarm
+  assign job_mismatch = (len_m_reg != ~len_m_n_reg) || (len_q_reg != ~len_q_n_reg) ||
+                        (len_k_reg != ~len_k_n_reg) || (len_blind_reg != ~len_blind_n_reg) ||
+                        (blind_q_reg != ~blind_q_n_reg) || (k_q_reg != ~k_q_n_reg) ||
+                        (ladder_last_reg != ~ladder_last_n_reg) ||
+                        (shift_last_reg != ~shift_last_n_reg) || (pair_reg != ~pair_n_reg) ||
+                        (move_due_reg != ~move_due_n_reg) || (mul_due_reg != ~mul_due_n_reg) ||
+                        (stream_lo_reg != ~stream_lo_n_reg) || (stream_hi_reg != ~stream_hi_n_reg) ||
+                        (loop_pc_reg != ~loop_pc_n_reg) || (loop_ladder_reg != !loop_ladder_n_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_split_reg <= 1'b0;
+    end else begin
+      job_split_reg <= job_mismatch;
     end
   end
 
@@ -462,20 +592,25 @@ module rpk_eccseq (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      up_reg          <= {CNT_W{1'b0}};
-      down_reg        <= {CNT_W{1'b0}};
-      count_last_reg  <= {CNT_W{1'b0}};
-      loop_pc_reg     <= {PC_W{1'b0}};
-      loop_ladder_reg <= 1'b0;
+      up_reg            <= {CNT_W{1'b0}};
+      down_reg          <= {CNT_W{1'b0}};
+      count_last_reg    <= {CNT_W{1'b0}};
+      loop_pc_reg       <= {PC_W{1'b0}};
+      loop_pc_n_reg     <= {PC_W{1'b1}};
+      loop_ladder_reg   <= 1'b0;
+      loop_ladder_n_reg <= 1'b1;
     end else begin
       up_reg   <= up_next;
       down_reg <= down_next;
       if (starting) begin
-        loop_ladder_reg <= 1'b0;
+        loop_ladder_reg   <= 1'b0;
+        loop_ladder_n_reg <= 1'b1;
       end else if (entering) begin
-        count_last_reg  <= entry_last;
-        loop_pc_reg     <= pc_reg + 1'b1;
-        loop_ladder_reg <= (i_ctl == `RPK_ECTL_LADDER);
+        count_last_reg    <= entry_last;
+        loop_pc_reg       <= pc_step;
+        loop_pc_n_reg     <= ~pc_step;
+        loop_ladder_reg   <= (i_ctl == `RPK_ECTL_LADDER);
+        loop_ladder_n_reg <= (i_ctl != `RPK_ECTL_LADDER);
       end
     end
   end
@@ -489,50 +624,23 @@ module rpk_eccseq (
     end
   end
 
-  // pair period, product latencies less one, and the dues of the other multiplier whose
-  // stream would meet that of a moving product issued now, per curve
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pair_reg      <= `RPK_MM_ROWS(4);
-      move_due_reg  <= `RPK_T_MM_MOVE(4) - 1;
-      mul_due_reg   <= `RPK_T_MM_MUL(4) - 1;
-      stream_lo_reg <= `RPK_T_MM_MOVE(4) - 2 * `RPK_CEIL4(4);
-      stream_hi_reg <= `RPK_T_MM_MOVE(4) + 2 * `RPK_CEIL4(4);
-    end else if (starting) begin
-      case (curve)
-        `RPK_CURVE_P384: begin
-          pair_reg      <= `RPK_MM_ROWS(6);
-          move_due_reg  <= `RPK_T_MM_MOVE(6) - 1;
-          mul_due_reg   <= `RPK_T_MM_MUL(6) - 1;
-          stream_lo_reg <= `RPK_T_MM_MOVE(6) - 2 * `RPK_CEIL4(6);
-          stream_hi_reg <= `RPK_T_MM_MOVE(6) + 2 * `RPK_CEIL4(6);
-        end
-        `RPK_CURVE_P521: begin
-          pair_reg      <= `RPK_MM_ROWS(9);
-          move_due_reg  <= `RPK_T_MM_MOVE(9) - 1;
-          mul_due_reg   <= `RPK_T_MM_MUL(9) - 1;
-          stream_lo_reg <= `RPK_T_MM_MOVE(9) - 2 * `RPK_CEIL4(9);
-          stream_hi_reg <= `RPK_T_MM_MOVE(9) + 2 * `RPK_CEIL4(9);
-        end
-        default: begin
-          pair_reg      <= `RPK_MM_ROWS(4);
-          move_due_reg  <= `RPK_T_MM_MOVE(4) - 1;
-          mul_due_reg   <= `RPK_T_MM_MUL(4) - 1;
-          stream_lo_reg <= `RPK_T_MM_MOVE(4) - 2 * `RPK_CEIL4(4);
-          stream_hi_reg <= `RPK_T_MM_MOVE(4) + 2 * `RPK_CEIL4(4);
-        end
-      endcase
-    end
-  end
-
   // Due cycles of the newer and the older product of each multiplier, with complements. Each
-  // counts down to zero, which it reaches in the cycle of its product's done.
+  // counts down to zero, which it reaches in the cycle of its product's done, and each
+  // complement counts up to all ones from the complemented job parameters.
   wire [DUE_W-1:0] due_issue = (product_cap != 2'b00) ? move_due_reg : mul_due_reg;
+  wire [DUE_W-1:0] due_issue_n = (product_cap != 2'b00) ? move_due_n_reg : mul_due_n_reg;
 
   function [DUE_W-1:0] count_down;
     input [DUE_W-1:0] due;
     begin
       count_down = (due != {DUE_W{1'b0}}) ? due - 1'b1 : due;
+    end
+  endfunction
+
+  function [DUE_W-1:0] count_up;
+    input [DUE_W-1:0] due_n;
+    begin
+      count_up = (due_n != {DUE_W{1'b1}}) ? due_n + 1'b1 : due_n;
     end
   endfunction
 
@@ -547,6 +655,9 @@ module rpk_eccseq (
       wire product_issue = to_port && product && (i_unit == mm);
       wire [DUE_W-1:0] new_next = product_issue ? due_issue : count_down(due_new_reg);
       wire [DUE_W-1:0] old_next = product_issue ? count_down(due_new_reg) : count_down(due_old_reg);
+      wire [DUE_W-1:0] new_n_up = count_up(due_new_n_reg);
+      wire [DUE_W-1:0] new_n_next = product_issue ? due_issue_n : new_n_up;
+      wire [DUE_W-1:0] old_n_next = product_issue ? new_n_up : count_up(due_old_n_reg);
 
       always @(posedge clk) begin
         if (!rst_n || !running) begin
@@ -556,9 +667,9 @@ module rpk_eccseq (
           due_old_n_reg <= {DUE_W{1'b1}};
         end else begin
           due_new_reg   <= new_next;
-          due_new_n_reg <= ~new_next;
+          due_new_n_reg <= new_n_next;
           due_old_reg   <= old_next;
-          due_old_n_reg <= ~old_next;
+          due_old_n_reg <= old_n_next;
         end
       end
 
@@ -756,10 +867,10 @@ module rpk_eccseq (
       if (starting) begin
         bad_reg <= 1'b0;
       end else if (counter_mismatch || bits_mismatch || same_mismatch || fault_parity_reg ||
-                   code_mismatch || due_mismatch) begin
+                   code_mismatch || due_mismatch || job_split_reg) begin
         bad_reg <= 1'b1;
       end
-      fault_state_reg   <= state_mismatch || code_mismatch || due_mismatch;
+      fault_state_reg   <= state_mismatch || code_mismatch || due_mismatch || job_split_reg;
       fault_counter_reg <= counter_mismatch || bits_mismatch || same_mismatch;
       fault_parity_reg  <= running && !(^ir_reg);
     end

@@ -31,17 +31,20 @@ module rpk_eccseq_codes (
 
   // check codes of the point, the scalar and the result, with complements;
   // group 0 is no check and stays failed
-  reg [     CODE_W-1:0] code_reg   [0:3];
-  reg [     CODE_W-1:0] code_n_reg [0:3];
+  reg [     CODE_W-1:0] code_reg     [0:3];
+  reg [     CODE_W-1:0] code_n_reg   [0:3];
   reg [            3:0] failed_reg;
   reg [`RPK_GATE_W-1:0] gate_reg;
   reg [`RPK_GATE_W-1:0] gate_n_reg;
   reg [ `RPK_ERR_W-1:0] err_reg;
   reg                   sign_reg;
+  reg                   sign_n_reg;
   reg                   verify_reg;
+  reg                   verify_n_reg;
 
   assign code_mismatch = (code_reg[1] != ~code_n_reg[1]) || (code_reg[2] != ~code_n_reg[2]) ||
-                         (code_reg[3] != ~code_n_reg[3]);
+                         (code_reg[3] != ~code_n_reg[3]) || (sign_reg != !sign_n_reg) ||
+                         (verify_reg != !verify_n_reg);
 
   // a group passes once a compare of it passed and none failed; the groups
   // that x25519 lacks pass from its start
@@ -93,11 +96,15 @@ module rpk_eccseq_codes (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sign_reg   <= 1'b0;
-      verify_reg <= 1'b0;
+      sign_reg     <= 1'b0;
+      sign_n_reg   <= 1'b1;
+      verify_reg   <= 1'b0;
+      verify_n_reg <= 1'b1;
     end else if (starting) begin
-      sign_reg   <= sign;
-      verify_reg <= verify;
+      sign_reg     <= sign;
+      sign_n_reg   <= !sign;
+      verify_reg   <= verify;
+      verify_n_reg <= !verify;
     end
   end
 

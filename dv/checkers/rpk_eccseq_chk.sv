@@ -25,6 +25,9 @@ module rpk_eccseq_chk (
     input logic                    call_reg,
     input logic                    zeroize,
     input logic                    due_mismatch,
+    input logic                    job_mismatch,
+    input logic                    job_split_reg,
+    input logic                    fault_state,
     input logic [             6:0] due_new  [0:1],
     input logic [             6:0] due_old  [0:1]
 );
@@ -175,6 +178,15 @@ module rpk_eccseq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     cap_valid |-> cmd_valid && (cmd_op == `RPK_MM_MUL) && (cmd_unit == {2'b00, cap_mm}) &&
                   (cmd_sel == 5'd1 << `RPK_MV_FR));
+
+  // job parameters agree with their complements outside an upset, and a split raises STATE
+  a_job_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) !job_mismatch)
+  else $error("ecc job parameters and their complements split");
+
+  a_job_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) job_split_reg |=> fault_state)
+  else $error("ecc job parameter split without fault_state");
 
   // every call of a shared program has returned by the end
   a_call_closed :
