@@ -72,6 +72,7 @@ module rpk_expseq (
   reg  [     COUNT_W-1:0] up_next;
   reg  [     COUNT_W-1:0] down_next;
   reg  [    `RPK_M_W-1:0] m_reg;
+  reg  [    `RPK_M_W-1:0] m_n_reg;
   reg  [      BITS_W-1:0] bits_t_reg;
   reg  [      BITS_W-1:0] bits_f_reg;
   reg                     job_fault_reg;
@@ -89,6 +90,7 @@ module rpk_expseq (
   reg  [             1:0] step_yone;
 
   wire                    state_mismatch;
+  wire                    job_mismatch;
   wire                    counter_mismatch;
   wire [  `RPK_UNITS-1:0] step_mask;
   wire                    step_done;
@@ -127,6 +129,7 @@ module rpk_expseq (
   assign start_private = start && private_op;
 
   assign state_mismatch = (state_reg != ~state_n_reg) || (step_reg != ~step_n_reg);
+  assign job_mismatch = (m_reg != ~m_n_reg);
   assign counter_mismatch = (up_reg + down_reg) != COUNT_LAST;
 
   assign step_mask = {{(`RPK_UNITS - 1) {1'b0}}, 1'b1} << step_unit;
@@ -231,12 +234,14 @@ module rpk_expseq (
   assign swap_t = ladder && (bits_t_reg[BITS_W-1] ^ bits_t_reg[BITS_W-2]);
   assign swap_f = !ladder || (bits_f_reg[BITS_W-1] ~^ bits_f_reg[BITS_W-2]);
 
-  // job parameters
+  // job parameters, with complements
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_reg <= {`RPK_M_W{1'b0}};
+      m_reg   <= {`RPK_M_W{1'b0}};
+      m_n_reg <= {`RPK_M_W{1'b1}};
     end else if ((state_reg == S_IDLE) && start_public) begin
-      m_reg <= {job_class[3:0], 3'b000};
+      m_reg   <= {job_class[3:0], 3'b000};
+      m_n_reg <= ~{job_class[3:0], 3'b000};
     end
   end
 
@@ -248,7 +253,7 @@ module rpk_expseq (
     end else if ((state_reg == S_IDLE) && start_public) begin
       job_fault_reg <= (opcode != `RPK_OP_RSA_PUBLIC);
       job_clean_reg <= (opcode == `RPK_OP_RSA_PUBLIC);
-    end else if (state_mismatch || counter_mismatch) begin
+    end else if (state_mismatch || counter_mismatch || job_mismatch) begin
       job_fault_reg <= 1'b1;
       job_clean_reg <= 1'b0;
     end
@@ -265,9 +270,9 @@ module rpk_expseq (
       gate_reg   <= private_pass ? `RPK_GATE_OPEN : `RPK_GATE_SHUT;
       gate_n_reg <= private_pass ? ~`RPK_GATE_OPEN : ~`RPK_GATE_SHUT;
     end else if ((state_reg == S_WAIT) && (step_reg == STEP_OUT) && step_done) begin
-      gate_reg   <= (job_fault_reg || state_mismatch || counter_mismatch) ?
+      gate_reg   <= (job_fault_reg || state_mismatch || counter_mismatch || job_mismatch) ?
                     `RPK_GATE_SHUT : `RPK_GATE_OPEN;
-      gate_n_reg <= (job_clean_reg && !state_mismatch && !counter_mismatch) ?
+      gate_n_reg <= (job_clean_reg && !state_mismatch && !counter_mismatch && !job_mismatch) ?
                     ~`RPK_GATE_OPEN : ~`RPK_GATE_SHUT;
     end
   end
@@ -277,7 +282,7 @@ module rpk_expseq (
       fault_state_reg   <= 1'b0;
       fault_counter_reg <= 1'b0;
     end else begin
-      fault_state_reg   <= state_mismatch;
+      fault_state_reg   <= state_mismatch || job_mismatch;
       fault_counter_reg <= counter_mismatch;
     end
   end

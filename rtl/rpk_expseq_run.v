@@ -107,15 +107,23 @@ module rpk_expseq_run (
   reg  [             3:0] back_n_reg;
   reg                     skip_n_reg;
 
-  // job parameters
+  // parity of the fetched row less the fields held above, with its complement
+  reg                     parity_reg;
+  reg                     parity_n_reg;
+  reg                     parity_split_reg;
+
+  // job parameters, with complements
   reg  [             3:0] class_reg;
   reg  [    `RPK_M_W-1:0] len_k_reg;
+  reg  [             3:0] class_n_reg;
+  reg  [    `RPK_M_W-1:0] len_k_n_reg;
 
   // loop counters, their sum is fixed
   reg  [       CNT_W-1:0] up_reg;
   reg  [       CNT_W-1:0] down_reg;
   reg  [       CNT_W-1:0] count_last_reg;
   reg  [  `RPK_XLK_W-1:0] running_loop_reg;
+  reg  [  `RPK_XLK_W-1:0] running_loop_n_reg;
   reg  [       CNT_W-1:0] up_next;
   reg  [       CNT_W-1:0] down_next;
 
@@ -131,6 +139,7 @@ module rpk_expseq_run (
 
   wire                    state_mismatch;
   wire                    held_mismatch;
+  wire                    job_mismatch;
   wire                    counter_mismatch;
   wire                    running;
   wire                    ready;
@@ -161,7 +170,9 @@ module rpk_expseq_run (
                          (fin_reg != ~fin_n_reg) || (swap_reg != ~swap_n_reg) || (cap_reg != ~cap_n_reg) ||
                          (chk_reg != ~chk_n_reg) || (enter_reg != ~enter_n_reg) ||
                          (loop_kind_reg != ~loop_kind_n_reg) || (back_reg != ~back_n_reg) ||
-                         (skip_reg != ~skip_n_reg);
+                         (skip_reg != ~skip_n_reg) || (parity_reg != !parity_n_reg);
+  assign job_mismatch = (class_reg != ~class_n_reg) || (len_k_reg != ~len_k_n_reg) ||
+                        (running_loop_reg != ~running_loop_n_reg);
   assign running = (state_reg == S_RUN);
 
   // an instruction fires once every unit it waits for is idle
@@ -218,13 +229,19 @@ module rpk_expseq_run (
   end
 
   // job parameters
+  wire [`RPK_M_W-1:0] job_k = crt ? {1'b0, job_class[3:0], 2'b00} : {job_class[3:0], 3'b000};
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      class_reg <= 4'd0;
-      len_k_reg <= {`RPK_M_W{1'b0}};
+      class_reg   <= 4'd0;
+      class_n_reg <= 4'hf;
+      len_k_reg   <= {`RPK_M_W{1'b0}};
+      len_k_n_reg <= {`RPK_M_W{1'b1}};
     end else if ((state_reg == S_IDLE) && start) begin
-      class_reg <= job_class[3:0];
-      len_k_reg <= crt ? {1'b0, job_class[3:0], 2'b00} : {job_class[3:0], 3'b000};
+      class_reg   <= job_class[3:0];
+      class_n_reg <= ~job_class[3:0];
+      len_k_reg   <= job_k;
+      len_k_n_reg <= ~job_k;
     end
   end
 
@@ -255,6 +272,7 @@ module rpk_expseq_run (
   wire [ `RPK_XENT_W-1:0] row_enter;
   wire [  `RPK_XLK_W-1:0] row_loop;
   wire [             3:0] row_back;
+  wire                    row_parity;
 
   rpk_expseq_prog u_prog (
       .pc        (pc_next),
@@ -283,14 +301,13 @@ module rpk_expseq_run (
       .cond      (row_cond),
       .enter_kind(row_enter),
       .loop_kind (row_loop),
-      .back      (row_back)
+      .back      (row_back),
+      .parity    (row_parity)
   );
 
   // the class and the counters come from their next values, as the fetch does
   wire [3:0] fetch_class = ((state_reg == S_IDLE) && start) ? job_class[3:0] : class_reg;
-  wire [`RPK_M_W-1:0] fetch_k = ((state_reg == S_IDLE) && start) ?
-                                (crt ? {1'b0, job_class[3:0], 2'b00} : {job_class[3:0], 3'b000}) :
-                                len_k_reg;
+  wire [`RPK_M_W-1:0] fetch_k = ((state_reg == S_IDLE) && start) ? job_k : len_k_reg;
   wire [`RPK_M_W-1:0] fetch_m = {fetch_class, 3'b000};
   wire [CNT_W-1:0] fetch_word_index = up_next >> 6;
   wire [AW-1:0] fetch_word = {{(AW - `RPK_M_W) {1'b0}}, fetch_k} - fetch_word_index[AW-1:0];
@@ -344,6 +361,11 @@ module rpk_expseq_run (
   wire [AW-1:0] fetch_d = place(row_d_off, row_d_base, fetch_k_wide, fetch_index, fetch_word);
   wire [1:0] fetch_yone = (row_yone_first && (up_next != {CNT_W{1'b0}})) ? 2'b00 : row_yone;
 
+  // The fields that the fetch turns into lengths, addresses, y-one and the skip are folded
+  // into the held parity here, and the rest is checked from the entry registers.
+  wire fetch_parity = ^{row_parity, row_mk, row_a_off, row_a_base, row_b_off, row_b_base, row_n_off,
+                        row_n_base, row_d_off, row_d_base, row_yone, row_yone_first, row_cond};
+
   // every field is held with its complement
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -389,6 +411,8 @@ module rpk_expseq_run (
       back_n_reg      <= 4'd15;
       skip_reg        <= 1'b0;
       skip_n_reg      <= 1'b1;
+      parity_reg      <= 1'b0;
+      parity_n_reg    <= 1'b1;
     end else if (fetch) begin
       unit_reg        <= row_unit;
       unit_n_reg      <= ~row_unit;
@@ -432,6 +456,23 @@ module rpk_expseq_run (
       back_n_reg      <= ~row_back;
       skip_reg        <= fetch_skip;
       skip_n_reg      <= !fetch_skip;
+      parity_reg      <= fetch_parity;
+      parity_n_reg    <= !fetch_parity;
+    end
+  end
+
+  // Every entry held while the program runs must give odd parity with the address it was
+  // fetched from. The check is registered off the issue path, so a fetched entry may issue
+  // in the cycle before its alarm.
+  wire held_odd = ^{unit_reg, op_reg, sel_reg, wait_reg, imm_reg, shift_reg, last_reg, fin_reg,
+                    swap_reg, cap_reg, chk_reg, enter_reg, loop_kind_reg, back_reg, parity_reg,
+                    pc_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      parity_split_reg <= 1'b0;
+    end else begin
+      parity_split_reg <= running && !held_odd;
     end
   end
 
@@ -468,16 +509,18 @@ module rpk_expseq_run (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      up_reg           <= {CNT_W{1'b0}};
-      down_reg         <= {CNT_W{1'b0}};
-      count_last_reg   <= {CNT_W{1'b0}};
-      running_loop_reg <= `RPK_XLK_MAIN;
+      up_reg             <= {CNT_W{1'b0}};
+      down_reg           <= {CNT_W{1'b0}};
+      count_last_reg     <= {CNT_W{1'b0}};
+      running_loop_reg   <= `RPK_XLK_MAIN;
+      running_loop_n_reg <= ~`RPK_XLK_MAIN;
     end else begin
       up_reg   <= up_next;
       down_reg <= down_next;
       if (entering) begin
-        count_last_reg   <= loop_last(loop_kind_reg, len_k_reg);
-        running_loop_reg <= loop_kind_reg;
+        count_last_reg     <= loop_last(loop_kind_reg, len_k_reg);
+        running_loop_reg   <= loop_kind_reg;
+        running_loop_n_reg <= ~loop_kind_reg;
       end
     end
   end
@@ -569,10 +612,11 @@ module rpk_expseq_run (
     end else begin
       if ((state_reg == S_IDLE) && start) begin
         bad_reg <= 1'b0;
-      end else if (counter_mismatch || bits_mismatch || twice_mismatch_reg || held_mismatch) begin
+      end else if (counter_mismatch || bits_mismatch || twice_mismatch_reg || held_mismatch ||
+                   parity_split_reg || job_mismatch) begin
         bad_reg <= 1'b1;
       end
-      fault_state_reg   <= state_mismatch || held_mismatch;
+      fault_state_reg   <= state_mismatch || held_mismatch || parity_split_reg || job_mismatch;
       fault_counter_reg <= counter_mismatch;
     end
   end

@@ -15,7 +15,8 @@ module rpk_expseq_chk (
     input logic                    cmd_swap_t,
     input logic                    cmd_swap_f,
     input logic [             1:0] state_reg,
-    input logic                    private_active
+    input logic                    private_active,
+    input logic                    job_mismatch
 );
 
   localparam logic [1:0] S_IDLE = 2'd0;
@@ -69,6 +70,10 @@ module rpk_expseq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     done |-> (gate_n == ~gate) && ((gate == `RPK_GATE_OPEN) || (gate == `RPK_GATE_SHUT)));
 
+  a_job_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) !job_mismatch)
+  else $error("public job length and its complement split");
+
 endmodule
 
 module rpk_expseq_run_chk (
@@ -90,7 +95,10 @@ module rpk_expseq_run_chk (
     input logic                    fault_bits,
     input logic                    finishing,
     input logic                    pass,
-    input logic                    held_mismatch
+    input logic                    held_mismatch,
+    input logic                    job_mismatch,
+    input logic                    parity_split_reg,
+    input logic                    fault_state
 );
 
   int span;
@@ -143,6 +151,24 @@ module rpk_expseq_run_chk (
   a_held_pair :
   assert property (@(posedge clk) disable iff (!rst_n) !held_mismatch)
   else $error("fetched instruction and its complement split");
+
+  a_job_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) !job_mismatch)
+  else $error("private job parameters and their complements split");
+
+  // every fetched entry holds odd parity with its address outside an upset, and a failed
+  // parity raises STATE and keeps the gate shut
+  a_entry_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) !parity_split_reg)
+  else $error("fetched entry fails its parity");
+
+  a_parity_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) parity_split_reg |=> fault_state)
+  else $error("entry parity failed without fault_state");
+
+  a_parity_shut :
+  assert property (@(posedge clk) disable iff (!rst_n) (finishing && parity_split_reg) |-> !pass)
+  else $error("job passed in the cycle its entry parity failed");
 
   // a second formation that disagrees is a fault, and the job never passes
   logic twice_differs;

@@ -1138,6 +1138,53 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
     bench.top()->contextp()->assertOn(true);
   }
 
+  // A fault ahead of the entry registers writes a field and its complement alike, as a flip of both here: the
+  // entry fails its parity with the address it was fetched from, and the job runs on with its gate shut.
+  {
+    Bn prime = genPrime(512);
+    PrivJob j = dhJob("DH unit and its complement alike", 1, rng, c, prime.get());
+    expectDh(j, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultSeqState;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (pc(t) != kDhLadderFirst || up(t) != 70) return false;
+      t->contextp()->assertOn(false);
+      t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__unit_reg ^= 2;
+      t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__unit_n_reg ^= 2;
+      return true;
+    });
+    bench.top()->contextp()->assertOn(true);
+  }
+  {
+    PrivJob j = crtJob("held parity and its complement alike", 1, rng, c);
+    expectCrt(j, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultSeqState;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (!in_ladder(t) || up(t) != 60 || pc(t) != kLadderFirst) return false;
+      t->contextp()->assertOn(false);
+      t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__parity_reg ^= 1;
+      t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__parity_n_reg ^= 1;
+      return true;
+    });
+    bench.top()->contextp()->assertOn(true);
+  }
+
+  // the ladder length K and its complement disagree: the job runs on with its gate shut
+  {
+    PrivJob j = crtJob("ladder length complement", 1, rng, c);
+    expectCrt(j, c);
+    PrivCheck want = shut;
+    want.required_faults = 1u << kFaultSeqState;
+    suite.run(j, want, [&](Vtb_expseq* t, uint64_t) {
+      if (!in_ladder(t) || up(t) != 30) return false;
+      t->contextp()->assertOn(false);
+      t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__len_k_n_reg ^= 1;
+      return true;
+    });
+    bench.top()->contextp()->assertOn(true);
+  }
+
   // d_p' of the first formation changes while the second forms: the two disagree
   {
     PrivJob j = crtJob("d_p' against its second formation", 1, rng, c);

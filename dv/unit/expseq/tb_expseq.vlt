@@ -9,6 +9,9 @@ public_flat_rw -module "rpk_expseq_run" -var "down_reg"
 public_flat_rw -module "rpk_expseq_run" -var "up_reg"
 public_flat_rw -module "rpk_expseq_run" -var "unit_reg"
 public_flat_rw -module "rpk_expseq_run" -var "unit_n_reg"
+public_flat_rw -module "rpk_expseq_run" -var "parity_reg"
+public_flat_rw -module "rpk_expseq_run" -var "parity_n_reg"
+public_flat_rw -module "rpk_expseq_run" -var "len_k_n_reg"
 public_flat_rw -module "rpk_expseq_bits" -var "word_p_f_reg"
 public_flat_rw -module "rpk_expseq_bits" -var "word_q_t_reg"
 public_flat_rw -module "rpk_expseq_bits" -var "word_q_f_reg"
