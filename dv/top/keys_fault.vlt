@@ -55,6 +55,13 @@ public_flat_rw -module "rpk_expseq_run" -var "skip_reg"
 public_flat_rw -module "rpk_expseq_run" -var "swap_reg"
 public_flat_rw -module "rpk_expseq_run" -var "unit_n_reg"
 public_flat_rw -module "rpk_expseq_run" -var "unit_reg"
+public_flat_rw -module "rpk_expseq_run" -var "fetch"
+
+// program table of the exponent sequencer, forced for one cycle
+public_flat_rw -module "rpk_expseq_prog" -var "pc"
+public_flat_rw -module "rpk_expseq_prog" -var "row"
+forceable -module "rpk_expseq_prog" -var "pc"
+forceable -module "rpk_expseq_prog" -var "row"
 
 // ECC sequencer and field register file
 public_flat_rw -module "rpk_eccseq" -var "busy_reg"
@@ -86,11 +93,16 @@ public_flat_rw -module "rpk_eccseq" -var "frf_sel"
 public_flat_rw -module "rpk_eccseq" -var "frf_unit"
 public_flat_rw -module "rpk_eccseq" -var "frf_valid"
 public_flat_rw -module "rpk_eccseq" -var "ir_reg"
+public_flat_rw -module "rpk_eccseq" -var "len_k_reg"
+public_flat_rw -module "rpk_eccseq" -var "len_k_n_reg"
+public_flat_rw -module "rpk_eccseq" -var "len_m_reg"
+public_flat_rw -module "rpk_eccseq" -var "pair_n_reg"
 public_flat_rw -module "rpk_eccseq" -var "state_n_reg"
 public_flat_rw -module "rpk_eccseq" -var "up_reg"
 public_flat_rw -module "rpk_eccseq_bits" -var "used_reg"
 public_flat_rw -module "rpk_eccseq_bits" -var "word_f_reg"
 public_flat_rw -module "rpk_eccseq_bits" -var "word_t_reg"
+public_flat_rw -module "rpk_eccseq_codes" -var "sign_reg"
 public_flat_rw -module "rpk_ecc_frf_cap" -var "a_n_reg"
 public_flat_rw -module "rpk_ecc_frf_cap" -var "a_reg"
 public_flat_rw -module "rpk_ecc_frf_cap" -var "b_n_reg"

@@ -1,5 +1,6 @@
 #include <openssl/bn.h>
 #include <openssl/ec.h>
+#include <openssl/ecdsa.h>
 #include <openssl/evp.h>
 #include <openssl/obj_mac.h>
 
@@ -13,11 +14,13 @@
 #include <vector>
 
 #include "jobs.h"
+#include "rpk_model_ecdsa.h"
 #include "tests.h"
 
 #ifdef RPK_FAULT_BUILD
 #include "keys_fault.h"
 #include "verilated.h"
+#include "vpi_user.h"
 #endif
 
 namespace rpk {
@@ -37,9 +40,14 @@ struct Row {
   std::vector<unsigned> bits;
   std::string base;
   uint64_t offset = 0;
+  // every condition must hold in one cycle
+  struct Arm {
+    std::string path;
+    uint64_t mask = ~uint64_t(0);
+    uint64_t value = 0;
+  };
   std::string arm;
-  uint64_t arm_mask = ~uint64_t(0);
-  uint64_t arm_value = 0;
+  std::vector<Arm> arms;
   // FAULT with an alarm cause, or another code without the alarm
   uint8_t code = kOk;
   unsigned cause = 0;
@@ -97,7 +105,7 @@ bool read_rows(const std::string& path, std::vector<Row>* rows, std::string* err
       *error = where + "expected a name, a job, a register, bits, a moment, an arm condition and an outcome";
       return false;
     }
-    if (row.job != "crt" && row.job != "dh" && row.job != "x25519" && row.job != "ecdh") {
+    if (row.job != "crt" && row.job != "dh" && row.job != "x25519" && row.job != "ecdh" && row.job != "sign") {
       *error = where + "unknown job '" + row.job + "'";
       return false;
     }
@@ -119,16 +127,22 @@ bool read_rows(const std::string& path, std::vector<Row>* rows, std::string* err
       return false;
     }
     if (row.arm != "-") {
-      size_t equals = row.arm.find('=');
-      size_t amp = row.arm.find('&');
-      bool parsed = equals != std::string::npos && number(row.arm.substr(equals + 1), &row.arm_value);
-      if (parsed && amp != std::string::npos && amp < equals)
-        parsed = number(row.arm.substr(amp + 1, equals - amp - 1), &row.arm_mask);
-      if (!parsed) {
-        *error = where + "arm condition '" + row.arm + "' is not register=value or register&mask=value";
-        return false;
+      std::istringstream conditions(row.arm);
+      std::string condition;
+      while (std::getline(conditions, condition, ',')) {
+        Row::Arm arm;
+        size_t equals = condition.find('=');
+        size_t amp = condition.find('&');
+        bool parsed = equals != std::string::npos && number(condition.substr(equals + 1), &arm.value);
+        if (parsed && amp != std::string::npos && amp < equals)
+          parsed = number(condition.substr(amp + 1, equals - amp - 1), &arm.mask);
+        if (!parsed) {
+          *error = where + "arm condition '" + condition + "' is not register=value or register&mask=value";
+          return false;
+        }
+        arm.path = condition.substr(0, std::min(equals, amp));
+        row.arms.push_back(arm);
       }
-      row.arm = row.arm.substr(0, std::min(equals, amp));
     }
     if (row.bits.empty() || !parse_outcome(outcome, &row)) {
       *error = where + "no bit, or outcome '" + outcome + "' is not FAULT:cause or a code name";
@@ -222,7 +236,29 @@ Bytes modexp(const Bytes& base, const Bytes& exponent, const Bytes& modulus) {
   return out;
 }
 
-// the job of a row with an inline key, as the fault campaign runs it, and its result from OpenSSL
+// OpenSSL's verify of a P-256 signature, r then s, against Q = x then y
+bool p256_signature_valid(const Bytes& digest, const Bytes& q, const Bytes& signature) {
+  EC_GROUP* group = EC_GROUP_new_by_curve_name(NID_X9_62_prime256v1);
+  EC_KEY* key = EC_KEY_new();
+  EC_KEY_set_group(key, group);
+  BIGNUM* x = BN_bin2bn(q.data(), 32, nullptr);
+  BIGNUM* y = BN_bin2bn(q.data() + 32, 32, nullptr);
+  int result = -1;
+  if (signature.size() >= 64 && EC_KEY_set_public_key_affine_coordinates(key, x, y) == 1) {
+    ECDSA_SIG* sig = ECDSA_SIG_new();
+    ECDSA_SIG_set0(sig, BN_bin2bn(signature.data(), 32, nullptr), BN_bin2bn(signature.data() + 32, 32, nullptr));
+    result = ECDSA_do_verify(digest.data(), int(digest.size()), sig, key);
+    ECDSA_SIG_free(sig);
+  }
+  BN_free(x);
+  BN_free(y);
+  EC_KEY_free(key);
+  EC_GROUP_free(group);
+  return result == 1;
+}
+
+// The job of a row with an inline key, as the fault campaign runs it, and its result from OpenSSL. A signature
+// depends on the nonce, so it is checked with OpenSSL's verify against Q instead.
 struct Placed {
   Job* job = nullptr;
   uint64_t dst = 0;
@@ -230,7 +266,18 @@ struct Placed {
   Field pair;
   Bytes pair_before;
   Bytes openssl;
+  Bytes digest;
+  Bytes q;
+  bool signature = false;
 };
+
+// the fault-free result of a placed job, as the model predicts it, against OpenSSL
+bool openssl_agrees(const Placed& placed, const Bytes& predicted) {
+  if (predicted.size() < placed.dst_bytes) return false;
+  Bytes result(predicted.begin(), predicted.begin() + long(placed.dst_bytes));
+  if (placed.signature) return p256_signature_valid(placed.digest, placed.q, result);
+  return result == placed.openssl;
+}
 
 Placed place_row_job(Bench& b, const std::string& kind) {
   Placed placed;
@@ -266,7 +313,29 @@ Placed place_row_job(Bench& b, const std::string& kind) {
 
   Bytes key, source;
   Descriptor desc;
-  if (kind == "ecdh") {
+  if (kind == "sign") {
+    // the job takes its nonce words from the start of the entropy buffer, which the reset emptied
+    const std::vector<uint64_t>& cycles = b.entropy().delivered_cycle;
+    size_t words_from = cycles.size();
+    while (words_from > 0 && cycles[words_from - 1] >= b.reset_release()) words_from--;
+    Bench* bench = &b;
+    b.model.sign_entropy = [bench, words_from](const Descriptor& d, std::vector<uint64_t>* words) {
+      const std::vector<uint64_t>& delivered = bench->entropy().delivered;
+      size_t need = ecdsa::nonce_words(d.cls);
+      if (delivered.size() < words_from + need) return false;
+      words->assign(delivered.begin() + long(words_from), delivered.begin() + long(words_from + need));
+      return true;
+    };
+    EcdhInputs in = ecdh_inputs(b);
+    key = in.d;
+    source = random_bytes(b, 32);
+    placed.digest = source;
+    placed.q = ecdsa::public_point(1, key);
+    placed.signature = true;
+    desc.opcode = kOpEcdsaSign;
+    desc.cls = 1;
+    placed.dst_bytes = 64;
+  } else if (kind == "ecdh") {
     EcdhInputs in = ecdh_inputs(b);
     key = in.d;
     source = in.point;
@@ -281,7 +350,7 @@ Placed place_row_job(Bench& b, const std::string& kind) {
     desc.opcode = kOpX25519;
     desc.cls = 4;
   }
-  placed.dst_bytes = 32;
+  if (!placed.dst_bytes) placed.dst_bytes = 32;
   uint64_t src0 = b.alloc(0, source.size());
   uint64_t keyptr = b.alloc(0, key.size());
   placed.dst = b.alloc(0, placed.dst_bytes);
@@ -319,13 +388,55 @@ class BeatHook {
   std::function<void(uint64_t, uint64_t, const uint8_t*, uint16_t)> previous_;
 };
 
+// a register keeps its flipped bits, a net of logic is held flipped for one cycle, as a transient of its driver
+bool transient(const std::string& path) {
+  return path.size() < 4 || path.compare(path.size() - 4, 4, "_reg") != 0;
+}
+
+// The net must be forceable in dv/top/keys_fault.vlt. The flipped value is forced across one clock edge and then
+// released, so its driver takes it back.
+bool force_cycle(Bench& b, const Signal& target, const std::vector<unsigned>& bits, std::string* error) {
+  vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(target.path().c_str()), nullptr);
+  if (!handle) {
+    *error = target.path() + " does not resolve";
+    return false;
+  }
+  s_vpi_value value;
+  value.format = vpiBinStrVal;
+  vpi_get_value(handle, &value);
+  std::string bits_now = value.value.str ? value.value.str : "";
+  std::string flipped = bits_now;
+  for (unsigned bit : bits) {
+    if (bit >= flipped.size()) {
+      *error = target.path() + " has " + std::to_string(flipped.size()) + " bits, bit " + std::to_string(bit) +
+               " asked";
+      return false;
+    }
+    char& c = flipped[flipped.size() - 1 - bit];
+    c = c == '1' ? '0' : '1';
+  }
+  value.format = vpiBinStrVal;
+  value.value.str = const_cast<PLI_BYTE8*>(flipped.c_str());
+  vpi_put_value(handle, &value, nullptr, vpiForceFlag);
+  s_vpi_value seen;
+  seen.format = vpiBinStrVal;
+  vpi_get_value(handle, &seen);
+  bool taken = seen.value.str && std::string(seen.value.str) == flipped;
+  b.tick();
+  s_vpi_value released;
+  released.format = vpiBinStrVal;
+  vpi_put_value(handle, &released, nullptr, vpiReleaseFlag);
+  if (!taken) *error = target.path() + " did not take the forced value";
+  return taken;
+}
+
 // One flip into a job that runs alone, at its moment once the arm condition holds. The job must post the row's
 // code, with the row's alarm cause for FAULT and without the alarm otherwise, zeros over its destination and its
 // pair area kept. A job that posts nothing within the bound is a hang and fails.
 void upset_round(Bench& b, const Row& row) {
   start(b, 1);
   Verilated::threadContextp()->assertOn(true);
-  for (uint8_t opcode : {kOpRsaPrivateCrt, kOpDhModexp, kOpEcdh, kOpX25519}) b.model.support(opcode);
+  for (uint8_t opcode : {kOpRsaPrivateCrt, kOpDhModexp, kOpEcdh, kOpX25519, kOpEcdsaSign}) b.model.support(opcode);
   b.alarm_expected = false;
   b.check_spans = true;
   Placed placed = place_row_job(b, row.job);
@@ -333,10 +444,12 @@ void upset_round(Bench& b, const Row& row) {
   if (!job) return;
   const char* name = row.name.c_str();
 
-  Signal target, arm, alarm, cause;
+  Signal target, alarm, cause;
+  std::vector<Signal> arms(row.arms.size());
   bool named = b.check(target.resolve(row.path), "line %u: '%s' does not resolve", row.line, row.path.c_str());
-  if (row.arm != "-")
-    named &= b.check(arm.resolve(row.arm), "line %u: arm '%s' does not resolve", row.line, row.arm.c_str());
+  for (size_t i = 0; i < row.arms.size(); i++)
+    named &= b.check(arms[i].resolve(row.arms[i].path), "line %u: arm '%s' does not resolve", row.line,
+                     row.arms[i].path.c_str());
   named &= b.check(alarm.resolve("alarm") && cause.resolve("alarm_cause"), "alarm pins do not resolve");
   if (!named) return;
 
@@ -350,9 +463,8 @@ void upset_round(Bench& b, const Row& row) {
   b.doorbell(0, 1);
   if (!b.check(b.wait_until([&] { return job->fetched; }, 4000), "%s: job never fetched", name)) return;
   const JobPrediction& p = job->pred;
-  b.check(p.code == kOk && p.dst_data.size() >= placed.dst_bytes &&
-              Bytes(p.dst_data.begin(), p.dst_data.begin() + long(placed.dst_bytes)) == placed.openssl,
-          "%s: the model's fault-free result differs from OpenSSL", name);
+  b.check(p.code == kOk && openssl_agrees(placed, p.dst_data), "%s: the model's fault-free result differs from OpenSSL",
+          name);
 
   uint64_t from = job->t0 + (row.base == "t0" ? 0 : p.fill + p.val) + (row.base == "drain" ? p.seq : 0) + row.offset;
   uint64_t end = job->t0 + p.fill + p.val + p.seq + p.drain;
@@ -362,11 +474,14 @@ void upset_round(Bench& b, const Row& row) {
                (unsigned long long)(from - job->t0), (unsigned long long)p.fill, (unsigned long long)(end - job->t0)))
     return;
   b.tick(unsigned(from - b.cycle()));
-  if (row.arm != "-") {
-    bool armed = b.wait_until([&] { return (arm.low_bits() & row.arm_mask) == row.arm_value; }, end - b.cycle());
-    if (!b.check(armed, "%s: %s&0x%llx never read 0x%llx before the job's end", name, row.arm.c_str(),
-                 (unsigned long long)row.arm_mask, (unsigned long long)row.arm_value))
-      return;
+  if (!row.arms.empty()) {
+    auto met = [&] {
+      for (size_t i = 0; i < row.arms.size(); i++)
+        if ((arms[i].low_bits() & row.arms[i].mask) != row.arms[i].value) return false;
+      return true;
+    };
+    bool armed = b.wait_until(met, end - b.cycle());
+    if (!b.check(armed, "%s: %s never held before the job's end", name, row.arm.c_str())) return;
   }
   if (!b.check(!job->done, "%s: the job ended before the flip", name)) return;
 
@@ -375,7 +490,9 @@ void upset_round(Bench& b, const Row& row) {
   b.alarm_expected = true;
   std::string error;
   uint64_t flipped_at = b.cycle();
-  if (!b.check(target.flip(row.bits, &error), "%s: %s", name, error.c_str())) return;
+  if (!b.check(transient(row.path) ? force_cycle(b, target, row.bits, &error) : target.flip(row.bits, &error),
+               "%s: %s", name, error.c_str()))
+    return;
   b.info("%s: flipped %s at t0 + %llu (T_FILL %llu, T_VAL %llu, T_SEQ %llu, T_DRAIN %llu)", name,
          target.path().c_str(), (unsigned long long)(flipped_at - job->t0), (unsigned long long)p.fill,
          (unsigned long long)p.val, (unsigned long long)p.seq, (unsigned long long)p.drain);
@@ -403,7 +520,7 @@ void upset_round(Bench& b, const Row& row) {
   b.info("%s: %s, alarm %d cause 0x%02llx (%s)", name, code_name(job->code), alarmed,
          (unsigned long long)cause.low_bits(), row.description.c_str());
   b.check(job->code == row.code, "%s: posted %s, %s expected", name, code_name(job->code), code_name(row.code));
-  if (job->code == kOk) b.info("%s: OK with %s result", name, dst == placed.openssl ? "the correct" : "a wrong");
+  if (job->code == kOk) b.info("%s: OK with %s result", name, openssl_agrees(placed, dst) ? "the correct" : "a wrong");
   if (row.code == kFault)
     b.check(alarmed && cause.low_bits() == row.cause, "%s: alarm %d with cause 0x%02llx, cause 0x%02x expected", name,
             alarmed, (unsigned long long)cause.low_bits(), row.cause);
@@ -445,6 +562,8 @@ const std::vector<TestCase>& upset_test_cases() {
       {"upsets-quotient", nullptr, [](Bench& b) { upset_rounds(b, "quotient"); }},
       {"upsets-rowop", nullptr, [](Bench& b) { upset_rounds(b, "rowop"); }},
       {"upsets-cmd", nullptr, [](Bench& b) { upset_rounds(b, "cmd"); }},
+      {"upsets-eccjob", nullptr, [](Bench& b) { upset_rounds(b, "eccjob"); }},
+      {"upsets-prog", nullptr, [](Bench& b) { upset_rounds(b, "prog"); }},
 #endif
   };
   return cases;

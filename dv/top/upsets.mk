@@ -3,7 +3,7 @@
 # keys.mk so that build lists tests_upsets.cpp among its sources
 TOP_HARNESS  += dv/top/tests_upsets.cpp
 UPSET_LIST   := dv/tests/cases/miss_upsets.txt
-UPSET_GROUPS := place pending quotient rowop cmd
+UPSET_GROUPS := place pending quotient rowop cmd eccjob prog
 TOP_TESTS    += $(addprefix test-top-upsets-,$(UPSET_GROUPS))
 
 .PHONY: $(addprefix test-top-upsets-,$(UPSET_GROUPS))
