@@ -569,6 +569,30 @@ unit it needs is not built.
      - ``test-expseq`` (the unit flipped in the DH ladder, a complement in
        the CRT ladder), ``test-top-upsets-cmd`` (the campaign's upset and
        eight fields of the RSA_PRIVATE_CRT program, FAULT with cause STATE)
+   * - ECC job parameters
+     - High
+     - The fault campaign (seed 2) flipped bit 2 of the ECC sequencer's
+       scalar word count at t0 + 66,679 of a P-256 ECDSA_SIGN job with an
+       inline key. The count fell from 5 to 1 late in the nonce ladder, and
+       the job ended OK with a wrong signature and no alarm.
+     - Every job parameter of both sequencers is held with its complement,
+       and a split raises STATE and shuts the gate. The due counts' complements
+       count on their own.
+     - ``test-top-upsets-eccjob`` (the campaign's upset, an early flip and
+       four more job registers, FAULT with cause STATE), ``test-expseq``
+       (the complement of K)
+   * - Program table of the exponentiation sequencer
+     - Medium
+     - A fault in the program table or its address writes a field and its
+       complement alike, so the complements of the fetched entry cannot see
+       it.
+     - Each row carries odd parity over the row and its address, folded
+       through the fetch into the entry registers and checked there in every
+       cycle of the program, with cause STATE. The failing entry may still
+       issue in the cycle before the check.
+     - ``test-top-upsets-prog`` (table output and address transients at the
+       fetch, FAULT with cause STATE), ``test-expseq`` (a field and its
+       complement flipped alike, the held parity bit)
    * - DH compare length
      - High
      - A valid DH_MODEXP job of class 8 compared the two formations of

@@ -956,14 +956,37 @@ R0 b' still holds, the pair ladder of multiplier 1 is not touched, both
 unblindings read the same R0 and the span is unchanged, so the job would end
 OK with a wrong result (``test-top-upsets-cmd``).
 
+The complements cannot catch a fault ahead of the entry registers, in the
+table or its address, which writes both copies alike. Each row of the table
+therefore carries a parity bit, odd over the row and its own address, which
+the table's builder computes per row from the row's constants. The fetch
+folds the fields that it turns into lengths, addresses, the y-one select and
+the skip into a held parity bit (kept with its complement like the other
+fields), and the entry registers, the held parity bit and the program
+counter must give odd parity in every cycle of the program. A row read from
+another address therefore fails as well. The check is registered, raises
+``fault_state`` and shuts the gate, and the job runs on to the alarm
+(``test-top-upsets-prog``). As with the complements, the entry that fails
+may issue in the cycle before the check. A check of the table's output
+before the entry registers would be a function of the fetch address alone,
+which synthesis may reduce to a constant, and a check of the entry
+registers ahead of the issue would lengthen the issue path, so neither is
+made. A fault in the adders that form the addresses from the fetched row is
+not covered.
+
+The job parameters (the public length M, and the class and K of a private
+job) and the kind of the running loop are held with complements as well,
+and a split raises ``fault_state`` and shuts the gate.
+
 =============== =====================================================
 Output          Meaning
 =============== =====================================================
 done            One-cycle pulse at the end of either program
 gate, gate_n    RPK_GATE_OPEN or RPK_GATE_SHUT and its complement,
                 valid with done
-fault_state     State, program counter or a field of the fetched entry
-                differs from its complement
+fault_state     State, program counter, a job parameter or a field of
+                the fetched entry differs from its complement, or the
+                fetched entry fails its parity
 fault_counter   Loop counters out of step
 fault_bits      Consumed exponent bits differ from the second read, or
                 the two formations of a blinded exponent or of c' differ
@@ -1609,8 +1632,18 @@ the OLDER field the older product's done alone, so that a load of a moved
 value waits for exactly the product that writes it. A product that depends
 on the stores its predecessor writes back names its own multiplier in the
 wait mask, because only a product issued at or after its predecessor's done
-keeps that write-back. A count that differs from its complement raises
-``fault_state`` and shuts the gate.
+keeps that write-back. Each complement counts up on its own while its count
+counts down, loaded from the complemented product latencies, so an upset of
+the shared next value cannot move both alike. A count that differs from its
+complement raises ``fault_state`` and shuts the gate.
+
+The job parameters that the start sets from the curve (the field and scalar
+word counts, the blinding lengths, the loop bounds of the ladder and the
+digest shift, the pair period, the product latencies less one and the bounds
+of the stream wait) and the sign and verify flags of the opcode are held with
+their complements, and so are the loop's first entry and its ladder flag. The
+split is registered, raises ``fault_state`` and shuts the gate
+(``test-top-upsets-eccjob``).
 
 The instruction register holds the fetched word and its parity bit (odd
 parity over 108 bits), and the parity is checked in every cycle of a job.

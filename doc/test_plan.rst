@@ -1054,7 +1054,16 @@ campaign, but with the bench's own inputs. The rows are read from
 ``dv/tests/cases/miss_upsets.txt``, and each names the job, the register and
 bits, the cycle (counted from t0, from the sequencer start or from the
 sequencer done), an optional register value that the flip then waits for,
-and the code the job must post.
+and the code the job must post. Two more targets,
+``test-top-upsets-eccjob`` and ``test-top-upsets-prog``, repeat the seed 2
+miss of bit 2 of the ECC sequencer's scalar word count in a P-256
+ECDSA_SIGN job and upset the program table of the exponentiation
+sequencer. A register keeps its flipped bits. A net of logic (a name that
+does not end in ``_reg``, forceable in ``dv/top/keys_fault.vlt``) is forced
+to its flipped value across one clock edge and then released, as a
+transient of its driver. An arm condition may join several register values
+with commas, all of which must hold in one cycle. The signature of a sign
+job is checked with OpenSSL's verify against the public point.
 
 A round checks the model's fault-free result against OpenSSL when the
 descriptor is fetched, flips the bits, and then requires the row's code,
@@ -1112,7 +1121,29 @@ test-top-upsets-cmd      The campaign's flip (bit 1 of the           FAULT,
                          destination of the Garner product, the swap
                          select of a check-ladder step and the
                          complement of the unblinding product's unit
+test-top-upsets-eccjob   P-256 ECDSA_SIGN: the campaign's flip (bit  FAULT,
+                         2 of the ECC sequencer's scalar word count  STATE
+                         at t0 + 66,679, late in the nonce ladder),
+                         the same count at seq + 20, the field word
+                         count in the ladder, the complements of
+                         the scalar word count and of the pair
+                         period, and the sign flag of the codes
+test-top-upsets-prog     The exponentiation sequencer's table        FAULT,
+                         output at the fetch of the RSA_PRIVATE_CRT  STATE
+                         ladder step (a unit bit) and of a ladder
+                         setup load (an address bit), and of the DH
+                         ladder step (its parity bit), and a bit of
+                         the table's address at the fetch of each
+                         ladder step
 ======================== =========================================== =========
+
+On the design before the job parameters gained their complements the
+campaign's row of ``test-top-upsets-eccjob`` ended OK with a wrong
+signature and no alarm, the early flip of the scalar word count ended in
+FAULT with cause COUNTER and the flip of the field word count with cause
+CMD. Before the table gained its parity, the table output rows ended in
+FAULT with cause SPAN (the unit) and in CHECK_FAILED without the alarm (the
+address base), and both address rows in FAULT with cause COUNTER.
 
 The campaign's miss in ``test-top-upsets-cmd`` needs the dropped ladder
 step's swap bit clear, so its target runs on seed 4, whose first DH job
