@@ -1182,6 +1182,8 @@ void runPrivateFaults(Bench& bench, Rng& rng, BN_CTX* c, int& passed, int& faile
       t->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__len_k_n_reg ^= 1;
       return true;
     });
+    // the pair stays split until the next start, so the bit is put back before the checkers resume
+    bench.top()->rootp->tb_expseq__DOT__u_expseq__DOT__u_run__DOT__len_k_n_reg ^= 1;
     bench.top()->contextp()->assertOn(true);
   }
 
