@@ -45,6 +45,8 @@ module rpk_expseq_run (
   localparam SLOTS = `RPK_XCHK_SLOTS;
   localparam CHK_W = `RPK_XCHK_W;
   localparam TIMER_W = 8;
+  localparam AT_W = `RPK_XOFF_W + AW;
+  localparam REST_W = `RPK_XMK_W + 4 * AT_W + 3 + `RPK_XCOND_W;
   localparam [`RPK_M_W-1:0] LANE_MAX_M = `RPK_MAX_M;
 
   localparam STATE_W = 2;
@@ -107,7 +109,9 @@ module rpk_expseq_run (
   reg  [             3:0] back_n_reg;
   reg                     skip_n_reg;
 
-  // parity of the fetched row less the fields held above, with its complement
+  // the fields of the row that the fetch turns into lengths, addresses, y-one and the
+  // skip, as fetched, and the row's parity bit with its complement
+  reg  [      REST_W-1:0] rest_reg;
   reg                     parity_reg;
   reg                     parity_n_reg;
   reg                     parity_split_reg;
@@ -361,10 +365,10 @@ module rpk_expseq_run (
   wire [AW-1:0] fetch_d = place(row_d_off, row_d_base, fetch_k_wide, fetch_index, fetch_word);
   wire [1:0] fetch_yone = (row_yone_first && (up_next != {CNT_W{1'b0}})) ? 2'b00 : row_yone;
 
-  // The fields that the fetch turns into lengths, addresses, y-one and the skip are folded
-  // into the held parity here, and the rest is checked from the entry registers.
-  wire fetch_parity = ^{row_parity, row_mk, row_a_off, row_a_base, row_b_off, row_b_base, row_n_off,
-                        row_n_base, row_d_off, row_d_base, row_yone, row_yone_first, row_cond};
+  wire [4*AT_W-1:0] row_at = {
+    row_a_off, row_a_base, row_b_off, row_b_base, row_n_off, row_n_base, row_d_off, row_d_base
+  };
+  wire [REST_W-1:0] row_rest = {row_mk, row_at, row_yone, row_yone_first, row_cond};
 
   // every field is held with its complement
   always @(posedge clk) begin
@@ -411,6 +415,7 @@ module rpk_expseq_run (
       back_n_reg      <= 4'd15;
       skip_reg        <= 1'b0;
       skip_n_reg      <= 1'b1;
+      rest_reg        <= {REST_W{1'b0}};
       parity_reg      <= 1'b0;
       parity_n_reg    <= 1'b1;
     end else if (fetch) begin
@@ -456,8 +461,9 @@ module rpk_expseq_run (
       back_n_reg      <= ~row_back;
       skip_reg        <= fetch_skip;
       skip_n_reg      <= !fetch_skip;
-      parity_reg      <= fetch_parity;
-      parity_n_reg    <= !fetch_parity;
+      rest_reg        <= row_rest;
+      parity_reg      <= row_parity;
+      parity_n_reg    <= !row_parity;
     end
   end
 
@@ -465,8 +471,8 @@ module rpk_expseq_run (
   // fetched from. The check is registered off the issue path, so a fetched entry may issue
   // in the cycle before its alarm.
   wire held_odd = ^{unit_reg, op_reg, sel_reg, wait_reg, imm_reg, shift_reg, last_reg, fin_reg,
-                    swap_reg, cap_reg, chk_reg, enter_reg, loop_kind_reg, back_reg, parity_reg,
-                    pc_reg};
+                    swap_reg, cap_reg, chk_reg, enter_reg, loop_kind_reg, back_reg, rest_reg,
+                    parity_reg, pc_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
