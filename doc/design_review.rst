@@ -586,10 +586,10 @@ unit it needs is not built.
      - A fault in the program table or its address writes a field and its
        complement alike, so the complements of the fetched entry cannot see
        it.
-     - Each row carries odd parity over the row and its address, folded
-       through the fetch into the entry registers and checked there in every
-       cycle of the program, with cause STATE. The failing entry may still
-       issue in the cycle before the check.
+     - Each row carries odd parity over the row and its address. The
+       fetched row and its parity bit are held in the entry registers and
+       checked there in every cycle of the program, with cause STATE. The
+       failing entry may still issue in the cycle before the check.
      - ``test-top-upsets-prog`` (table output and address transients at the
        fetch, FAULT with cause STATE), ``test-expseq`` (a field and its
        complement flipped alike, the held parity bit)

@@ -960,19 +960,19 @@ The complements cannot catch a fault ahead of the entry registers, in the
 table or its address, which writes both copies alike. Each row of the table
 therefore carries a parity bit, odd over the row and its own address, which
 the table's builder computes per row from the row's constants. The fetch
-folds the fields that it turns into lengths, addresses, the y-one select and
-the skip into a held parity bit (kept with its complement like the other
-fields), and the entry registers, the held parity bit and the program
-counter must give odd parity in every cycle of the program. A row read from
-another address therefore fails as well. The check is registered, raises
-``fault_state`` and shuts the gate, and the job runs on to the alarm
+also keeps the fields that it turns into lengths, addresses, the y-one
+select and the skip as they were read (60 bits), and the parity bit with
+its complement. The entry registers, those fields, the parity bit and the
+program counter must give odd parity in every cycle of the program, so a
+row read from another address fails as well. The check is registered,
+raises ``fault_state`` and shuts the gate, and the job runs on to the alarm
 (``test-top-upsets-prog``). As with the complements, the entry that fails
 may issue in the cycle before the check. A check of the table's output
 before the entry registers would be a function of the fetch address alone,
 which synthesis may reduce to a constant, and a check of the entry
 registers ahead of the issue would lengthen the issue path, so neither is
-made. A fault in the adders that form the addresses from the fetched row is
-not covered.
+made. A fault in the adders that form the addresses and lengths from the
+fetched row, or in the next program counter itself, is not covered.
 
 The job parameters (the public length M, and the class and K of a private
 job) and the kind of the running loop are held with complements as well,
