@@ -195,6 +195,9 @@ module rpk_eccseq (
   reg  [             1:0] lane_chk_reg                    [0:1];
   reg  [             1:0] lane_cond_reg                   [0:1];
   reg  [`RPK_EPCAP_W-1:0] probe_reg;
+  reg  [             1:0] lane_chk_n_reg                  [0:1];
+  reg  [             1:0] lane_cond_n_reg                 [0:1];
+  reg  [`RPK_EPCAP_W-1:0] probe_n_reg;
   reg                     bad_reg;
   reg                     fault_state_reg;
   reg                     fault_counter_reg;
@@ -536,7 +539,8 @@ module rpk_eccseq (
     end
   end
 
-  // the split of these and of the loop registers is registered before it reaches the alarm
+  // the split of these, of the loop registers and of the marks of the compares and probes in
+  // flight is registered before it reaches the alarm
   assign job_mismatch = (len_m_reg != ~len_m_n_reg) || (len_q_reg != ~len_q_n_reg) ||
                         (len_k_reg != ~len_k_n_reg) || (len_blind_reg != ~len_blind_n_reg) ||
                         (blind_q_reg != ~blind_q_n_reg) || (k_q_reg != ~k_q_n_reg) ||
@@ -544,7 +548,11 @@ module rpk_eccseq (
                         (shift_last_reg != ~shift_last_n_reg) || (pair_reg != ~pair_n_reg) ||
                         (move_due_reg != ~move_due_n_reg) || (mul_due_reg != ~mul_due_n_reg) ||
                         (stream_lo_reg != ~stream_lo_n_reg) || (stream_hi_reg != ~stream_hi_n_reg) ||
-                        (loop_pc_reg != ~loop_pc_n_reg) || (loop_ladder_reg != !loop_ladder_n_reg);
+                        (loop_pc_reg != ~loop_pc_n_reg) || (loop_ladder_reg != !loop_ladder_n_reg) ||
+                        (lane_chk_reg[0] != ~lane_chk_n_reg[0]) ||
+                        (lane_chk_reg[1] != ~lane_chk_n_reg[1]) ||
+                        (lane_cond_reg[0] != ~lane_cond_n_reg[0]) ||
+                        (lane_cond_reg[1] != ~lane_cond_n_reg[1]) || (probe_reg != ~probe_n_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -696,22 +704,32 @@ module rpk_eccseq (
   // compares report with their lane's done, probes with lane 1's
   always @(posedge clk) begin
     if (!rst_n) begin
-      lane_chk_reg[0]  <= `RPK_ECHK_NONE;
-      lane_chk_reg[1]  <= `RPK_ECHK_NONE;
-      lane_cond_reg[0] <= `RPK_ECOND_LT;
-      lane_cond_reg[1] <= `RPK_ECOND_LT;
-      probe_reg        <= `RPK_EPCAP_NONE;
+      lane_chk_reg[0]    <= `RPK_ECHK_NONE;
+      lane_chk_reg[1]    <= `RPK_ECHK_NONE;
+      lane_cond_reg[0]   <= `RPK_ECOND_LT;
+      lane_cond_reg[1]   <= `RPK_ECOND_LT;
+      probe_reg          <= `RPK_EPCAP_NONE;
+      lane_chk_n_reg[0]  <= ~`RPK_ECHK_NONE;
+      lane_chk_n_reg[1]  <= ~`RPK_ECHK_NONE;
+      lane_cond_n_reg[0] <= ~`RPK_ECOND_LT;
+      lane_cond_n_reg[1] <= ~`RPK_ECOND_LT;
+      probe_n_reg        <= ~`RPK_EPCAP_NONE;
     end else begin
       if (to_file && (i_unit == `RPK_EU_FL0)) begin
-        lane_chk_reg[0]  <= i_chk;
-        lane_cond_reg[0] <= i_cond;
+        lane_chk_reg[0]    <= i_chk;
+        lane_cond_reg[0]   <= i_cond;
+        lane_chk_n_reg[0]  <= ~i_chk;
+        lane_cond_n_reg[0] <= ~i_cond;
       end
       if (to_file && (i_unit == `RPK_EU_FL1)) begin
-        lane_chk_reg[1]  <= i_chk;
-        lane_cond_reg[1] <= i_cond;
+        lane_chk_reg[1]    <= i_chk;
+        lane_cond_reg[1]   <= i_cond;
+        lane_chk_n_reg[1]  <= ~i_chk;
+        lane_cond_n_reg[1] <= ~i_cond;
       end
       if (to_port && (i_unit == `RPK_EU_AL1)) begin
-        probe_reg <= i_probe;
+        probe_reg   <= i_probe;
+        probe_n_reg <= ~i_probe;
       end
     end
   end

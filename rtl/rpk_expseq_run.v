@@ -135,6 +135,8 @@ module rpk_expseq_run (
   reg  [     TIMER_W-1:0] timer_reg;
   reg  [ `RPK_XCAP_W-1:0] lane_cap_reg;
   reg  [             2:0] lane_chk_reg;
+  reg  [ `RPK_XCAP_W-1:0] lane_cap_n_reg;
+  reg  [             2:0] lane_chk_n_reg;
   reg  [       CHK_W-1:0] code_reg           [0:SLOTS-1];
   reg                     bad_reg;
   reg                     twice_mismatch_reg;
@@ -176,7 +178,8 @@ module rpk_expseq_run (
                          (loop_kind_reg != ~loop_kind_n_reg) || (back_reg != ~back_n_reg) ||
                          (skip_reg != ~skip_n_reg) || (parity_reg != !parity_n_reg);
   assign job_mismatch = (class_reg != ~class_n_reg) || (len_k_reg != ~len_k_n_reg) ||
-                        (running_loop_reg != ~running_loop_n_reg);
+                        (running_loop_reg != ~running_loop_n_reg) ||
+                        (lane_cap_reg != ~lane_cap_n_reg) || (lane_chk_reg != ~lane_chk_n_reg);
   assign running = (state_reg == S_RUN);
 
   // an instruction fires once every unit it waits for is idle
@@ -554,11 +557,15 @@ module rpk_expseq_run (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lane_cap_reg <= `RPK_XCAP_NONE;
-      lane_chk_reg <= 3'd0;
+      lane_cap_reg   <= `RPK_XCAP_NONE;
+      lane_chk_reg   <= 3'd0;
+      lane_cap_n_reg <= ~`RPK_XCAP_NONE;
+      lane_chk_n_reg <= 3'd7;
     end else if (issue && ((unit_reg == `RPK_UNIT_LANE0) || (unit_reg == `RPK_UNIT_LANE1))) begin
-      lane_cap_reg <= cap_reg;
-      lane_chk_reg <= chk_reg;
+      lane_cap_reg   <= cap_reg;
+      lane_chk_reg   <= chk_reg;
+      lane_cap_n_reg <= ~cap_reg;
+      lane_chk_n_reg <= ~chk_reg;
     end
   end
 
