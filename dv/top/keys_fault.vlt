@@ -56,6 +56,7 @@ public_flat_rw -module "rpk_expseq_run" -var "swap_reg"
 public_flat_rw -module "rpk_expseq_run" -var "unit_n_reg"
 public_flat_rw -module "rpk_expseq_run" -var "unit_reg"
 public_flat_rw -module "rpk_expseq_run" -var "fetch"
+public_flat_rw -module "rpk_expseq_run" -var "lane_chk_reg"
 
 // program table of the exponent sequencer, forced for one cycle
 public_flat_rw -module "rpk_expseq_prog" -var "pc"
@@ -97,6 +98,7 @@ public_flat_rw -module "rpk_eccseq" -var "len_k_reg"
 public_flat_rw -module "rpk_eccseq" -var "len_k_n_reg"
 public_flat_rw -module "rpk_eccseq" -var "len_m_reg"
 public_flat_rw -module "rpk_eccseq" -var "pair_n_reg"
+public_flat_rw -module "rpk_eccseq" -var "probe_reg"
 public_flat_rw -module "rpk_eccseq" -var "state_n_reg"
 public_flat_rw -module "rpk_eccseq" -var "up_reg"
 public_flat_rw -module "rpk_eccseq_bits" -var "used_reg"
