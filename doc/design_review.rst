@@ -576,11 +576,13 @@ unit it needs is not built.
        inline key. The count fell from 5 to 1 late in the nonce ladder, and
        the job ended OK with a wrong signature and no alarm.
      - Every job parameter of both sequencers is held with its complement,
-       and a split raises STATE and shuts the gate. The due counts' complements
-       count on their own.
+       and so are the loop registers and the marks of the compares and
+       probes in flight. A split raises STATE and shuts the gate. The due
+       counts' complements count on their own.
      - ``test-top-upsets-eccjob`` (the campaign's upset, an early flip and
-       four more job registers, FAULT with cause STATE), ``test-expseq``
-       (the complement of K)
+       five more registers, FAULT with cause STATE), ``test-top-upsets-cmd``
+       (the check slot of a lane command), ``test-expseq`` (the complement
+       of K)
    * - Program table of the exponentiation sequencer
      - Medium
      - A fault in the program table or its address writes a field and its

@@ -983,10 +983,11 @@ Code   Cause    Fault
 ====== ======== ==========================================================
 0x01   STATE    A state register, a write mark, a mark of the read packer,
                 a field of the exponentiation sequencer's fetched program
-                entry, a job parameter of either sequencer or a product due
-                count of the ECC sequencer differs from its complement or
-                copy, also in the fault monitor itself, or a fetched program
-                entry of the exponentiation sequencer fails its parity
+                entry, a job parameter, loop register or mark of a compare in
+                flight of either sequencer or a product due count of the ECC
+                sequencer differs from its complement or copy, also in the
+                fault monitor itself, or a fetched program entry of the
+                exponentiation sequencer fails its parity
 0x02   COUNTER  Duplicated counters disagree, including the burst and beat
                 counters of the AXI4 master, the pointers, counts and
                 entries of its queues, the addresses, rings, windows,

@@ -975,8 +975,9 @@ made. A fault in the adders that form the addresses and lengths from the
 fetched row, or in the next program counter itself, is not covered.
 
 The job parameters (the public length M, and the class and K of a private
-job) and the kind of the running loop are held with complements as well,
-and a split raises ``fault_state`` and shuts the gate.
+job), the kind of the running loop and the capture kind and check slot of
+the lane command in flight are held with complements as well, and a split
+raises ``fault_state`` and shuts the gate.
 
 =============== =====================================================
 Output          Meaning
@@ -1641,8 +1642,9 @@ The job parameters that the start sets from the curve (the field and scalar
 word counts, the blinding lengths, the loop bounds of the ladder and the
 digest shift, the pair period, the product latencies less one and the bounds
 of the stream wait) and the sign and verify flags of the opcode are held with
-their complements, and so are the loop's first entry and its ladder flag. The
-split is registered, raises ``fault_state`` and shuts the gate
+their complements, and so are the loop's first entry and its ladder flag and
+the check group, condition and probe kind of the compares and probes in
+flight. The split is registered, raises ``fault_state`` and shuts the gate
 (``test-top-upsets-eccjob``).
 
 The instruction register holds the fetched word and its parity bit (odd

@@ -1119,15 +1119,17 @@ test-top-upsets-cmd      The campaign's flip (bit 1 of the           FAULT,
                          store selects of a ladder setup load, the
                          skip and the unit of MM0's ladder step, the
                          destination of the Garner product, the swap
-                         select of a check-ladder step and the
+                         select of a check-ladder step, the
                          complement of the unblinding product's unit
+                         and the check slot of the last lane command
 test-top-upsets-eccjob   P-256 ECDSA_SIGN: the campaign's flip (bit  FAULT,
                          2 of the ECC sequencer's scalar word count  STATE
                          at t0 + 66,679, late in the nonce ladder),
                          the same count at seq + 20, the field word
                          count in the ladder, the complements of
                          the scalar word count and of the pair
-                         period, and the sign flag of the codes
+                         period, the sign flag of the codes and the
+                         kind of the last probe
 test-top-upsets-prog     The exponentiation sequencer's table        FAULT,
                          output at the fetch of the RSA_PRIVATE_CRT  STATE
                          ladder step (a unit bit) and of a ladder
