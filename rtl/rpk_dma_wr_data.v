@@ -210,6 +210,8 @@ module rpk_dma_wr_data (
   wire                        rails_bad;
   wire    [  `RPK_AXI_DW-1:0] beat_data;
   wire                        gate_illegal;
+  wire                        stop;
+  wire                        stop_n;
 
   assign slot_info = {
     slot_last_n,
@@ -551,6 +553,13 @@ module rpk_dma_wr_data (
       .beat  (beat_data)
   );
 
+  // A pair beat that fails its check is stopped as a flushed beat is, so
+  // memory keeps the input pair. The stop comes from the true rails and its
+  // complement from the complement rails, so one upset of the keep or
+  // integrity pair can only clear the strobes.
+  assign stop   = w_kill_reg || (int_now && w_keep_reg);
+  assign stop_n = w_kill_n_reg && (int_now_n || w_keep_n_reg);
+
   rpk_release_gate u_gate (
       .gate    (w_gate_reg),
       .gate_n  (w_gate_n_reg),
@@ -558,8 +567,8 @@ module rpk_dma_wr_data (
       .kind_n  (w_kind_n_reg),
       .keep    (w_keep_reg),
       .keep_n  (w_keep_n_reg),
-      .kill    (w_kill_reg),
-      .kill_n  (w_kill_n_reg),
+      .kill    (stop),
+      .kill_n  (stop_n),
       .zero    (int_now || !int_now_n),
       .data_in (beat_data),
       .strb_in (w_strb_reg),

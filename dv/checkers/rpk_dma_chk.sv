@@ -52,6 +52,10 @@ module rpk_dma_chk (
     input wire                              last_kind,
     input wire                              last_kind_n,
     input wire                              last_code_bad,
+    input wire                              last_keep,
+    input wire                              last_keep_n,
+    input wire                              last_int,
+    input wire                              last_int_n,
     input wire                              zeroize,
     input wire                              zeroize_busy,
     input wire                              buffers_nonzero,
@@ -290,6 +294,12 @@ module rpk_dma_chk (
                    (m_axi_wdata == {`RPK_AXI_DW{1'b0}}))
   else $error("dma_chk: write data with a bad syndrome in the last register");
 
+  // a pair beat that failed its check, or follows one in its command, keeps memory
+  a_integrity_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && (last_keep || !last_keep_n) &&
+                   (last_int || !last_int_n) |-> (m_axi_wstrb == {`RPK_AXI_SW{1'b0}}))
+  else $error("dma_chk: pair beat with strobes after a failed check in its command");
+
   // every buffer is clear the cycle after a zeroize, except the codewords of
   // a beat still presented, which report busy
   a_zeroize_buffers :
@@ -356,6 +366,10 @@ bind rpk_dma rpk_dma_chk u_dma_chk (
     .last_kind(u_wr.u_data.w_kind_reg),
     .last_kind_n(u_wr.u_data.w_kind_n_reg),
     .last_code_bad(|u_wr.u_data.code_bad),
+    .last_keep(u_wr.u_data.w_keep_reg),
+    .last_keep_n(u_wr.u_data.w_keep_n_reg),
+    .last_int(u_wr.u_data.int_now),
+    .last_int_n(u_wr.u_data.int_now_n),
     .zeroize(zeroize),
     .zeroize_busy(zeroize_busy),
     .buffers_nonzero(
