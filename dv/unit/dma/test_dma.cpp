@@ -1111,6 +1111,25 @@ void test_gate(Tb& tb) {
   }
   tb.score.expect(ok, "integrity: beats before the bad word intact, the rest zero", tb.cycle);
   tb.check_memories("integrity");
+
+  // the same word in a kept command: from its beat on the beats go out with no strobes
+  std::vector<uint8_t> before(256);
+  WrCmd kept = bad;
+  kept.addr = base + 0x2800;
+  kept.keep = true;
+  kept.gate = kGateOpen;
+  kept.gate_n = kGateShut;
+  kept.tag = tag();
+  for (int i = 0; i < 256; i++) before[i] = tb.mem_byte(kept.addr + i);
+  tb.expect_write(kept);
+  tb.run_until_done();
+  ok = true;
+  for (int i = 0; i < 256; i++) {
+    uint8_t want = i < 16 * first_bad_beat ? bytes[i] : before[i];
+    if (tb.mem_byte(kept.addr + i) != want) ok = false;
+  }
+  tb.score.expect(ok, "integrity, kept: beats before the bad word intact, memory kept from it on", tb.cycle);
+  tb.check_memories("integrity, kept");
   tb.corrupt.clear();
 }
 
