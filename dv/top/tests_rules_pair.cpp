@@ -460,9 +460,10 @@ void integrity_round(Bench& b, const IntegrityCase& c) {
   b.check(pass.size() == command.beats(), "%s: %zu of %llu beats of the command went out", what, pass.size(),
           (unsigned long long)command.beats());
   const Bytes& want = c.in_pair ? expected_pair : expected_dst;
+  // a pair beat carries the refreshed pair with every strobe set, so one with a strobe clear is the failing one
   size_t failing = pass.size();
   for (size_t i = 0; i < pass.size(); i++)
-    if (!beat_equal(pass[i], want, pass[i].addr - command.addr)) {
+    if (!beat_equal(pass[i], want, pass[i].addr - command.addr) || (c.in_pair && pass[i].strobe != 0xffff)) {
       failing = i;
       break;
     }
