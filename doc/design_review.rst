@@ -580,3 +580,20 @@ unit it needs is not built.
        length limit.
      - ``test-expseq`` (both private programs of every class up to the
        ladder), ``dh-cycles`` (class 8 to its end)
+   * - Pair integrity
+     - High
+     - ``test-top-rules-integrity-pair`` flipped bit 0 of the DMA's
+       operand-memory address register, or bit 0 of every entry of the write
+       beat queue, after two of the eight pair beats of an RSA_PRIVATE_CRT
+       job of class 1 had gone out. The failing beat and the rest of its
+       field went out as zeros with every strobe set, so the job posted
+       INTEGRITY and left zeros in its pair area, so the pair check of every
+       later job with that key block would fail.
+     - A beat of a command that carries the keep pair is stopped, as a
+       flushed beat is, from the beat that fails its check to the end of
+       the command, so every strobe is clear. The stop is formed from the
+       true rails of the keep and integrity pairs and its complement from
+       their complement rails, so one upset of either pair can only clear
+       the strobes or raise GATE.
+     - ``test-top-rules-integrity-pair``, ``test-dma`` (a pair command with
+       a flipped word), ``a_integrity_pair`` in ``rpk_dma_chk``

@@ -39,9 +39,10 @@ test-dma           Field sizes 16 to 512 bytes and 66, both byte orders,
                    4 KiB splits, window refusals, SLVERR and DECERR on every
                    command kind, closed gate, strobes-off beats, illegal gate
                    pair, keep pairs that are not complementary behind a shut
-                   and an open gate, integrity mismatch, words of another
-                   place in the last register (a repeated word, the next
-                   word, the other bank, two address bits away, a bank
+                   and an open gate, integrity mismatch (in a kept command
+                   the failing beat and the rest keep memory), words of
+                   another place in the last register (a repeated word, the
+                   next word, the other bank, two address bits away, a bank
                    complement naming the other bank), flush with bursts
                    outstanding, reset in traffic, eight reads outstanding
 test-mm            Every product against OpenSSL at m in {4, 5, 6, 8, 9, 12,
@@ -753,7 +754,8 @@ test-top-rules-integrity-pair  The same rule with "The pair area is never writte
                                field the beats carry zeros with no strobes, a
                                later field goes out refreshed or with no strobes,
                                and memory holds the refreshed pair where it went
-                               out and the input pair elsewhere
+                               out and the input pair elsewhere. A pair beat
+                               with a strobe clear counts as the failing one
 test-top-rules-keep-pair       "A pair that is not complementary raises the alarm
                                and keeps memory, so no single upset of them
                                writes zeros or an unchecked result over a pair
