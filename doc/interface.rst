@@ -678,9 +678,10 @@ code because a slot that could not be copied leaves fixed values in the
 layout, which the validator then rejects as well. A CPL_BUS failure is counted in
 ERRCNT[0x16] and sets the ring's ERROR interrupt bit in place of the lost
 record, and TAIL advances past the descriptor as for any other completion.
-A completion record whose write burst has issued when the alarm rises goes
-out with every strobe clear, like every other write beat after the alarm, so
-its job is counted as CPL_BUS and posts no FAULT record.
+A completion record that the AXI4 master has taken but not yet seen answered
+when the alarm rises is flushed like every other write after the alarm. Its
+beat, if it goes out, has every strobe clear, and its job is counted as
+CPL_BUS and posts no FAULT record.
 A DESC_BUS record carries TAG 0 and sets only the ERROR interrupt bit,
 because no field of a descriptor that was not read whole is trusted.
 A job that never started because its ring was aborted writes nothing to its
