@@ -134,6 +134,14 @@ module rpk_job_ctrl (
   reg                          turn_reg;
   reg                          exec_reg;
   reg                          active_bank_reg;
+  reg                          claim_ptr_n_reg;
+  reg                          head_n_reg;
+  reg                          head_t_reg;
+  reg                          turn_n_reg;
+  reg                          turn_t_reg;
+  reg                          exec_n_reg;
+  reg                          active_bank_n_reg;
+  reg                          order_fault_reg;
   reg                          abort_cleared_reg;
   reg                          resume_reg;
 
@@ -207,6 +215,12 @@ module rpk_job_ctrl (
   wire [                  5:0] start_words;
   wire                         table_fault_state;
   wire                         watch_fault_state;
+  wire                         banks_fault_state;
+  wire                         fill_fault_state;
+  wire                         drain_fault_state;
+  wire                         order_bad;
+  wire                         head;
+  wire                         turn;
 
   // job table
   rpk_job_table u_table (
@@ -223,7 +237,7 @@ module rpk_job_ctrl (
       .load_err     (load_err),
       .ring         (ring),
       .age          (age),
-      .head         (head_reg),
+      .head         (head),
       .valid        (valid),
       .live         (live),
       .fetching     (fetching),
@@ -275,7 +289,7 @@ module rpk_job_ctrl (
       .drain_time   (drain_time),
       .wrr_err      (wrr_err),
       .release_banks(release_banks),
-      .turn         (turn_reg),
+      .turn         (turn),
       .rec_valid    (rec_valid),
       .rec_ready    (rec_ready),
       .rec_code     (rec_code),
@@ -321,7 +335,7 @@ module rpk_job_ctrl (
       .key_type     (key_type),
       .key_class    (key_class),
       .key_gen      (key_gen),
-      .rec_slot     (turn_reg),
+      .rec_slot     (turn),
       .rec_ring     (rec_ring),
       .rec_seq      (rec_seq),
       .rec_tag      (rec_tag),
@@ -349,7 +363,7 @@ module rpk_job_ctrl (
       .load_dst       (load_dst),
       .valid          (valid),
       .outputs_live   (live),
-      .head           (head_reg),
+      .head           (head),
       .older_slot     (claim_ptr_reg),
       .fill_hazard    (fill_hazard),
       .probe_block    (probe_block),
@@ -376,7 +390,7 @@ module rpk_job_ctrl (
       .drain_dst_count(drain_dst_count),
       .drain_time     (drain_time),
       .layout_last    (layout_last),
-      .rec_slot       (turn_reg),
+      .rec_slot       (turn),
       .rec_addr       (rec_addr)
   );
 
@@ -385,7 +399,7 @@ module rpk_job_ctrl (
       .clk          (clk),
       .rst_n        (rst_n),
       .engine_abort (engine_abort),
-      .head         (head_reg),
+      .head         (head),
       .restart      (fetching),
       .open         (fill_open),
       .valid        (valid),
@@ -408,11 +422,12 @@ module rpk_job_ctrl (
       .held         (fill_held),
       .quiet        (fill_quiet),
       .read_err     (read_err),
-      .fault_counter(fill_fault_counter)
+      .fault_counter(fill_fault_counter),
+      .fault_state  (fill_fault_state)
   );
 
   // arithmetic, one job at a time, the next validator starting with the sequencer's done
-  assign start_slot = can_start[head_reg] ? head_reg : !head_reg;
+  assign start_slot = can_start[head] ? head : !head;
   assign start_go = can_start[start_slot];
   assign exec_sel = start_go ? start_slot : exec_reg;
   assign val_start = start_go;
@@ -453,7 +468,8 @@ module rpk_job_ctrl (
       .fault_state (watch_fault_state)
   );
 
-  assign fault_state = table_fault_state || watch_fault_state;
+  assign fault_state = table_fault_state || watch_fault_state || banks_fault_state ||
+      fill_fault_state || drain_fault_state || order_fault_reg;
 
   // key store, the executing job until the cycle after its release
   assign key_end = job_end[exec_reg];
@@ -471,7 +487,7 @@ module rpk_job_ctrl (
       .rst_n        (rst_n),
       .engine_abort (engine_abort),
       .pause        (write_hold),
-      .head         (head_reg),
+      .head         (head),
       .draining     (draining),
       .zero         (zero),
       .released     (released),
@@ -501,36 +517,70 @@ module rpk_job_ctrl (
       .response     (drain_rsp),
       .last         (drain_last),
       .finished     (drain_end),
-      .fault_counter(drain_fault_counter)
+      .fault_counter(drain_fault_counter),
+      .fault_state  (drain_fault_state)
   );
 
   assign fault_counter = fill_fault_counter || drain_fault_counter;
 
   // completion request
-  assign rec_slot = turn_reg;
+  assign rec_slot = turn;
+
+  // The oldest slot and the record turn still order the zero rewrites and the records after the
+  // alarm, so they are held true, complemented and true again and read through a vote. The other
+  // pointers are held with their complements.
+  assign head = (head_reg & ~head_n_reg) | (head_reg & head_t_reg) | (~head_n_reg & head_t_reg);
+  assign turn = (turn_reg & ~turn_n_reg) | (turn_reg & turn_t_reg) | (~turn_n_reg & turn_t_reg);
 
   // order pointers
   always @(posedge clk) begin
     if (!rst_n || abort_clear) begin
-      claim_ptr_reg   <= 1'b0;
-      head_reg        <= 1'b0;
-      turn_reg        <= 1'b0;
-      exec_reg        <= 1'b0;
-      active_bank_reg <= 1'b0;
+      claim_ptr_reg     <= 1'b0;
+      claim_ptr_n_reg   <= 1'b1;
+      head_reg          <= 1'b0;
+      head_n_reg        <= 1'b1;
+      head_t_reg        <= 1'b0;
+      turn_reg          <= 1'b0;
+      turn_n_reg        <= 1'b1;
+      turn_t_reg        <= 1'b0;
+      exec_reg          <= 1'b0;
+      exec_n_reg        <= 1'b1;
+      active_bank_reg   <= 1'b0;
+      active_bank_n_reg <= 1'b1;
     end else begin
       if (claim) begin
-        claim_ptr_reg <= !claim_ptr_reg;
+        claim_ptr_reg   <= !claim_ptr_reg;
+        claim_ptr_n_reg <= !claim_ptr_n_reg;
       end
       if (rec_ack) begin
-        head_reg <= !head_reg;
+        head_reg   <= !head;
+        head_n_reg <= head;
+        head_t_reg <= !head;
       end
       if (rec_valid && rec_ready) begin
-        turn_reg <= !turn_reg;
+        turn_reg   <= !turn;
+        turn_n_reg <= turn;
+        turn_t_reg <= !turn;
       end
       if (start_go) begin
-        exec_reg        <= start_slot;
-        active_bank_reg <= bank[start_slot];
+        exec_reg          <= start_slot;
+        exec_n_reg        <= !start_slot;
+        active_bank_reg   <= bank[start_slot];
+        active_bank_n_reg <= bank_n[start_slot];
       end
+    end
+  end
+
+  // copies that disagree are a state fault, flagged a cycle later
+  assign order_bad = (claim_ptr_reg == claim_ptr_n_reg) || (head_reg == head_n_reg) ||
+      (head_reg != head_t_reg) || (turn_reg == turn_n_reg) || (turn_reg != turn_t_reg) ||
+      (exec_reg == exec_n_reg) || (active_bank_reg == active_bank_n_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_fault_reg <= 1'b0;
+    end else begin
+      order_fault_reg <= order_bad;
     end
   end
 
@@ -551,7 +601,8 @@ module rpk_job_ctrl (
       .scrub_req(scrub_req),
       .scrub_bank(scrub_bank),
       .scrub_last(scrub_last),
-      .scrub_done(scrub_done)
+      .scrub_done(scrub_done),
+      .fault_state(banks_fault_state)
   );
 
   // The dma refuses every command while the alarm zeroizes it, so the zero rewrites and the

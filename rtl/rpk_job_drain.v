@@ -35,7 +35,8 @@ module rpk_job_drain (
     output wire [              1:0] response,
     output wire [              1:0] last,
     output wire [              1:0] finished,
-    output wire                     fault_counter
+    output wire                     fault_counter,
+    output wire                     fault_state
 );
 
   localparam SLOTS = 2;
@@ -58,6 +59,14 @@ module rpk_job_drain (
   reg                  bad_reg           [0:SLOTS-1];
   reg                  hold_reg;
   reg                  hold_slot_reg;
+  reg                  issued_n_reg      [0:SLOTS-1];
+  reg                  issued_t_reg      [0:SLOTS-1];
+  reg                  redo_n_reg        [0:SLOTS-1];
+  reg                  early_n_reg       [0:SLOTS-1];
+  reg                  bad_n_reg         [0:SLOTS-1];
+  reg                  hold_n_reg;
+  reg                  hold_slot_n_reg;
+  reg                  fault_state_reg;
 
   wire    [ SLOTS-1:0] total_last;
   wire    [ SLOTS-1:0] none;
@@ -66,6 +75,9 @@ module rpk_job_drain (
   wire                 go;
   wire                 slot_open;
   wire    [ SLOTS-1:0] count_bad;
+  wire    [ SLOTS-1:0] mark_bad;
+  wire    [ SLOTS-1:0] issued;
+  wire                 hold;
 
   integer              s;
 
@@ -89,6 +101,12 @@ module rpk_job_drain (
           (~rsp_n_reg[g] & rsp_t_reg[g]);
       assign count_bad[g] = (cmd_reg[g] != ~cmd_n_reg[g]) || (cmd_reg[g] != cmd_t_reg[g]) ||
           (rsp_reg[g] != ~rsp_n_reg[g]) || (rsp_reg[g] != rsp_t_reg[g]);
+      // the issued mark still ends the zero rewrite after the alarm, so it is voted
+      assign issued[g] = (issued_reg[g] & ~issued_n_reg[g]) | (issued_reg[g] & issued_t_reg[g]) |
+          (~issued_n_reg[g] & issued_t_reg[g]);
+      assign mark_bad[g] = (issued_reg[g] == issued_n_reg[g]) ||
+          (issued_reg[g] != issued_t_reg[g]) || (redo_reg[g] == redo_n_reg[g]) ||
+          (early_reg[g] == early_n_reg[g]) || (bad_reg[g] == bad_n_reg[g]);
       // A fault rewrites the destination when beats went out before it, because the alarm's
       // flush may have dropped them, and a failed check on the way out rewrites an open one.
       // A job without a destination writes nothing and ends at once.
@@ -100,17 +118,19 @@ module rpk_job_drain (
 
   // the commands of one slot back to back, the older slot first
   assign pick = draining[head] ? head : !head;
-  assign slot = hold_reg ? hold_slot_reg : pick;
+  // a command is held only while both copies of the mark say so
+  assign hold = hold_reg && !hold_n_reg;
+  assign slot = hold ? hold_slot_reg : pick;
   // The pair waits for the responses of the destination and goes out with its strobes off when
   // a destination write failed, so memory keeps the old pair whenever the job fails.
-  assign go = draining[slot] && !none[slot] && !issued_reg[slot] && !engine_abort && !pause &&
+  assign go = draining[slot] && !none[slot] && !issued[slot] && !engine_abort && !pause &&
       dst_sent[slot];
   assign slot_zero = zero[slot];
   assign step = cmd_count[slot];
   assign slot_open = released[slot] && !failed[slot] && !bad_reg[slot];
 
   // an engine abort flushes the dma engine, so a presented command may be withdrawn
-  assign wrc_valid = hold_reg ? !engine_abort : go;
+  assign wrc_valid = hold ? !engine_abort : go;
   assign take = wrc_valid && wrc_ready;
   assign wrc_ring = slot ? ring[`RPK_RING_W+:`RPK_RING_W] : ring[0+:`RPK_RING_W];
   assign wrc_bank = bank[slot];
@@ -132,6 +152,11 @@ module rpk_job_drain (
         redo_reg[s]   <= 1'b0;
         early_reg[s]  <= 1'b0;
         bad_reg[s]    <= 1'b0;
+        issued_n_reg[s] <= 1'b1;
+        issued_t_reg[s] <= 1'b0;
+        redo_n_reg[s]   <= 1'b1;
+        early_n_reg[s]  <= 1'b1;
+        bad_n_reg[s]    <= 1'b1;
       end
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
@@ -146,16 +171,24 @@ module rpk_job_drain (
           redo_reg[s]   <= 1'b0;
           early_reg[s]  <= 1'b0;
           bad_reg[s]    <= 1'b0;
+          issued_n_reg[s] <= 1'b1;
+          issued_t_reg[s] <= 1'b0;
+          redo_n_reg[s]   <= 1'b1;
+          early_n_reg[s]  <= 1'b1;
+          bad_n_reg[s]    <= 1'b1;
         end else begin
           if (take && (slot == s[0]) && !failed[s]) begin
-            early_reg[s] <= 1'b1;
+            early_reg[s]   <= 1'b1;
+            early_n_reg[s] <= 1'b0;
           end
           if (take && (slot == s[0])) begin
             cmd_reg[s]   <= cmd_count[s] + STEP_ONE;
             cmd_n_reg[s] <= ~(cmd_count[s] + STEP_ONE);
             cmd_t_reg[s] <= cmd_count[s] + STEP_ONE;
             if (total_last[s]) begin
-              issued_reg[s] <= 1'b1;
+              issued_reg[s]   <= 1'b1;
+              issued_n_reg[s] <= 1'b0;
+              issued_t_reg[s] <= 1'b1;
             end
           end
           if (response[s]) begin
@@ -163,10 +196,12 @@ module rpk_job_drain (
             rsp_n_reg[s] <= ~(rsp_count[s] + STEP_ONE);
             rsp_t_reg[s] <= rsp_count[s] + STEP_ONE;
             if (wrr_err == `RPK_DERR_INTEGRITY) begin
-              redo_reg[s] <= 1'b1;
+              redo_reg[s]   <= 1'b1;
+              redo_n_reg[s] <= 1'b0;
             end
             if (wrr_err != `RPK_DERR_OK) begin
-              bad_reg[s] <= 1'b1;
+              bad_reg[s]   <= 1'b1;
+              bad_n_reg[s] <= 1'b0;
             end
           end
         end
@@ -176,13 +211,29 @@ module rpk_job_drain (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hold_reg      <= 1'b0;
-      hold_slot_reg <= 1'b0;
+      hold_reg        <= 1'b0;
+      hold_n_reg      <= 1'b1;
+      hold_slot_reg   <= 1'b0;
+      hold_slot_n_reg <= 1'b1;
     end else begin
-      hold_reg      <= wrc_valid && !wrc_ready;
-      hold_slot_reg <= slot;
+      hold_reg        <= wrc_valid && !wrc_ready;
+      hold_n_reg      <= !(wrc_valid && !wrc_ready);
+      hold_slot_reg   <= slot;
+      hold_slot_n_reg <= !slot;
     end
   end
+
+  // the slot marks and the held command agree with their complements
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_state_reg <= 1'b0;
+    end else begin
+      fault_state_reg <= (|mark_bad) || (hold_reg == hold_n_reg) ||
+          (hold_slot_reg == hold_slot_n_reg);
+    end
+  end
+
+  assign fault_state = fault_state_reg;
 
   // the copies of every count agree
   always @(posedge clk) begin

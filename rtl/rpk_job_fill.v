@@ -27,7 +27,8 @@ module rpk_job_fill (
     output wire [              1:0] held,
     output wire [              1:0] quiet,
     output wire [              1:0] read_err,
-    output wire                     fault_counter
+    output wire                     fault_counter,
+    output wire                     fault_state
 );
 
   localparam SLOTS = 2;
@@ -46,12 +47,18 @@ module rpk_job_fill (
   reg                  err_reg           [0:SLOTS-1];
   reg                  hold_reg;
   reg                  hold_slot_reg;
+  reg                  err_n_reg         [0:SLOTS-1];
+  reg                  hold_n_reg;
+  reg                  hold_slot_n_reg;
+  reg                  fault_state_reg;
 
   wire    [ SLOTS-1:0] can;
   wire                 pick;
   wire                 go;
   wire                 rsp;
   wire    [ SLOTS-1:0] count_bad;
+  wire                 mark_bad;
+  wire                 hold;
 
   integer              s;
 
@@ -62,7 +69,7 @@ module rpk_job_fill (
       assign issued[g] = cmd_count[g] == count[g*STEP_W+:STEP_W];
       assign done[g] = rsp_count[g] == count[g*STEP_W+:STEP_W];
       assign read_err[g] = err_reg[g];
-      assign held[g] = hold_reg && (hold_slot_reg == g);
+      assign held[g] = hold && (hold_slot_reg == g);
       assign quiet[g] = rsp_count[g] == cmd_count[g];
       // each count is held true, complemented and true again, and read through a vote
       assign cmd_count[g] = (cmd_reg[g] & ~cmd_n_reg[g]) | (cmd_reg[g] & cmd_t_reg[g]) |
@@ -78,9 +85,12 @@ module rpk_job_fill (
   // A presented command keeps its slot and stays valid until accepted. Its hazard cannot come
   // back, because the older job's destination never turns live again.
   assign pick = can[head] ? head : !head;
-  assign slot = hold_reg ? hold_slot_reg : pick;
+  // A command is held only while both copies of the mark say so, so an upset never presents a
+  // command that the slot did not offer.
+  assign hold = hold_reg && !hold_n_reg;
+  assign slot = hold ? hold_slot_reg : pick;
   // an engine abort flushes the dma engine, so a presented command may be withdrawn
-  assign go = hold_reg ? !engine_abort : can[slot];
+  assign go = hold ? !engine_abort : can[slot];
   assign take = go && rdc_ready;
   assign step = cmd_count[slot];
 
@@ -101,6 +111,7 @@ module rpk_job_fill (
         rsp_n_reg[s] <= ~({STEP_W{1'b0}});
         rsp_t_reg[s] <= {STEP_W{1'b0}};
         err_reg[s]   <= 1'b0;
+        err_n_reg[s] <= 1'b1;
       end
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
@@ -112,6 +123,7 @@ module rpk_job_fill (
           rsp_n_reg[s] <= ~({STEP_W{1'b0}});
           rsp_t_reg[s] <= {STEP_W{1'b0}};
           err_reg[s]   <= 1'b0;
+          err_n_reg[s] <= 1'b1;
         end
         if (take && (slot == s[0])) begin
           cmd_reg[s]   <= cmd_count[s] + STEP_ONE;
@@ -123,7 +135,8 @@ module rpk_job_fill (
           rsp_n_reg[s] <= ~(rsp_count[s] + STEP_ONE);
           rsp_t_reg[s] <= rsp_count[s] + STEP_ONE;
           if (rdr_err != `RPK_DERR_OK) begin
-            err_reg[s] <= 1'b1;
+            err_reg[s]   <= 1'b1;
+            err_n_reg[s] <= 1'b0;
           end
         end
       end
@@ -132,13 +145,31 @@ module rpk_job_fill (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hold_reg      <= 1'b0;
-      hold_slot_reg <= 1'b0;
+      hold_reg        <= 1'b0;
+      hold_n_reg      <= 1'b1;
+      hold_slot_reg   <= 1'b0;
+      hold_slot_n_reg <= 1'b1;
     end else begin
-      hold_reg      <= go && !rdc_ready;
-      hold_slot_reg <= slot;
+      hold_reg        <= go && !rdc_ready;
+      hold_n_reg      <= !(go && !rdc_ready);
+      hold_slot_reg   <= slot;
+      hold_slot_n_reg <= !slot;
     end
   end
+
+  // the error marks and the held command agree with their complements
+  assign mark_bad = (err_reg[0] == err_n_reg[0]) || (err_reg[1] == err_n_reg[1]) ||
+      (hold_reg == hold_n_reg) || (hold_slot_reg == hold_slot_n_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_state_reg <= 1'b0;
+    end else begin
+      fault_state_reg <= mark_bad;
+    end
+  end
+
+  assign fault_state = fault_state_reg;
 
   // the copies of every count agree
   always @(posedge clk) begin

@@ -122,6 +122,19 @@ module rpk_job_table (
   reg                       dst_live_reg    [0:SLOTS-1];
   reg                       ent_waiting_reg;
 
+  // complements of the slot fields
+  reg     [ `RPK_ERR_W-1:0] code_n_reg       [0:SLOTS-1];
+  reg                       has_bank_n_reg   [0:SLOTS-1];
+  reg                       aborted_n_reg    [0:SLOTS-1];
+  reg                       poison_n_reg     [0:SLOTS-1];
+  reg                       key_err_n_reg    [0:SLOTS-1];
+  reg                       ent_used_n_reg   [0:SLOTS-1];
+  reg                       ent_err_n_reg    [0:SLOTS-1];
+  reg                       ent_fail_n_reg   [0:SLOTS-1];
+  reg     [ `RPK_ERR_W-1:0] val_err_n_reg    [0:SLOTS-1];
+  reg                       dst_live_n_reg   [0:SLOTS-1];
+  reg                       fault_field_reg;
+
   // per-slot decisions
   wire    [      SLOTS-1:0] in_order;
   wire    [      SLOTS-1:0] fill_order;
@@ -129,6 +142,7 @@ module rpk_job_table (
   wire    [      SLOTS-1:0] rec_ready_slot;
   wire    [      SLOTS-1:0] skip;
   wire    [      SLOTS-1:0] mismatch;
+  wire    [      SLOTS-1:0] field_bad;
   wire    [ `RPK_ERR_W-1:0] release_code;
   wire                      release_protocol;
   reg                       fault_gate_reg;
@@ -175,6 +189,12 @@ module rpk_job_table (
           (nowait_reg[g] || faulted_reg[g] || (early_reg[g] ? (age[g*AGE_W+:AGE_W] >= DECFAIL_ISSUE) :
                              (age[g*AGE_W+:AGE_W] >= drain_time[g*AGE_W+:AGE_W])));
       assign mismatch[g] = state_reg[g] != ~state_n_reg[g];
+      assign field_bad[g] = (code_reg[g] != ~code_n_reg[g]) ||
+          (val_err_reg[g] != ~val_err_n_reg[g]) || (bank_reg[g] == bank_n_reg[g]) ||
+          (has_bank_reg[g] == has_bank_n_reg[g]) || (aborted_reg[g] == aborted_n_reg[g]) ||
+          (poison_reg[g] == poison_n_reg[g]) || (key_err_reg[g] == key_err_n_reg[g]) ||
+          (ent_used_reg[g] == ent_used_n_reg[g]) || (ent_err_reg[g] == ent_err_n_reg[g]) ||
+          (ent_fail_reg[g] == ent_fail_n_reg[g]) || (dst_live_reg[g] == dst_live_n_reg[g]);
       assign job_end[g] = ((state_reg[g] == S_SEQ) && seq_done) ||
           (((state_reg[g] == S_VAL) || (state_reg[g] == S_SEQ)) && alarm);
       assign draining[g] = (state_reg[g] == S_DRAIN) || (state_reg[g] == S_ZERO);
@@ -311,40 +331,51 @@ module rpk_job_table (
     end
   end
 
-  // slot control fields
+  // slot control fields, the ones that decide a result held with their complements
   always @(posedge clk) begin
     if (!rst_n) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        nowait_reg[s]   <= 1'b0;
-        dst_live_reg[s] <= 1'b0;
-        code_reg[s]     <= `RPK_ERR_OK;
-        early_reg[s]    <= 1'b0;
-        ent_used_reg[s] <= 1'b0;
-        gate_reg[s]     <= `RPK_GATE_SHUT;
-        gate_n_reg[s]   <= ~`RPK_GATE_SHUT;
-        val_err_reg[s]  <= `RPK_ERR_OK;
+        nowait_reg[s]     <= 1'b0;
+        dst_live_reg[s]   <= 1'b0;
+        dst_live_n_reg[s] <= 1'b1;
+        code_reg[s]       <= `RPK_ERR_OK;
+        code_n_reg[s]     <= ~`RPK_ERR_OK;
+        early_reg[s]      <= 1'b0;
+        ent_used_reg[s]   <= 1'b0;
+        ent_used_n_reg[s] <= 1'b1;
+        gate_reg[s]       <= `RPK_GATE_SHUT;
+        gate_n_reg[s]     <= ~`RPK_GATE_SHUT;
+        val_err_reg[s]    <= `RPK_ERR_OK;
+        val_err_n_reg[s]  <= ~`RPK_ERR_OK;
       end
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (claim && (claim_slot == s[0])) begin
-          nowait_reg[s]   <= claim_sweep;
-          dst_live_reg[s] <= 1'b0;
-          code_reg[s]     <= `RPK_ERR_OK;
+          nowait_reg[s]     <= claim_sweep;
+          dst_live_reg[s]   <= 1'b0;
+          dst_live_n_reg[s] <= 1'b1;
+          code_reg[s]       <= `RPK_ERR_OK;
+          code_n_reg[s]     <= ~`RPK_ERR_OK;
         end
         if (load && (claim_slot != s[0]) && (state_reg[s] == S_FETCH)) begin
           code_reg[s] <= load_err;
+          code_n_reg[s] <= ~load_err;
           early_reg[s] <= load_err != `RPK_ERR_OK;
           dst_live_reg[s] <= load_err == `RPK_ERR_OK;
+          dst_live_n_reg[s] <= load_err != `RPK_ERR_OK;
           ent_used_reg[s] <= 1'b0;
+          ent_used_n_reg[s] <= 1'b1;
           gate_reg[s] <= `RPK_GATE_SHUT;
           gate_n_reg[s] <= ~`RPK_GATE_SHUT;
         end
         if (skip[s]) begin
-          nowait_reg[s]   <= 1'b1;
-          dst_live_reg[s] <= 1'b0;
+          nowait_reg[s]     <= 1'b1;
+          dst_live_reg[s]   <= 1'b0;
+          dst_live_n_reg[s] <= 1'b1;
         end
         if (start_go && (start_slot == s[0])) begin
-          ent_used_reg[s] <= start_entropy;
+          ent_used_reg[s]   <= start_entropy;
+          ent_used_n_reg[s] <= !start_entropy;
         end
 
         // release
@@ -352,21 +383,26 @@ module rpk_job_table (
           gate_reg[s]   <= release_gate;
           gate_n_reg[s] <= release_gate_n;
           code_reg[s]   <= release_code;
+          code_n_reg[s] <= ~release_code;
         end
         if ((state_reg[s] == S_VAL) && val_done) begin
-          val_err_reg[s] <= val_err;
+          val_err_reg[s]   <= val_err;
+          val_err_n_reg[s] <= ~val_err;
         end
 
         // write errors
         if (drain_rsp[s] && (code_reg[s] == `RPK_ERR_OK)) begin
           if (wrr_err == `RPK_DERR_INTEGRITY) begin
-            code_reg[s] <= `RPK_ERR_INTEGRITY;
+            code_reg[s]   <= `RPK_ERR_INTEGRITY;
+            code_n_reg[s] <= ~`RPK_ERR_INTEGRITY;
           end else if (wrr_err != `RPK_DERR_OK) begin
-            code_reg[s] <= `RPK_ERR_WRITE_BUS;
+            code_reg[s]   <= `RPK_ERR_WRITE_BUS;
+            code_n_reg[s] <= ~`RPK_ERR_WRITE_BUS;
           end
         end
         if (drain_end[s]) begin
-          dst_live_reg[s] <= 1'b0;
+          dst_live_reg[s]   <= 1'b0;
+          dst_live_n_reg[s] <= 1'b1;
         end
       end
     end
@@ -376,52 +412,79 @@ module rpk_job_table (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        has_bank_reg[s] <= 1'b0;
-        bank_reg[s]     <= 1'b0;
-        bank_n_reg[s]   <= 1'b1;
-        aborted_reg[s]  <= 1'b0;
-        faulted_reg[s]  <= 1'b0;
-        poison_reg[s]   <= 1'b0;
-        key_err_reg[s]  <= 1'b0;
-        ent_err_reg[s]  <= 1'b0;
-        ent_fail_reg[s] <= 1'b0;
+        has_bank_reg[s]   <= 1'b0;
+        has_bank_n_reg[s] <= 1'b1;
+        bank_reg[s]       <= 1'b0;
+        bank_n_reg[s]     <= 1'b1;
+        aborted_reg[s]    <= 1'b0;
+        aborted_n_reg[s]  <= 1'b1;
+        faulted_reg[s]    <= 1'b0;
+        poison_reg[s]     <= 1'b0;
+        poison_n_reg[s]   <= 1'b1;
+        key_err_reg[s]    <= 1'b0;
+        key_err_n_reg[s]  <= 1'b1;
+        ent_err_reg[s]    <= 1'b0;
+        ent_err_n_reg[s]  <= 1'b1;
+        ent_fail_reg[s]   <= 1'b0;
+        ent_fail_n_reg[s] <= 1'b1;
       end
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (state_reg[s] == S_FETCH) begin
-          has_bank_reg[s] <= 1'b0;
-          aborted_reg[s]  <= 1'b0;
-          faulted_reg[s]  <= 1'b0;
-          poison_reg[s]   <= 1'b0;
-          key_err_reg[s]  <= 1'b0;
-          ent_err_reg[s]  <= 1'b0;
-          ent_fail_reg[s] <= 1'b0;
+          has_bank_reg[s]   <= 1'b0;
+          has_bank_n_reg[s] <= 1'b1;
+          aborted_reg[s]    <= 1'b0;
+          aborted_n_reg[s]  <= 1'b1;
+          faulted_reg[s]    <= 1'b0;
+          poison_reg[s]     <= 1'b0;
+          poison_n_reg[s]   <= 1'b1;
+          key_err_reg[s]    <= 1'b0;
+          key_err_n_reg[s]  <= 1'b1;
+          ent_err_reg[s]    <= 1'b0;
+          ent_err_n_reg[s]  <= 1'b1;
+          ent_fail_reg[s]   <= 1'b0;
+          ent_fail_n_reg[s] <= 1'b1;
         end
         if (alloc_go[s]) begin
-          has_bank_reg[s] <= 1'b1;
-          bank_reg[s]     <= alloc_bank;
-          bank_n_reg[s]   <= !alloc_bank;
+          has_bank_reg[s]   <= 1'b1;
+          has_bank_n_reg[s] <= 1'b0;
+          bank_reg[s]       <= alloc_bank;
+          bank_n_reg[s]     <= !alloc_bank;
         end
         if (ring_abort[ring_of[s]] && ((state_reg[s] == S_FETCH) || (state_reg[s] == S_FILL) ||
             (state_reg[s] == S_READY) || (state_reg[s] == S_VAL) || (state_reg[s] == S_SEQ) ||
             ((state_reg[s] == S_WAITREC) && early_reg[s]))) begin
-          aborted_reg[s] <= 1'b1;
+          aborted_reg[s]   <= 1'b1;
+          aborted_n_reg[s] <= 1'b0;
         end
         if (valid[s] && (state_reg[s] != S_REC) && alarm) begin
           faulted_reg[s] <= 1'b1;
         end
         if ((state_reg[s] == S_VAL) && val_done && val_poison) begin
-          poison_reg[s] <= 1'b1;
+          poison_reg[s]   <= 1'b1;
+          poison_n_reg[s] <= 1'b0;
         end
         if (((state_reg[s] == S_VAL) || (state_reg[s] == S_SEQ)) && (exec_slot == s[0]) &&
             key_err) begin
-          key_err_reg[s] <= 1'b1;
+          key_err_reg[s]   <= 1'b1;
+          key_err_n_reg[s] <= 1'b0;
         end
         if (((state_reg[s] == S_VAL) || (state_reg[s] == S_SEQ)) && ent_used_reg[s]) begin
-          ent_err_reg[s]  <= ent_err_reg[s] || ent_stall;
-          ent_fail_reg[s] <= ent_fail_reg[s] || (ent_fail && ent_waiting_reg);
+          ent_err_reg[s]    <= ent_err_reg[s] || ent_stall;
+          ent_err_n_reg[s]  <= ent_err_n_reg[s] && !ent_stall;
+          ent_fail_reg[s]   <= ent_fail_reg[s] || (ent_fail && ent_waiting_reg);
+          ent_fail_n_reg[s] <= ent_fail_n_reg[s] && !(ent_fail && ent_waiting_reg);
         end
       end
+    end
+  end
+
+  // a field equal to its complement is a state fault, flagged a cycle later
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_field_reg <= 1'b0;
+    end else begin
+      fault_field_reg <= |field_bad;
     end
   end
 
@@ -434,6 +497,6 @@ module rpk_job_table (
     end
   end
 
-  assign fault_state = |mismatch;
+  assign fault_state = (|mismatch) || fault_field_reg;
 
 endmodule

@@ -224,3 +224,23 @@ bind rpk_job_drain rpk_job_hold_chk u_drain_hold_chk (
     .hold        (hold_reg),
     .open        (go || pause)
 );
+
+// order pointers and bank marks agree with their complements
+module rpk_job_pairs_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic order_fault,
+    input logic banks_fault
+);
+
+  a_order_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_fault && !banks_fault);
+
+endmodule
+
+bind rpk_job_ctrl rpk_job_pairs_chk u_job_pairs_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .order_fault(order_fault_reg),
+    .banks_fault(banks_fault_state)
+);
