@@ -125,6 +125,70 @@ public_flat_rw -module "rpk_entropy" -var "last_word_reg"
 // job control, descriptors and registers
 public_flat_rw -module "rpk_job_fill" -var "cmd_reg"
 public_flat_rw -module "rpk_job_drain" -var "cmd_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "active_bank_n_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "active_bank_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "claim_ptr_n_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "claim_ptr_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "exec_n_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "exec_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "head_n_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "head_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "head_t_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "turn_n_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "turn_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "turn_t_reg"
+public_flat_rw -module "rpk_job_table" -var "bank_n_reg"
+public_flat_rw -module "rpk_job_table" -var "bank_reg"
+public_flat_rw -module "rpk_job_table" -var "code_n_reg"
+public_flat_rw -module "rpk_job_table" -var "code_reg"
+public_flat_rw -module "rpk_job_table" -var "has_bank_n_reg"
+public_flat_rw -module "rpk_job_table" -var "has_bank_reg"
+public_flat_rw -module "rpk_job_table" -var "state_reg"
+public_flat_rw -module "rpk_job_table" -var "aborted_n_reg"
+public_flat_rw -module "rpk_job_table" -var "aborted_reg"
+public_flat_rw -module "rpk_job_table" -var "dst_live_n_reg"
+public_flat_rw -module "rpk_job_table" -var "dst_live_reg"
+public_flat_rw -module "rpk_job_table" -var "ent_err_n_reg"
+public_flat_rw -module "rpk_job_table" -var "ent_err_reg"
+public_flat_rw -module "rpk_job_table" -var "ent_fail_n_reg"
+public_flat_rw -module "rpk_job_table" -var "ent_fail_reg"
+public_flat_rw -module "rpk_job_table" -var "ent_used_n_reg"
+public_flat_rw -module "rpk_job_table" -var "ent_used_reg"
+public_flat_rw -module "rpk_job_table" -var "key_err_n_reg"
+public_flat_rw -module "rpk_job_table" -var "key_err_reg"
+public_flat_rw -module "rpk_job_table" -var "poison_n_reg"
+public_flat_rw -module "rpk_job_table" -var "poison_reg"
+public_flat_rw -module "rpk_job_table" -var "val_err_n_reg"
+public_flat_rw -module "rpk_job_table" -var "val_err_reg"
+public_flat_rw -module "rpk_job_fill" -var "err_n_reg"
+public_flat_rw -module "rpk_job_fill" -var "err_reg"
+public_flat_rw -module "rpk_job_fill" -var "hold_n_reg"
+public_flat_rw -module "rpk_job_fill" -var "hold_reg"
+public_flat_rw -module "rpk_job_fill" -var "hold_slot_n_reg"
+public_flat_rw -module "rpk_job_fill" -var "hold_slot_reg"
+public_flat_rw -module "rpk_job_drain" -var "bad_n_reg"
+public_flat_rw -module "rpk_job_drain" -var "bad_reg"
+public_flat_rw -module "rpk_job_drain" -var "early_n_reg"
+public_flat_rw -module "rpk_job_drain" -var "early_reg"
+public_flat_rw -module "rpk_job_drain" -var "hold_n_reg"
+public_flat_rw -module "rpk_job_drain" -var "hold_reg"
+public_flat_rw -module "rpk_job_drain" -var "hold_slot_n_reg"
+public_flat_rw -module "rpk_job_drain" -var "hold_slot_reg"
+public_flat_rw -module "rpk_job_drain" -var "issued_n_reg"
+public_flat_rw -module "rpk_job_drain" -var "issued_reg"
+public_flat_rw -module "rpk_job_drain" -var "issued_t_reg"
+public_flat_rw -module "rpk_job_drain" -var "redo_n_reg"
+public_flat_rw -module "rpk_job_drain" -var "redo_reg"
+public_flat_rw -module "rpk_job_banks" -var "active_bank_n_reg"
+public_flat_rw -module "rpk_job_banks" -var "active_bank_reg"
+public_flat_rw -module "rpk_job_banks" -var "active_n_reg"
+public_flat_rw -module "rpk_job_banks" -var "active_reg"
+public_flat_rw -module "rpk_job_banks" -var "busy_n_reg"
+public_flat_rw -module "rpk_job_banks" -var "busy_reg"
+public_flat_rw -module "rpk_job_banks" -var "dirty_n_reg"
+public_flat_rw -module "rpk_job_banks" -var "dirty_reg"
+public_flat_rw -module "rpk_job_banks" -var "last_n_reg"
+public_flat_rw -module "rpk_job_banks" -var "last_reg"
 public_flat_rw -module "rpk_desc" -var "state_n_reg"
 public_flat_rw -module "rpk_regs" -var "base_par_reg"
 

@@ -23,6 +23,7 @@ const std::vector<TestCase>& welch_test_cases();
 const std::vector<TestCase>& span_test_cases();
 const std::vector<TestCase>& upset_test_cases();
 const std::vector<TestCase>& dma_upset_test_cases();
+const std::vector<TestCase>& job_upset_test_cases();
 const std::vector<TestCase>& rules_pair_test_cases();
 std::vector<TestCase> all_test_cases();
 
