@@ -580,3 +580,23 @@ unit it needs is not built.
        length limit.
      - ``test-expseq`` (both private programs of every class up to the
        ladder), ``dh-cycles`` (class 8 to its end)
+   * - Job order pointers
+     - High
+     - A top-level run flipped single bits of the job controller in the
+       middle of the sequencer of the first of two queued RSA_PUBLIC jobs of
+       class 2. A flip of the running job's operand bank ended the job OK
+       over a destination of zeros. A flip of the record turn sent a one-beat
+       write outside every job's fields, stretched the first job's span from
+       4,621 to 8,930 cycles and left the second job without a record. Neither
+       raised the alarm. A flip of the executing slot was seen only by the
+       span watchdog.
+     - The controller's order pointers (claim, oldest slot, record turn,
+       executing slot and its operand bank), the job table's slot fields that
+       decide a result or a bank, the bank and scrub marks, the fill's read
+       error marks and the drain's slot marks and held commands are each held
+       with a complement. The oldest slot, the record turn and the drain's
+       issued mark still order the zero rewrites and the records after the
+       alarm, so they are held three times and read through a vote. Copies
+       that disagree set a fault flag in the next cycle, which raises STATE.
+     - ``test-top-job-upsets-order`` and ``test-top-job-upsets-slot`` (each
+       register flipped in queued RSA_PUBLIC jobs, FAULT with cause STATE)

@@ -1241,6 +1241,26 @@ DECERR into OK, a cleared strobe count and the P-521 byte count posted OK
 with wrong strobes, and the abort upset in its first cycle let one beat with
 data out.
 
+The job controller's order pointers, slot fields, operand bank marks and fill
+and drain marks are upset by ``make test-top-job-upsets-order``, ``-slot``
+and ``-marks``, from the rows of ``dv/tests/cases/job_upsets.txt``, on the
+same build. Two or three RSA_PUBLIC jobs of class 2 are queued on one ring,
+and each flip goes into the run of the first, most in the middle of its
+sequencer while the second waits filled. Each row must end in FAULT with
+cause STATE, the first job's destination zeroed (or kept, where the alarm
+comes after its last output response), a FAULT record from every job fetched
+before the alarm and no stray write. On the design before the copies, the
+running job's operand bank posted OK over zeros, and the record turn sent a
+one-beat write outside every job's fields and left the second job without a
+record. The claim pointer, the scrub mark, the drain's issued mark and a held
+read command hung the queue. The executing slot raised SPAN 2,120 cycles
+later, and a slot's bank or bank mark and a bank's busy mark raised CMD after
+more than 2,000 cycles. A dirty mark turned the waiting job into BAD_MODULUS,
+the drain's error and rewrite marks posted OK over zeros, and the error marks
+of the table and the fill turned OK into the error they name. The oldest
+slot, the scrub's bank and length, the entropy and live marks and the drain's
+early mark changed no outcome in these queues.
+
 Multiplier 0 holds no pending mark in DH_MODEXP or RSA_PRIVATE_CRT, so each
 flip there sets a mark while no load waits, as the campaign's did. A
 quotient context flipped while its stage is valid sends that row's
