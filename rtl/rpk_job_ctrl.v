@@ -143,7 +143,9 @@ module rpk_job_ctrl (
   reg                          active_bank_n_reg;
   reg                          order_fault_reg;
   reg                          abort_cleared_reg;
+  reg                          abort_cleared_n_reg;
   reg                          resume_reg;
+  reg                          resume_n_reg;
 
   // per-slot decisions
   wire [            SLOTS-1:0] valid;
@@ -217,10 +219,13 @@ module rpk_job_ctrl (
   wire                         watch_fault_state;
   wire                         banks_fault_state;
   wire                         fill_fault_state;
+  wire                         record_fault_state;
   wire                         drain_fault_state;
   wire                         order_bad;
   wire                         head;
   wire                         turn;
+  wire                         resume;
+  wire                         abort_cleared;
 
   // job table
   rpk_job_table u_table (
@@ -339,7 +344,8 @@ module rpk_job_ctrl (
       .rec_ring     (rec_ring),
       .rec_seq      (rec_seq),
       .rec_tag      (rec_tag),
-      .rec_irq      (rec_irq)
+      .rec_irq      (rec_irq),
+      .fault_state  (record_fault_state)
   );
 
   // slot allocation
@@ -469,7 +475,7 @@ module rpk_job_ctrl (
   );
 
   assign fault_state = table_fault_state || watch_fault_state || banks_fault_state ||
-      fill_fault_state || drain_fault_state || order_fault_reg;
+      fill_fault_state || drain_fault_state || record_fault_state || order_fault_reg;
 
   // key store, the executing job until the cycle after its release
   assign key_end = job_end[exec_reg];
@@ -574,7 +580,8 @@ module rpk_job_ctrl (
   // copies that disagree are a state fault, flagged a cycle later
   assign order_bad = (claim_ptr_reg == claim_ptr_n_reg) || (head_reg == head_n_reg) ||
       (head_reg != head_t_reg) || (turn_reg == turn_n_reg) || (turn_reg != turn_t_reg) ||
-      (exec_reg == exec_n_reg) || (active_bank_reg == active_bank_n_reg);
+      (exec_reg == exec_n_reg) || (active_bank_reg == active_bank_n_reg) ||
+      (resume_reg == resume_n_reg) || (abort_cleared_reg == abort_cleared_n_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -606,27 +613,35 @@ module rpk_job_ctrl (
   );
 
   // The dma refuses every command while the alarm zeroizes it, so the zero rewrites and the
-  // records of the jobs in flight wait for its zeroize to end and for it to go idle.
+  // records of the jobs in flight wait for its zeroize to end and for it to go idle. The writes
+  // resume only once both copies of the mark say so.
   always @(posedge clk) begin
     if (!rst_n) begin
-      resume_reg <= 1'b0;
+      resume_reg   <= 1'b0;
+      resume_n_reg <= 1'b1;
     end else if (alarm && !alarm_zeroize && dma_idle) begin
-      resume_reg <= 1'b1;
+      resume_reg   <= 1'b1;
+      resume_n_reg <= 1'b0;
     end
   end
-  assign write_hold = alarm && !resume_reg;
+  assign resume = resume_reg && !resume_n_reg;
+  assign write_hold = alarm && !resume;
 
   // engine abort: drop both slots once the bus and the arithmetic are quiet, and report the
   // abort done only after both banks are clear, so a job run after it sees free banks
   assign abort_quiet = engine_abort && dma_idle && !arith_busy && !rdc_valid && !wrc_valid;
-  assign abort_clear = abort_quiet && !abort_cleared_reg;
-  assign engine_abort_done = abort_cleared_reg && banks_clean;
+  // the clear is taken while either copy of its mark is low, and done is reported once both are set
+  assign abort_cleared = abort_cleared_reg && !abort_cleared_n_reg;
+  assign abort_clear = abort_quiet && !abort_cleared;
+  assign engine_abort_done = abort_cleared && banks_clean;
 
   always @(posedge clk) begin
     if (!rst_n || !engine_abort) begin
-      abort_cleared_reg <= 1'b0;
+      abort_cleared_reg   <= 1'b0;
+      abort_cleared_n_reg <= 1'b1;
     end else if (abort_clear) begin
-      abort_cleared_reg <= 1'b1;
+      abort_cleared_reg   <= 1'b1;
+      abort_cleared_n_reg <= 1'b0;
     end
   end
   assign dma_flush = engine_abort;

@@ -41,7 +41,8 @@ module rpk_job_record (
     output wire [  `RPK_RING_W-1:0] rec_ring,
     output wire [   `RPK_SEQ_W-1:0] rec_seq,
     output wire [   `RPK_TAG_W-1:0] rec_tag,
-    output wire                     rec_irq
+    output wire                     rec_irq,
+    output wire                     fault_state
 );
 
   localparam SLOTS = 2;
@@ -54,22 +55,43 @@ module rpk_job_record (
   localparam [7:0] TYPE_RSA = 8'd1;
   localparam [7:0] TYPE_ECC = 8'd2;
 
-  reg     [     `RPK_RING_W-1:0] ring_reg       [0:SLOTS-1];
-  reg     [      `RPK_SEQ_W-1:0] seq_reg        [0:SLOTS-1];
-  reg     [      `RPK_TAG_W-1:0] tag_reg        [0:SLOTS-1];
-  reg     [       `RPK_OP_W-1:0] opcode_reg     [0:SLOTS-1];
-  reg     [    `RPK_CLASS_W-1:0] class_reg      [0:SLOTS-1];
-  reg                            irq_reg        [0:SLOTS-1];
-  reg                            inline_reg     [0:SLOTS-1];
-  reg     [     `RPK_SLOT_W-1:0] key_slot_reg   [0:SLOTS-1];
-  reg     [           GEN_W-1:0] gen_reg        [0:SLOTS-1];
-  reg     [           AGE_W-1:0] age_reg        [0:SLOTS-1];
+  reg     [     `RPK_RING_W-1:0] ring_reg        [0:SLOTS-1];
+  reg     [      `RPK_SEQ_W-1:0] seq_reg         [0:SLOTS-1];
+  reg     [      `RPK_TAG_W-1:0] tag_reg         [0:SLOTS-1];
+  reg     [       `RPK_OP_W-1:0] opcode_reg      [0:SLOTS-1];
+  reg     [    `RPK_CLASS_W-1:0] class_reg       [0:SLOTS-1];
+  reg                            irq_reg         [0:SLOTS-1];
+  reg                            inline_reg      [0:SLOTS-1];
+  reg     [     `RPK_SLOT_W-1:0] key_slot_reg    [0:SLOTS-1];
+  reg     [           GEN_W-1:0] gen_reg         [0:SLOTS-1];
+  reg     [           AGE_W-1:0] age_reg         [0:SLOTS-1];
   reg     [`RPK_SLOTS*GEN_W-1:0] fetch_gen_reg;
+
+  // complements of the fields that name a job's operation, key and record, and second copies of
+  // the record's fields
+  reg     [     `RPK_RING_W-1:0] ring_n_reg      [0:SLOTS-1];
+  reg     [      `RPK_SEQ_W-1:0] seq_n_reg       [0:SLOTS-1];
+  reg     [      `RPK_TAG_W-1:0] tag_n_reg       [0:SLOTS-1];
+  reg     [       `RPK_OP_W-1:0] opcode_n_reg    [0:SLOTS-1];
+  reg     [    `RPK_CLASS_W-1:0] class_n_reg     [0:SLOTS-1];
+  reg                            irq_n_reg       [0:SLOTS-1];
+  reg                            inline_n_reg    [0:SLOTS-1];
+  reg     [     `RPK_SLOT_W-1:0] key_slot_n_reg  [0:SLOTS-1];
+  reg     [     `RPK_RING_W-1:0] ring_t_reg      [0:SLOTS-1];
+  reg     [      `RPK_SEQ_W-1:0] seq_t_reg       [0:SLOTS-1];
+  reg     [      `RPK_TAG_W-1:0] tag_t_reg       [0:SLOTS-1];
+  reg                            irq_t_reg       [0:SLOTS-1];
+  wire    [     `RPK_RING_W-1:0] ring_vote       [0:SLOTS-1];
+  wire    [      `RPK_SEQ_W-1:0] seq_vote        [0:SLOTS-1];
+  wire    [      `RPK_TAG_W-1:0] tag_vote        [0:SLOTS-1];
+  wire                           irq_vote        [0:SLOTS-1];
+  reg                            fault_state_reg;
 
   wire                           slot_opcode;
   wire                           start_ecc_draw;
   wire                           start_sign;
   wire    [                 5:0] ecc_words;
+  wire    [           SLOTS-1:0] field_bad;
 
   integer                        s;
   integer                        k;
@@ -81,27 +103,45 @@ module rpk_job_record (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        ring_reg[s]     <= {`RPK_RING_W{1'b0}};
-        irq_reg[s]      <= 1'b0;
-        opcode_reg[s]   <= {`RPK_OP_W{1'b0}};
-        class_reg[s]    <= {`RPK_CLASS_W{1'b0}};
-        inline_reg[s]   <= 1'b1;
-        key_slot_reg[s] <= {`RPK_SLOT_W{1'b0}};
-        gen_reg[s]      <= {GEN_W{1'b0}};
+        ring_reg[s]       <= {`RPK_RING_W{1'b0}};
+        ring_n_reg[s]     <= {`RPK_RING_W{1'b1}};
+        ring_t_reg[s]     <= {`RPK_RING_W{1'b0}};
+        irq_reg[s]        <= 1'b0;
+        irq_n_reg[s]      <= 1'b1;
+        irq_t_reg[s]      <= 1'b0;
+        opcode_reg[s]     <= {`RPK_OP_W{1'b0}};
+        opcode_n_reg[s]   <= {`RPK_OP_W{1'b1}};
+        class_reg[s]      <= {`RPK_CLASS_W{1'b0}};
+        class_n_reg[s]    <= {`RPK_CLASS_W{1'b1}};
+        inline_reg[s]     <= 1'b1;
+        inline_n_reg[s]   <= 1'b0;
+        key_slot_reg[s]   <= {`RPK_SLOT_W{1'b0}};
+        key_slot_n_reg[s] <= {`RPK_SLOT_W{1'b1}};
+        gen_reg[s]        <= {GEN_W{1'b0}};
       end
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (claim && (claim_slot == s[0])) begin
-          ring_reg[s] <= claim_ring;
-          irq_reg[s]  <= 1'b0;
+          ring_reg[s]   <= claim_ring;
+          ring_n_reg[s] <= ~claim_ring;
+          ring_t_reg[s] <= claim_ring;
+          irq_reg[s]    <= 1'b0;
+          irq_n_reg[s]  <= 1'b1;
+          irq_t_reg[s]  <= 1'b0;
         end
         if (load && (load_slot == s[0])) begin
-          opcode_reg[s]   <= load_opcode;
-          class_reg[s]    <= load_class;
-          irq_reg[s]      <= load_flags[`RPK_FLAG_IRQ];
-          inline_reg[s]   <= load_flags[`RPK_FLAG_KEY_INLINE] || !slot_opcode;
-          key_slot_reg[s] <= load_key_slot;
-          gen_reg[s]      <= fetch_gen_reg[load_key_slot*GEN_W+:GEN_W];
+          opcode_reg[s]     <= load_opcode;
+          opcode_n_reg[s]   <= ~load_opcode;
+          class_reg[s]      <= load_class;
+          class_n_reg[s]    <= ~load_class;
+          irq_reg[s]        <= load_flags[`RPK_FLAG_IRQ];
+          irq_n_reg[s]      <= !load_flags[`RPK_FLAG_IRQ];
+          irq_t_reg[s]      <= load_flags[`RPK_FLAG_IRQ];
+          inline_reg[s]     <= load_flags[`RPK_FLAG_KEY_INLINE] || !slot_opcode;
+          inline_n_reg[s]   <= !(load_flags[`RPK_FLAG_KEY_INLINE] || !slot_opcode);
+          key_slot_reg[s]   <= load_key_slot;
+          key_slot_n_reg[s] <= ~load_key_slot;
+          gen_reg[s]        <= fetch_gen_reg[load_key_slot*GEN_W+:GEN_W];
         end
       end
     end
@@ -124,11 +164,17 @@ module rpk_job_record (
   always @(posedge clk) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (claim && (claim_slot == s[0])) begin
-        seq_reg[s] <= claim_seq;
-        tag_reg[s] <= {`RPK_TAG_W{1'b0}};
+        seq_reg[s]   <= claim_seq;
+        seq_n_reg[s] <= ~claim_seq;
+        seq_t_reg[s] <= claim_seq;
+        tag_reg[s]   <= {`RPK_TAG_W{1'b0}};
+        tag_n_reg[s] <= {`RPK_TAG_W{1'b1}};
+        tag_t_reg[s] <= {`RPK_TAG_W{1'b0}};
       end
       if (load && (load_slot == s[0])) begin
-        tag_reg[s] <= load_tag;
+        tag_reg[s]   <= load_tag;
+        tag_n_reg[s] <= ~load_tag;
+        tag_t_reg[s] <= load_tag;
       end
     end
   end
@@ -153,13 +199,13 @@ module rpk_job_record (
     end
   end
 
-  assign ring = {ring_reg[1], ring_reg[0]};
+  assign ring = {ring_vote[1], ring_vote[0]};
   assign age  = {age_reg[1], age_reg[0]};
 
   genvar r;
   generate
     for (r = 0; r < `RPK_RINGS; r = r + 1) begin : gen_busy
-      assign ring_busy[r] = (valid[0] && (ring_reg[0] == r)) || (valid[1] && (ring_reg[1] == r));
+      assign ring_busy[r] = (valid[0] && (ring_vote[0] == r)) || (valid[1] && (ring_vote[1] == r));
     end
   endgenerate
 
@@ -199,10 +245,44 @@ module rpk_job_record (
   assign key_class = class_reg[exec_slot];
   assign key_gen = gen_reg[exec_slot];
 
-  assign rec_ring = ring_reg[rec_slot];
-  assign rec_seq = seq_reg[rec_slot];
-  assign rec_tag = tag_reg[rec_slot];
-  assign rec_irq = irq_reg[rec_slot];
+  // A field that differs from its complement in a held slot is a state fault, flagged a cycle
+  // later. Sequence and tag have no reset, so an empty slot is not compared.
+  genvar f;
+  generate
+    for (f = 0; f < SLOTS; f = f + 1) begin : gen_check
+      // the record's fields still go out after the alarm, so they are read through a vote
+      assign ring_vote[f] = (ring_reg[f] & ~ring_n_reg[f]) | (ring_reg[f] & ring_t_reg[f]) |
+          (~ring_n_reg[f] & ring_t_reg[f]);
+      assign seq_vote[f] = (seq_reg[f] & ~seq_n_reg[f]) | (seq_reg[f] & seq_t_reg[f]) |
+          (~seq_n_reg[f] & seq_t_reg[f]);
+      assign tag_vote[f] = (tag_reg[f] & ~tag_n_reg[f]) | (tag_reg[f] & tag_t_reg[f]) |
+          (~tag_n_reg[f] & tag_t_reg[f]);
+      assign irq_vote[f] = (irq_reg[f] & ~irq_n_reg[f]) | (irq_reg[f] & irq_t_reg[f]) |
+          (~irq_n_reg[f] & irq_t_reg[f]);
+      assign field_bad[f] = valid[f] && ((ring_reg[f] != ~ring_n_reg[f]) ||
+          (ring_reg[f] != ring_t_reg[f]) || (seq_reg[f] != ~seq_n_reg[f]) ||
+          (seq_reg[f] != seq_t_reg[f]) || (tag_reg[f] != ~tag_n_reg[f]) ||
+          (tag_reg[f] != tag_t_reg[f]) || (irq_reg[f] != irq_t_reg[f]) ||
+          (opcode_reg[f] != ~opcode_n_reg[f]) || (class_reg[f] != ~class_n_reg[f]) ||
+          (irq_reg[f] == irq_n_reg[f]) || (inline_reg[f] == inline_n_reg[f]) ||
+          (key_slot_reg[f] != ~key_slot_n_reg[f]));
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_state_reg <= 1'b0;
+    end else begin
+      fault_state_reg <= |field_bad;
+    end
+  end
+
+  assign fault_state = fault_state_reg;
+
+  assign rec_ring = ring_vote[rec_slot];
+  assign rec_seq = seq_vote[rec_slot];
+  assign rec_tag = tag_vote[rec_slot];
+  assign rec_irq = irq_vote[rec_slot];
 
   wire unused_bits = ^{rd_ar_tag[0], load_flags[7:2]};
 
