@@ -3,7 +3,7 @@
 # keys.mk so that build lists tests_job_upsets.cpp among its sources
 TOP_HARNESS     += dv/top/tests_job_upsets.cpp
 JOB_UPSET_LIST  := dv/tests/cases/job_upsets.txt
-JOB_UPSET_TESTS := order slot marks
+JOB_UPSET_TESTS := order slot marks record
 TOP_TESTS       += $(addprefix test-top-job-upsets-,$(JOB_UPSET_TESTS))
 
 .PHONY: $(addprefix test-top-job-upsets-,$(JOB_UPSET_TESTS))

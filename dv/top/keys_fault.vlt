@@ -179,6 +179,30 @@ public_flat_rw -module "rpk_job_drain" -var "issued_reg"
 public_flat_rw -module "rpk_job_drain" -var "issued_t_reg"
 public_flat_rw -module "rpk_job_drain" -var "redo_n_reg"
 public_flat_rw -module "rpk_job_drain" -var "redo_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "abort_cleared_n_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "abort_cleared_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "resume_n_reg"
+public_flat_rw -module "rpk_job_ctrl" -var "resume_reg"
+public_flat_rw -module "rpk_job_record" -var "class_n_reg"
+public_flat_rw -module "rpk_job_record" -var "class_reg"
+public_flat_rw -module "rpk_job_record" -var "inline_n_reg"
+public_flat_rw -module "rpk_job_record" -var "inline_reg"
+public_flat_rw -module "rpk_job_record" -var "irq_n_reg"
+public_flat_rw -module "rpk_job_record" -var "irq_reg"
+public_flat_rw -module "rpk_job_record" -var "irq_t_reg"
+public_flat_rw -module "rpk_job_record" -var "key_slot_n_reg"
+public_flat_rw -module "rpk_job_record" -var "key_slot_reg"
+public_flat_rw -module "rpk_job_record" -var "opcode_n_reg"
+public_flat_rw -module "rpk_job_record" -var "opcode_reg"
+public_flat_rw -module "rpk_job_record" -var "ring_n_reg"
+public_flat_rw -module "rpk_job_record" -var "ring_reg"
+public_flat_rw -module "rpk_job_record" -var "ring_t_reg"
+public_flat_rw -module "rpk_job_record" -var "seq_n_reg"
+public_flat_rw -module "rpk_job_record" -var "seq_reg"
+public_flat_rw -module "rpk_job_record" -var "seq_t_reg"
+public_flat_rw -module "rpk_job_record" -var "tag_n_reg"
+public_flat_rw -module "rpk_job_record" -var "tag_reg"
+public_flat_rw -module "rpk_job_record" -var "tag_t_reg"
 public_flat_rw -module "rpk_job_banks" -var "active_bank_n_reg"
 public_flat_rw -module "rpk_job_banks" -var "active_bank_reg"
 public_flat_rw -module "rpk_job_banks" -var "active_n_reg"

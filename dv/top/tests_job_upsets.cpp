@@ -312,6 +312,7 @@ const std::vector<TestCase>& job_upset_test_cases() {
       {"job-upsets-order", nullptr, [](Bench& b) { upset_rounds(b, "order"); }},
       {"job-upsets-slot", nullptr, [](Bench& b) { upset_rounds(b, "slot"); }},
       {"job-upsets-marks", nullptr, [](Bench& b) { upset_rounds(b, "marks"); }},
+      {"job-upsets-record", nullptr, [](Bench& b) { upset_rounds(b, "record"); }},
 #endif
   };
   return cases;
