@@ -591,12 +591,15 @@ unit it needs is not built.
        raised the alarm. A flip of the executing slot was seen only by the
        span watchdog.
      - The controller's order pointers (claim, oldest slot, record turn,
-       executing slot and its operand bank), the job table's slot fields that
-       decide a result or a bank, the bank and scrub marks, the fill's read
+       executing slot and its operand bank), its resume and abort clear
+       marks, the job table's slot fields that decide a result or a bank, the
+       record's descriptor fields (ring, sequence, tag, interrupt flag,
+       opcode, class and key), the bank and scrub marks, the fill's read
        error marks and the drain's slot marks and held commands are each held
        with a complement. The oldest slot, the record turn and the drain's
        issued mark still order the zero rewrites and the records after the
        alarm, so they are held three times and read through a vote. Copies
        that disagree set a fault flag in the next cycle, which raises STATE.
-     - ``test-top-job-upsets-order`` and ``test-top-job-upsets-slot`` (each
-       register flipped in queued RSA_PUBLIC jobs, FAULT with cause STATE)
+     - ``test-top-job-upsets-order``, ``-slot``, ``-marks`` and ``-record``
+       (each register flipped in queued RSA_PUBLIC jobs, FAULT with cause
+       STATE)

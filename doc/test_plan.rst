@@ -1241,10 +1241,10 @@ DECERR into OK, a cleared strobe count and the P-521 byte count posted OK
 with wrong strobes, and the abort upset in its first cycle let one beat with
 data out.
 
-The job controller's order pointers, slot fields, operand bank marks and fill
-and drain marks are upset by ``make test-top-job-upsets-order``, ``-slot``
-and ``-marks``, from the rows of ``dv/tests/cases/job_upsets.txt``, on the
-same build. Two or three RSA_PUBLIC jobs of class 2 are queued on one ring,
+The job controller's order pointers, slot fields, operand bank marks, fill
+and drain marks and record fields are upset by ``make
+test-top-job-upsets-order``, ``-slot``, ``-marks`` and ``-record``, from the
+rows of ``dv/tests/cases/job_upsets.txt``, on the same build. Two or three RSA_PUBLIC jobs of class 2 are queued on one ring,
 and each flip goes into the run of the first, most in the middle of its
 sequencer while the second waits filled. Each row must end in FAULT with
 cause STATE, the first job's destination zeroed (or kept, where the alarm
