@@ -22,6 +22,7 @@ module rpk_fault_mon (
   localparam [HOLD_W-1:0] HOLD_LAST = `RPK_FM_HOLD_MIN - 1;
   localparam [HOLD_W-1:0] HOLD_ONE = 1;
   localparam [HOLD_W-1:0] HOLD_FIRST = 0;
+  localparam [HOLD_W-1:0] HOLD_AGAIN = {HOLD_W{1'b1}};
 
   // every register has a complemented twin
   reg                     alarm_reg;
@@ -32,6 +33,8 @@ module rpk_fault_mon (
   reg                     zeroize_n_reg;
   reg  [      HOLD_W-1:0] hold_reg;
   reg  [      HOLD_W-1:0] hold_n_reg;
+  reg                     shown_reg;
+  reg                     shown_n_reg;
 
   reg  [`RPK_CAUSE_W-1:0] cause_first;
   reg                     alarm_next;
@@ -43,16 +46,19 @@ module rpk_fault_mon (
   wire                    flagged;
   wire                    alarm_on;
   wire                    zeroize_on;
+  wire                    shown_on;
   wire                    cause_kept;
   wire                    hold_over;
 
   // self check
   assign mismatch = (alarm_reg == alarm_n_reg) || (cause_reg != ~cause_n_reg) ||
-                    (zeroize_reg == zeroize_n_reg) || (hold_reg != ~hold_n_reg);
+                    (zeroize_reg == zeroize_n_reg) || (hold_reg != ~hold_n_reg) ||
+                    (shown_reg == shown_n_reg);
 
   // either rail raising the alarm or zeroize is enough
   assign alarm_on = alarm_reg || !alarm_n_reg;
   assign zeroize_on = zeroize_reg || !zeroize_n_reg;
+  assign shown_on = shown_reg || !shown_n_reg;
 
   // lowest code first
   assign flagged = mismatch || fault_state || fault_counter || fault_swap || fault_ecc ||
@@ -100,12 +106,22 @@ module rpk_fault_mon (
     if ((flagged && !alarm_on) || mismatch) begin
       zeroize_next = 1'b1;
       hold_next    = {HOLD_W{1'b0}};
+    end else if (hold_reg == HOLD_AGAIN) begin
+      zeroize_next = 1'b1;
+      hold_next    = {HOLD_W{1'b0}};
     end else if (zeroize_on) begin
       if (hold_over && !zeroize_busy) begin
         zeroize_next = 1'b0;
       end else if (!hold_over) begin
         hold_next = hold_reg + HOLD_ONE;
       end
+    end
+
+    // The stores start a sweep on a rising zeroize, so a mismatch while zeroize was already
+    // high drops it for one cycle before it rises again.
+    if (mismatch && zeroize_on && shown_on) begin
+      zeroize_next = 1'b0;
+      hold_next    = HOLD_AGAIN;
     end
   end
 
@@ -119,6 +135,8 @@ module rpk_fault_mon (
       zeroize_n_reg <= 1'b1;
       hold_reg      <= {HOLD_W{1'b0}};
       hold_n_reg    <= {HOLD_W{1'b1}};
+      shown_reg     <= 1'b0;
+      shown_n_reg   <= 1'b1;
     end else begin
       alarm_reg     <= alarm_next;
       alarm_n_reg   <= !alarm_next;
@@ -128,6 +146,8 @@ module rpk_fault_mon (
       zeroize_n_reg <= !zeroize_next;
       hold_reg      <= hold_next;
       hold_n_reg    <= ~hold_next;
+      shown_reg     <= zeroize_on;
+      shown_n_reg   <= !zeroize_on;
     end
   end
 

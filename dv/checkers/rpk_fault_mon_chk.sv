@@ -18,10 +18,12 @@ module rpk_fault_mon_chk (
 
   reg [CYCLE_W-1:0] zeroize_cycles_reg;
   reg               past_mismatch_reg;
+  reg               past_zeroize_reg;
 
   // length of the present zeroization, counting this cycle
   always @(posedge clk) begin
     past_mismatch_reg <= rst_n && mismatch;
+    past_zeroize_reg  <= rst_n && zeroize;
     if (!rst_n || !zeroize || mismatch) begin
       zeroize_cycles_reg <= {CYCLE_W{1'b0}};
     end else if (zeroize_cycles_reg != {CYCLE_W{1'b1}}) begin
@@ -72,8 +74,19 @@ module rpk_fault_mon_chk (
   else $error("fault_mon_chk: zeroize shorter than RPK_FM_HOLD_MIN");
 
   a_zeroize_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) zeroize && zeroize_busy |=> zeroize)
+  assert property (@(posedge clk) disable iff (!rst_n) zeroize && zeroize_busy && !mismatch |=> zeroize)
   else $error("fault_mon_chk: zeroize fell while a store was busy");
+
+  // a mismatch while zeroize stays high drops it for exactly one cycle, so the stores see it rise
+  a_zeroize_again_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zeroize && past_zeroize_reg && mismatch |=> !zeroize || mismatch)
+  else $error("fault_mon_chk: mismatch during a zeroization without a drop");
+
+  a_zeroize_again_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zeroize && past_zeroize_reg && mismatch ##1 !zeroize && !mismatch |=> zeroize)
+  else $error("fault_mon_chk: zeroize did not rise again after its drop");
 
   a_zeroize_release :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,7 +5,8 @@
 // first cause latched with the lowest code winning, zeroize raised with the
 // alarm and held for at least kHoldMin cycles and then until the stores are
 // no longer busy, and an upset of the monitor's own state treated as a
-// STATE fault that zeroizes again
+// STATE fault that zeroizes again; the stores start on a rising zeroize, so
+// a zeroize that was already high drops for one cycle first
 
 constexpr int kCauseNone = 0x00;
 constexpr int kCauseState = 0x01;
@@ -28,6 +29,8 @@ struct FmModel {
   int cause = kCauseNone;
   bool zeroize = false;
   int held = 0;  // cycles zeroize has been high, counting the present one
+  bool again = false;  // low for a cycle before zeroizing again
+  bool shown = false;  // zeroize as the stores saw it in the cycle before
 
   void reset() { *this = FmModel(); }
 
@@ -37,18 +40,28 @@ struct FmModel {
   bool clear_out() const { return zeroize && held == 1; }
 
   // state after a clock edge whose cycle saw these inputs; upset_cause is an
-  // upset of the cause register, upset any other upset of the monitor's state
-  void step(unsigned flags, bool busy, bool upset, bool upset_cause) {
+  // upset of the cause register, upset_zeroize one of the zeroize register,
+  // upset_shown one of the register of zeroize as the stores saw it, upset
+  // any other upset of the monitor's state
+  void step(unsigned flags, bool busy, bool upset, bool upset_cause, bool upset_zeroize = false,
+            bool upset_shown = false) {
     bool any_upset = upset || upset_cause;
     bool fault = flags != 0 || any_upset;
-    bool rezero = any_upset || (fault && !alarm);
+    bool rezero = any_upset || (fault && !alarm) || again;
+    bool on = zeroize || upset_zeroize;
+    bool drop = any_upset && on && (shown || upset_shown);
+    shown = on;
     if (!alarm && fault) {
       cause = any_upset ? kCauseState : lowest_cause(flags);
     } else if (alarm && upset_cause) {
       cause = kCauseState;
     }
     alarm = alarm || fault;
-    if (rezero) {
+    again = drop;
+    if (drop) {
+      zeroize = false;
+      held = 0;
+    } else if (rezero) {
       zeroize = true;
       held = 1;
     } else if (zeroize) {

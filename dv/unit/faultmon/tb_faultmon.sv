@@ -10,7 +10,7 @@ module tb_faultmon (
     output wire                    clear,
     input  wire                    zeroize_busy,
     input  wire                    upset_en,
-    input  wire [             2:0] upset_sel,
+    input  wire [             3:0] upset_sel,
     input  wire [             2:0] upset_bit
 );
 
@@ -36,14 +36,16 @@ module tb_faultmon (
   always @(negedge clk) begin
     if (upset_en) begin
       case (upset_sel)
-        3'd0: u_dut.alarm_reg <= !u_dut.alarm_reg;
-        3'd1: u_dut.alarm_n_reg <= !u_dut.alarm_n_reg;
-        3'd2: u_dut.cause_reg[upset_bit] <= !u_dut.cause_reg[upset_bit];
-        3'd3: u_dut.cause_n_reg[upset_bit] <= !u_dut.cause_n_reg[upset_bit];
-        3'd4: u_dut.zeroize_reg <= !u_dut.zeroize_reg;
-        3'd5: u_dut.zeroize_n_reg <= !u_dut.zeroize_n_reg;
-        3'd6: u_dut.hold_reg[0] <= !u_dut.hold_reg[0];
-        default: u_dut.hold_n_reg[0] <= !u_dut.hold_n_reg[0];
+        4'd0: u_dut.alarm_reg <= !u_dut.alarm_reg;
+        4'd1: u_dut.alarm_n_reg <= !u_dut.alarm_n_reg;
+        4'd2: u_dut.cause_reg[upset_bit] <= !u_dut.cause_reg[upset_bit];
+        4'd3: u_dut.cause_n_reg[upset_bit] <= !u_dut.cause_n_reg[upset_bit];
+        4'd4: u_dut.zeroize_reg <= !u_dut.zeroize_reg;
+        4'd5: u_dut.zeroize_n_reg <= !u_dut.zeroize_n_reg;
+        4'd6: u_dut.hold_reg[0] <= !u_dut.hold_reg[0];
+        4'd7: u_dut.hold_n_reg[0] <= !u_dut.hold_n_reg[0];
+        4'd8: u_dut.shown_reg <= !u_dut.shown_reg;
+        default: u_dut.shown_n_reg <= !u_dut.shown_n_reg;
       endcase
     end
   end

@@ -44,7 +44,7 @@ struct Tb {
     return p;
   }
 
-  // one cycle; an upset names a register (0..7) of the monitor, or -1
+  // one cycle; an upset names a register (0..9) of the monitor, or -1
   void step(unsigned flags = 0, bool busy = false, int upset = -1, int upset_bit = 0, bool reset = false) {
     dut->rst_n = reset ? 0 : 1;
     dut->flags = port_flags(flags);
@@ -69,8 +69,8 @@ struct Tb {
       score.expect(dut->alarm == model.alarm && dut->alarm_cause == model.cause_out() &&
                        dut->zeroize == model.zeroize && dut->clear == model.clear_out(),
                    what, cycle);
-      if (dut->clear) clears++;
     }
+    if (!reset && dut->clear) clears++;
     if (!reset && dut->zeroize) {
       zeroize_len++;
     } else if (zeroize_len) {
@@ -86,7 +86,8 @@ struct Tb {
       model.reset();
     } else {
       bool cause_upset = upset == 2 || upset == 3;
-      model.step(flags, busy, upset >= 0 && !cause_upset, cause_upset);
+      model.step(flags, busy, upset >= 0 && !cause_upset, cause_upset, upset == 4 || upset == 5,
+                 upset == 8 || upset == 9);
       if (model.alarm && !was_alarm) alarms++;
       if (upset >= 0) upsets++;
     }
@@ -198,7 +199,7 @@ void test_zeroize_hold(Tb& tb) {
 // one upset of each register of the monitor, idle and after an alarm
 void test_upsets(Tb& tb) {
   std::printf("upsets of the monitor's own state\n");
-  for (int reg = 0; reg < 8; reg++) {
+  for (int reg = 0; reg < 10; reg++) {
     int width = (reg == 2 || reg == 3) ? 8 : 1;
     for (int b = 0; b < width; b += (width == 8 ? 3 : 1)) {
       tb.reset();
@@ -226,6 +227,19 @@ void test_upsets(Tb& tb) {
       tb.score.expect(tb.dut->alarm_cause == (cause_reg ? kCauseState : 6),
                       cause_reg ? "cause upset reads STATE" : "other upsets keep the first cause", tb.cycle);
       tb.run_zeroize(pick(0, 20));
+
+      // during the alarm's zeroization the upset drops zeroize for one cycle, so the stores see it rise again
+      tb.reset();
+      tb.step(1u << 5);
+      for (int i = pick(1, 30); i > 0; i--) tb.step(0, true);
+      tb.step(0, true, reg, b);
+      tb.score.expect(tb.dut->alarm && !tb.dut->zeroize, "upset during the zeroization drops zeroize", tb.cycle);
+      tb.step(0, true);
+      tb.score.expect(tb.dut->alarm && tb.dut->zeroize && tb.dut->clear,
+                      "zeroize rises again with a clear after the drop", tb.cycle);
+      for (int i = pick(3, 30); i > 0; i--) tb.step(0, true);
+      tb.score.expect(tb.dut->zeroize, "zeroize held while the stores are busy again", tb.cycle);
+      tb.run_zeroize(pick(0, 20));
     }
   }
 }
@@ -244,7 +258,7 @@ void test_random(Tb& tb) {
       prev_zeroize = tb.dut->zeroize;
       bool busy = busy_left > 0 ? true : chance(0.02);
       if (busy_left > 0) busy_left--;
-      int upset = chance(0.001) ? pick(0, 7) : -1;
+      int upset = chance(0.001) ? pick(0, 9) : -1;
       tb.step(flags, busy, upset, pick(0, 7));
     }
   }
