@@ -40,6 +40,7 @@ module rpk_opmem (
   reg                    zeroize_read_reg;
   reg                    zeroize_seen_reg;
   reg  [`RPK_OPM_AW-1:0] zeroize_addr_reg;
+  reg  [`RPK_OPM_AW-1:0] zeroize_stop_reg;
   reg                    scrub_busy_reg;
   reg                    scrub_bank_reg;
   reg  [`RPK_OPM_AW-1:0] scrub_addr_reg;
@@ -61,6 +62,8 @@ module rpk_opmem (
   reg  [      BANKS-1:0] sec_bank;
 
   wire                   clearing;
+  wire                   zeroize_rise;
+  wire [`RPK_OPM_AW-1:0] zeroize_addr_next;
   wire                   a_go;
   wire                   k_go;
   wire [      BANKS-1:0] arith_hit;
@@ -121,27 +124,42 @@ module rpk_opmem (
 
   // zeroization of both banks, started by reset or a rising zeroize; a last
   // read of a zeroed word leaves zeros in the macros' output latches
+  assign zeroize_rise = zeroize && !zeroize_seen_reg;
+  assign zeroize_addr_next = (zeroize_addr_reg == LAST_ADDR) ? {`RPK_OPM_AW{1'b0}} :
+      zeroize_addr_reg + 1'b1;
+
+  // A zeroize that rises again during the pass moves its end to the word before the present
+  // one, so the pass goes once round from here and keeps the earlier request's order.
   always @(posedge clk) begin
     if (!rst_n) begin
       zeroize_busy_reg <= 1'b1;
       zeroize_read_reg <= 1'b0;
       zeroize_seen_reg <= 1'b0;
       zeroize_addr_reg <= {`RPK_OPM_AW{1'b0}};
+      zeroize_stop_reg <= LAST_ADDR;
     end else begin
       zeroize_seen_reg <= zeroize;
       if (zeroize_busy_reg) begin
-        if (zeroize_read_reg) begin
+        if (zeroize_rise) begin
+          zeroize_read_reg <= 1'b0;
+          zeroize_stop_reg <= (zeroize_addr_reg == {`RPK_OPM_AW{1'b0}}) ? LAST_ADDR :
+              zeroize_addr_reg - 1'b1;
+          if (!zeroize_read_reg) begin
+            zeroize_addr_reg <= zeroize_addr_next;
+          end
+        end else if (zeroize_read_reg) begin
           zeroize_busy_reg <= 1'b0;
           zeroize_read_reg <= 1'b0;
         end else begin
-          zeroize_addr_reg <= zeroize_addr_reg + 1'b1;
-          if (zeroize_addr_reg == LAST_ADDR) begin
+          zeroize_addr_reg <= zeroize_addr_next;
+          if (zeroize_addr_reg == zeroize_stop_reg) begin
             zeroize_read_reg <= 1'b1;
           end
         end
-      end else if (zeroize && !zeroize_seen_reg) begin
+      end else if (zeroize_rise) begin
         zeroize_busy_reg <= 1'b1;
         zeroize_addr_reg <= {`RPK_OPM_AW{1'b0}};
+        zeroize_stop_reg <= LAST_ADDR;
       end
     end
   end

@@ -28,6 +28,7 @@ module rpk_formal_zeroize_opmem (
 
   localparam int CNT_W = 12;
   localparam logic [CNT_W-1:0] BOUND = `RPK_ZEROIZE_BOUND;
+  localparam logic [`RPK_OPM_AW-1:0] LAST_ADDR = `RPK_OPM_AW'(`RPK_OPM_DEPTH - 1);
 
   logic                   init_reg = 1'b1;
   logic                   bank_reg;
@@ -54,6 +55,18 @@ module rpk_formal_zeroize_opmem (
   logic                   hit_write;
   logic                   request;
   logic                   finished;
+  logic                   sweep_write;
+  logic [`RPK_OPM_AW-1:0] request_stop;
+  logic [`RPK_OPM_AW-1:0] stop_reg;
+  logic                   hit_reg;
+  logic [`RPK_OPM_AW-1:0] pass_first;
+  logic [`RPK_OPM_AW-1:0] round_first;
+  logic [`RPK_OPM_AW-1:0] pass_word;
+  logic [`RPK_OPM_AW-1:0] pass_at;
+  logic [`RPK_OPM_AW-1:0] round_word;
+  logic [`RPK_OPM_AW-1:0] round_at;
+  logic [`RPK_OPM_AW-1:0] round_left;
+  logic [`RPK_OPM_AW-1:0] pass_left;
 
   always @(posedge clk) begin
     init_reg <= 1'b0;
@@ -111,20 +124,29 @@ module rpk_formal_zeroize_opmem (
     end
   end
 
-  // the pass after reset, or one rising zeroize chosen freely, is timed until it ends
-  assign request  = rst_n && zeroize && !prev_reg && pick && !watch_reg;
-  assign finished = watch_reg && !zeroize_busy;
+  // The pass after reset, or one rising zeroize chosen freely, is timed until its round ends. A
+  // zeroize that rises during a pass goes once round from the present word, so the watched round
+  // ends at the word before the one the sweep was at, and a later rise moves only the pass's end.
+  assign sweep_write = u_opmem.zeroize_busy_reg && !u_opmem.zeroize_read_reg;
+  assign request     = rst_n && zeroize && !prev_reg && pick && !watch_reg;
+  assign finished    = watch_reg && hit_reg;
+  assign request_stop = !u_opmem.zeroize_busy_reg ? LAST_ADDR :
+      u_opmem.zeroize_addr_reg - 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       prev_reg  <= 1'b0;
       watch_reg <= 1'b1;
       count_reg <= {CNT_W{1'b0}};
+      stop_reg  <= LAST_ADDR;
+      hit_reg   <= 1'b0;
     end else begin
       prev_reg <= zeroize;
+      hit_reg  <= watch_reg && !hit_reg && sweep_write && (u_opmem.zeroize_addr_reg == stop_reg);
       if (request) begin
         watch_reg <= 1'b1;
         count_reg <= {{(CNT_W - 1) {1'b0}}, 1'b1};
+        stop_reg  <= request_stop;
       end else if (finished) begin
         watch_reg <= 1'b0;
       end else if (watch_reg) begin
@@ -133,34 +155,47 @@ module rpk_formal_zeroize_opmem (
     end
   end
 
-  // progress of the pass, the invariants that make the proof inductive
+  // places counted from the first word of the pass and of the watched round
+  assign pass_first  = u_opmem.zeroize_stop_reg + 1'b1;
+  assign round_first = stop_reg + 1'b1;
+  assign pass_word   = addr_reg - pass_first;
+  assign pass_at     = u_opmem.zeroize_addr_reg - pass_first;
+  assign round_word  = addr_reg - round_first;
+  assign round_at    = u_opmem.zeroize_addr_reg - round_first;
+  assign round_left  = stop_reg - u_opmem.zeroize_addr_reg;
+  assign pass_left   = u_opmem.zeroize_stop_reg - u_opmem.zeroize_addr_reg;
+
+  // progress of the pass and the round, the invariants that make the proof inductive
   always @(posedge clk) begin
     if (rst_n) begin
       assert (prev_reg == u_opmem.zeroize_seen_reg);
       assert (u_opmem.zeroize_busy_reg || !u_opmem.zeroize_read_reg);
+      assert (!watch_reg || u_opmem.zeroize_busy_reg);
+      assert (!watch_reg || !u_opmem.zeroize_read_reg || hit_reg);
     end
     if (rst_n && u_opmem.zeroize_busy_reg && u_opmem.zeroize_read_reg) begin
-      assert (zero_reg && (u_opmem.zeroize_addr_reg == {`RPK_OPM_AW{1'b0}}));
+      assert (zero_reg && (u_opmem.zeroize_addr_reg == pass_first));
     end
-    if (rst_n && u_opmem.zeroize_busy_reg && !u_opmem.zeroize_read_reg &&
-        (addr_reg < u_opmem.zeroize_addr_reg)) begin
+    if (rst_n && sweep_write && (pass_word < pass_at)) begin
       assert (zero_reg);
     end
-    if (rst_n && watch_reg && u_opmem.zeroize_busy_reg && !u_opmem.zeroize_read_reg) begin
-      assert ({1'b0, count_reg} <= {2'b00, u_opmem.zeroize_addr_reg} + 13'd1);
+    if (rst_n && watch_reg && !hit_reg && sweep_write) begin
+      assert (round_left <= pass_left);
+      assert ({1'b0, count_reg} + {2'b00, round_left} <= 13'(`RPK_OPM_DEPTH));
+      assert (!(round_word < round_at) || zero_reg);
     end
-    if (rst_n && watch_reg && u_opmem.zeroize_read_reg) begin
-      assert (count_reg <= `RPK_OPM_DEPTH + 1);
+    if (rst_n && watch_reg && hit_reg) begin
+      assert (zero_reg && (count_reg <= `RPK_OPM_DEPTH + 1));
     end
   end
 
-  // the pass ends within the bound and leaves the word zero
+  // the round ends within the bound and leaves the word zero
   always @(posedge clk) begin
     if (rst_n && watch_reg) begin
       assert (count_reg <= BOUND);
     end
     if (rst_n && finished) begin
-      assert (zero_reg && (count_reg <= `RPK_OPM_DEPTH + 2));
+      assert (zero_reg && (count_reg <= `RPK_OPM_DEPTH + 1));
     end
   end
 
