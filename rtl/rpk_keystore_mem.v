@@ -30,6 +30,7 @@ module rpk_keystore_mem (
   wire [       RAMS-1:0] acc_go;
   wire [       RAMS-1:0] ram_valid;
   wire [`RPK_CODE_W-1:0] ram_code      [0:RAMS-1];
+  wire [       RAMS-1:0] flushing;
 
   reg                    read_ram_reg;
   reg  [`RPK_WORD_W-1:0] rd_data_reg;
@@ -55,6 +56,7 @@ module rpk_keystore_mem (
       reg     [            1:0] cur_reg;
       reg     [        SAW-1:0] word_reg;
       reg     [    YIELD_W-1:0] yield_reg;
+      reg                       flush_reg;
 
       wire    [    PER_RAM-1:0] forced_in;
       wire    [    PER_RAM-1:0] erase_in;
@@ -114,6 +116,7 @@ module rpk_keystore_mem (
           cur_reg         <= 2'd3;
           word_reg        <= {SAW{1'b0}};
           yield_reg       <= YIELD;
+          flush_reg       <= 1'b0;
         end else begin
           if (!active_reg && !(|pend)) begin
             yield_reg <= YIELD;
@@ -142,6 +145,9 @@ module rpk_keystore_mem (
               forced_reg <= 1'b1;
             end
           end
+
+          // the last sweep write leaves the old word in the macro's output latch
+          flush_reg <= finish && !start;
         end
       end
 
@@ -149,8 +155,10 @@ module rpk_keystore_mem (
       assign acc_go[r] = acc_hit[r] && !advance;
       assign ram_held[r] = held;
       assign clearing[r*PER_RAM+:PER_RAM] = pend | cur_mask;
+      assign flushing[r] = flush_reg;
 
-      // zero data encodes to the zero codeword
+      // zero data encodes to the zero codeword, and a read of the word just swept
+      // clears the latch unless a command takes the ram first
       always @(*) begin
         en    = 1'b0;
         we    = 1'b0;
@@ -164,6 +172,9 @@ module rpk_keystore_mem (
           en    = 1'b1;
           we    = acc_we;
           wcode = acc_code;
+        end else if (flush_reg) begin
+          en   = 1'b1;
+          addr = {cur_reg, word_reg};
         end
       end
 
@@ -216,7 +227,7 @@ module rpk_keystore_mem (
   assign rd_data = rd_data_reg;
   assign rd_valid = rd_valid_reg;
   assign rd_double = rd_double_reg;
-  assign busy = |clearing;
+  assign busy = (|clearing) || (|flushing);
 
   wire unused_dec = ^{dec_fixed, dec_single};
 

@@ -357,6 +357,14 @@ struct Bench {
     column(s, c)[row(s, off)] ^= 1ULL << (bit % 39);
   }
 
+  // the macros' output latches, which a sweep write fills with the word it overwrites
+  bool latches_clear() {
+    return !root->rpk_keystore__DOT__u_mem__DOT__gen_ram__BRA__0__KET____DOT__u_ram__DOT__gen_macro__DOT__gen_row__BRA__0__KET____DOT__gen_col__BRA__0__KET____DOT__u_macro__DOT__rd_out &&
+           !root->rpk_keystore__DOT__u_mem__DOT__gen_ram__BRA__0__KET____DOT__u_ram__DOT__gen_macro__DOT__gen_row__BRA__0__KET____DOT__gen_col__BRA__1__KET____DOT__u_macro__DOT__rd_out &&
+           !root->rpk_keystore__DOT__u_mem__DOT__gen_ram__BRA__1__KET____DOT__u_ram__DOT__gen_macro__DOT__gen_row__BRA__0__KET____DOT__gen_col__BRA__0__KET____DOT__u_macro__DOT__rd_out &&
+           !root->rpk_keystore__DOT__u_mem__DOT__gen_ram__BRA__1__KET____DOT__u_ram__DOT__gen_macro__DOT__gen_row__BRA__0__KET____DOT__gen_col__BRA__1__KET____DOT__u_macro__DOT__rd_out;
+  }
+
   bool slot_clear(int s) {
     for (int w = 0; w < kSlotWords; ++w)
       if (column(s, 0)[row(s, w)] || column(s, 1)[row(s, w)]) return false;
@@ -502,6 +510,7 @@ void test_zeroize(Bench& tb) {
     start += 101;
   }
   int n = tb.wait_idle();
+  tb.check(tb.latches_clear(), "read latches zero after the slot zeroizes");
   tb.check(start + n <= 2048 + 8, "four slot zeroizes in one sweep time", start + n, 2048 + 8);
   tb.check(n <= kZeroizeBound, "last request cleared within the bound", n, kZeroizeBound);
   for (int s = 0; s < 4; ++s) tb.check(tb.slot_clear(s), "zeroized slot is zero");
@@ -529,6 +538,7 @@ void test_zeroize(Bench& tb) {
   for (int s = 0; s < ks::kSlots; ++s) tb.model.zeroize(s);
   n = tb.wait_idle();
   tb.check(n <= kZeroizeBound, "all-slot zeroize within the bound", n, kZeroizeBound);
+  tb.check(tb.latches_clear(), "read latches zero after the all-slot zeroize");
   for (int s = 0; s < ks::kSlots; ++s) tb.check(tb.slot_clear(s), "all-slot zeroize");
   tb.check_status("status after the pulse");
 
