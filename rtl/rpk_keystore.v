@@ -178,8 +178,9 @@ module rpk_keystore (
   wire [         KAW-1:0] load_addr;
 
   assign head_free = !(lock_reg && (lock_slot_reg == s_key_slot));
+  // the alarm's zeroize drops for a cycle when it starts again, which must not open the port
   assign s_key_ready = rst_n && zeroized_reg && !mem_busy && !zeroize_all &&
-      (load_reg ? !busy_reg : head_free);
+      !zeroize_all_last_reg && (load_reg ? !busy_reg : head_free);
   assign key_fire = s_key_valid && s_key_ready;
   assign head_fire = key_fire && !load_reg;
   assign body_fire = key_fire && load_reg;

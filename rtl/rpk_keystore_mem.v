@@ -55,14 +55,24 @@ module rpk_keystore_mem (
       reg                       forced_reg;
       reg     [            1:0] cur_reg;
       reg     [        SAW-1:0] word_reg;
+      reg     [        SAW-1:0] last_reg;
       reg     [    YIELD_W-1:0] yield_reg;
+      reg                       tail_reg;
+      reg     [            1:0] tail_slot_reg;
+      reg     [        SAW-1:0] tail_len_reg;
       reg                       flush_reg;
 
       wire    [    PER_RAM-1:0] forced_in;
       wire    [    PER_RAM-1:0] erase_in;
       wire    [    PER_RAM-1:0] pend;
+      wire    [    PER_RAM-1:0] tail_mask;
+      wire    [    PER_RAM-1:0] want;
       wire    [    PER_RAM-1:0] cur_mask;
       wire                      forced_any;
+      wire                      restart;
+      wire                      extend;
+      wire                      tail_hit;
+      wire                      pick_full;
       wire                      give;
       wire                      held;
       wire                      advance;
@@ -81,16 +91,26 @@ module rpk_keystore_mem (
       assign forced_in = zeroize_req[r*PER_RAM+:PER_RAM];
       assign erase_in = erase_req[r*PER_RAM+:PER_RAM];
       assign pend = forced_pend_reg | erase_pend_reg;
+      assign tail_mask = tail_reg ? (4'b0001 << tail_slot_reg) : 4'b0000;
+      assign want = pend | tail_mask;
       assign cur_mask = active_reg ? (4'b0001 << cur_reg) : 4'b0000;
 
       // Only slots that were never swept in this busy period can be accessed, so the
       // sweep gives way to them for a bounded number of cycles and then holds the ram.
-      assign forced_any = forced_reg || (|forced_pend_reg);
+      assign forced_any = forced_reg || (|forced_pend_reg) || tail_reg;
       assign held = active_reg && forced_any && (yield_reg == {YIELD_W{1'b0}});
       assign give = active_reg && acc_hit[r] && !held;
       assign advance = active_reg && !give;
-      assign finish = advance && (word_reg == LAST_WORD);
-      assign start = (!active_reg || finish) && (|pend);
+
+      // A request for the whole group in the middle of a sweep runs the sweep on to the end of
+      // its slot and leaves the words it has passed as a tail, swept after the other slots. The
+      // earlier requests keep their order, and the new one still ends within one round.
+      assign restart = active_reg && (&forced_in);
+      assign extend = restart && (last_reg != LAST_WORD);
+      assign finish = advance && (word_reg == last_reg) && !extend;
+      assign start = (!active_reg || finish) && (|want);
+      assign tail_hit = tail_reg && (tail_slot_reg == pick);
+      assign pick_full = pend[pick] || forced_in[pick] || erase_in[pick];
 
       // next slot after the current one, so a waiting slot is passed over at most once
       always @(*) begin
@@ -98,14 +118,14 @@ module rpk_keystore_mem (
         found = 1'b0;
         for (k = 1; k <= PER_RAM; k = k + 1) begin
           probe = cur_reg + k[1:0];
-          if (!found && pend[probe]) begin
+          if (!found && want[probe]) begin
             pick  = probe;
             found = 1'b1;
           end
         end
       end
 
-      // requests for the slot being swept are already covered, because nothing
+      // other requests for the slot being swept are already covered, because nothing
       // writes a slot while it is cleared
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -115,10 +135,14 @@ module rpk_keystore_mem (
           forced_reg      <= 1'b0;
           cur_reg         <= 2'd3;
           word_reg        <= {SAW{1'b0}};
+          last_reg        <= LAST_WORD;
           yield_reg       <= YIELD;
+          tail_reg        <= 1'b0;
+          tail_slot_reg   <= 2'd0;
+          tail_len_reg    <= {SAW{1'b0}};
           flush_reg       <= 1'b0;
         end else begin
-          if (!active_reg && !(|pend)) begin
+          if (!active_reg && !(|want)) begin
             yield_reg <= YIELD;
           end else if (give && forced_any) begin
             yield_reg <= yield_reg - 1'b1;
@@ -129,11 +153,13 @@ module rpk_keystore_mem (
           erase_pend_reg <= (erase_pend_reg | (erase_in & ~cur_mask)) &
               ~(start ? (4'b0001 << pick) : 4'b0000);
 
+          // a full request of the tail's slot sweeps it whole, the tail first
           if (start) begin
             active_reg <= 1'b1;
-            forced_reg <= forced_pend_reg[pick] || forced_in[pick];
+            forced_reg <= forced_pend_reg[pick] || forced_in[pick] || tail_hit;
             cur_reg    <= pick;
             word_reg   <= {SAW{1'b0}};
+            last_reg   <= pick_full ? LAST_WORD : tail_len_reg - 1'b1;
           end else if (finish) begin
             active_reg <= 1'b0;
             forced_reg <= 1'b0;
@@ -144,6 +170,19 @@ module rpk_keystore_mem (
             if (active_reg && forced_in[cur_reg]) begin
               forced_reg <= 1'b1;
             end
+            if (extend) begin
+              last_reg <= LAST_WORD;
+            end
+          end
+
+          // one tail at most, since a restart requests every other slot in full, and none when
+          // the slot's next sweep starts at once
+          if (restart) begin
+            tail_reg      <= (word_reg != {SAW{1'b0}}) && !(start && (pick == cur_reg));
+            tail_slot_reg <= cur_reg;
+            tail_len_reg  <= word_reg;
+          end else if (start && tail_hit) begin
+            tail_reg <= 1'b0;
           end
 
           // the last sweep write leaves the old word in the macro's output latch
@@ -154,7 +193,7 @@ module rpk_keystore_mem (
       assign acc_hit[r] = acc_en && (acc_addr[`RPK_KS_AW-1] == r);
       assign acc_go[r] = acc_hit[r] && !advance;
       assign ram_held[r] = held;
-      assign clearing[r*PER_RAM+:PER_RAM] = pend | cur_mask;
+      assign clearing[r*PER_RAM+:PER_RAM] = want | cur_mask;
       assign flushing[r] = flush_reg;
 
       // zero data encodes to the zero codeword, and a read of the word just swept

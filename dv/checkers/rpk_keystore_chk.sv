@@ -41,7 +41,7 @@ module rpk_keystore_chk (
   logic [    CYCLE_W-1:0] remain;
   logic [    CYCLE_W-1:0] words;
   logic [    CYCLE_W-1:0] since_reset;
-  logic [    CYCLE_W-1:0] waited                                             [0:`RPK_SLOTS-1];
+  logic [`RPK_SLOTS*CYCLE_W-1:0] waited;
   logic [ `RPK_SLOTS-1:0] counting;
   logic [ `RPK_SLOTS-1:0] by_all;
   logic                   zeroize_all_last;
@@ -151,31 +151,37 @@ module rpk_keystore_chk (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       zeroize_all_last <= 1'b0;
-      counting <= '1;
-      by_all <= '1;
-      for (int s = 0; s < `RPK_SLOTS; s++) waited[s] <= '0;
     end else begin
       zeroize_all_last <= zeroize_all;
-      for (int s = 0; s < `RPK_SLOTS; s++) begin
-        if (counting[s] && (waited[s] != '0) && !clearing[s]) begin
-          // the earlier request is met; a new one in this cycle counts afresh
-          counting[s] <= requested[s];
-          by_all[s]   <= zeroize_all;
-          waited[s]   <= '0;
-        end else if (counting[s]) begin
-          waited[s] <= waited[s] + 1'b1;
-        end else if (requested[s]) begin
-          counting[s] <= 1'b1;
-          by_all[s]   <= zeroize_all;
-          waited[s]   <= '0;
-        end
-      end
     end
   end
 
+  rpk_keystore_wait #(
+      .CYCLE_W(CYCLE_W)
+  ) u_wait (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .requested  (requested),
+      .request_all(zeroize_all),
+      .clearing   (clearing),
+      .active     ({u_mem.gen_ram[1].active_reg, u_mem.gen_ram[0].active_reg}),
+      .restart    ({u_mem.gen_ram[1].restart, u_mem.gen_ram[0].restart}),
+      .advance    ({u_mem.gen_ram[1].advance, u_mem.gen_ram[0].advance}),
+      .tail       ({u_mem.gen_ram[1].tail_reg, u_mem.gen_ram[0].tail_reg}),
+      .cur        ({u_mem.gen_ram[1].cur_reg, u_mem.gen_ram[0].cur_reg}),
+      .tail_slot  ({u_mem.gen_ram[1].tail_slot_reg, u_mem.gen_ram[0].tail_slot_reg}),
+      .word       ({u_mem.gen_ram[1].word_reg, u_mem.gen_ram[0].word_reg}),
+      .last       ({u_mem.gen_ram[1].last_reg, u_mem.gen_ram[0].last_reg}),
+      .tail_len   ({u_mem.gen_ram[1].tail_len_reg, u_mem.gen_ram[0].tail_len_reg}),
+      .counting   (counting),
+      .by_all     (by_all),
+      .waited     (waited)
+  );
+
   for (genvar g = 0; g < `RPK_SLOTS; g++) begin : gen_bound
     a_zeroize_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) waited[g] <= (by_all[g] ? BOUND : SLOT_BOUND));
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     waited[g*CYCLE_W+:CYCLE_W] <= (by_all[g] ? BOUND : SLOT_BOUND));
     a_zeroize_empty :
     assert property (@(posedge clk) disable iff (!rst_n) requested[g] |=> !valid_reg[g]);
   end

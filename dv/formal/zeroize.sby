@@ -9,7 +9,7 @@ depth 4
 
 [engines]
 zeroize_opmem: smtbmc yices
-zeroize_keys: smtbmc yices
+zeroize_keys: smtbmc bitwuzla
 zeroize_fault: abc pdr
 
 [script]

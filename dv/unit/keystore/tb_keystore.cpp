@@ -555,6 +555,41 @@ void test_zeroize(Bench& tb) {
   tb.check(tb.slot_clear(5), "cut load erased");
 }
 
+// A second request for every slot in the middle of a sweep, after words it has passed were set again. The
+// sweep goes on in its order, so the first request still ends within its bound, and the second one sweeps
+// every word once more within the bound counted from it.
+void test_zeroize_again(Bench& tb) {
+  std::printf("zeroize of every slot again during its sweep\n");
+  for (int s = 0; s < ks::kSlots; ++s) tb.load_key(s, rsa(tb, 8));
+  tb.dut->zeroize_all = 1;
+  tb.step();
+  tb.dut->zeroize_all = 0;
+  for (int s = 0; s < ks::kSlots; ++s) tb.model.zeroize(s);
+  tb.steps(1100);
+  tb.dut->eval();
+  tb.check(tb.dut->zeroize_busy, "first sweep still running");
+  tb.check(tb.slot_clear(0) && tb.slot_clear(4), "first slots of each ram already swept");
+  tb.check(!tb.slot_clear(3) && !tb.slot_clear(7), "last slots of each ram not yet swept");
+  // passed words of an earlier slot and of the slot being swept
+  const int marks[][2] = {{0, 5}, {2, 3}, {4, 300}, {6, 1}};
+  for (const auto& m : marks) tb.flip(m[0], m[1], 0);
+  tb.dut->zeroize_all = 1;
+  tb.step();
+  tb.dut->zeroize_all = 0;
+  for (int s = 0; s < ks::kSlots; ++s) tb.model.zeroize(s);
+  tb.check_status("generation advanced again");
+  tb.steps(kZeroizeBound - 1101 - 2);
+  tb.check(tb.slot_clear(3) && tb.slot_clear(7), "first request's last slots swept within its bound");
+  int n = tb.wait_idle() + kZeroizeBound - 1101 - 1;
+  tb.check(n <= kZeroizeBound, "second request swept within the bound", n, kZeroizeBound);
+  bool all_clear = true;
+  for (int s = 0; s < ks::kSlots; ++s) all_clear &= tb.slot_clear(s);
+  tb.check(all_clear, "words set after the sweep passed them are zero again");
+  tb.check(tb.latches_clear(), "read latches zero after the second sweep");
+  tb.dut->eval();
+  tb.check(tb.dut->s_key_ready, "key port open after the second sweep");
+}
+
 void test_commands(Bench& tb) {
   std::printf("key commands\n");
   ks::Key k = rsa(tb, 4);
@@ -1265,6 +1300,7 @@ int main(int argc, char** argv) {
   test_bad_loads(tb);
   test_reset_in_load(tb);
   test_zeroize(tb);
+  test_zeroize_again(tb);
   test_commands(tb);
   test_pair(tb);
   test_lock(tb);

@@ -1,6 +1,6 @@
 UNIT_TESTS += test-keystore
 
-KEYSTORE_FILES := dv/checkers/rpk_keystore_chk.sv dv/checkers/rpk_ram_sp_chk.sv
+KEYSTORE_FILES := dv/checkers/rpk_keystore_chk.sv dv/checkers/rpk_keystore_wait.sv dv/checkers/rpk_ram_sp_chk.sv
 
 test-keystore:
 	@mkdir -p $(BUILD)/keystore
