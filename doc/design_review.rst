@@ -580,3 +580,37 @@ unit it needs is not built.
        length limit.
      - ``test-expseq`` (both private programs of every class up to the
        ladder), ``dh-cycles`` (class 8 to its end)
+   * - Monitor refault
+     - High
+     - The alarm from a parity upset zeroized the stores, and 1,025 cycles
+       later an upset of one of the fault monitor's own registers found
+       words of the key store and the operand memory that had been set
+       after the sweeps passed them. The monitor's zeroize was already high,
+       so no store started again, zeroize fell when the first zeroization
+       would have ended and the words stayed set.
+     - A mismatch of the monitor's rails while zeroize was already high
+       drops zeroize for one cycle and raises it again, which a register of
+       the zeroize as the stores last saw it, held with its complement,
+       tells apart from an upset that raised zeroize itself. The operand
+       memory sweeps on once round from a new rising zeroize, and a request
+       for every slot of a key store group in the middle of a sweep leaves
+       the words already passed as a tail swept after the other slots, so
+       the new request ends within the bound and earlier ones keep theirs.
+     - ``test-top-rules-monitor-refault-during`` (each monitor register
+       flipped during the alarm's zeroization), ``test-faultmon`` (the drop
+       and the second rise, upsets of the new register), ``test-keystore``
+       (every slot requested again during its sweep), ``make formal``
+       (``zeroize_opmem`` and ``zeroize_keys`` time each request to its own
+       round)
+   * - Read latch
+     - Medium
+     - The key store's sweep writes each word in a read-first macro, so the
+       output latch of each RAM kept the old contents of the last word swept,
+       with real data the refreshed B_M of a class 8 key in slot 3, after
+       the alarm's zeroization had ended.
+     - Each busy period of a key store RAM ends with a read of the word just
+       swept, unless a key command takes the RAM in that cycle, and the key
+       store reports busy until the read is done.
+     - ``test-top-rules-alarm-read-register`` and
+       ``test-top-rules-alarm-read-register-wide``, ``test-keystore`` (the
+       latches read zero after every zeroization)

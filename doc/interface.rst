@@ -610,6 +610,14 @@ comes from an engine abort, the alarm or reset, and within 2,612 cycles
 slot that is in progress is discarded and ends with ERROR set. The key port
 holds ``s_key_ready`` low until every zeroization is complete.
 
+A request for every slot that arrives while a slot is being swept (ZEROIZE
+ALL, an engine abort, the alarm, or the alarm's zeroization started again)
+sweeps every word once more after that request. The sweep goes on to the end
+of the slot and through the other slots, and then sweeps the words it had
+passed, so the earlier request keeps its bound and the new one is held to its
+own, counted from its arrival. Each zeroization ends with a read of a zeroed
+word, so the SRAM read registers hold zeros when it is complete.
+
 The slots are stored in two groups (0 to 3 and 4 to 7), each swept one word
 a cycle. The sweep of a group gives way to the key copies and pair
 write-backs of the group's slots that are not being zeroized. It gives way in
@@ -1037,7 +1045,9 @@ stores, the field register file, the entropy buffer, the data words of the
 DMA pack and beat buffers and the SRAM read registers. Zeroization starts in
 the cycle the alarm rises and ends within 2,100 cycles
 (``RPK_ZEROIZE_BOUND``). A fault of the fault monitor's own state after the
-alarm zeroizes the stores again. Only data words hold secrets. The control
+alarm zeroizes the stores again, every word of them within 2,100 cycles of
+the fault, also when the fault comes during the alarm's zeroization. Only
+data words hold secrets. The control
 fields of the DMA beat buffers (strobes, burst marks, gate, kind and keep
 pairs, word addresses, lengths and tags) keep their values, and the
 completion records and zero beats that the engine writes after the

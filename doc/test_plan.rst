@@ -991,7 +991,8 @@ order          ``rpk_job_ctrl`` and  A claim only for a free slot, a     PDR
                                      first
 zeroize_opmem  ``rpk_opmem``         SRAM macros cut, their outputs free k-induction
 zeroize_keys   ``rpk_keystore_mem``  SRAM macros cut, no access write    k-induction
-                                     into a slot that is being cleared
+                                     into a slot that is being cleared,
+                                     no erase while the store is busy
 zeroize_fault  ``rpk_fault_mon``     Fault flags and the stores' busy    PDR
                                      flag free
 ============== ===================== =================================== ===========
@@ -1015,12 +1016,17 @@ The properties are these.
   drops the jobs in flight, which post no record, and the proof starts over
   from it. The checkers are ``rpk_order_props_chk`` and
   ``rpk_cpl_props_chk``.
-* zeroize_opmem: the pass that follows reset or a rising zeroize ends within
+* zeroize_opmem: the round that follows reset or a rising zeroize ends within
   ``RPK_ZEROIZE_BOUND`` cycles, and when it ends a word of a bank, both chosen
-  freely, was last written with zero. The pass takes 2,050 cycles.
+  freely, was last written with zero. A zeroize that rises during a pass
+  only moves the pass's end, so each round ends at the word before the one
+  the sweep was at when its zeroize rose, 2,049 cycles after it at most.
 * zeroize_keys: a slot's sweep after reset or after its forced request ends
-  within ``RPK_SLOT_ZEROIZE_BOUND`` cycles (2,612), and when the slot stops
-  clearing a word of it, chosen freely, was last written with zero. The worst
+  within ``RPK_SLOT_ZEROIZE_BOUND`` cycles (2,612), and when the request is
+  met a word of the slot, chosen freely, was last written with zero. A
+  request is met when the slot stops clearing, or earlier when a younger
+  request for the whole RAM left a tail, at the word that the older one
+  needed last. The worst
   case is a request that arrives as another sweep of its RAM starts, with the
   two other slots of that RAM pending as well, four sweeps of 512 words, two
   cycles and the ``RPK_KS_YIELD`` cycles (512) in which the sweep gives way
