@@ -357,6 +357,14 @@ struct Bench {
     column(s, c)[row(s, off)] ^= 1ULL << (bit % 39);
   }
 
+  // the macros' output latches, which a sweep write fills with the word it overwrites
+  bool latches_clear() {
+    return !root->rpk_keystore__DOT__u_mem__DOT__gen_ram__BRA__0__KET____DOT__u_ram__DOT__gen_macro__DOT__gen_row__BRA__0__KET____DOT__gen_col__BRA__0__KET____DOT__u_macro__DOT__rd_out &&
+           !root->rpk_keystore__DOT__u_mem__DOT__gen_ram__BRA__0__KET____DOT__u_ram__DOT__gen_macro__DOT__gen_row__BRA__0__KET____DOT__gen_col__BRA__1__KET____DOT__u_macro__DOT__rd_out &&
+           !root->rpk_keystore__DOT__u_mem__DOT__gen_ram__BRA__1__KET____DOT__u_ram__DOT__gen_macro__DOT__gen_row__BRA__0__KET____DOT__gen_col__BRA__0__KET____DOT__u_macro__DOT__rd_out &&
+           !root->rpk_keystore__DOT__u_mem__DOT__gen_ram__BRA__1__KET____DOT__u_ram__DOT__gen_macro__DOT__gen_row__BRA__0__KET____DOT__gen_col__BRA__1__KET____DOT__u_macro__DOT__rd_out;
+  }
+
   bool slot_clear(int s) {
     for (int w = 0; w < kSlotWords; ++w)
       if (column(s, 0)[row(s, w)] || column(s, 1)[row(s, w)]) return false;
@@ -502,6 +510,7 @@ void test_zeroize(Bench& tb) {
     start += 101;
   }
   int n = tb.wait_idle();
+  tb.check(tb.latches_clear(), "read latches zero after the slot zeroizes");
   tb.check(start + n <= 2048 + 8, "four slot zeroizes in one sweep time", start + n, 2048 + 8);
   tb.check(n <= kZeroizeBound, "last request cleared within the bound", n, kZeroizeBound);
   for (int s = 0; s < 4; ++s) tb.check(tb.slot_clear(s), "zeroized slot is zero");
@@ -529,6 +538,7 @@ void test_zeroize(Bench& tb) {
   for (int s = 0; s < ks::kSlots; ++s) tb.model.zeroize(s);
   n = tb.wait_idle();
   tb.check(n <= kZeroizeBound, "all-slot zeroize within the bound", n, kZeroizeBound);
+  tb.check(tb.latches_clear(), "read latches zero after the all-slot zeroize");
   for (int s = 0; s < ks::kSlots; ++s) tb.check(tb.slot_clear(s), "all-slot zeroize");
   tb.check_status("status after the pulse");
 
@@ -543,6 +553,41 @@ void test_zeroize(Bench& tb) {
   tb.check_status("load cut by zeroize ends with error");
   tb.wait_idle();
   tb.check(tb.slot_clear(5), "cut load erased");
+}
+
+// A second request for every slot in the middle of a sweep, after words it has passed were set again. The
+// sweep goes on in its order, so the first request still ends within its bound, and the second one sweeps
+// every word once more within the bound counted from it.
+void test_zeroize_again(Bench& tb) {
+  std::printf("zeroize of every slot again during its sweep\n");
+  for (int s = 0; s < ks::kSlots; ++s) tb.load_key(s, rsa(tb, 8));
+  tb.dut->zeroize_all = 1;
+  tb.step();
+  tb.dut->zeroize_all = 0;
+  for (int s = 0; s < ks::kSlots; ++s) tb.model.zeroize(s);
+  tb.steps(1100);
+  tb.dut->eval();
+  tb.check(tb.dut->zeroize_busy, "first sweep still running");
+  tb.check(tb.slot_clear(0) && tb.slot_clear(4), "first slots of each ram already swept");
+  tb.check(!tb.slot_clear(3) && !tb.slot_clear(7), "last slots of each ram not yet swept");
+  // passed words of an earlier slot and of the slot being swept
+  const int marks[][2] = {{0, 5}, {2, 3}, {4, 300}, {6, 1}};
+  for (const auto& m : marks) tb.flip(m[0], m[1], 0);
+  tb.dut->zeroize_all = 1;
+  tb.step();
+  tb.dut->zeroize_all = 0;
+  for (int s = 0; s < ks::kSlots; ++s) tb.model.zeroize(s);
+  tb.check_status("generation advanced again");
+  tb.steps(kZeroizeBound - 1101 - 2);
+  tb.check(tb.slot_clear(3) && tb.slot_clear(7), "first request's last slots swept within its bound");
+  int n = tb.wait_idle() + kZeroizeBound - 1101 - 1;
+  tb.check(n <= kZeroizeBound, "second request swept within the bound", n, kZeroizeBound);
+  bool all_clear = true;
+  for (int s = 0; s < ks::kSlots; ++s) all_clear &= tb.slot_clear(s);
+  tb.check(all_clear, "words set after the sweep passed them are zero again");
+  tb.check(tb.latches_clear(), "read latches zero after the second sweep");
+  tb.dut->eval();
+  tb.check(tb.dut->s_key_ready, "key port open after the second sweep");
 }
 
 void test_commands(Bench& tb) {
@@ -1255,6 +1300,7 @@ int main(int argc, char** argv) {
   test_bad_loads(tb);
   test_reset_in_load(tb);
   test_zeroize(tb);
+  test_zeroize_again(tb);
   test_commands(tb);
   test_pair(tb);
   test_lock(tb);
