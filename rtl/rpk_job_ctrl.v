@@ -614,12 +614,23 @@ module rpk_job_ctrl (
 
   // The dma refuses every command while the alarm zeroizes it, so the zero rewrites and the
   // records of the jobs in flight wait for its zeroize to end and for it to go idle. The writes
-  // resume only once both copies of the mark say so.
+  // resume only once both copies of the mark say so. The fault monitor restarts a zeroization
+  // with a zeroize low for one cycle, so the end counts only after two low cycles.
+  reg zeroize_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      zeroize_last_reg <= 1'b1;
+    end else begin
+      zeroize_last_reg <= alarm_zeroize;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       resume_reg   <= 1'b0;
       resume_n_reg <= 1'b1;
-    end else if (alarm && !alarm_zeroize && dma_idle) begin
+    end else if (alarm && !alarm_zeroize && !zeroize_last_reg && dma_idle) begin
       resume_reg   <= 1'b1;
       resume_n_reg <= 1'b0;
     end

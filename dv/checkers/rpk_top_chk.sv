@@ -34,6 +34,7 @@ module rpk_top_chk (
     input logic         fm_zeroize,
     input logic         engine_clear,
     input logic         arith_zeroize_busy,
+    input logic         fm_mismatch,
     input logic         ecc_zeroize_busy
 );
 
@@ -104,9 +105,10 @@ module rpk_top_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $rose(fm_zeroize) |=> engine_clear)
   else $error("top_chk: zeroization began without clearing the arithmetic");
 
+  // a split of the monitor's own state drops zeroize for a cycle to start the sweeps again
   a_zeroize_waits_engine :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fm_zeroize && (arith_zeroize_busy || ecc_zeroize_busy) |=> fm_zeroize)
+    fm_zeroize && (arith_zeroize_busy || ecc_zeroize_busy) && !fm_mismatch |=> fm_zeroize)
   else $error("top_chk: zeroization ended while the arithmetic or ecc complex was busy");
 
 endmodule
@@ -147,5 +149,6 @@ bind rpk_top rpk_top_chk u_top_chk (
     .fm_zeroize     (fm_zeroize),
     .engine_clear   (engine_clear),
     .arith_zeroize_busy(arith_zeroize_busy),
+    .fm_mismatch       (u_fault_mon.mismatch),
     .ecc_zeroize_busy(ecc_zeroize_busy)
 );
