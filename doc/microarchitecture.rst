@@ -466,7 +466,13 @@ column sum and carry and the next word of X. These are chosen between a row
 and the first quotient of a product in the stage before, and held in four
 copies, one for each quarter of W, each as wide as the quarters that its
 low-product tiles read (64, 48, 32 and 16 bits). The Y W word of the row's
-context is chosen in the same stage. The first quotient selects its words
+context is chosen in the same stage and held in four copies of the same
+widths, one for each quarter of the next word of X. W is held the same way
+(``w_reg`` to ``w_quarter3_reg``), one copy for each quarter of y0 in the
+y0 W tiles. The third stage's two copies of W, one for the sum tiles and one
+for the carry tiles, have four copies each, one for each quarter of the high
+half that they multiply, and load from those of W at the start of a
+product. The first quotient selects its words
 x0 and y0 by context with three copies of the controller's second start
 cycle, one for x0, one for the y0 of the x0 y0 tiles and one for the y0 of
 the y0 W tiles, so that no select or selected word drives more than one set

@@ -245,11 +245,26 @@ module rpk_mm (
   assign xb_words = store_words[`RPK_SEL_XB*STORE_W+:STORE_W];
   assign yb_words = store_words[`RPK_SEL_YB*STORE_W+:STORE_W];
 
+  // W has one copy for each quarter of y0 in the quotient's y0 W tiles, each
+  // as wide as the quarters that its tiles read, and the keep list of
+  // synthesis holds each copy
   reg [63:0] w_reg;
+  reg [47:0] w_quarter1_reg;
+  reg [31:0] w_quarter2_reg;
+  reg [15:0] w_quarter3_reg;
 
   always @(posedge clk) begin
-    if (zeroize) w_reg <= 64'd0;
-    else if (loadw_valid) w_reg <= mem_rdata;
+    if (zeroize) begin
+      w_reg          <= 64'd0;
+      w_quarter1_reg <= 48'd0;
+      w_quarter2_reg <= 32'd0;
+      w_quarter3_reg <= 16'd0;
+    end else if (loadw_valid) begin
+      w_reg          <= mem_rdata;
+      w_quarter1_reg <= mem_rdata[47:0];
+      w_quarter2_reg <= mem_rdata[31:0];
+      w_quarter3_reg <= mem_rdata[15:0];
+    end
   end
 
   // operand registers
@@ -606,6 +621,7 @@ module rpk_mm (
       .rst_n(rst_n),
       .zeroize(zeroize),
       .w(w_reg),
+      .w_quarters({w_quarter3_reg, w_quarter2_reg, w_quarter1_reg}),
       .start_valid(start_valid),
       .start_ctx(start_ctx),
       .start_y0(start_y0),

@@ -3,6 +3,9 @@ module rpk_mm_quot (
     input  wire         rst_n,
     input  wire         zeroize,
     input  wire [ 63:0] w,
+    // copies of w for quarters 1 to 3 of y0 in the y0 W tiles, 48, 32 and
+    // 16 bits wide
+    input  wire [ 95:0] w_quarters,
     // first quotient of a product
     input  wire         start_valid,
     input  wire         start_ctx,
@@ -73,10 +76,11 @@ module rpk_mm_quot (
   );
 
   rpk_mm_tiles #(
-      .LOW(1)
+      .LOW     (1),
+      .B_COPIES(4)
   ) u_yw_tiles (
       .a    (start_y0_w),
-      .b    (w),
+      .b    ({48'd0, w_quarters[95:80], 32'd0, w_quarters[79:48], 16'd0, w_quarters[47:0], w}),
       .tiles(yw_tiles)
   );
 
@@ -138,19 +142,43 @@ module rpk_mm_quot (
     end
   end
 
-  // the W tiles of stage 3 take their own copies of W, loaded at the start
-  // of every product one cycle apart so that synthesis keeps both, to split
-  // the fanout of W over three sets of tiles
+  // The W tiles of stage 3 take their own copies of W, loaded at the start
+  // of every product one cycle apart, to split the fanout of W over three
+  // sets of tiles. Each set has one copy for each quarter of its other
+  // operand, as wide as the quarters that its tiles read, loaded from the
+  // copy of w for the same quarter
   reg [63:0] w_sum_reg;
+  reg [47:0] w_sum_quarter1_reg;
+  reg [31:0] w_sum_quarter2_reg;
+  reg [15:0] w_sum_quarter3_reg;
   reg [63:0] w_carry_reg;
+  reg [47:0] w_carry_quarter1_reg;
+  reg [31:0] w_carry_quarter2_reg;
+  reg [15:0] w_carry_quarter3_reg;
 
   always @(posedge clk) begin
     if (zeroize) begin
-      w_sum_reg   <= 64'd0;
-      w_carry_reg <= 64'd0;
+      w_sum_reg            <= 64'd0;
+      w_sum_quarter1_reg   <= 48'd0;
+      w_sum_quarter2_reg   <= 32'd0;
+      w_sum_quarter3_reg   <= 16'd0;
+      w_carry_reg          <= 64'd0;
+      w_carry_quarter1_reg <= 48'd0;
+      w_carry_quarter2_reg <= 32'd0;
+      w_carry_quarter3_reg <= 16'd0;
     end else begin
-      if (start_valid) w_sum_reg <= w;
-      if (start1_valid_reg) w_carry_reg <= w;
+      if (start_valid) begin
+        w_sum_reg          <= w;
+        w_sum_quarter1_reg <= w_quarters[47:0];
+        w_sum_quarter2_reg <= w_quarters[79:48];
+        w_sum_quarter3_reg <= w_quarters[95:80];
+      end
+      if (start1_valid_reg) begin
+        w_carry_reg          <= w;
+        w_carry_quarter1_reg <= w_quarters[47:0];
+        w_carry_quarter2_reg <= w_quarters[79:48];
+        w_carry_quarter3_reg <= w_quarters[95:80];
+      end
     end
   end
 
@@ -301,7 +329,8 @@ module rpk_mm_quot (
   // The operands of stage 3 are chosen a stage early, between the first
   // quotient and a row, and each 16-bit quarter of the W tiles has its own
   // copy of them, so that one register bit drives one tile. A copy holds
-  // only the quarters that its tiles read. The keep list of synthesis holds
+  // only the quarters that its tiles read. The Y W word has four copies the
+  // same way, one for each quarter of x. The keep list of synthesis holds
   // each copy
   wire        stage3_load = q1_valid_reg || start1_valid_reg;
   wire        start_ctx_or_row = start1_valid_reg ? start1_ctx_reg : q1_ctx_reg;
@@ -310,6 +339,7 @@ module rpk_mm_quot (
   wire [63:0] high_sum_next = start1_valid_reg ? start_sum : column_sum[127:64];
   wire [63:0] high_carry_next = start1_valid_reg ? start_carry : column_carry[127:64];
   wire [63:0] next_x_next = start1_valid_reg ? 64'd0 : x_next1_reg;
+  wire [63:0] next_yw_next = start_ctx_or_row ? yw_b_reg : yw_a_reg;
   reg  [63:0] high_sum_reg;
   reg  [47:0] high_sum_quarter1_reg;
   reg  [31:0] high_sum_quarter2_reg;
@@ -323,6 +353,9 @@ module rpk_mm_quot (
   reg  [31:0] next_x_quarter2_reg;
   reg  [15:0] next_x_quarter3_reg;
   reg  [63:0] next_yw_reg;
+  reg  [47:0] next_yw_quarter1_reg;
+  reg  [31:0] next_yw_quarter2_reg;
+  reg  [15:0] next_yw_quarter3_reg;
   reg         next_ctx_reg;
 
   always @(posedge clk) begin
@@ -340,6 +373,9 @@ module rpk_mm_quot (
       next_x_quarter2_reg     <= 32'd0;
       next_x_quarter3_reg     <= 16'd0;
       next_yw_reg             <= 64'd0;
+      next_yw_quarter1_reg    <= 48'd0;
+      next_yw_quarter2_reg    <= 32'd0;
+      next_yw_quarter3_reg    <= 16'd0;
       next_ctx_reg            <= 1'b0;
     end else if (stage3_load) begin
       high_sum_reg            <= high_sum_next;
@@ -354,7 +390,10 @@ module rpk_mm_quot (
       next_x_quarter1_reg     <= next_x_next[47:0];
       next_x_quarter2_reg     <= next_x_next[31:0];
       next_x_quarter3_reg     <= next_x_next[15:0];
-      next_yw_reg             <= start_ctx_or_row ? yw_b_reg : yw_a_reg;
+      next_yw_reg             <= next_yw_next;
+      next_yw_quarter1_reg    <= next_yw_next[47:0];
+      next_yw_quarter2_reg    <= next_yw_next[31:0];
+      next_yw_quarter3_reg    <= next_yw_next[15:0];
       next_ctx_reg            <= start_ctx_or_row;
     end
   end
@@ -376,8 +415,9 @@ module rpk_mm_quot (
   assign low_nonzero = !start2_valid_reg && (column_low_reg != 64'd0);
 
   rpk_mm_tiles #(
-      .LOW   (1),
-      .COPIES(4)
+      .LOW     (1),
+      .COPIES  (4),
+      .B_COPIES(4)
   ) u_sw (
       .a({
         48'd0,
@@ -388,13 +428,16 @@ module rpk_mm_quot (
         high_sum_quarter1_reg,
         high_sum_reg
       }),
-      .b(w_sum_reg),
+      .b({
+        48'd0, w_sum_quarter3_reg, 32'd0, w_sum_quarter2_reg, 16'd0, w_sum_quarter1_reg, w_sum_reg
+      }),
       .tiles(sw_tiles)
   );
 
   rpk_mm_tiles #(
-      .LOW   (1),
-      .COPIES(4)
+      .LOW     (1),
+      .COPIES  (4),
+      .B_COPIES(4)
   ) u_cw (
       .a({
         48'd0,
@@ -405,13 +448,22 @@ module rpk_mm_quot (
         high_carry_quarter1_reg,
         high_carry_reg
       }),
-      .b(w_carry_reg),
+      .b({
+        48'd0,
+        w_carry_quarter3_reg,
+        32'd0,
+        w_carry_quarter2_reg,
+        16'd0,
+        w_carry_quarter1_reg,
+        w_carry_reg
+      }),
       .tiles(cw_tiles)
   );
 
   rpk_mm_tiles #(
-      .LOW   (1),
-      .COPIES(4)
+      .LOW     (1),
+      .COPIES  (4),
+      .B_COPIES(4)
   ) u_xw (
       .a({
         48'd0,
@@ -422,7 +474,15 @@ module rpk_mm_quot (
         next_x_quarter1_reg,
         next_x_reg
       }),
-      .b(next_yw_reg),
+      .b({
+        48'd0,
+        next_yw_quarter3_reg,
+        32'd0,
+        next_yw_quarter2_reg,
+        16'd0,
+        next_yw_quarter1_reg,
+        next_yw_reg
+      }),
       .tiles(xw_tiles)
   );
 

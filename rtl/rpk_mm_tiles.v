@@ -6,8 +6,8 @@ module rpk_mm_tiles #(
     // a low product reads only the quarters of a copy below its diagonal
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  64*COPIES-1:0] a,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [64*B_COPIES-1:0] b,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [          511:0] tiles
 );
 
