@@ -448,13 +448,13 @@ Lane Quarter 0          Quarter 1                   Quarter 2               Quar
 3    ``op_x_lane3_reg`` ``op_x_lane3_quarter1_reg`` ``op_x_lane3_high_reg`` ``op_x_lane3_quarter3_reg``
 ==== ================== =========================== ======================= ===========================
 
-Y and N reach the lanes through two copies each, ``op_y_reg`` and
-``op_n_reg`` for the tiles of the low half of X or T and ``op_y_high_reg``
-and ``op_n_high_reg`` for those of its high half. All copies of a word load
-in the same cycle with the same value, so no latency changes. With one copy
-a lane, an operand bit drove the partial products of four tiles, and how well
-synthesis buffered that net decided whether the lanes met the clock.
-Synthesis keeps the copies apart by its keep list.
+Y and N reach the lanes through four copies each, one for the tiles of each
+quarter of X or T, named like those of lane 0's X (``op_y_reg``,
+``op_y_quarter1_reg``, ``op_y_high_reg`` and ``op_y_quarter3_reg``). All
+copies of a word load in the same cycle with the same value, so no latency
+changes. With one copy a lane, an operand bit drove the partial products of
+four tiles, and how well synthesis buffered that net decided whether the
+lanes met the clock. Synthesis keeps the copies apart by its keep list.
 
 The quotient's own copies of T and X (``quot_t_reg``, ``quot_x_reg``) are
 split the same way, one for each quarter of n_0 and y_0, whose full products
@@ -476,7 +476,13 @@ product. The first quotient selects its words
 x0 and y0 by context with three copies of the controller's second start
 cycle, one for x0, one for the y0 of the x0 y0 tiles and one for the y0 of
 the y0 W tiles, so that no select or selected word drives more than one set
-of tiles. No latency changes.
+of tiles. The tiles of the first quotient load in every cycle, since they are
+read only in the cycle after a start, so the command's start enables none of
+their bits. The accumulator's reads for the accumulate and the resolve,
+the quads of a group and the top column (column 4c above the last of c
+groups), take one-hot selects by context, decoded from the group and group
+count a stage early. The accumulate's selects are zero on a context's first
+row. No latency changes.
 
 Controller figures
 ~~~~~~~~~~~~~~~~~~

@@ -270,9 +270,13 @@ module rpk_mm (
   // operand registers
   reg [63:0] op_x_reg;
   reg [255:0] op_y_reg;
+  reg [255:0] op_y_quarter1_reg;
   reg [255:0] op_y_high_reg;
+  reg [255:0] op_y_quarter3_reg;
   reg [255:0] op_n_reg;
+  reg [255:0] op_n_quarter1_reg;
   reg [255:0] op_n_high_reg;
+  reg [255:0] op_n_quarter3_reg;
   reg [63:0] op_t_reg;
   reg [63:0] t_row_a_reg;
   reg [63:0] t_row_b_reg;
@@ -282,10 +286,11 @@ module rpk_mm (
   // Each lane reads four copies of X and T of its own, one for the tiles of
   // each 16-bit quarter of its Y or N word, so that one register bit drives
   // one tile. op_x_reg and op_t_reg are lane 0's quarter 0 copies, and the
-  // _high_reg copies feed quarter 2. Y and N have two copies, op_y_reg and
-  // op_n_reg for the tiles of the low half of X or T and the _high_reg
-  // copies for its high half. The keep list of synthesis holds each copy,
-  // which would otherwise be joined with the others
+  // _high_reg copies feed quarter 2. Y and N have four copies the same way,
+  // one for the tiles of each quarter of X or T, with op_y_reg and op_n_reg
+  // for quarter 0 and the _high_reg copies for quarter 2. The keep list of
+  // synthesis holds each copy, which would otherwise be joined with the
+  // others
   reg [63:0] op_x_quarter1_reg;
   reg [63:0] op_x_high_reg;
   reg [63:0] op_x_quarter3_reg;
@@ -366,9 +371,13 @@ module rpk_mm (
     if (zeroize) begin
       op_x_reg                <= 64'd0;
       op_y_reg                <= 256'd0;
+      op_y_quarter1_reg       <= 256'd0;
       op_y_high_reg           <= 256'd0;
+      op_y_quarter3_reg       <= 256'd0;
       op_n_reg                <= 256'd0;
+      op_n_quarter1_reg       <= 256'd0;
       op_n_high_reg           <= 256'd0;
+      op_n_quarter3_reg       <= 256'd0;
       op_t_reg                <= 64'd0;
       op_x_quarter1_reg       <= 64'd0;
       op_x_high_reg           <= 64'd0;
@@ -425,9 +434,13 @@ module rpk_mm (
       if (issue_valid) begin
         op_x_reg <= x_word;
         op_y_reg <= y_quad;
+        op_y_quarter1_reg <= y_quad;
         op_y_high_reg <= y_quad;
+        op_y_quarter3_reg <= y_quad;
         op_n_reg <= n_quad;
+        op_n_quarter1_reg <= n_quad;
         op_n_high_reg <= n_quad;
+        op_n_quarter3_reg <= n_quad;
         op_t_reg <= t_word;
         op_x_quarter1_reg <= x_word;
         op_x_high_reg <= x_word;
@@ -556,20 +569,30 @@ module rpk_mm (
   generate
     for (q = 0; q < 4; q = q + 1) begin : g_lane
       rpk_mm_lane u_xy (
-          .clk    (clk),
+          .clk(clk),
           .zeroize(zeroize),
-          .a      (lane_x[q]),
-          .a_high (lane_x_high[q]),
-          .b      ({op_y_high_reg[64*q+:64], op_y_reg[64*q+:64]}),
+          .a(lane_x[q]),
+          .a_high(lane_x_high[q]),
+          .b({
+            op_y_quarter3_reg[64*q+:64],
+            op_y_high_reg[64*q+:64],
+            op_y_quarter1_reg[64*q+:64],
+            op_y_reg[64*q+:64]
+          }),
           .product(xy_product[q])
       );
 
       rpk_mm_lane u_tn (
-          .clk    (clk),
+          .clk(clk),
           .zeroize(zeroize),
-          .a      (lane_t[q]),
-          .a_high (lane_t_high[q]),
-          .b      ({op_n_high_reg[64*q+:64], op_n_reg[64*q+:64]}),
+          .a(lane_t[q]),
+          .a_high(lane_t_high[q]),
+          .b({
+            op_n_quarter3_reg[64*q+:64],
+            op_n_high_reg[64*q+:64],
+            op_n_quarter1_reg[64*q+:64],
+            op_n_reg[64*q+:64]
+          }),
           .product(tn_product[q])
       );
     end
@@ -676,17 +699,68 @@ module rpk_mm (
   reg [63:0] prev_tn_b_reg;
 
   wire acc_ctx = pipe_ctx[4];
-  wire acc_fresh = pipe_first_row[4];
-  wire acc_group0 = pipe_group[4] == 4'd0;
-  wire [2:0] prev_carry = acc_group0 ? 3'd0 : (acc_ctx ? prev_carry_b_reg : prev_carry_a_reg);
-  wire [63:0] prev_xy = acc_group0 ? 64'd0 : (acc_ctx ? prev_xy_b_reg : prev_xy_a_reg);
-  wire [63:0] prev_tn = acc_group0 ? 64'd0 : (acc_ctx ? prev_tn_b_reg : prev_tn_a_reg);
+
+  // The selects of the accumulate and resolve reads and of the previous
+  // group's high halves are decoded a stage early, one-hot by context, and
+  // the accumulate's are zero on a context's first row. Decoded in the cycle
+  // of the add, the context, group and count reached every bit of the read
+  // through a wide decode
+  wire read_on = !pipe_first_row[3];
+  wire top_in_range = pipe_groups[3] != 5'd0 && pipe_groups[3] < 5'd16;
+  wire [3:0] top_column = top_in_range ? pipe_groups[3][3:0] : 4'd0;
+  wire [15:0] group_select = 16'd1 << pipe_group[3];
+  wire [15:0] top_select = 16'd1 << top_column;
+  wire prev_on = pipe_group[3] != 4'd0;
+  wire res_top_in_range = pipe_groups[PIPE-1] != 5'd0 && pipe_groups[PIPE-1] < 5'd16;
+  wire [3:0] res_top_column = res_top_in_range ? pipe_groups[PIPE-1][3:0] : 4'd0;
+  wire [15:0] res_group_select = 16'd1 << pipe_group[PIPE-1];
+  wire [15:0] res_top_select = 16'd1 << res_top_column;
+  reg [15:0] acc_read_a_reg;
+  reg [15:0] acc_read_b_reg;
+  reg [15:0] acc_top_a_reg;
+  reg [15:0] acc_top_b_reg;
+  reg prev_a_reg;
+  reg prev_b_reg;
+  reg [15:0] res_read_a_reg;
+  reg [15:0] res_read_b_reg;
+  reg [15:0] res_top_a_reg;
+  reg [15:0] res_top_b_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || zeroize) begin
+      acc_read_a_reg <= 16'd1;
+      acc_read_b_reg <= 16'd0;
+      acc_top_a_reg  <= 16'd1;
+      acc_top_b_reg  <= 16'd0;
+      prev_a_reg     <= 1'b0;
+      prev_b_reg     <= 1'b0;
+      res_read_a_reg <= 16'd1;
+      res_read_b_reg <= 16'd0;
+      res_top_a_reg  <= 16'd1;
+      res_top_b_reg  <= 16'd0;
+    end else begin
+      acc_read_a_reg <= (read_on && !pipe_ctx[3]) ? group_select : 16'd0;
+      acc_read_b_reg <= (read_on && pipe_ctx[3]) ? group_select : 16'd0;
+      acc_top_a_reg  <= (read_on && !pipe_ctx[3]) ? top_select : 16'd0;
+      acc_top_b_reg  <= (read_on && pipe_ctx[3]) ? top_select : 16'd0;
+      prev_a_reg     <= prev_on && !pipe_ctx[3];
+      prev_b_reg     <= prev_on && pipe_ctx[3];
+      res_read_a_reg <= pipe_ctx[PIPE-1] ? 16'd0 : res_group_select;
+      res_read_b_reg <= pipe_ctx[PIPE-1] ? res_group_select : 16'd0;
+      res_top_a_reg  <= pipe_ctx[PIPE-1] ? 16'd0 : res_top_select;
+      res_top_b_reg  <= pipe_ctx[PIPE-1] ? res_top_select : 16'd0;
+    end
+  end
+
+  wire [2:0] prev_carry = ({3{prev_a_reg}} & prev_carry_a_reg) | ({3{prev_b_reg}} & prev_carry_b_reg);
+  wire [63:0] prev_xy = ({64{prev_a_reg}} & prev_xy_a_reg) | ({64{prev_b_reg}} & prev_xy_b_reg);
+  wire [63:0] prev_tn = ({64{prev_a_reg}} & prev_tn_a_reg) | ({64{prev_b_reg}} & prev_tn_b_reg);
   wire [66:0] column[0:4];
 
   generate
     for (q = 0; q < 4; q = q + 1) begin : g_column
-      wire [63:0] old_sum = acc_fresh ? 64'd0 : acc_read_sum[64*q+:64];
-      wire [ 2:0] old_carry = acc_fresh ? 3'd0 : acc_read_carry[3*q+:3];
+      wire [63:0] old_sum = acc_read_sum[64*q+:64];
+      wire [ 2:0] old_carry = acc_read_carry[3*q+:3];
       wire [63:0] high_xy = (q == 0) ? prev_xy : xy_product[(q+3)%4][127:64];
       wire [63:0] high_tn = (q == 0) ? prev_tn : tn_product[(q+3)%4][127:64];
       assign column[q] = {3'd0, old_sum} + {64'd0, old_carry} +
@@ -695,7 +769,7 @@ module rpk_mm (
     end
   endgenerate
 
-  assign column[4] = (acc_fresh ? 67'd0 : ({3'd0, acc_read_top_sum} + {64'd0, acc_read_top_carry})) +
+  assign column[4] = {3'd0, acc_read_top_sum} + {64'd0, acc_read_top_carry} +
                      {3'd0, xy_product[3][127:64]} + {3'd0, tn_product[3][127:64]};
 
   always @(posedge clk) begin
@@ -741,16 +815,18 @@ module rpk_mm (
       .write_last   (pipe_last_group[5]),
       .write_sum    (acc_sum_reg),
       .write_carry  (acc_carry_reg),
-      .acc_count    (pipe_groups[4]),
-      .res_count    (pipe_groups[PIPE]),
-      .acc_ctx      (acc_ctx),
-      .acc_group    (pipe_group[4]),
+      .acc_top_a    (acc_top_a_reg),
+      .acc_top_b    (acc_top_b_reg),
+      .res_top_a    (res_top_a_reg),
+      .res_top_b    (res_top_b_reg),
+      .acc_read_a   (acc_read_a_reg),
+      .acc_read_b   (acc_read_b_reg),
       .acc_sum      (acc_read_sum),
       .acc_carry    (acc_read_carry),
       .acc_top_sum  (acc_read_top_sum),
       .acc_top_carry(acc_read_top_carry),
-      .res_ctx      (pipe_ctx[PIPE]),
-      .res_group    (pipe_group[PIPE]),
+      .res_read_a   (res_read_a_reg),
+      .res_read_b   (res_read_b_reg),
       .res_sum      (res_read_sum),
       .res_carry    (res_read_carry),
       .res_top_sum  (res_read_top_sum),

@@ -8,19 +8,22 @@ module rpk_mm_accum (
     input  wire         write_last,
     input  wire [319:0] write_sum,
     input  wire [ 17:0] write_carry,
-    // group count c of the product at each read, for column 4c above its last group
-    input  wire [  4:0] acc_count,
-    input  wire [  4:0] res_count,
-    // accumulate read
-    input  wire         acc_ctx,
-    input  wire [  3:0] acc_group,
+    // column 4c above the last group of c groups, one-hot by c for each
+    // context, with bit 0 for column 64
+    input  wire [ 15:0] acc_top_a,
+    input  wire [ 15:0] acc_top_b,
+    input  wire [ 15:0] res_top_a,
+    input  wire [ 15:0] res_top_b,
+    // accumulate read, one-hot by group for each context
+    input  wire [ 15:0] acc_read_a,
+    input  wire [ 15:0] acc_read_b,
     output wire [255:0] acc_sum,
     output wire [ 11:0] acc_carry,
     output wire [ 63:0] acc_top_sum,
     output wire [  2:0] acc_top_carry,
-    // resolve read
-    input  wire         res_ctx,
-    input  wire [  3:0] res_group,
+    // resolve read, one-hot by group for each context
+    input  wire [ 15:0] res_read_a,
+    input  wire [ 15:0] res_read_b,
     output wire [255:0] res_sum,
     output wire [ 11:0] res_carry,
     output wire [ 63:0] res_top_sum,
@@ -118,61 +121,68 @@ module rpk_mm_accum (
     end
   endgenerate
 
-  // quad reads
+  // quad reads and column 4c, each an and-or of the columns by its one-hot
+  // selects
   genvar k;
   generate
     for (k = 0; k < 4; k = k + 1) begin : g_read
-      localparam [1:0] LANE = k;
-      wire [5:0] acc_index = {acc_group, LANE};
-      wire [5:0] res_index = {res_group, LANE};
+      reg [63:0] acc_sum_or;
+      reg [ 2:0] acc_carry_or;
+      reg [63:0] res_sum_or;
+      reg [ 2:0] res_carry_or;
+      integer    g;
 
-      assign acc_sum[64*k+:64] = acc_ctx ? sum_b_reg[acc_index] : sum_a_reg[acc_index];
-      assign acc_carry[3*k+:3] = acc_ctx ? carry_b_reg[acc_index] : carry_a_reg[acc_index];
-      assign res_sum[64*k+:64] = res_ctx ? sum_b_reg[res_index] : sum_a_reg[res_index];
-      assign res_carry[3*k+:3] = res_ctx ? carry_b_reg[res_index] : carry_a_reg[res_index];
+      always @(*) begin
+        acc_sum_or   = 64'd0;
+        acc_carry_or = 3'd0;
+        res_sum_or   = 64'd0;
+        res_carry_or = 3'd0;
+        for (g = 0; g < 16; g = g + 1) begin
+          acc_sum_or = acc_sum_or | ({64{acc_read_a[g]}} & sum_a_reg[4*g+k]) |
+                       ({64{acc_read_b[g]}} & sum_b_reg[4*g+k]);
+          acc_carry_or = acc_carry_or | ({3{acc_read_a[g]}} & carry_a_reg[4*g+k]) |
+                         ({3{acc_read_b[g]}} & carry_b_reg[4*g+k]);
+          res_sum_or = res_sum_or | ({64{res_read_a[g]}} & sum_a_reg[4*g+k]) |
+                       ({64{res_read_b[g]}} & sum_b_reg[4*g+k]);
+          res_carry_or = res_carry_or | ({3{res_read_a[g]}} & carry_a_reg[4*g+k]) |
+                         ({3{res_read_b[g]}} & carry_b_reg[4*g+k]);
+        end
+      end
+
+      assign acc_sum[64*k+:64] = acc_sum_or;
+      assign acc_carry[3*k+:3] = acc_carry_or;
+      assign res_sum[64*k+:64] = res_sum_or;
+      assign res_carry[3*k+:3] = res_carry_or;
     end
   endgenerate
 
-  // column 4c, c from 1 to 16
-  reg [63:0] acc_top_sum_a;
-  reg [2:0] acc_top_carry_a;
-  reg [63:0] acc_top_sum_b;
-  reg [2:0] acc_top_carry_b;
-  reg [63:0] res_top_sum_a;
-  reg [2:0] res_top_carry_a;
-  reg [63:0] res_top_sum_b;
-  reg [2:0] res_top_carry_b;
+  reg [63:0] acc_top_sum_or;
+  reg [2:0] acc_top_carry_or;
+  reg [63:0] res_top_sum_or;
+  reg [2:0] res_top_carry_or;
 
   integer c;
   always @(*) begin
-    acc_top_sum_a   = sum64_a_reg;
-    acc_top_carry_a = carry64_a_reg;
-    acc_top_sum_b   = sum64_b_reg;
-    acc_top_carry_b = carry64_b_reg;
-    res_top_sum_a   = sum64_a_reg;
-    res_top_carry_a = carry64_a_reg;
-    res_top_sum_b   = sum64_b_reg;
-    res_top_carry_b = carry64_b_reg;
+    acc_top_sum_or   = ({64{acc_top_a[0]}} & sum64_a_reg) | ({64{acc_top_b[0]}} & sum64_b_reg);
+    acc_top_carry_or = ({3{acc_top_a[0]}} & carry64_a_reg) | ({3{acc_top_b[0]}} & carry64_b_reg);
+    res_top_sum_or   = ({64{res_top_a[0]}} & sum64_a_reg) | ({64{res_top_b[0]}} & sum64_b_reg);
+    res_top_carry_or = ({3{res_top_a[0]}} & carry64_a_reg) | ({3{res_top_b[0]}} & carry64_b_reg);
     for (c = 1; c < 16; c = c + 1) begin
-      if ({27'd0, acc_count} == c) begin
-        acc_top_sum_a   = sum_a_reg[4*c];
-        acc_top_carry_a = carry_a_reg[4*c];
-        acc_top_sum_b   = sum_b_reg[4*c];
-        acc_top_carry_b = carry_b_reg[4*c];
-      end
-      if ({27'd0, res_count} == c) begin
-        res_top_sum_a   = sum_a_reg[4*c];
-        res_top_carry_a = carry_a_reg[4*c];
-        res_top_sum_b   = sum_b_reg[4*c];
-        res_top_carry_b = carry_b_reg[4*c];
-      end
+      acc_top_sum_or = acc_top_sum_or | ({64{acc_top_a[c]}} & sum_a_reg[4*c]) |
+                       ({64{acc_top_b[c]}} & sum_b_reg[4*c]);
+      acc_top_carry_or = acc_top_carry_or | ({3{acc_top_a[c]}} & carry_a_reg[4*c]) |
+                         ({3{acc_top_b[c]}} & carry_b_reg[4*c]);
+      res_top_sum_or = res_top_sum_or | ({64{res_top_a[c]}} & sum_a_reg[4*c]) |
+                       ({64{res_top_b[c]}} & sum_b_reg[4*c]);
+      res_top_carry_or = res_top_carry_or | ({3{res_top_a[c]}} & carry_a_reg[4*c]) |
+                         ({3{res_top_b[c]}} & carry_b_reg[4*c]);
     end
   end
 
-  assign acc_top_sum = acc_ctx ? acc_top_sum_b : acc_top_sum_a;
-  assign acc_top_carry = acc_ctx ? acc_top_carry_b : acc_top_carry_a;
-  assign res_top_sum = res_ctx ? res_top_sum_b : res_top_sum_a;
-  assign res_top_carry = res_ctx ? res_top_carry_b : res_top_carry_a;
+  assign acc_top_sum = acc_top_sum_or;
+  assign acc_top_carry = acc_top_carry_or;
+  assign res_top_sum = res_top_sum_or;
+  assign res_top_carry = res_top_carry_or;
 
   assign sum0_a = sum_a_reg[0];
   assign carry0_a = carry_a_reg[0];

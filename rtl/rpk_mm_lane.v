@@ -3,7 +3,7 @@ module rpk_mm_lane (
     input  wire         zeroize,
     input  wire [127:0] a,
     input  wire [127:0] a_high,
-    input  wire [127:0] b,
+    input  wire [255:0] b,
     output wire [127:0] product
 );
 
@@ -18,12 +18,12 @@ module rpk_mm_lane (
   reg  [127:0] product_reg;
 
   // each 16-bit quarter of b has its own copy of a, two in a for the low
-  // half and two in a_high for the high half. b has two copies, the low one
-  // for the tiles of a's low half and the high one for its high half
+  // half and two in a_high for the high half, and each quarter of a has its
+  // own copy of b
   rpk_mm_tiles #(
       .LOW     (0),
       .COPIES  (4),
-      .B_COPIES(2)
+      .B_COPIES(4)
   ) u_tiles (
       .a    ({a_high, a}),
       .b    (b),

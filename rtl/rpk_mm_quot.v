@@ -142,11 +142,11 @@ module rpk_mm_quot (
     end
   end
 
-  // The W tiles of stage 3 take their own copies of W, loaded at the start
-  // of every product one cycle apart, to split the fanout of W over three
-  // sets of tiles. Each set has one copy for each quarter of its other
-  // operand, as wide as the quarters that its tiles read, loaded from the
-  // copy of w for the same quarter
+  // The W tiles of stage 3 take their own copies of W, loaded in the second
+  // cycle of every product, to split the fanout of W over three sets of
+  // tiles. Each set has one copy for each quarter of its other operand, as
+  // wide as the quarters that its tiles read, loaded from the copy of w for
+  // the same quarter
   reg [63:0] w_sum_reg;
   reg [47:0] w_sum_quarter1_reg;
   reg [31:0] w_sum_quarter2_reg;
@@ -167,13 +167,11 @@ module rpk_mm_quot (
       w_carry_quarter2_reg <= 32'd0;
       w_carry_quarter3_reg <= 16'd0;
     end else begin
-      if (start_valid) begin
-        w_sum_reg          <= w;
-        w_sum_quarter1_reg <= w_quarters[47:0];
-        w_sum_quarter2_reg <= w_quarters[79:48];
-        w_sum_quarter3_reg <= w_quarters[95:80];
-      end
       if (start1_valid_reg) begin
+        w_sum_reg            <= w;
+        w_sum_quarter1_reg   <= w_quarters[47:0];
+        w_sum_quarter2_reg   <= w_quarters[79:48];
+        w_sum_quarter3_reg   <= w_quarters[95:80];
         w_carry_reg          <= w;
         w_carry_quarter1_reg <= w_quarters[47:0];
         w_carry_quarter2_reg <= w_quarters[79:48];
@@ -186,6 +184,8 @@ module rpk_mm_quot (
   wire [63:0] yw_sum = yw_sum_reg;
   wire [63:0] yw_carry = yw_carry_reg;
 
+  // The start tiles load in every cycle and are read only in the cycle after
+  // a start. An enable would carry the command's start to every bit
   always @(posedge clk) begin
     if (zeroize) begin
       xy_start_tile_reg <= 512'd0;
@@ -196,11 +196,9 @@ module rpk_mm_quot (
       yw_a_reg          <= 64'd0;
       yw_b_reg          <= 64'd0;
     end else begin
-      if (start_valid) begin
-        xy_start_tile_reg <= xy_start_tiles;
-        yw_tile_reg       <= yw_tiles;
-        start_x0_reg      <= start_x0;
-      end
+      xy_start_tile_reg <= xy_start_tiles;
+      yw_tile_reg       <= yw_tiles;
+      start_x0_reg      <= start_x0;
       if (start1_valid_reg) begin
         yw_sum_reg   <= yw_csa_sum;
         yw_carry_reg <= yw_csa_carry;

@@ -44,6 +44,8 @@ public_flat_rw -module "rpk_mm" -var "op_x_quarter1_reg"
 public_flat_rw -module "rpk_mm" -var "op_x_quarter3_reg"
 public_flat_rw -module "rpk_mm" -var "op_x_reg"
 public_flat_rw -module "rpk_mm" -var "op_y_high_reg"
+public_flat_rw -module "rpk_mm" -var "op_y_quarter1_reg"
+public_flat_rw -module "rpk_mm" -var "op_y_quarter3_reg"
 public_flat_rw -module "rpk_mm" -var "op_y_reg"
 public_flat_rw -module "rpk_mm" -var "pending_reg"
 public_flat_rw -module "rpk_mm" -var "pipe_valid"
