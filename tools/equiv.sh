@@ -1,6 +1,7 @@
 #!/bin/bash
 # proves a netlist equal to its RTL with eqcheck; any end but a proof fails
-# usage: equiv.sh TOP FILE_LIST NETLIST STAGES OUT_DIR [BOXES], boxes separated by commas
+# usage: equiv.sh TOP FILE_LIST NETLIST STAGES OUT_DIR [BOXES], boxes separated by commas;
+# EQ_PARAMS gives the top's parameters as name=value words
 set -euo pipefail
 top=$1 file_list=$2 netlist=$3 stages=$4 out=$5 box=${6:-}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -10,6 +11,10 @@ box_args=()
 for name in ${box//,/ }; do
   box_args+=(--blackbox "$name")
 done
+param_args=()
+for param in ${EQ_PARAMS:-}; do
+  param_args+=(-G "$param")
+done
 
 # the checker takes its inputs one folder below the folder it runs in
 rm -rf "$out"
@@ -17,7 +22,7 @@ mkdir -p "$out/in"
 cp "$netlist" "$out/in/net.v"
 cp -r "$stages" "$out/in/stages"
 sources=$(sed -n 's/^\(rtl\/.*\.v\)$/\1/p' "$file_list")
-gatesyn ref --top "$top" $(printf -- '--lib %s ' $libs) "${box_args[@]}" --findings "$out/in/ref.findings" \
+gatesyn ref --top "$top" $(printf -- '--lib %s ' $libs) "${box_args[@]}" "${param_args[@]}" --findings "$out/in/ref.findings" \
   -o "$out/in/ref.v" -I rtl --ignore-assertions $sources
 
 lib_list=$(printf "'%s', " $libs)

@@ -1,10 +1,17 @@
 # synthesis of a layout's netlist at the slow corner, with the stages that
 # guide the equivalence checker
-# argv: top file_list sdc out_dir keep_prefix ?boxes box_lib..?, boxes separated
-# by commas; keep_prefix is the unit's instance path in rpk_top with its dot,
-# or - for none
-lassign $argv top file_list sdc out_dir keep_prefix box
-set box_libs [lrange $argv 6 end]
+# argv: top file_list sdc out_dir keep_prefix ?-parameter name=value..?
+# ?boxes box_lib..?, boxes separated by commas; keep_prefix is the unit's
+# instance path in rpk_top with its dot, or - for none
+lassign $argv top file_list sdc out_dir keep_prefix
+set rest [lrange $argv 5 end]
+set params {}
+while {[lindex $rest 0] eq "-parameter"} {
+  lappend params [lindex $rest 1]
+  set rest [lrange $rest 2 end]
+}
+set box [lindex $rest 0]
+set box_libs [lrange $rest 1 end]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 foreach name {AO INVBUF OA SIMPLE} {
   read_liberty [glob $lib_dir/asap7sc7p5t_${name}_RVT_SS_nldm_*.lib*]
@@ -31,6 +38,9 @@ close $fh
 set_design_rules -same_polarity -apart_behind_keeps
 foreach name [split $box ,] {
   read_rtl -blackbox $name
+}
+foreach param $params {
+  read_rtl -parameter $param
 }
 read_rtl -top $top -ignore_assertions {*}$files
 read_sdc $sdc
