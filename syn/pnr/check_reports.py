@@ -1,7 +1,9 @@
 """Reads the reports of one layout of the stock flow and fails on a missing
 report, section or figure, or on any violation.
 
-usage: check_reports.py WORK_HOME DESIGN
+usage: check_reports.py WORK_HOME DESIGN [MODULE]
+
+DESIGN names the layout's results, MODULE its top module where that differs.
 """
 
 import json
@@ -139,10 +141,11 @@ def run_time(check, logs):
 
 
 def main():
-    if len(sys.argv) != 3:
+    if len(sys.argv) not in (3, 4):
         print(__doc__)
         return 2
     work, design = Path(sys.argv[1]), sys.argv[2]
+    module = sys.argv[3] if len(sys.argv) == 4 else design
     reports = work / "reports" / PLATFORM / design / VARIANT
     logs = work / "logs" / PLATFORM / design / VARIANT
     check = Check()
@@ -214,7 +217,7 @@ def main():
             check.fail(f"{count} {key} violations at all corners")
 
     results = work / "results" / PLATFORM / design / VARIANT
-    ports_unbudgeted = port_budget(check, results / "6_final.v", results / "6_final.sdc", design)
+    ports_unbudgeted = port_budget(check, results / "6_final.v", results / "6_final.sdc", module)
 
     elapsed = run_time(check, logs)
 

@@ -1,16 +1,18 @@
 # One layout configuration for every unit: DESIGN_NAME comes from the make
-# call, the unit's own settings from its row of units.mk.
+# call, the unit's own settings from its row of units.mk. A row named
+# otherwise than its module (PNR_NAME) keeps that name for its results.
 PNR_DIR := $(dir $(DESIGN_CONFIG))
 include $(PNR_DIR)units.mk
 
-PNR_ROW := $(PNR_UNIT.$(DESIGN_NAME))
+PNR_NAME ?= $(DESIGN_NAME)
+PNR_ROW := $(PNR_UNIT.$(PNR_NAME))
 ifeq ($(strip $(PNR_ROW)),)
-$(error no row for unit '$(DESIGN_NAME)' in $(PNR_DIR)units.mk)
+$(error no row for unit '$(PNR_NAME)' in $(PNR_DIR)units.mk)
 endif
 
 export PLATFORM        = asap7
 export DESIGN_NAME
-export DESIGN_NICKNAME = $(DESIGN_NAME)
+export DESIGN_NICKNAME = $(PNR_NAME)
 
 # the synthesized netlist comes from make pnr
 export SDC_FILE        = $(PNR_DIR)constraint.sdc
@@ -32,11 +34,14 @@ endif
 # units laid out before, from their abstracts
 ifeq ($(PNR_MACROS),mm)
 PNR_BLOCK_RESULTS = $(WORK_HOME)/../$(1)/results/asap7/$(1)/base
-export ADDITIONAL_LEFS = $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b).lef)
-export ADDITIONAL_LIBS = $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b)_WC.lib)
-export ADDITIONAL_GDS  = $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/6_final.gds)
+export ADDITIONAL_LEFS = $(foreach b,$(PNR_BLOCKS.$(PNR_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b).lef)
+export ADDITIONAL_LIBS = $(foreach b,$(PNR_BLOCKS.$(PNR_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b)_WC.lib)
+export ADDITIONAL_GDS  = $(foreach b,$(PNR_BLOCKS.$(PNR_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/6_final.gds)
 PNR_WC_LIBS = $(ADDITIONAL_LIBS)
-PNR_BC_LIBS = $(foreach b,$(PNR_BLOCKS.$(DESIGN_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b)_BC.lib)
+PNR_BC_LIBS = $(foreach b,$(PNR_BLOCKS.$(PNR_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b)_BC.lib)
+# the units' grids have their pins on M6, which the platform's grid for
+# layouts with blocks reaches
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 endif
 
 export CORNER          = WC
