@@ -57,6 +57,7 @@ PNR_LISTS := $(sort $(foreach r,$(PNR_ROWS),$(word 1,$(PNR_UNIT.$(r)))))
 $(foreach l,$(PNR_LISTS),$(eval PNR_SOURCES.$(l) := $(RTL)/$(l) $(shell grep -x 'rtl/.*\.v' $(RTL)/$(l)) $(wildcard $(RTL)/*.vh)))
 $(foreach r,$(PNR_ROWS),$(eval $(PNR_SYN)/$(r).stamp: $(PNR_SOURCES.$(word 1,$(PNR_UNIT.$(r))))))
 $(foreach t,$(PNR_TOPS),$(eval $(PNR_SYN)/$(t).stamp $(PNR_BUILD)/$(t).done: $(PNR_BLOCKS.$(t):%=$(PNR_BUILD)/%.abstract)))
+$(foreach t,$(PNR_TOPS),$(eval $(PNR_BUILD)/$(t).done: $(wildcard syn/pnr/$(t)_*.tcl)))
 
 # a row with parameters is first compared with the instance it names
 PNR_ELAB = $(PNR_SYN)/elab/$(1)
