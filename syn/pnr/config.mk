@@ -39,9 +39,10 @@ export ADDITIONAL_LIBS = $(foreach b,$(PNR_BLOCKS.$(PNR_NAME)),$(call PNR_BLOCK_
 export ADDITIONAL_GDS  = $(foreach b,$(PNR_BLOCKS.$(PNR_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/6_final.gds)
 PNR_WC_LIBS = $(ADDITIONAL_LIBS)
 PNR_BC_LIBS = $(foreach b,$(PNR_BLOCKS.$(PNR_NAME)),$(call PNR_BLOCK_RESULTS,$(b))/$(b)_BC.lib)
-# the units' grids have their pins on M6, which the platform's grid for
-# layouts with blocks reaches
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+# the top's own power grid, and the units placed by hand; the flow's macro
+# placer had placed none after ten minutes
+export PDN_TCL = $(PNR_DIR)$(PNR_NAME)_pdn.tcl
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)$(PNR_NAME)_macros.tcl
 endif
 
 export CORNER          = WC
