@@ -50,14 +50,14 @@ PNR_UNIT.rpk_entropy      := rpk_top.f u_entropy.                           50  
 PNR_UNITS += rpk_cmd_mux
 PNR_UNIT.rpk_cmd_mux      := rpk_top.f u_cmd_mux.                           10      1    0.65 -
 # the DMA's two command multiplexers, one module with two widths
-PNR_UNITS += rpk_dma_cmd_mux_rd
-PNR_UNIT.rpk_dma_cmd_mux_rd := rpk_top.f u_rd_mux.                          10      1    0.65 - dense_pins
-PNR_MODULE.rpk_dma_cmd_mux_rd := rpk_dma_cmd_mux
-PNR_PARAMS.rpk_dma_cmd_mux_rd := WIDTH=80
-PNR_UNITS += rpk_dma_cmd_mux_wr
-PNR_UNIT.rpk_dma_cmd_mux_wr := rpk_top.f u_wr_mux.                          10      1    0.65 - dense_pins
-PNR_MODULE.rpk_dma_cmd_mux_wr := rpk_dma_cmd_mux
-PNR_PARAMS.rpk_dma_cmd_mux_wr := WIDTH=228
+PNR_UNITS += rpk_dma_rd_mux
+PNR_UNIT.rpk_dma_rd_mux   := rpk_top.f u_rd_mux.                            10      1    0.65 - dense_pins
+PNR_MODULE.rpk_dma_rd_mux := rpk_dma_cmd_mux
+PNR_PARAMS.rpk_dma_rd_mux := WIDTH=80
+PNR_UNITS += rpk_dma_wr_mux
+PNR_UNIT.rpk_dma_wr_mux   := rpk_top.f u_wr_mux.                            10      1    0.65 - dense_pins
+PNR_MODULE.rpk_dma_wr_mux := rpk_dma_cmd_mux
+PNR_PARAMS.rpk_dma_wr_mux := WIDTH=228
 PNR_UNITS += rpk_mm_ctrl
 PNR_UNIT.rpk_mm_ctrl      := rpk_mm.f  u_arith.u_mm0.u_ctrl.                50      1    0.65 -
 PNR_UNITS += rpk_arith_route
