@@ -25,6 +25,13 @@ sources=$(sed -n 's/^\(rtl\/.*\.v\)$/\1/p' "$file_list")
 gatesyn ref --top "$top" $(printf -- '--lib %s ' $libs) "${box_args[@]}" "${param_args[@]}" --findings "$out/in/ref.findings" \
   -o "$out/in/ref.v" -I rtl --ignore-assertions $sources
 
+# the stages name the boxes too, so each gets their declarations
+if [ -n "$box" ]; then
+  for stage in "$out"/in/stages/*.v; do
+    cat "$out/in/ref.v.boxes" >>"$stage"
+  done
+fi
+
 lib_list=$(printf "'%s', " $libs)
 # a unit without a clock port, such as a table, is checked without a clock
 clock="['clk']"
