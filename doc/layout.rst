@@ -45,6 +45,20 @@ multiplier, which then took 24,158 hold buffers.
 The flow's timing-driven placement and its repairs after placement, the
 clock tree and global routing stay on in every layout.
 
+Each step is redone only when what it reads has changed: synthesis when the
+unit's row, the RTL of its file list, the constraints or the synthesis script
+change, and the layout when the netlist, the row, the configuration, the
+constraints or the layout's scripts change. Synthesis replaces the netlist only
+when the new one differs, so a change of the RTL lays out again only the units
+whose netlist it changes. To lay out a unit again on the same inputs, its
+``build/pnr/<unit>.done`` is removed.
+
+A row may be named otherwise than its module. It then names the module and
+the module's parameters, which synthesis and the equivalence reference both
+take, and synthesis first elaborates ``rpk_top`` and fails unless the module
+with these parameters has exactly the logic of the instance that the row's
+instance path names.
+
 Units
 -----
 
@@ -67,12 +81,28 @@ Its store alone has 178,626 cells. It is one module with no submodule and no
 parameter of its size, so it is laid out whole. The ECC complex ``rpk_ecc``
 holds the field register file, so it is not laid out as one.
 
+The DMA's command multiplexer ``rpk_dma_cmd_mux`` has two instances in
+``rpk_top`` with different widths, the read commands' (``u_rd_mux``, 80 bits)
+and the write commands' (``u_wr_mux``, 228 bits). Each has a row of its own,
+``rpk_dma_rd_mux`` and ``rpk_dma_wr_mux``, which names the module and
+its ``WIDTH``.
+
+The multiplier's top ``rpk_mm`` is laid out over its units (``make
+pnr-rpk_mm``). Each unit's layout gives an abstract, the flow's LEF view of
+its die and pins with its timing models at WC and BC (``make
+pnr-abstract-<unit>``, run only on a layout that passes the report check).
+The top is synthesized with the units as boxes, timed by their WC models, and
+its 21 unit instances (the controller, nine stores, eight lanes, the
+accumulator, the quotient datapath and the final stage) are macros, placed
+by ``syn/pnr/rpk_mm_macros.tcl``. The top has a power grid of its own
+(``syn/pnr/rpk_mm_pdn.tcl``). The paths between the units are timed in the
+layout at both corners through the models.
+``make pnr-rpk_mm`` first brings every unit's layout and abstract up to
+date, so after a change of the multiplier's RTL the same command lays out
+again exactly the units whose netlist changed, and then the top.
+
 Not laid out: the tops ``rpk_top``, ``rpk_arith`` and ``rpk_ecc`` with their
-units as macros, the multiplier's top ``rpk_mm`` with its units as macros
-(``make pnr-rpk_mm``, configured in the table, needs the units' abstracts of
-``make pnr-abstract-<unit>`` and has not run), and the DMA's command
-multiplexer ``rpk_dma_cmd_mux``, whose two instances in ``rpk_top`` differ
-in their parameters.
+units as macros.
 
 Targets
 -------
@@ -109,6 +139,8 @@ Unit                  Part                                           Cells (synt
 ``rpk_keystore``      key store, 4 RAM macros                        4,709             8,242          14,316      920.6         37.7         17.4         0          0.8 min  pass  proved
 ``rpk_validator``     validator                                      539               815            81          746.1         42.0         36.4         0          0.4 min  pass  proved
 ``rpk_cmd_mux``       command multiplexer                            73                433            34          1,212.5       180.7        137.1        0          0.4 min  pass  proved
+``rpk_dma_rd_mux``    DMA command multiplexer, reads (80 bits)       91                417            31          1,239.0       71.7         62.9         0          0.3 min  pass  proved
+``rpk_dma_wr_mux``    DMA command multiplexer, writes (228 bits)     241               1,066          83          1,189.9       75.2         63.2         0          0.5 min  pass  proved
 ``rpk_arith_route``   arithmetic route (one of two)                  2,203             2,376          268         591.3         43.4         37.5         0          0.2 min  pass  proved
 ``rpk_modarith``      modular arithmetic, with the constant unit     128,173           146,502        20,482      273.8         45.7         23.5         0          6.9 min  pass  proved
 ``rpk_expseq``        exponentiation sequencer                       7,644             8,264          984         692.6         13.2         35.8         0          0.3 min  pass  proved
@@ -144,6 +176,14 @@ other jobs, without synthesis. Every figure of a row was measured by
 multiplier's six units and its top with them as boxes, each synthesized
 alone with the same constraints, are also proved equal to their RTL (``make
 equiv-units-rpk_mm``, all seven proved).
+
+The multiplier's six units were laid out again (``make pnr-<unit>``) on the
+landed RTL, on two cores, and gave the figures of their rows but the run
+time, which was from 0.3 to 4.9 minutes, and ``make equiv-<unit>`` again
+proved them. The command multiplexers' rows were laid out on
+two cores. Writing the abstract and the two timing models of a unit
+(``make pnr-abstract-<unit>``) took from 1 minute (the controller) to 6
+minutes (the quotient datapath).
 
 Notes
 -----
@@ -191,3 +231,47 @@ M5, had a longer tree (659 to 663 ps), hold slack of -127.6 ps at WC and
 tree to 443 to 446 ps, but its hold repair again stopped at the limit
 (48,575 buffers), and the router still had 81,412 violations to clear after
 its first pass when it was stopped for time, so it gave no figures.
+
+The multiplier's top (``make pnr-rpk_mm``) is not yet laid out to the
+end. The command brought the six units and their abstracts up to date,
+synthesized the top (89,422 cells besides the 21 units), and ``make
+equiv-syn-rpk_mm`` proved that netlist equal to the RTL with the units as
+boxes. The die is 682 um a side at 50% utilization. Global placement, on two
+cores of a loaded machine, had run for over an hour with the estimate of the
+worst setup slack at WC near -1,840 ps throughout, when the run was stopped
+for time. The flow's macro placer had placed none of the units after ten
+minutes, so they are placed by ``syn/pnr/rpk_mm_macros.tcl``: the stores in a
+column on each side, each beside its next store, and the datapath between.
+
+Timed with the units' WC models and no wires (a run of the static timing
+analyzer on the netlist of ``make pnr-syn-rpk_mm``), the top meets setup by
+only 37.7 ps. Three kinds of path cross the logic of two units within one
+cycle, and each unit was laid out with 500 ps outside it at every port, so
+these paths keep almost nothing for the wires between the units:
+
+=============================================== =========== ===============
+Path                                            No wires    First placement
+=============================================== =========== ===============
+``cmd_m`` through controller to quotient       37.7 ps     -578.2 ps
+pipeline through accumulator to final stage     154.8 ps    -599.8 ps
+pipeline through accumulator to top's carries   255.8 ps    -1,402.2 ps
+=============================================== =========== ===============
+
+The first runs from the input ``cmd_m`` through the controller's
+combinational ``start_valid`` (1,234.5 ps) into the quotient datapath, whose
+setup time there is 545.8 ps after its own tree of 177.2 ps. The second runs
+from the top's pipeline registers through the accumulator's combinational
+``res_sum`` and ``res_carry`` (about 650 ps) into the final stage's
+``chunk_sum`` and ``chunk_carry``, whose setup time is 1,343 ps. The third
+runs through the accumulator's ``acc_sum`` (682 ps) and a carry chain of
+the top into ``acc_carry_reg`` and ``acc_sum_reg``. The last column is the
+analyzer on the placement before timing-driven placement, after the repair
+of slew and capacitance. A register at the controller's ``start_valid`` and
+at the accumulator's outputs, or a larger share of the port budget at these
+ports, is needed before the top can meet setup.
+
+The units keep their own power grids. Their grids have their pins on M6,
+under the units' own wiring on M7, which the platform's grid for layouts
+with blocks cannot reach, so the top's grid (``syn/pnr/rpk_mm_pdn.tcl``)
+serves its own cells and leaves the units' supply pins unconnected. Units
+routed up to M6 would leave M7 to the top's grid.
