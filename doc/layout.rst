@@ -237,11 +237,21 @@ end. The command brought the six units and their abstracts up to date,
 synthesized the top (89,422 cells besides the 21 units), and ``make
 equiv-syn-rpk_mm`` proved that netlist equal to the RTL with the units as
 boxes. The die is 682 um a side at 50% utilization. Global placement, on two
-cores of a loaded machine, had run for over an hour with the estimate of the
-worst setup slack at WC near -1,840 ps throughout, when the run was stopped
-for time. The flow's macro placer had placed none of the units after ten
+cores of a loaded machine, ran for about an hour and was stopped for time
+before the clock tree. Its estimate of the worst setup slack at WC stayed
+near -1,840 ps, and its estimate of the routes stayed far over what fits:
+about 25 m of wire, with the fullest 5% of the routing tiles asking for 8
+times their horizontal and 3.7 times their vertical capacity. The units
+take the whole of M1 to M7 over their dies, and the top joins them by
+buses of their full width: each of the nine stores gives its 4,096 bits of
+words to the top's operand selection, and four of them take 4,096 bits of
+write data. The flow's macro placer had placed none of the units after ten
 minutes, so they are placed by ``syn/pnr/rpk_mm_macros.tcl``: the stores in a
 column on each side, each beside its next store, and the datapath between.
+Routing over the units on M8 and M9, a larger die, or unit pins placed
+towards their neighbours may relieve the routes. Selecting the operand words
+inside the store, so that only the words in use leave it, would remove most
+of these wires.
 
 Timed with the units' WC models and no wires (a run of the static timing
 analyzer on the netlist of ``make pnr-syn-rpk_mm``), the top meets setup by
