@@ -237,11 +237,11 @@ end. The command brought the six units and their abstracts up to date,
 synthesized the top (89,422 cells besides the 21 units), and ``make
 equiv-syn-rpk_mm`` proved that netlist equal to the RTL with the units as
 boxes. The die is 682 um a side at 50% utilization. Global placement, on two
-cores of a loaded machine, ran for about an hour and was stopped for time
-before the clock tree. Its estimate of the worst setup slack at WC stayed
-near -1,840 ps, and its estimate of the routes stayed far over what fits:
-about 25 m of wire, with the fullest 5% of the routing tiles asking for 8
-times their horizontal and 3.7 times their vertical capacity. The units
+cores of a loaded machine, ran for 63 minutes and was stopped for time
+before the clock tree. Its estimate of the worst setup slack at WC lay
+between -1,830 and -2,050 ps in its later iterations, and its estimate of
+the routes stayed far over what fits: 25 to 28 m of wire, with the fullest
+5% of the routing tiles asking for 2.5 to 8 times their capacity. The units
 take the whole of M1 to M7 over their dies, and the top joins them by
 buses of their full width: each of the nine stores gives its 4,096 bits of
 words to the top's operand selection, and four of them take 4,096 bits of
