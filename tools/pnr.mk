@@ -28,7 +28,6 @@ PNR_BOX_LIBS = $(foreach b,$(PNR_BLOCKS.$(1)),$(call PNR_RESULT,$(b))/$(b)_WC.li
 
 PNR_ALL  := $(PNR_UNITS) $(PNR_TOPS)
 PNR_ROWS := $(PNR_ALL) $(PNR_SPLIT)
-PNR_BLOCKS_ALL := $(sort $(foreach t,$(PNR_TOPS),$(PNR_BLOCKS.$(t))))
 
 .PHONY: pnr pnr-check pnr-force equiv $(addprefix pnr-abstract-,$(PNR_UNITS)) $(addprefix pnr-,$(PNR_ALL)) \
         $(addprefix pnr-syn-,$(PNR_ROWS)) $(addprefix pnr-check-,$(PNR_ALL)) $(addprefix equiv-,$(PNR_ALL)) \
@@ -40,12 +39,10 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-$$unit || fails="$$fails $$unit"; \
 	done; if [ -n "$$fails" ]; then echo "FAIL: layouts of$$fails"; exit 1; fi
 
-# Each step redoes its work only when what it reads has changed: a row's
-# settings (kept in <row>.row, rewritten only when they differ), the RTL of its
-# file list, the constraints, the configuration and these scripts. Synthesis
-# replaces the netlist only when the new one differs, so a change of the RTL
-# lays out again only the units whose netlist it changes, and a top follows
-# its units' abstracts.
+# each step runs only when what it reads has changed; a row's settings are
+# kept in <row>.row, rewritten only when they differ, and synthesis replaces
+# the netlist only when the new one differs, so a change of the RTL lays out
+# again only the units whose netlist it changes
 pnr-force:
 
 $(PNR_ROWS:%=$(PNR_BUILD)/%.row): $(PNR_BUILD)/%.row: pnr-force
