@@ -262,7 +262,7 @@ these paths keep almost nothing for the wires between the units:
 =============================================== =========== ===============
 Path                                            No wires    First placement
 =============================================== =========== ===============
-``cmd_m`` through controller to quotient       37.7 ps     -578.2 ps
+``cmd_m`` through controller to quotient        37.7 ps     -578.2 ps
 pipeline through accumulator to final stage     154.8 ps    -599.8 ps
 pipeline through accumulator to top's carries   255.8 ps    -1,402.2 ps
 =============================================== =========== ===============
