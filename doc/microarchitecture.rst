@@ -221,6 +221,18 @@ The multiplier must already hold N and W. The lanes stay free for the bus
 during both commands, and the constant unit uses the memory port only while it
 reads N, writes the result and writes 2^(64(m-1)).
 
+``CONST_W`` and ``CONST_WMAC`` share a word multiply-accumulate of five
+stages. The first forms the 64 products of 8-bit digits. The second sums them
+and the addend in sixteen columns of 8-bit digits, at most sixteen terms to a
+column, and the third adds the spill of each column to the next digit, in the
+low and the high half apart. The fourth stage adds the carry word of the
+previous product to the low half, and the fifth adds the carries out of the
+low half to the high half, which gives the next carry word. The carry word is
+thus ready two cycles after its product's low half, in time for the next
+product of ``CONST_WMAC``, which comes every second cycle. Every word sum is
+built of 16-bit blocks formed with and without a carry in, so no carry chain
+runs past a block.
+
 Result moves
 ~~~~~~~~~~~~
 

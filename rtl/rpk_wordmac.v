@@ -15,68 +15,113 @@ module rpk_wordmac (
 );
 
   localparam WORD_W = `RPK_WORD_W;
-  localparam TILE_W = 16;
-  localparam TILES = WORD_W / TILE_W;
-  localparam PP_W = 2 * TILE_W;
-  localparam ROW_W = WORD_W + TILE_W;
+  localparam DIGIT_W = 8;
+  localparam DIGITS = WORD_W / DIGIT_W;
+  localparam PP_W = 2 * DIGIT_W;
+  localparam COLUMNS = 2 * DIGITS;
+  localparam COL_W = DIGIT_W + 4;
   localparam PROD_W = 2 * WORD_W;
+  localparam BLOCK_W = 16;
+  localparam BLOCKS = WORD_W / BLOCK_W;
   localparam STAGES = 5;
 
   // valid, first and addend travel with the product
-  reg  [STAGES-1:0] valid_reg;
-  reg  [STAGES-2:0] first_reg;
-  reg  [WORD_W-1:0] add_reg        [     0:STAGES-2];
-  reg  [WORD_W-1:0] x_reg;
-  reg  [WORD_W-1:0] y_reg;
-  reg  [  PP_W-1:0] pp_reg         [0:TILES*TILES-1];
-  reg  [ ROW_W-1:0] row_reg        [      0:TILES-1];
-  reg  [PROD_W-1:0] prod_reg;
-  reg  [WORD_W-1:0] low_reg;
-  reg  [       1:0] low_carry_reg;
-  reg  [WORD_W-1:0] high_reg;
-  reg  [WORD_W-1:0] carry_word_reg;
+  reg     [STAGES-1:0] valid_reg;
+  reg     [STAGES-2:0] first_reg;
+  reg     [WORD_W-1:0] add_reg        [              0:1];
+  reg     [WORD_W-1:0] x_reg;
+  reg     [WORD_W-1:0] y_reg;
+  reg     [  PP_W-1:0] pp_reg         [0:DIGITS*DIGITS-1];
+  reg     [ COL_W-1:0] column_reg     [      0:COLUMNS-1];
+  reg     [WORD_W-1:0] sum_low_reg;
+  reg                  sum_carry_reg;
+  reg     [WORD_W-1:0] sum_high_reg;
+  reg     [WORD_W-1:0] low_reg;
+  reg     [       1:0] low_carry_reg;
+  reg     [WORD_W-1:0] high_reg;
+  reg     [WORD_W-1:0] carry_word_reg;
 
-  wire [  PP_W-1:0] pp             [0:TILES*TILES-1];
-  reg  [ ROW_W-1:0] row_sum        [      0:TILES-1];
-  reg  [PROD_W-1:0] prod_sum;
-  wire [WORD_W-1:0] carry_in;
-  wire [WORD_W+1:0] low_sum;
+  wire    [  PP_W-1:0] pp             [0:DIGITS*DIGITS-1];
+  reg     [ COL_W-1:0] column_sum     [      0:COLUMNS-1];
+  reg     [PROD_W-1:0] digits;
+  reg     [PROD_W-1:0] spills;
+  wire    [  WORD_W:0] sum_low;
+  wire    [  WORD_W:0] accumulate;
+  // the high half and the carry word never carry out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [  WORD_W:0] sum_high;
+  wire    [  WORD_W:0] carry_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // 16x16 tiles
+  integer              i;
+  integer              j;
+
+  // A sum of two words in 16-bit blocks, each block formed with and without a carry in and
+  // chosen by the carry out of the block below, so no carry chain runs past a block.
+  function [WORD_W:0] block_sum;
+    input [WORD_W-1:0] a;
+    input [WORD_W-1:0] b;
+    integer k;
+    reg [BLOCK_W:0] plain;
+    reg [BLOCK_W+1:0] plus_one;
+    reg carry;
+    begin
+      carry = 1'b0;
+      for (k = 0; k < BLOCKS; k = k + 1) begin
+        plain = {1'b0, a[k*BLOCK_W+:BLOCK_W]} + {1'b0, b[k*BLOCK_W+:BLOCK_W]};
+        plus_one = {1'b0, a[k*BLOCK_W+:BLOCK_W], 1'b1} + {1'b0, b[k*BLOCK_W+:BLOCK_W], 1'b1};
+        block_sum[k*BLOCK_W+:BLOCK_W] = carry ? plus_one[BLOCK_W:1] : plain[BLOCK_W-1:0];
+        carry = carry ? plus_one[BLOCK_W+1] : plain[BLOCK_W];
+      end
+      block_sum[WORD_W] = carry;
+    end
+  endfunction
+
+  // 8x8 digit products
   genvar gi;
   genvar gj;
   generate
-    for (gi = 0; gi < TILES; gi = gi + 1) begin : gen_row
-      for (gj = 0; gj < TILES; gj = gj + 1) begin : gen_col
-        rpk_mul16 u_tile (
-            .a(x_reg[gi*TILE_W+:TILE_W]),
-            .b(y_reg[gj*TILE_W+:TILE_W]),
-            .p(pp[gi*TILES+gj])
-        );
+    for (gi = 0; gi < DIGITS; gi = gi + 1) begin : gen_row
+      for (gj = 0; gj < DIGITS; gj = gj + 1) begin : gen_col
+        assign pp[gi*DIGITS+gj] = x_reg[gi*DIGIT_W+:DIGIT_W] * y_reg[gj*DIGIT_W+:DIGIT_W];
       end
     end
   endgenerate
 
-  // partial product reduction
-  integer i;
-  integer j;
-
+  // column sums of 8-bit digits: the low halves of the products at i + j = k, the high
+  // halves at i + j = k - 1 and the addend, at most sixteen terms
   always @(*) begin
-    for (i = 0; i < TILES; i = i + 1) begin
-      row_sum[i] = {ROW_W{1'b0}};
-      for (j = 0; j < TILES; j = j + 1) begin
-        row_sum[i] = row_sum[i] + ({{(ROW_W - PP_W) {1'b0}}, pp_reg[i*TILES+j]} << (j * TILE_W));
-      end
+    for (i = 0; i < COLUMNS; i = i + 1) begin
+      column_sum[i] = {COL_W{1'b0}};
     end
-    prod_sum = {PROD_W{1'b0}};
-    for (i = 0; i < TILES; i = i + 1) begin
-      prod_sum = prod_sum + ({{(PROD_W - ROW_W) {1'b0}}, row_reg[i]} << (i * TILE_W));
+    for (i = 0; i < DIGITS; i = i + 1) begin
+      for (j = 0; j < DIGITS; j = j + 1) begin
+        column_sum[i+j]   = column_sum[i+j] + {4'h0, pp_reg[i*DIGITS+j][DIGIT_W-1:0]};
+        column_sum[i+j+1] = column_sum[i+j+1] + {4'h0, pp_reg[i*DIGITS+j][PP_W-1:DIGIT_W]};
+      end
+      column_sum[i] = column_sum[i] + {4'h0, add_reg[1][i*DIGIT_W+:DIGIT_W]};
     end
   end
 
-  // accumulate, with the carry word of the previous product unless first
-  assign carry_in = first_reg[STAGES-2] ? {WORD_W{1'b0}} : carry_word_reg;
-  assign low_sum  = {2'b00, prod_reg[WORD_W-1:0]} + {2'b00, add_reg[STAGES-2]} + {2'b00, carry_in};
+  // columns to two rows, the spill of each column under the digit of the next
+  always @(*) begin
+    digits = {PROD_W{1'b0}};
+    spills = {PROD_W{1'b0}};
+    for (i = 0; i < COLUMNS; i = i + 1) begin
+      digits[i*DIGIT_W+:DIGIT_W] = column_reg[i][DIGIT_W-1:0];
+    end
+    for (i = 0; i < COLUMNS - 1; i = i + 1) begin
+      spills[(i+1)*DIGIT_W+:DIGIT_W] = {4'h0, column_reg[i][COL_W-1:DIGIT_W]};
+    end
+  end
+
+  // the halves are summed apart, and the carry between them waits for the accumulate
+  assign sum_low    = block_sum(digits[WORD_W-1:0], spills[WORD_W-1:0]);
+  assign sum_high   = block_sum(digits[PROD_W-1:WORD_W], spills[PROD_W-1:WORD_W]);
+
+  // accumulate the carry word of the previous product, which a first product skips
+  assign accumulate = block_sum(sum_low_reg, carry_word_reg);
+  assign carry_sum  = block_sum(high_reg, {{(WORD_W - 2) {1'b0}}, low_carry_reg});
 
   always @(posedge clk) begin
     if (!rst_n || zeroize) begin
@@ -88,19 +133,20 @@ module rpk_wordmac (
 
   always @(posedge clk) begin
     if (zeroize) begin
-      first_reg <= {(STAGES - 1) {1'b0}};
-      for (i = 0; i < STAGES - 1; i = i + 1) begin
-        add_reg[i] <= {WORD_W{1'b0}};
-      end
-      x_reg <= {WORD_W{1'b0}};
-      y_reg <= {WORD_W{1'b0}};
-      for (i = 0; i < TILES * TILES; i = i + 1) begin
+      first_reg  <= {(STAGES - 1) {1'b0}};
+      add_reg[0] <= {WORD_W{1'b0}};
+      add_reg[1] <= {WORD_W{1'b0}};
+      x_reg      <= {WORD_W{1'b0}};
+      y_reg      <= {WORD_W{1'b0}};
+      for (i = 0; i < DIGITS * DIGITS; i = i + 1) begin
         pp_reg[i] <= {PP_W{1'b0}};
       end
-      for (i = 0; i < TILES; i = i + 1) begin
-        row_reg[i] <= {ROW_W{1'b0}};
+      for (i = 0; i < COLUMNS; i = i + 1) begin
+        column_reg[i] <= {COL_W{1'b0}};
       end
-      prod_reg <= {PROD_W{1'b0}};
+      sum_low_reg <= {WORD_W{1'b0}};
+      sum_carry_reg <= 1'b0;
+      sum_high_reg <= {WORD_W{1'b0}};
       low_reg <= {WORD_W{1'b0}};
       low_carry_reg <= 2'b00;
       high_reg <= {WORD_W{1'b0}};
@@ -108,25 +154,30 @@ module rpk_wordmac (
     end else begin
       first_reg  <= {first_reg[STAGES-3:0], in_first};
       add_reg[0] <= in_add;
-      for (i = 1; i < STAGES - 1; i = i + 1) begin
-        add_reg[i] <= add_reg[i-1];
-      end
-      x_reg <= in_x;
-      y_reg <= in_y;
-      for (i = 0; i < TILES * TILES; i = i + 1) begin
+      add_reg[1] <= add_reg[0];
+      x_reg      <= in_x;
+      y_reg      <= in_y;
+      for (i = 0; i < DIGITS * DIGITS; i = i + 1) begin
         pp_reg[i] <= pp[i];
       end
-      for (i = 0; i < TILES; i = i + 1) begin
-        row_reg[i] <= row_sum[i];
+      for (i = 0; i < COLUMNS; i = i + 1) begin
+        column_reg[i] <= column_sum[i];
       end
-      prod_reg <= prod_sum;
+      sum_low_reg   <= sum_low[WORD_W-1:0];
+      sum_carry_reg <= sum_low[WORD_W];
+      sum_high_reg  <= sum_high[WORD_W-1:0];
       if (valid_reg[STAGES-2]) begin
-        low_reg <= low_sum[WORD_W-1:0];
-        low_carry_reg <= low_sum[WORD_W+1:WORD_W];
-        high_reg <= prod_reg[PROD_W-1:WORD_W];
+        if (first_reg[STAGES-2]) begin
+          low_reg <= sum_low_reg;
+          low_carry_reg <= {1'b0, sum_carry_reg};
+        end else begin
+          low_reg <= accumulate[WORD_W-1:0];
+          low_carry_reg <= {1'b0, accumulate[WORD_W]} + {1'b0, sum_carry_reg};
+        end
+        high_reg <= sum_high_reg;
       end
       if (valid_reg[STAGES-1]) begin
-        carry_word_reg <= high_reg + {{(WORD_W - 2) {1'b0}}, low_carry_reg};
+        carry_word_reg <= carry_sum[WORD_W-1:0];
       end
     end
   end
