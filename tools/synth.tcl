@@ -80,3 +80,5 @@ report_design_area
 report_worst_slack -max
 report_checks -path_count 1
 report_checks -path_count 20 -format end
+# the layout estimate behind FLOW-040: its figures and latest paths
+report_estimate -path_count 4
