@@ -797,6 +797,11 @@ the DMA's counters and read through a vote, and a disagreement pulses the
 controller's ``fault_counter``. The drain
 forms ``keep`` and ``keep_n`` each from the drain step.
 
+``rpk_job_addr`` decodes the kind, byte counts and base addresses of a
+descriptor in the cycle before its load, and forms the field ends in the load
+cycle. The descriptor unit holds those fields steady over both cycles, and a
+sweep presents zeros from its claim on.
+
 The fill list reads SRC0 into MSG and then the inline key block or SRC1 field
 by field, each from the running address after the previous field. The drain
 list writes RES to DST and then AM_NEW and BM_NEW to the pair area with

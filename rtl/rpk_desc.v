@@ -456,16 +456,18 @@ module rpk_desc (
 
   assign load = state_reg == S_LOAD;
   assign load_err = err_reg;
+  // A sweep presents zeros from its claim on, so the fields that the job's address decode
+  // reads hold for the cycle before the load.
   assign load_opcode = sweep_reg ? 8'd0 : opcode;
-  assign load_class = job_class;
+  assign load_class = sweep_reg ? {`RPK_CLASS_W{1'b0}} : job_class;
   assign load_flags = (sweep_reg || bus_err_reg) ? 8'd0 : flags;
   assign load_slot = slot;
   assign load_tag = (sweep_reg || bus_err_reg) ? 32'd0 : beat0_reg[`RPK_D0_TAG];
-  assign load_keyptr = pointer[P_KEY][AW-1:0];
-  assign load_src0 = pointer[P_SRC0][AW-1:0];
-  assign load_src1 = pointer[P_SRC1][AW-1:0];
-  assign load_src2 = pointer[P_SRC2][AW-1:0];
-  assign load_dst = pointer[P_DST][AW-1:0];
+  assign load_keyptr = sweep_reg ? {AW{1'b0}} : pointer[P_KEY][AW-1:0];
+  assign load_src0 = sweep_reg ? {AW{1'b0}} : pointer[P_SRC0][AW-1:0];
+  assign load_src1 = sweep_reg ? {AW{1'b0}} : pointer[P_SRC1][AW-1:0];
+  assign load_src2 = sweep_reg ? {AW{1'b0}} : pointer[P_SRC2][AW-1:0];
+  assign load_dst = sweep_reg ? {AW{1'b0}} : pointer[P_DST][AW-1:0];
 
   assign rdc_valid = (state_reg == S_CMD) && !engine_abort;
   assign rdc_ring = ring_reg;

@@ -79,21 +79,36 @@ module rpk_job_addr (
   localparam [AGE_W-1:0] PRV_WRITE_L = `RPK_WRITE_L_PRV;
   localparam [`RPK_OPM_AW-1:0] SIG_S = `RPK_LAY_ECC_RES + `RPK_LAY_ECC_Y;
 
-  reg     [     KIND_W-1:0] kind_reg         [0:SLOTS-1];
-  reg                       inline_reg       [0:SLOTS-1];
-  reg     [            3:0] class_reg        [0:SLOTS-1];
-  reg     [         AW-1:0] cpl_reg          [0:SLOTS-1];
-  reg     [         AW-1:0] src0_reg         [0:SLOTS-1];
-  reg     [           AW:0] src0_end_reg     [0:SLOTS-1];
-  reg     [         AW-1:0] block_reg        [0:SLOTS-1];
-  reg     [           AW:0] block_end_reg    [0:SLOTS-1];
-  reg     [         AW-1:0] src2_reg         [0:SLOTS-1];
-  reg     [           AW:0] src2_end_reg     [0:SLOTS-1];
-  reg     [         AW-1:0] dst_reg          [0:SLOTS-1];
-  reg     [           AW:0] dst_end_reg      [0:SLOTS-1];
-  reg     [         AW-1:0] pair_reg         [0:SLOTS-1];
-  reg     [         AW-1:0] fill_next_reg    [0:SLOTS-1];
-  reg     [         AW-1:0] pair_next_reg    [0:SLOTS-1];
+  reg     [     KIND_W-1:0] kind_reg            [0:SLOTS-1];
+  reg                       inline_reg          [0:SLOTS-1];
+  reg     [            3:0] class_reg           [0:SLOTS-1];
+  reg     [         AW-1:0] cpl_reg             [0:SLOTS-1];
+  reg     [         AW-1:0] fetch_lo_reg        [0:SLOTS-1];
+  reg     [           AW:0] cpl_end_reg         [0:SLOTS-1];
+  reg     [         AW-1:0] src0_reg            [0:SLOTS-1];
+  reg     [           AW:0] src0_end_reg        [0:SLOTS-1];
+  reg     [         AW-1:0] block_reg           [0:SLOTS-1];
+  reg     [           AW:0] block_end_reg       [0:SLOTS-1];
+  reg     [         AW-1:0] src2_reg            [0:SLOTS-1];
+  reg     [           AW:0] src2_end_reg        [0:SLOTS-1];
+  reg     [         AW-1:0] dst_reg             [0:SLOTS-1];
+  reg     [           AW:0] dst_end_reg         [0:SLOTS-1];
+  reg     [         AW-1:0] pair_reg            [0:SLOTS-1];
+  reg     [         AW-1:0] fill_next_reg       [0:SLOTS-1];
+  reg     [         AW-1:0] pair_next_reg       [0:SLOTS-1];
+
+  // load decode, a cycle ahead of the load
+  reg     [     KIND_W-1:0] dec_kind_reg;
+  reg                       dec_inline_reg;
+  reg     [         AW-1:0] dec_block_base_reg;
+  reg     [         AW-1:0] dec_fill_base_reg;
+  reg     [         AW-1:0] dec_next_base_reg;
+  reg     [         BW-1:0] dec_src0_bytes_reg;
+  reg     [         BW-1:0] dec_block_bytes_reg;
+  reg     [         BW-1:0] dec_dst_bytes_reg;
+  reg     [         BW-1:0] dec_pair_offset_reg;
+  reg     [         BW-1:0] dec_next_offset_reg;
+  reg     [         BW-1:0] dec_pair_step_reg;
 
   wire    [     KIND_W-1:0] load_kind;
   wire                      load_ecc;
@@ -102,17 +117,14 @@ module rpk_job_addr (
   wire    [         BW-1:0] load_span;
   wire    [         BW-1:0] load_block;
   wire    [         BW-1:0] load_pair_offset;
-  wire    [         AW-1:0] load_block_base;
   wire    [         BW-1:0] load_src0_bytes;
   wire    [         BW-1:0] load_block_bytes;
   wire    [         BW-1:0] load_dst_bytes;
-  wire    [         AW-1:0] load_fill_base;
-  wire    [         AW-1:0] load_next_base;
   wire    [         BW-1:0] load_next_offset;
-  wire    [         BW-1:0] vec_bytes        [0:SLOTS-1];
-  wire    [         BW-1:0] half_bytes       [0:SLOTS-1];
-  wire    [         BW-1:0] field_bytes      [0:SLOTS-1];
-  wire    [         BW-1:0] span_bytes       [0:SLOTS-1];
+  wire    [         BW-1:0] vec_bytes           [0:SLOTS-1];
+  wire    [         BW-1:0] half_bytes          [0:SLOTS-1];
+  wire    [         BW-1:0] field_bytes         [0:SLOTS-1];
+  wire    [         BW-1:0] span_bytes          [0:SLOTS-1];
   wire    [         AW-1:0] fetch_lo;
   wire    [           AW:0] fetch_hi;
   wire                      fill_ecc;
@@ -174,8 +186,6 @@ module rpk_job_addr (
       {1'b0, load_l, 8'd0} + {3'b000, load_l, 6'd0} + {4'b0000, load_l, 5'd0} + 13'd16;
   assign load_pair_offset = (load_kind == KIND_DH) ? {2'b00, load_l, 7'd0} :
       {1'b0, load_l, 8'd0} - {4'b0000, load_l, 5'd0} + 13'd16;
-  assign load_block_base = ((load_kind == KIND_PUB) || (load_kind == KIND_VERIFY)) ? load_src1 :
-                           load_keyptr;
 
   // byte ranges read and written, a point or a signature being two spans
   assign load_src0_bytes = (load_kind == KIND_ECDH) ? {load_span[BW-2:0], 1'b0} :
@@ -187,36 +197,56 @@ module rpk_job_addr (
                           load_ecc ? load_span : load_vec;
 
   // first address of the running fill list, and of the second drain field
-  assign load_fill_base = (load_kind == KIND_ECDH) ? load_src0 : load_block_base;
   assign load_next_offset = (load_kind == KIND_ECDH) ? load_span : {BW{1'b0}};
-  assign load_next_base = (load_kind == KIND_SIGN) ? load_dst : load_keyptr;
+
+  // The descriptor fields hold for the cycle before a load (the last decode cycle, or the
+  // claim of a sweep), so the kind, the byte counts and the base addresses are decoded there
+  // and only the sums are left to the load cycle.
+  always @(posedge clk) begin
+    dec_kind_reg <= load_kind;
+    dec_inline_reg <= load_inline || (load_kind == KIND_DH);
+    dec_block_base_reg <= ((load_kind == KIND_PUB) || (load_kind == KIND_VERIFY)) ? load_src1 :
+                          load_keyptr;
+    dec_fill_base_reg <= (load_kind == KIND_ECDH) ? load_src0 :
+                         ((load_kind == KIND_PUB) || (load_kind == KIND_VERIFY)) ? load_src1 :
+                         load_keyptr;
+    dec_next_base_reg <= (load_kind == KIND_SIGN) ? load_dst : load_keyptr;
+    dec_src0_bytes_reg <= load_src0_bytes;
+    dec_block_bytes_reg <= load_block_bytes;
+    dec_dst_bytes_reg <= load_dst_bytes;
+    dec_pair_offset_reg <= load_pair_offset;
+    dec_next_offset_reg <= load_next_offset;
+    dec_pair_step_reg <= (load_kind == KIND_SIGN) ? load_span : load_pair_offset;
+  end
 
   always @(posedge clk) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (claim && (claim_slot == s[0])) begin
         cpl_reg[s] <= claim_addr + CPL_OFFSET;
+        fetch_lo_reg[s] <= claim_addr;
+        cpl_end_reg[s] <= {1'b0, claim_addr + CPL_OFFSET} + CPL_BYTES;
       end
       if (load && (load_slot == s[0])) begin
-        kind_reg[s] <= load_kind;
-        inline_reg[s] <= load_inline || (load_kind == KIND_DH);
+        kind_reg[s] <= dec_kind_reg;
+        inline_reg[s] <= dec_inline_reg;
         class_reg[s] <= load_l;
         src0_reg[s] <= load_src0;
-        src0_end_reg[s] <= {1'b0, load_src0} + {{(AW + 1 - BW) {1'b0}}, load_src0_bytes};
-        block_reg[s] <= load_block_base;
-        block_end_reg[s] <= {1'b0, load_block_base} + {{(AW + 1 - BW) {1'b0}}, load_block_bytes};
+        src0_end_reg[s] <= {1'b0, load_src0} + {{(AW + 1 - BW) {1'b0}}, dec_src0_bytes_reg};
+        block_reg[s] <= dec_block_base_reg;
+        block_end_reg[s] <= {1'b0, dec_block_base_reg} + {{(AW + 1 - BW) {1'b0}}, dec_block_bytes_reg};
         // an unused pointer keeps an empty range at zero, which overlaps nothing
-        if (load_kind == KIND_VERIFY) begin
+        if (dec_kind_reg == KIND_VERIFY) begin
           src2_reg[s]     <= load_src2;
-          src2_end_reg[s] <= {1'b0, load_src2} + {{(AW + 1 - BW) {1'b0}}, load_block_bytes};
+          src2_end_reg[s] <= {1'b0, load_src2} + {{(AW + 1 - BW) {1'b0}}, dec_block_bytes_reg};
           dst_reg[s]      <= {AW{1'b0}};
           dst_end_reg[s]  <= {(AW + 1) {1'b0}};
         end else begin
           src2_reg[s]     <= {AW{1'b0}};
           src2_end_reg[s] <= {(AW + 1) {1'b0}};
           dst_reg[s]      <= load_dst;
-          dst_end_reg[s]  <= {1'b0, load_dst} + {{(AW + 1 - BW) {1'b0}}, load_dst_bytes};
+          dst_end_reg[s]  <= {1'b0, load_dst} + {{(AW + 1 - BW) {1'b0}}, dec_dst_bytes_reg};
         end
-        pair_reg[s] <= load_keyptr + {{(AW - BW) {1'b0}}, load_pair_offset};
+        pair_reg[s] <= load_keyptr + {{(AW - BW) {1'b0}}, dec_pair_offset_reg};
       end
     end
   end
@@ -232,14 +262,13 @@ module rpk_job_addr (
   always @(posedge clk) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (load && (load_slot == s[0])) begin
-        fill_next_reg[s] <= load_fill_base + {{(AW - BW) {1'b0}}, load_next_offset};
+        fill_next_reg[s] <= dec_fill_base_reg + {{(AW - BW) {1'b0}}, dec_next_offset_reg};
       end else if (fill_take && (fill_slot == s[0]) && (fill_step != {STEP_W{1'b0}})) begin
         fill_next_reg[s] <= fill_jump ? fill_target :
                             fill_next_reg[s] + {{(AW - BW) {1'b0}}, fill_advance};
       end
       if (load && (load_slot == s[0])) begin
-        pair_next_reg[s] <= load_next_base + {{(AW - BW) {1'b0}},
-            (load_kind == KIND_SIGN) ? load_span : load_pair_offset};
+        pair_next_reg[s] <= dec_next_base_reg + {{(AW - BW) {1'b0}}, dec_pair_step_reg};
       end else if (drain_take && (drain_slot == s[0]) && (drain_step != {STEP_W{1'b0}})) begin
         pair_next_reg[s] <= pair_next_reg[s] + {{(AW - BW) {1'b0}}, vec_bytes[s]};
       end
@@ -256,7 +285,7 @@ module rpk_job_addr (
       wire block_read = inline_reg[g] || (kind == KIND_PUB) || (kind == KIND_VERIFY);
       wire other_pair = ((kind_reg[OTHER] == KIND_CRT) && inline_reg[OTHER]) ||
           (kind_reg[OTHER] == KIND_DH);
-      wire [AW:0] other_cpl_end = {1'b0, cpl_reg[OTHER]} + CPL_BYTES;
+      wire [AW:0] other_cpl_end = cpl_end_reg[OTHER];
       wire [AW:0] other_pair_end = block_end_reg[OTHER];
       wire src0_dst = overlap(src0_reg[g], src0_end_reg[g], dst_reg[OTHER], dst_end_reg[OTHER]);
       wire src0_pair = other_pair && overlap(
@@ -457,15 +486,15 @@ module rpk_job_addr (
 
   // descriptor fetch waits on the older job's outputs
   // the slot being fetched is the last claimed, the other one is older
-  assign fetch_lo = cpl_reg[!older_slot] - CPL_OFFSET;
-  assign fetch_hi = {1'b0, cpl_reg[!older_slot]} + CPL_BYTES;
+  assign fetch_lo = fetch_lo_reg[!older_slot];
+  assign fetch_hi = cpl_end_reg[!older_slot];
   assign probe_block = valid[older_slot] && ((outputs_live[older_slot] && (overlap(
       fetch_lo, fetch_hi, dst_reg[older_slot], dst_end_reg[older_slot]
   ) || ((((kind_reg[older_slot] == KIND_CRT) && inline_reg[older_slot]) ||
          (kind_reg[older_slot] == KIND_DH)) && overlap(
       fetch_lo, fetch_hi, pair_reg[older_slot], block_end_reg[older_slot]
   )))) || overlap(
-      fetch_lo, fetch_hi, cpl_reg[older_slot], {1'b0, cpl_reg[older_slot]} + CPL_BYTES
+      fetch_lo, fetch_hi, cpl_reg[older_slot], cpl_end_reg[older_slot]
   ));
 
   assign rec_addr = cpl_reg[rec_slot];

@@ -224,3 +224,35 @@ bind rpk_job_drain rpk_job_hold_chk u_drain_hold_chk (
     .hold        (hold_reg),
     .open        (go || pause)
 );
+
+// the fields decoded in the cycle before a load are those of the load
+module rpk_job_addr_chk (
+    input logic        clk,
+    input logic        load,
+    input logic [ 7:0] load_opcode,
+    input logic [ 3:0] load_class,
+    input logic        load_inline,
+    input logic [47:0] load_keyptr,
+    input logic [47:0] load_src0,
+    input logic [47:0] load_src1,
+    input logic [47:0] load_dst
+);
+
+  a_load_fields_held :
+  assert property (@(posedge clk) load |-> $stable(load_opcode) && $stable(load_class) &&
+                   $stable(load_inline) && $stable(load_keyptr) && $stable(load_src0) &&
+                   $stable(load_src1) && $stable(load_dst));
+
+endmodule
+
+bind rpk_job_addr rpk_job_addr_chk u_job_addr_chk (
+    .clk        (clk),
+    .load       (load),
+    .load_opcode(load_opcode),
+    .load_class (load_class),
+    .load_inline(load_inline),
+    .load_keyptr(load_keyptr),
+    .load_src0  (load_src0),
+    .load_src1  (load_src1),
+    .load_dst   (load_dst)
+);

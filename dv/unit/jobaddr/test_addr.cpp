@@ -156,12 +156,7 @@ void run(Tb& tb, const Job& j, int slot) {
   std::string tag = "opcode " + hex(j.opcode) + " class " + std::to_string(j.cls) +
                     (j.inline_key ? " inline" : " slot") + " in job slot " + std::to_string(slot);
   auto& d = *tb.dut;
-  d.claim = 1;
-  d.claim_slot = slot;
-  d.claim_addr = 0x7000000;
-  tb.tick();
-  d.load = 1;
-  d.load_slot = slot;
+  // the descriptor unit holds the fields from the cycle before the load
   d.load_opcode = j.opcode;
   d.load_class = j.cls;
   d.load_inline = j.inline_key;
@@ -170,6 +165,12 @@ void run(Tb& tb, const Job& j, int slot) {
   d.load_src1 = j.src1;
   d.load_src2 = j.src2;
   d.load_dst = j.dst;
+  d.claim = 1;
+  d.claim_slot = slot;
+  d.claim_addr = 0x7000000;
+  tb.tick();
+  d.load = 1;
+  d.load_slot = slot;
   tb.tick();
   // the other slot's job must not disturb this one
   d.load_opcode = 0;
