@@ -297,6 +297,8 @@ module rpk_addsub_lane #(
     end
   end
 
+  `include "rpk_block_sum.vh"
+
   // datapath
   wire              data_a;
   wire              data_b;
@@ -317,9 +319,9 @@ module rpk_addsub_lane #(
 
   assign s_x = data_a ? data_reg : a_word_reg;
   assign s_y = data_reg ^ {WORD_W{op_sub}};
-  assign s_sum = {1'b0, s_x} + {1'b0, s_y} + {{WORD_W{1'b0}}, s_carry_reg};
+  assign s_sum = block_sum(s_x, s_y, s_carry_reg);
   assign t_y = data_reg ^ {WORD_W{!op_mod_sub}};
-  assign t_sum = {1'b0, s_word_reg} + {1'b0, t_y} + {{WORD_W{1'b0}}, t_carry_reg};
+  assign t_sum = block_sum(s_word_reg, t_y, t_carry_reg);
 
   assign s_step = (data_a && op_dbl) || (data_b && !op_sel);
   assign s_write = (data_a && (op_dbl || op_copy)) || (data_b && !op_cmp);

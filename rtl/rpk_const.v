@@ -250,6 +250,8 @@ module rpk_const (
       .zeroize  (zeroize)
   );
 
+  `include "rpk_block_sum.vh"
+
   // leading zeros of the top word of N
   reg [SHIFT_W-1:0] top_zeros;
   integer z;
@@ -287,7 +289,7 @@ module rpk_const (
   assign n_pair = {n_word, (word_reg == {IDX_W{1'b0}}) ? {WORD_W{1'b0}} : prev_reg} << shift_reg;
   assign n_shifted = n_pair[2*WORD_W-1:WORD_W];
   assign carry_in = (word_reg == {IDX_W{1'b0}}) | carry_reg;
-  assign neg_sum = {1'b0, ~n_shifted} + {{WORD_W{1'b0}}, carry_in};
+  assign neg_sum = block_sum(~n_shifted, {WORD_W{1'b0}}, carry_in);
   assign start_word = op_norm ? neg_sum[WORD_W-1:0] : {{(WORD_W - 1) {1'b0}}, word_last};
 
   // doubling pass: both 2x and 2x - N' are kept, and the next pass reads
@@ -302,7 +304,7 @@ module rpk_const (
   assign x_word = (x_buf[word_reg] & ~use_t_mask) | (t_buf[word_reg] & use_t_mask);
   assign shift_out = x_word[WORD_W-1];
   assign dbl_word = {x_word[WORD_W-2:0], shift_in_reg && (word_reg != {IDX_W{1'b0}})};
-  assign sub_sum = {1'b0, dbl_word} + {1'b0, ~n_word} + {{WORD_W{1'b0}}, carry_in};
+  assign sub_sum = block_sum(dbl_word, ~n_word, carry_in);
 
   // write data
   wire [WORD_W-1:0] write_x;

@@ -21,8 +21,6 @@ module rpk_wordmac (
   localparam COLUMNS = 2 * DIGITS;
   localparam COL_W = DIGIT_W + 4;
   localparam PROD_W = 2 * WORD_W;
-  localparam BLOCK_W = 16;
-  localparam BLOCKS = WORD_W / BLOCK_W;
   localparam STAGES = 5;
 
   // valid, first and addend travel with the product
@@ -56,26 +54,7 @@ module rpk_wordmac (
   integer              i;
   integer              j;
 
-  // A sum of two words in 16-bit blocks, each block formed with and without a carry in and
-  // chosen by the carry out of the block below, so no carry chain runs past a block.
-  function [WORD_W:0] block_sum;
-    input [WORD_W-1:0] a;
-    input [WORD_W-1:0] b;
-    integer k;
-    reg [BLOCK_W:0] plain;
-    reg [BLOCK_W+1:0] plus_one;
-    reg carry;
-    begin
-      carry = 1'b0;
-      for (k = 0; k < BLOCKS; k = k + 1) begin
-        plain = {1'b0, a[k*BLOCK_W+:BLOCK_W]} + {1'b0, b[k*BLOCK_W+:BLOCK_W]};
-        plus_one = {1'b0, a[k*BLOCK_W+:BLOCK_W], 1'b1} + {1'b0, b[k*BLOCK_W+:BLOCK_W], 1'b1};
-        block_sum[k*BLOCK_W+:BLOCK_W] = carry ? plus_one[BLOCK_W:1] : plain[BLOCK_W-1:0];
-        carry = carry ? plus_one[BLOCK_W+1] : plain[BLOCK_W];
-      end
-      block_sum[WORD_W] = carry;
-    end
-  endfunction
+  `include "rpk_block_sum.vh"
 
   // 8x8 digit products
   genvar gi;
@@ -116,12 +95,12 @@ module rpk_wordmac (
   end
 
   // the halves are summed apart, and the carry between them waits for the accumulate
-  assign sum_low    = block_sum(digits[WORD_W-1:0], spills[WORD_W-1:0]);
-  assign sum_high   = block_sum(digits[PROD_W-1:WORD_W], spills[PROD_W-1:WORD_W]);
+  assign sum_low    = block_sum(digits[WORD_W-1:0], spills[WORD_W-1:0], 1'b0);
+  assign sum_high   = block_sum(digits[PROD_W-1:WORD_W], spills[PROD_W-1:WORD_W], 1'b0);
 
   // accumulate the carry word of the previous product, which a first product skips
-  assign accumulate = block_sum(sum_low_reg, carry_word_reg);
-  assign carry_sum  = block_sum(high_reg, {{(WORD_W - 2) {1'b0}}, low_carry_reg});
+  assign accumulate = block_sum(sum_low_reg, carry_word_reg, 1'b0);
+  assign carry_sum  = block_sum(high_reg, {{(WORD_W - 2) {1'b0}}, low_carry_reg}, 1'b0);
 
   always @(posedge clk) begin
     if (!rst_n || zeroize) begin
