@@ -24,20 +24,33 @@ module rpk_arith_route (
   localparam CYC_W = 13;
   localparam [`RPK_SEL_W-1:0] STORES = ~(1 << `RPK_MV_FR);
 
-  // product latency of rpk_defs.vh, built from shifts and one small product
-  wire [      5:0] groups;
-  wire [      6:0] period;
+  localparam M_VALUES = 1 << `RPK_M_W;
+
+  // product latency of rpk_defs.vh and the cycles to the end of its result
+  // stream, read from tables by m so that no product lies on the issue path
+  wire [      4:0] groups;
+  wire [CYC_W-1:0] mul_table [0:M_VALUES-1];
+  wire [CYC_W-1:0] move_table[0:M_VALUES-1];
   wire [CYC_W-1:0] t_mul;
   wire [CYC_W-1:0] t_load;
   wire [CYC_W-1:0] t_move;
   wire             product;
   wire             moving;
 
-  assign groups = {1'b0, issue_m[6:2]} + {5'd0, issue_m[1:0] != 2'd0};
-  assign period = ({groups, 1'b0} > 7'd6) ? {groups, 1'b0} : 7'd6;
-  assign t_mul = {6'd0, issue_m} * {6'd0, period} + {6'd0, groups, 1'b0} + 13'd14 - {6'd0, period};
+  genvar v;
+  generate
+    for (v = 0; v < M_VALUES; v = v + 1) begin : g_cycles
+      localparam [CYC_W-1:0] MUL_CYCLES = `RPK_T_MM_MUL(v);
+      localparam [CYC_W-1:0] MOVE_CYCLES = `RPK_T_MM_MUL(v) + 2 * `RPK_CEIL4(v) + 1;
+      assign mul_table[v]  = MUL_CYCLES;
+      assign move_table[v] = MOVE_CYCLES;
+    end
+  endgenerate
+
+  assign groups = issue_m[6:2] + {4'd0, issue_m[1:0] != 2'd0};
+  assign t_mul = mul_table[issue_m];
   assign t_load = {6'd0, issue_m} + 13'd4;
-  assign t_move = t_mul + {6'd0, groups, 1'b0} + 13'd1;
+  assign t_move = move_table[issue_m];
   assign product = (issue_op == `RPK_MM_MUL) || (issue_op == `RPK_MM_LADDER) ||
                    (issue_op == `RPK_MM_MUL_OUT);
   assign moving = port_issue && product && (issue_sel != {`RPK_SEL_W{1'b0}});
@@ -74,11 +87,11 @@ module rpk_arith_route (
   localparam ENTRIES = 2;
   localparam QUAD_W = 5;
 
-  wire [    QUAD_W-1:0] t_quads;
-  wire                  load;
-  wire [     CYC_W-1:0] t_load_done;
+  wire [QUAD_W-1:0] t_quads;
+  wire              load;
+  wire [ CYC_W-1:0] t_load_done;
 
-  assign t_quads = groups[4:0];
+  assign t_quads = groups;
   assign load = port_issue && ((issue_op == `RPK_MM_LOAD) || (issue_op == `RPK_MM_LOADW));
   assign t_load_done = (issue_op == `RPK_MM_LOADW) ? `RPK_T_MM_LOADW : t_load;
 
@@ -94,8 +107,8 @@ module rpk_arith_route (
   wire [   ENTRIES-1:0] stream_clash;
   wire [   ENTRIES-1:0] load_clash;
   wire [   ENTRIES-1:0] split;
-  wire [`RPK_SEL_W-1:0] entry_sel     [0:ENTRIES-1];
-  wire [`RPK_SEL_W-1:0] entry_pick    [0:ENTRIES-1];
+  wire [`RPK_SEL_W-1:0] entry_sel       [0:ENTRIES-1];
+  wire [`RPK_SEL_W-1:0] entry_pick      [0:ENTRIES-1];
 
   wire                  refuse_move;
   wire                  enqueue;
@@ -171,7 +184,7 @@ module rpk_arith_route (
       assign held_done[e] = hold[e] && (left_reg == beats + 1'b1);
       assign last[e] = live_reg && (left_reg == {{(CYC_W - 1) {1'b0}}, 1'b1});
       // a new stream begins after this entry's done
-      assign stream_clash[e] = live_reg && (t_mul + 1'b1 <= left_reg);
+      assign stream_clash[e] = live_reg && (t_mul < left_reg);
       // no load done within two cycles of this entry's done
       assign load_clash[e] = hold[e] && (t_load_done + 13'd2 >= left_reg) && (left_reg + 13'd2 >= t_load_done);
       assign split[e] = (live_reg != ~live_n_reg) || (hold_reg != ~hold_n_reg) ||
