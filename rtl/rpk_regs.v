@@ -147,7 +147,6 @@ module rpk_regs (
   reg     [              31:0] read_data;
   reg                          read_ok;
 
-  wire    [  `RPK_AXIL_AW-1:0] w_counter;
   wire    [  `RPK_AXIL_AW-1:0] r_counter;
   wire    [         CNT_W-1:0] cpl_counter;
 
@@ -172,7 +171,6 @@ module rpk_regs (
                        (area_end <= {1'b0, win_limit_reg[w_ring], {WIN_LO{1'b0}}});
   assign w_ctrl_enable = wdata[`RPK_RCTRL_ENABLE];
   assign w_ctrl_abort = wdata[`RPK_RCTRL_ABORT];
-  assign w_counter = {2'b00, w_word[15:2]} - ERRCNT_WORD;
   assign all_zeroized = zeroized && keystore_zeroized;
 
   always @(*) begin
@@ -425,7 +423,7 @@ module rpk_regs (
       for (i = 0; i < COUNTERS; i = i + 1) begin
         // a clear in the cycle of a count wins
         if (write_go && write_ok && (w_page == PAGE_CONTROL) && (w_word >= `RPK_REG_ERRCNT) &&
-            (w_counter[CNT_W-1:0] == i[CNT_W-1:0])) begin
+            ({2'b00, w_word[15:2]} == ERRCNT_WORD + i[`RPK_AXIL_AW-1:0])) begin
           errcnt_reg[i] <= 32'd0;
         end else if (cpl_valid && (cpl_counter == i[CNT_W-1:0]) &&
                      (errcnt_reg[i] != 32'hffffffff)) begin
@@ -577,6 +575,6 @@ module rpk_regs (
   endgenerate
 
   wire unused_bits = ^{s_axil_awprot, s_axil_arprot, aw_addr_reg[1:0], ar_addr_reg[1:0],
-                       cpl_code[`RPK_ERR_W-1:CNT_W], w_counter[15:CNT_W], r_counter[15:CNT_W]};
+                       cpl_code[`RPK_ERR_W-1:CNT_W], r_counter[15:CNT_W]};
 
 endmodule
