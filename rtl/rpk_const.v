@@ -212,8 +212,9 @@ module rpk_const (
   assign data_first = (data_word_reg == {IDX_W{1'b0}});
   assign data_last = (data_word_reg == last_word);
 
-  // Newton seed (3 n0) xor 2 is exact to five bits
-  assign seed = (data_reg + {data_reg[WORD_W-2:0], 1'b0}) ^ {{(WORD_W - 2) {1'b0}}, 2'b10};
+  // Newton seed (3 n0) xor 2 is exact to five bits, and four steps take any seed with
+  // those five bits past 64, so only they are formed
+  assign seed = {{(WORD_W - 5) {1'b0}}, (data_reg[4:0] + {data_reg[3:0], 1'b0}) ^ 5'b00010};
   assign newton_valid = op_w && mac_out_valid;
   assign newton_last = (newton_count_reg == NEWTON_PRODUCTS - 1'b1);
   assign two_minus = {{(WORD_W - 2) {1'b0}}, 2'b10} - mac_out_word;
