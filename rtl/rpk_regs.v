@@ -421,8 +421,9 @@ module rpk_regs (
       end
     end else begin
       for (i = 0; i < COUNTERS; i = i + 1) begin
-        // a clear in the cycle of a count wins
-        if (write_go && write_ok && (w_page == PAGE_CONTROL) && (w_word >= `RPK_REG_ERRCNT) &&
+        // a clear in the cycle of a count wins, and write_ok takes every counter word with
+        // full strobes
+        if (write_go && w_strb_full && (w_page == PAGE_CONTROL) &&
             ({2'b00, w_word[15:2]} == ERRCNT_WORD + i[`RPK_AXIL_AW-1:0])) begin
           errcnt_reg[i] <= 32'd0;
         end else if (cpl_valid && (cpl_counter == i[CNT_W-1:0]) &&
