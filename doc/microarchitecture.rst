@@ -221,6 +221,18 @@ The multiplier must already hold N and W. The lanes stay free for the bus
 during both commands, and the constant unit uses the memory port only while it
 reads N, writes the result and writes 2^(64(m-1)).
 
+``CONST_W`` and ``CONST_WMAC`` share a word multiply-accumulate of five
+stages. The first forms the 64 products of 8-bit digits. The second sums them
+and the addend in sixteen columns of 8-bit digits, at most sixteen terms to a
+column, and the third adds the spill of each column to the next digit, in the
+low and the high half apart. The fourth stage adds the carry word of the
+previous product to the low half, and the fifth adds the carries out of the
+low half to the high half, which gives the next carry word. The carry word is
+thus ready two cycles after its product's low half, in time for the next
+product of ``CONST_WMAC``, which comes every second cycle. Every word sum is
+built of 16-bit blocks formed with and without a carry in, so no carry chain
+runs past a block.
+
 Result moves
 ~~~~~~~~~~~~
 
@@ -846,6 +858,11 @@ took for each job slot. Each count is held three times in the same way as
 the DMA's counters and read through a vote, and a disagreement pulses the
 controller's ``fault_counter``. The drain
 forms ``keep`` and ``keep_n`` each from the drain step.
+
+``rpk_job_addr`` decodes the kind, byte counts and base addresses of a
+descriptor in the cycle before its load, and forms the field ends in the load
+cycle. The descriptor unit holds those fields steady over both cycles, and a
+sweep presents zeros from its claim on.
 
 The fill list reads SRC0 into MSG and then the inline key block or SRC1 field
 by field, each from the running address after the previous field. The drain

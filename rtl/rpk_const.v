@@ -212,8 +212,9 @@ module rpk_const (
   assign data_first = (data_word_reg == {IDX_W{1'b0}});
   assign data_last = (data_word_reg == last_word);
 
-  // Newton seed (3 n0) xor 2 is exact to five bits
-  assign seed = (data_reg + {data_reg[WORD_W-2:0], 1'b0}) ^ {{(WORD_W - 2) {1'b0}}, 2'b10};
+  // Newton seed (3 n0) xor 2 is exact to five bits, and four steps take any seed with
+  // those five bits past 64, so only they are formed
+  assign seed = {{(WORD_W - 5) {1'b0}}, (data_reg[4:0] + {data_reg[3:0], 1'b0}) ^ 5'b00010};
   assign newton_valid = op_w && mac_out_valid;
   assign newton_last = (newton_count_reg == NEWTON_PRODUCTS - 1'b1);
   assign two_minus = {{(WORD_W - 2) {1'b0}}, 2'b10} - mac_out_word;
@@ -249,6 +250,8 @@ module rpk_const (
       .out_carry(mac_out_carry),
       .zeroize  (zeroize)
   );
+
+  `include "rpk_block_sum.vh"
 
   // leading zeros of the top word of N
   reg [SHIFT_W-1:0] top_zeros;
@@ -287,7 +290,7 @@ module rpk_const (
   assign n_pair = {n_word, (word_reg == {IDX_W{1'b0}}) ? {WORD_W{1'b0}} : prev_reg} << shift_reg;
   assign n_shifted = n_pair[2*WORD_W-1:WORD_W];
   assign carry_in = (word_reg == {IDX_W{1'b0}}) | carry_reg;
-  assign neg_sum = {1'b0, ~n_shifted} + {{WORD_W{1'b0}}, carry_in};
+  assign neg_sum = block_sum(~n_shifted, {WORD_W{1'b0}}, carry_in);
   assign start_word = op_norm ? neg_sum[WORD_W-1:0] : {{(WORD_W - 1) {1'b0}}, word_last};
 
   // doubling pass: both 2x and 2x - N' are kept, and the next pass reads
@@ -302,7 +305,7 @@ module rpk_const (
   assign x_word = (x_buf[word_reg] & ~use_t_mask) | (t_buf[word_reg] & use_t_mask);
   assign shift_out = x_word[WORD_W-1];
   assign dbl_word = {x_word[WORD_W-2:0], shift_in_reg && (word_reg != {IDX_W{1'b0}})};
-  assign sub_sum = {1'b0, dbl_word} + {1'b0, ~n_word} + {{WORD_W{1'b0}}, carry_in};
+  assign sub_sum = block_sum(dbl_word, ~n_word, carry_in);
 
   // write data
   wire [WORD_W-1:0] write_x;
