@@ -81,7 +81,7 @@ simulator and the equivalence checker are reached through make includes in
 |---|---|---|
 | `make synth-mm`, `synth-ecc`, `synth` | synthesis at 400 MHz of the multiplier, the ECC complex and the whole instance, with the check of every kept copy | `make elab` (elaboration only) |
 | `make pnr` | a layout of every unit, one after the other, from one configuration and one constraint file (`syn/pnr`), with the report check (`make pnr-check` alone, `make pnr-<unit>` for one unit); paths between units are timed by `make synth` on the whole instance | nothing |
-| `make pnr-rpk_mm` | the multiplier over its units' abstracts (not yet run) | nothing |
+| `make pnr-rpk_mm` | the multiplier over its units' abstracts (not routed, see the known issues) | nothing |
 | `make equiv`, `equiv-units-rpk_mm` | equivalence of every routed netlist with its RTL, and of the multiplier's units and its top with the units as boxes | nothing |
 | `make test-gate` | `test-gate-reset`, `test-gate-cells`, `test-gate-crt-class-1` and `test-gate-ecc-ecdh-p256` on the netlist of `make synth` | nothing on a netlist (the same jobs on the RTL in `test-top-crt-classes` and `test-top-ecc-ecdh`) |
 | `make welch`, `welch-negative` | the fixed-versus-random leakage campaign on the design and on a copy without blinding | nothing |
@@ -110,6 +110,7 @@ simulator and the equivalence checker are reached through make includes in
 | `test-top-ecdsa-verify-reject-full` | s = 0 and r = n on P-256 | `test-top-ecdsa-verify-reject` (r = 0, s = n), `test-ecdsa-verify` (all four) |
 | `test-top-ecdsa-verify-p384-full` | a valid signature and a flipped digest bit on P-384 | `test-top-ecdsa-verify-p384` (OK and BAD_SIGNATURE with x(R) in [n, p)) |
 | `test-top-dma-upsets-p521` | a byte count upset that moves the strobes of a P-521 result's last beat | `test-top-dma-upsets-strobes` (the strobe count of an RSA_PUBLIC result) |
+| `test-top-rules-alarm-read-register-wide` | the key store's read registers after the alarm, with a class 8 key's refreshed pair in the last word swept | `test-top-rules-alarm-read-register` (the same check with set words) |
 | `test-topsmoke-full` | ECDH on P-521 and second P-384 and X25519 jobs in the smoke harness | `test-topsmoke`, `test-top-ecc-ecdh` (P-521) |
 
 ## Measured results
@@ -148,18 +149,17 @@ detail", gives the longer ones in full.
 
 - The m=4 dependent product takes 34 cycles against the plan's 30 or less (`make mm-figures`). Its first quotient needs word 0 of the previous result, final only a cycle before the done.
 - `make synth` misses 400 MHz by 157.1 ps on the landed RTL (1,588,793 cells), on a path from a copy of the DMA write command's address through its adder into the write end queue, where one inverter drives 27 loads, with MM1's lane 0 tiles (-129.2 ps) and a quotient stage (-102.7 ps) next. Two fixes, the window taken into voted registers at intake and each lane operand copy split by halves, met the clock by +94.2 ps on commit 6261207 (1,510,104 cells), before the move queue and the fetched-entry complements were merged, and the synthesizer's buffering of wide nets then moved the worst path back.
-- The field register file's store (`make pnr-rpk_ecc_frf_store`) misses hold by 139.7 ps at WC and 106.6 ps at BC after three runs, because each of its 32,324 ports needs the port clock's spread between corners in delay and the hold repair stops at its buffer limit.
-- The multiplier with its units as macros (`make pnr-rpk_mm`), and `rpk_top`, `rpk_arith` and `rpk_ecc` as tops, are not laid out, because the units' abstracts take minutes each. `rpk_dma_cmd_mux` is not laid out, because its two instances differ in parameters.
+- The field register file is laid out as one block at 8 registers (`make pnr-rpk_ecc_frf`), because the whole block takes 285,841 cells at its 32 registers, past what one layout takes. The full size is not laid out as one block.
+- The multiplier's top over its units' abstracts (`make pnr-rpk_mm`) is not routed. Its third run was stopped in global placement, with an estimated worst setup of -1,830 ps at WC and the routes at up to eight times the capacity of the fullest tiles, because the stores send their whole words to the top and three paths cross two units' logic in one cycle (`doc/layout.rst`). `rpk_top`, `rpk_arith` and `rpk_ecc` are not laid out as tops.
 - The port constraints of the layouts give the virtual clock one latency for both corners, so port hold checks are pessimistic, and units whose die is set by their pins spread their cells thinly, so their area and wire figures do not stand for the instance's floorplan.
 - One upset of `make faults` seed 2 ends OK with a wrong signature: bit 2 of the ECC sequencer's `len_k_reg` at t0 + 66,679 of an ECDSA_SIGN job on P-256. The register is single, and the miss is not yet traced and has no directed test. Both seeds ran on the landed RTL without the DH compare split, which adds one program row skipped below class 8.
 - A flip of a field of the exponentiation sequencer's fetched entry can still send one wrong command in the cycle of the flip. STATE follows a cycle later, because the complement compare is kept off the issue path, and the zeroization clears what the command wrote.
-- A fault in the exponentiation sequencer's program table or in the fetch logic ahead of its registers writes both copies of a field alike and is not caught by their compare.
+- The parity of the exponentiation sequencer's program table does not cover the adders that form addresses and lengths from the fetched row, nor the next program counter, which feeds both the counter and the table.
 - `test-top-upsets-cmd` runs on seed 4, because the campaign's miss needs the dropped step's swap bit clear, which seed 1's first DH job does not give.
 - The length check of every command against its unit's limit runs in `test-expseq` only up to the first ladder step of each class, and after it only in the long runs.
-- The ECC sequencer's due-count complements are formed from the next value each cycle, so a split is seen for one cycle, which the every-cycle compare catches, but they do not count on their own as the route's complements do.
 - The X25519 step and the inversion chains keep one move per multiplier at a time, because each is a chain of dependent products that pairing cannot shorten.
-- The DMA's command and read-burst records (`cmd_record_reg`, `rb_record_reg`) and the read burst's kind are single. An upset of the kind is caught by the gate pair, and the records were found by reasoning and are not tested.
-- Eleven rules of the specification on faults, aborts and zeroization are checked only by unit tests or not at all, among them FAULT ranking ahead of ABORTED and the slot storage cleared within its bound after SLOT_ZEROIZE (listed in [doc/results.rst](doc/results.rst)).
+- The top-level test of several fault causes in one cycle pairs STATE, COUNTER and PARITY only.
+- An upset of the fault monitor's own state after the alarm's zeroization has ended starts a second zeroization while the zero rewrites and FAULT records of the jobs in flight may already be going out, and the DMA's zeroize can then retire those writes with a bus error.
 - The path report meets 400 MHz only with the synthesis derate of 15%. Without it the multiplier missed by 146.6 ps on earlier RTL, and `make synth-ecc` has never run without it.
 - One upset can reach more than one copy of some registers, because synthesis reports shared gates before their inputs or cut its search for them short. Its self-check only simulated 622 of 11,986 word rewrites, and no equivalence check of the whole instance has run.
 - The gate-level cases run one seed each at zero delay, outside `make ci`, with a 9 GB build. The multiplier's and key store's unit harnesses read internal signals, so they do not run on a netlist.
@@ -171,6 +171,11 @@ detail", gives the longer ones in full.
 - A word with a single-bit error that is also read from another place can be corrected into a wrong word without a flag. This takes two faults in one word.
 - The place queue's vote is the only guard of its count and pointers. On a copy built without it five rows of `test-top-upsets-place` ended OK over a wrong destination, and in the design this takes two of three copies.
 - The span watchdog misses a hang before the validator starts or after the release decision, because it watches a job only from its validator's start to its sequencer's done. No formal proof covers it.
+- The ECC sequencer's busy mark, its per-multiplier wait counts and its check result, the exponentiation run logic's busy mark, timer, check code and check result are single registers, and the public path's up and down counts have only their sum check. These were found by reasoning and are not upset by any test.
+- The descriptor addresses and byte counts held in `rpk_job_addr` carry no copy, so an upset there can send a read or write to another address inside the ring's window.
+- The job controller's copies are compared in a register, so the alarm rises two cycles after a flip and the wrong value acts in between. A flip of the abort mark of a waiting job lets that job give up its bank and post FAULT without rewriting its destination.
+- No test flips the integrity rails of the write path during a pair beat. That one such upset can only clear the strobes rests on their construction and on the assertion `a_integrity_pair`.
+- `test-mm` draws its operands with OpenSSL's random generator, so its runs are not repeatable from its seed.
 - The ECC T_SEQ figures are held twice, in the specification and in `rtl/rpk_job_spans.v`, so a microcode change must update both (`make test-watchdog` fails while they differ).
 - SLOT_ZEROIZE requests of one RAM back to back over several jobs can fail the jobs of its other slots with KEY_SLOT, because the sweep yields to them for at most 512 cycles. A waiting load header holds the key port for every slot.
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS or INTEGRITY is known, so a slot pair can advance where an inline pair would stay.
@@ -178,7 +183,7 @@ detail", gives the longer ones in full.
 - The arithmetic unit's operand-memory port is not proved to serve one client a cycle, because the programs rely on the multipliers' fixed latency. An assertion checks it in simulation.
 - The zeroization proofs cover the operand memory, the key store and the fault monitor, not the DMA beat buffers or the stores that clear in the zeroize cycle. The order proof starts at the claim, leaving the fetch order to the top-level tests, and the gate proof starts at the write command's gate pair.
 - The top-level scan does not cover values derived from Z or the ladder's intermediate values. It cannot see the blinded exponents, because the ports do not show which entropy words a job took.
-- Several DMA counters and the fill and drain response counters are voted like the others but not upset at the top level. The place upsets run with the bound checkers off from the flip, because they break the checkers' invariants.
+- The place upsets run with the bound checkers off from the flip, because they break the invariants that the checkers hold.
 - BAD_NONCE is tested only with s = 0, because an r of 0 cannot be constructed.
 - The verify case with x(R) at or above n runs on P-256 and P-384 only. It exists on P-521 too, where n is below p, but is not run there for time.
 - The field register file is flops with a write port per writer and a read port per reader, so no access waits on another, and it is not banked as the plan has it.
@@ -186,4 +191,4 @@ detail", gives the longer ones in full.
 - Z is not drawn nonzero, so a Z of 0 modulo p fails a valid job, with the codes and the probabilities (at most 3 2^-256) that the specification gives.
 - `make ci` took 119.3 CPU-minutes of user time and 21.2 minutes on eight cores shared with a fault campaign and layouts, and a two-core machine is not measured. At this CPU time it would need at least 60 minutes there.
 - `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY and the edge digests on P-521 at the top level, or the campaigns' short runs. Nothing shorter in it checks them, and they run in `make test-long`.
-- `rpk_top.v` (1,191 lines, nearly all port connections), `rpk_const.v` (635), `rpk_keystore.v` (657) and `rpk_eccseq.v` (679) exceed 600 lines in total, with fewer than 600 lines of logic each.
+- `rpk_dma_wr.v` (1,047 lines of logic), `rpk_dma_rd.v` (927), `rpk_mm.v` (854) and `rpk_eccseq.v` (828) are past the 600 lines of logic at which a module is split, and are not yet split. `rpk_top.v` (1,237 lines, nearly all port connections), `rpk_const.v`, `rpk_keystore.v`, `rpk_expseq_run.v`, `rpk_job_ctrl.v`, `rpk_mm_ctrl.v`, `rpk_mm_quot.v` and `rpk_dma_wr_data.v` exceed 600 lines in total, with fewer than 600 lines of logic each.
