@@ -912,16 +912,18 @@ pairs on new operands keep the 24-cycle period.
 Timing of the whole instance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` misses 400 MHz by 96.7 ps on the current RTL. The path starts
-at a copy of the DMA read command's ring, runs through its vote, the select
-of the ring's window base and limit (72 loads), the compare of the command's
-first and last beat against the window and the refusal, and ends in the count
-of the read end queue. Before the read path's votes the same path took the
-ring from one register, and ``make synth`` met the clock by 34.9 ps. The fix
-that keeps the cycle count is to select the window at the command's intake
-into registers held three times and voted, so that the compare starts from a
-register. It has not been made. The 20 worst endpoints all lie on this path
-and miss by 47.7 ps or more.
+The worst slack of ``make synth`` moves by up to about 150 ps between runs
+whose RTL differs in units far from the worst path, because the synthesizer's
+buffering of wide nets and its choice of cell sizes change with the netlist
+as a whole. While the constant unit's word multiply was rebuilt, seven runs
+on that work alone gave -146.4, +128.8, -186.6, -177.3, -168.6, -184.0 and
++50.2 ps, with the worst path moving between the multipliers' tiles, their
+quotient stages, a lane's word sum and the constant unit. On the merged RTL
+the runs gave +28.7 ps (before the quotient's W copies and the constant
+unit's rebuild), -58.6 ps (with the first W copies), +6.3 ps (before the
+constant unit's rebuild) and +87.8 ps (the landed RTL). The margin of the
+landed RTL therefore holds for this RTL only, and a later change anywhere in
+the instance must be followed by a run.
 
 Synthesis derate
 ~~~~~~~~~~~~~~~~
@@ -1005,15 +1007,18 @@ leaves an odd syndrome, which can match a data column, and the arithmetic
 port then corrects it into a wrong word without a flag. This takes two faults
 in one word.
 
-DMA single registers
-~~~~~~~~~~~~~~~~~~~~
+DMA registers
+~~~~~~~~~~~~~
 
-Both directions hold their control state, queues, commands and field state
-three times or with complements, and each command takes its ring's window
-into voted registers at intake. The command and read-burst records
-(``cmd_record_reg``, ``rb_record_reg``) and the read burst's kind stay single.
-An upset of the kind is caught by the gate pair. The records were found by
-reasoning and are not tested.
+Both directions hold their control state, queues, commands, field state,
+records and kinds three times or with complements, and each command takes
+its ring's window, the pages it touches, its next page and the beats to the
+next 4 KiB edge into voted registers at intake. An upset of a record copy or
+of a command's or burst's kind ends in FAULT (``make
+test-top-dma-upsets-records``). With single registers the record upsets ended
+OK and the kind upsets INTEGRITY, both without the alarm. Each voted DMA
+counter and the fill's and drain's response counts end in FAULT with COUNTER
+(``make test-top-dma-upsets-counts``).
 
 Place queue vote
 ~~~~~~~~~~~~~~~~
@@ -1091,36 +1096,45 @@ intermediate values. It cannot see the blinded exponents, because the ports
 do not show which entropy words a job took. The entropy words themselves are
 scanned.
 
-Rules checked below the top level
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Rules checked at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules of the specification on faults, aborts, zeroization and the
-release gate are checked by unit tests only, or not at all, at the top level:
+The rules of the specification on faults, aborts, zeroization and the
+release gate that were checked only by unit tests now have top-level tests
+(``test-top-rules-*``, on the fault-injection build, listed in
+``doc/test_plan.rst``). All pass on the landed RTL. A second zeroization
+follows a fault of the fault monitor's own state, during the alarm's
+zeroization as well as after it, and a monitor upset 1,025 cycles into the
+alarm's zeroization clears every probed store within 2,100 cycles of the
+upset. The lowest cause is reported for faults that arrive in one cycle, and
+zeros are written over a destination only after the zeroization has ended
+and the master is idle. FAULT ranks ahead of ABORTED, ``s_key_ready`` stays
+low until every zeroization is complete, and slot storage is cleared within
+2,612 cycles of SLOT_ZEROIZE (slowest slot 2,053) and 2,100 cycles of an
+engine abort (slowest 2,052). The key store's and operand memory's read
+registers read zero at the end of every zeroization. ABORTING clears only once
+both operand banks read zero. An integrity failure in a destination carries
+zeros from the failing beat to the end of its command, and in the pair area
+those beats go out with every strobe clear. Each rail of the three keep pairs
+raises GATE without writing zeros over a pair area, pair writes cut by an
+abort or a write error leave each beat old or refreshed, and every SPAN case
+raises the alarm before the done is due.
 
-- a fault of the fault monitor's own state after the alarm zeroizes the stores
-  again, and several causes in one cycle report the lowest code (unit test
-  only);
-- the rewrite of a destination comes only after the zeroization has ended and
-  the master is idle, and its timing is not checked;
-- FAULT ranks ahead of ABORTED, and no test raises the alarm during a ring or
-  engine abort;
-- the key port holds ready low until every zeroization is complete, which is
-  checked after reset only, not after SLOT_ZEROIZE, an engine abort or the
-  alarm;
-- slot storage, the shadow pair included, is cleared within 2,612 cycles of
-  SLOT_ZEROIZE and 2,100 of an engine abort, of which only the status
-  registers are checked at the top level;
-- ABORTING clears only after both operand banks are cleared, and only its
-  clearing with DMA_IDLE set is checked;
-- on INTEGRITY, the beats after the failing word of the same command carry
-  zeros, and only the final memory and the last write are checked;
-- the keep pair's rule that no single upset writes zeros over a pair area is
-  not exercised with a pair area present, because the keep and gate upsets run
-  on RSA_PUBLIC or slot-key jobs;
-- a pair write cut short by a ring or engine abort, or by a write error on a
-  pair beat, is not tested;
-- the SPAN cases of an early done, a done while idle, a done from the wrong
-  sequencer and a start over a due done are checked by the unit test only.
+These tests found four faults of the design, each now fixed: a monitor upset
+during the alarm's zeroization did not zeroize again, the key store's read
+registers kept the last word swept after the alarm (with a class 8 key, a
+word of its refreshed pair), an integrity failure in the pair area wrote
+zeros with full strobes over the rest of the field, and single registers of
+the job controller gave an OK over zeros (the running job's bank), a write
+outside every job's fields with a hang (the record turn) and seven other
+hangs (``test-top-job-upsets-*``, 52 rows, each failing on the earlier
+design). Where the specification left a point open, it now states the
+outcome: a register write takes effect in the cycle of its response, a ring
+abort after a job's release decision leaves the job to complete, an engine
+abort leaves acknowledged beats as written, a job that a ring abort ended
+unstarted writes nothing also after the alarm, a split of the monitor's cause
+register reports STATE, and a completion record that the master holds when
+the alarm rises is counted as CPL_BUS.
 
 Upsets at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1132,10 +1146,8 @@ injected on RSA_PUBLIC, RSA_PRIVATE_CRT and ECDH jobs, one upset each. The
 keep, flush and integrity rails of the write channel, both rails of the key
 store's command refusal, the complement rail of its pair refusal, one burst
 counter of each direction and the fill and drain counters are upset once each
-there. The other DMA counters (beats and bursts of the command being split,
-write address credits and responses, read bursts received) and the response
-counters of the fill and drain are voted in the same way but not upset at the
-top level. The upsets of ``dv/tests/cases/place_points.txt`` (``make
+there, and ``make test-top-dma-upsets-counts`` upsets every other voted
+counter of the DMA and the response counters of the fill and drain. The upsets of ``dv/tests/cases/place_points.txt`` (``make
 test-top-keys-fault-place``) run with the bound checkers off from the flip,
 because they break the invariants that the checkers hold.
 
