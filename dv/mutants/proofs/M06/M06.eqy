@@ -8,6 +8,7 @@ blackbox *.u_ram
 hierarchy -top rpk_opmem
 expose -evert rpk_opmem/c:*u_ram
 hierarchy -top rpk_opmem
+flatten
 memory_map
 opt_clean
 select -assert-count 1 w:scrub_addr_reg
@@ -26,6 +27,7 @@ blackbox *.u_ram
 hierarchy -top rpk_opmem
 expose -evert rpk_opmem/c:*u_ram
 hierarchy -top rpk_opmem
+flatten
 memory_map
 opt_clean
 select -assert-count 1 w:scrub_addr_reg

@@ -2,6 +2,7 @@
 read_verilog -I gold/rtl gold/rtl/rpk_expseq_bits.v gold/rtl/rpk_expseq_prog.v gold/rtl/rpk_expseq_run.v gold/rtl/rpk_expseq.v
 prep -top rpk_expseq
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -zinit -w rpk_expseq
+flatten
 memory_map
 opt_clean
 select -assert-count 1 w:bits_t_reg
@@ -14,6 +15,7 @@ opt_clean
 read_verilog -I gate/rtl gate/rtl/rpk_expseq_bits.v gate/rtl/rpk_expseq_prog.v gate/rtl/rpk_expseq_run.v gate/rtl/rpk_expseq.v
 prep -top rpk_expseq
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -zinit -w rpk_expseq
+flatten
 memory_map
 opt_clean
 select -assert-count 1 w:bits_t_reg
