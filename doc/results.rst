@@ -238,8 +238,9 @@ which takes the clock as ideal and wires by fan-out alone. Synthesis works to
 its estimate of the layout with a derate of 15%, so that it builds for the
 report's timing too (see ``tools/README.rst``). The clock in the constraints is
 unchanged. The figures below were measured on the landed RTL (commit
-ef8bbed). The paths between units are timed only here, by ``make synth`` on
-the whole instance, because each layout takes its neighbours as port delays.
+ba26400, whose RTL is that of the release candidate). The paths between units
+are timed only here, by ``make synth`` on the whole instance, because each
+layout takes its neighbours as port delays.
 
 .. list-table::
    :header-rows: 1
@@ -253,51 +254,51 @@ the whole instance, because each layout takes its neighbours as port delays.
      - Worst path of the report
    * - ``make synth-mm``
      - Multiplier
-     - 470,945
-     - 77,438
-     - 69,051
-     - +8.3 ps
-     - input ``cmd_m`` into ``u_ctrl.final_count_reg``
+     - 574,921
+     - 81,451
+     - 82,078
+     - +124.2 ps
+     - ``op_n_reg`` into a tile of lane 2 (``g_lane[2].u_tn.tile_reg``)
    * - ``make synth-ecc``
      - ECC complex
-     - 331,459
-     - 35,159
-     - 45,285
-     - +315.1 ps
-     - ``u_seq.ir_reg`` into its own parity bit
+     - 339,886
+     - 35,305
+     - 46,009
+     - +420.9 ps
+     - a field lane's ``op_add_reg`` into its sum (``y_sum1_reg``)
    * - ``make synth``
      - Whole instance
-     - 1,588,793
-     - 237,549
-     - 251,744
-     - -157.1 ps
-     - a copy of the DMA write command's address (``u_dma.u_wr.cmd_addr_n_reg``) through its adder into the write end queue
+     - 1,837,109
+     - 247,746
+     - 282,869
+     - +87.8 ps
+     - MM0's ``quot_y_reg`` into the quotient's x y_1 tiles (``u_quot.xy1_reg``)
 
-The estimate of the layout, with the derate, meets the clock with 16 ps to
-spare for ``make synth-mm`` and 81 ps for ``make synth-ecc``, and misses it by
-150 ps for ``make synth``, on a path of the constant unit's word multiply.
-Every copy of every keep list was kept: 281 lines in ``make synth``, 20 in
-``make synth-mm`` and 31 in ``make synth-ecc``. The report of ``make synth``
-names 35 kept registers whose copies share gates before their inputs and 211
-for which the search for shared gates was cut short. A second run of ``make
-synth`` with three threads instead of four gave the same figures.
+Every one of the 20 worst endpoints of ``make synth`` has at least 87.8 ps
+to spare, all in the multipliers' quotient stages (``tn0_reg``, ``tn1_reg``,
+``xy0_reg``, ``xy1_reg``) but the last, a page register of the DMA read
+command (+121.8 ps). The estimate of the layout, with the derate, meets the
+clock with 93 ps to spare for ``make synth-mm``, 59 ps for ``make synth-ecc``
+and 51 ps for ``make synth``, whose latest estimated path runs in a field
+lane from its swap rail into its sum. Every copy of every keep list was kept:
+446 lines in ``make synth``, 61 in ``make synth-mm`` and 55 in ``make
+synth-ecc``. The report of ``make synth`` names 49 kept registers whose
+copies share gates before their inputs and 327 for which the search for
+shared gates was cut short.
 
-In ``make synth`` one inverter drives 27 loads (490 ps of slew) after the
-adder of the write command's address, and the next endpoints are MM1's lane
-0 tiles behind ``op_t_high_reg`` (-129.2 ps) and a quotient stage
-(``u_quot.sw_reg``, -102.7 ps). With the window taken into voted registers at
-the command's intake, ``make synth`` met the clock by 59.9 ps (1,464,053
-cells). With the DMA's command fields and field state also held three times
-it missed by 57.7 ps (1,471,263 cells) on MM0's lane 0 tiles, where one
-register of T drove 33 loads. With each lane's X and T copies split by the
-half of the Y or N word that they feed (commit 6261207) it met by 94.2 ps
-(1,510,104 cells, 243,154 um^2, worst path from ``op_t_lane1_high_reg`` into
-``g_lane[1].u_tn.tile_reg``), and ``make synth-mm`` by 95.0 ps. The changes
-merged after it (the move queue, the fetched-entry complements, the due
-counts and the DH compare split) add 78,689 cells, and the synthesizer's choices for wide nets then moved the
-worst path to the DMA's write side. Earlier, on commit 5e5450a, ``make
-synth`` missed by 96.7 ps on the DMA read path's window select, and ``make
-synth-mm`` and ``make synth-ecc`` met by 162.4 ps and 230.0 ps.
+The fixes behind these figures are in the RTL. Each command of the DMA takes
+its window, the pages it touches, its next page and the beats to the next 4
+KiB edge into voted registers at intake, so no adder sits between a command
+copy and the write end queue (the path of the earlier -157.1 ps). The
+multiplier's controller reads its row counts and latencies from constant
+tables over the length, each lane tile and quotient tile has its own copy of
+its X, T, Y, N or W operand, and the accumulator's reads are decoded a stage
+earlier. The constant unit's word multiply-accumulate is formed from 8-bit
+digit products and 16-bit block sums in the same five stages, and the
+descriptor's fields are decoded in the cycle before their load. The
+multiplier grew from 470,945 to 574,921 cells in ``make synth-mm``. Earlier,
+on commit ef8bbed, ``make synth`` missed by 157.1 ps (1,588,793 cells) on the
+DMA write command's address adder.
 
 Layout
 ------
