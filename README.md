@@ -128,9 +128,9 @@ by class, curve, unit and seed, and the figures of earlier runs are in
 | Welch max \|t\|, copy without blinding | 99.37 | at or above 4.5, met | `make welch-negative` |
 | Fault detection, seed 1 | 710 of 710 (100.00%) | 99.5%, met | `make faults` |
 | Fault detection, seed 2 | 710 of 711 (99.86%) | 99.5%, met | `make faults FAULTS_SEED=2` |
-| Synthesis slack at 400 MHz, multiplier | +8.3 ps | 0 or more, met | `make synth-mm` |
-| Synthesis slack at 400 MHz, ECC complex | +315.1 ps | 0 or more, met | `make synth-ecc` |
-| Synthesis slack at 400 MHz, whole instance | -157.1 ps (best +94.2 ps, on commit 6261207) | 0 or more, missed | `make synth` |
+| Synthesis slack at 400 MHz, multiplier | +124.2 ps | 0 or more, met | `make synth-mm` |
+| Synthesis slack at 400 MHz, ECC complex | +420.9 ps | 0 or more, met | `make synth-ecc` |
+| Synthesis slack at 400 MHz, whole instance | +87.8 ps (1,837,109 cells) | 0 or more, met | `make synth` |
 | Line coverage | 6,911 of 7,037 (98.2%) | 90%, met | `make coverage` |
 | Branch coverage | 7,489 of 7,626 (98.2%) | 90%, met | `make coverage` |
 | Formal proofs | 6 of 6 pass, unbounded | all pass, met | `make formal` |
@@ -148,7 +148,7 @@ weakness, with its reason. [doc/results.rst](doc/results.rst), "Known issues in
 detail", gives the longer ones in full.
 
 - The m=4 dependent product takes 34 cycles against the plan's 30 or less (`make mm-figures`). Its first quotient needs word 0 of the previous result, final only a cycle before the done.
-- `make synth` misses 400 MHz by 157.1 ps on the landed RTL (1,588,793 cells), on a path from a copy of the DMA write command's address through its adder into the write end queue, where one inverter drives 27 loads, with MM1's lane 0 tiles (-129.2 ps) and a quotient stage (-102.7 ps) next. Two fixes, the window taken into voted registers at intake and each lane operand copy split by halves, met the clock by +94.2 ps on commit 6261207 (1,510,104 cells), before the move queue and the fetched-entry complements were merged, and the synthesizer's buffering of wide nets then moved the worst path back.
+- The margin of `make synth` (+87.8 ps) moves by up to about 150 ps between runs whose RTL differs far from the worst path, because the synthesizer's buffering of wide nets changes with the whole netlist, so every RTL change needs a new run.
 - The field register file is laid out as one block at 8 registers (`make pnr-rpk_ecc_frf`), because the whole block takes 285,841 cells at its 32 registers, past what one layout takes. The full size is not laid out as one block.
 - The multiplier's top over its units' abstracts (`make pnr-rpk_mm`) is not routed. Its third run was stopped in global placement, with an estimated worst setup of -1,830 ps at WC and the routes at up to eight times the capacity of the fullest tiles, because the stores send their whole words to the top and three paths cross two units' logic in one cycle (`doc/layout.rst`). `rpk_top`, `rpk_arith` and `rpk_ecc` are not laid out as tops.
 - The port constraints of the layouts give the virtual clock one latency for both corners, so port hold checks are pessimistic, and units whose die is set by their pins spread their cells thinly, so their area and wire figures do not stand for the instance's floorplan.
