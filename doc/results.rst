@@ -237,8 +237,9 @@ figure that counts is the worst setup slack of the synthesizer's path report,
 which takes the clock as ideal and wires by fan-out alone. Synthesis works to
 its estimate of the layout with a derate of 15%, so that it builds for the
 report's timing too (see ``tools/README.rst``). The clock in the constraints is
-unchanged. The figures below were measured on the landed RTL (commit
-ba26400, whose RTL is that of the release candidate). The paths between units
+unchanged. The figures below were measured on commit ba26400, whose RTL is
+the landed RTL (later commits change only documents and mutant proofs). The
+paths between units
 are timed only here, by ``make synth`` on the whole instance, because each
 layout takes its neighbours as port delays.
 
