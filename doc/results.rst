@@ -426,11 +426,15 @@ Fault injection
 ``make faults`` injects 5,000 upsets on each seed. The method is in
 ``doc/test_plan.rst``. The figure counts as result-changing every upset whose
 job did not end unchanged, so an upset that only tripped a check counts as
-detected. Both seeds ran in full on the RTL of commit ef8bbed less its DH
-compare split, which adds one program row that is skipped below class 8, and
-less two comment changes of the microcode. Seed 1 ran in four
-processes (about 58 minutes of wall time beside other work) and seed 2 in
-six (2,206 s). Both meet the requirement's 99.5%.
+detected. Both seeds ran in full on commit 56b749f, in four processes each
+beside other work (2,960 s for seed 1 and 3,011 s for seed 2). That commit
+holds every register copy, complement and parity of the landed RTL. It
+lacks only the rebuild of the constant unit's word multiply-accumulate, the
+16-bit block sums of the modular lanes, the route's latency tables and the
+decode of the descriptor's fields a cycle ahead, which change no function
+and no cycle but do change the registers of the constant unit, the modular
+lanes and the route that the campaign draws from. Both seeds meet the
+requirement's 99.5%.
 
 .. list-table::
    :header-rows: 1
@@ -442,25 +446,117 @@ six (2,206 s). Both meet the requirement's 99.5%.
      - Detected of the upsets that changed the result
      - Target
    * - 1
-     - 4,290
-     - 710
-     - 0
-     - 710 of 710 (100.00%)
+     - 4,213
+     - 786
+     - 1
+     - 786 of 787 (99.87%)
      - 99.5%, met
    * - 2
-     - 4,289
-     - 710
+     - 4,182
+     - 817
      - 1
-     - 710 of 711 (99.86%)
+     - 817 of 818 (99.88%)
      - 99.5%, met
 
-Seed 2 missed one upset, bit 2 of the ECC sequencer's length register
-(``u_ecc.u_seq.len_k_reg``) at t0 + 66,679 of an ECDSA_SIGN job on P-256,
-which ended OK with a wrong signature and no alarm. The register is single.
-The miss is not yet traced, and no directed test repeats it. The seed 1 miss of the run before, bit 1 of the
-exponentiation sequencer's unit register, is not missed on this design,
-whose fetched program entry is held with complements, and
-``test-top-upsets-cmd`` repeats it.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Seed 1 upsets
+     - Detected
+     - Missed
+     - Seed 2 upsets
+     - Detected
+     - Missed
+   * - MM0
+     - 1,850
+     - 172
+     - 0
+     - 1,785
+     - 173
+     - 0
+   * - MM1
+     - 1,837
+     - 163
+     - 0
+     - 1,889
+     - 164
+     - 0
+   * - Arithmetic
+     - 355
+     - 87
+     - 0
+     - 379
+     - 98
+     - 0
+   * - Field register file
+     - 418
+     - 58
+     - 0
+     - 412
+     - 67
+     - 0
+   * - ECC sequencer
+     - 154
+     - 113
+     - 0
+     - 145
+     - 108
+     - 0
+   * - Exponentiation sequencer
+     - 146
+     - 117
+     - 0
+     - 160
+     - 129
+     - 1
+   * - Validator
+     - 26
+     - 10
+     - 0
+     - 24
+     - 8
+     - 0
+   * - Release gate
+     - 31
+     - 3
+     - 0
+     - 15
+     - 1
+     - 0
+   * - DMA data path
+     - 183
+     - 63
+     - 1
+     - 191
+     - 69
+     - 0
+
+Each seed missed one upset, and neither released a wrong result.
+
+- Seed 1: bit 0 of one of the three copies of the write beat queue's write
+  pointer (``u_dma.u_wr.u_data.u_beat_fifo.gen_flops.gen_ptr_vote.wr_ptr_t_reg``)
+  at t0 + 15,534 of an RSA_PRIVATE_CRT job of class 1, while its refreshed
+  pair went out. The vote kept the pointer, the split raised COUNTER, and the
+  job posted FAULT with its destination rewritten with zeros. The alarm cut
+  the pair short, so the pair area was left partly old and partly new, which
+  the specification allows for a pair cut short by the alarm. The campaign
+  counts any change of the pair area after FAULT as missed.
+- Seed 2: bit 1 of the exponentiation sequencer's check field
+  (``u_expseq.u_run.chk_reg``) at t0 + 8 of a DH_MODEXP job of class 1. Its
+  complement raised STATE two cycles later, before the job's fill, and the
+  job posted FAULT holding no operand bank, so it wrote nothing to its
+  destination, as the specification gives. The campaign counts a destination
+  that is not zero after FAULT as missed.
+
+The run before, on commit ef8bbed less its DH compare split, detected 710 of
+710 upsets on seed 1 (100.00%) and 710 of 711 on seed 2 (99.86%). Its one
+miss, bit 2 of the ECC sequencer's length register (``u_ecc.u_seq.len_k_reg``)
+at t0 + 66,679 of an ECDSA_SIGN job on P-256, ended OK with a wrong signature
+and no alarm. Every per-job register of the ECC sequencer is now held with
+its complement, and ``test-top-upsets-eccjob`` repeats the upset, which now
+ends in FAULT with cause STATE (on the design before the complements it ended
+OK with the wrong signature).
 
 The run on commit 406ae2d, before the move queue and the fetched-entry
 complements, detected 496 of 497 upsets on seed 1 (99.80%) and 502 of 502 on
