@@ -126,8 +126,8 @@ by class, curve, unit and seed, and the figures of earlier runs are in
 | P-256 ladder step | 214 cycles | 215 (plan), met | `make ecc-step` |
 | Welch max \|t\|, design | 3.32 | below 4.5, met | `make welch` |
 | Welch max \|t\|, copy without blinding | 99.37 | at or above 4.5, met | `make welch-negative` |
-| Fault detection, seed 1 | 710 of 710 (100.00%) | 99.5%, met | `make faults` |
-| Fault detection, seed 2 | 710 of 711 (99.86%) | 99.5%, met | `make faults FAULTS_SEED=2` |
+| Fault detection, seed 1 | 786 of 787 (99.87%) | 99.5%, met | `make faults` |
+| Fault detection, seed 2 | 817 of 818 (99.88%) | 99.5%, met | `make faults FAULTS_SEED=2` |
 | Synthesis slack at 400 MHz, multiplier | +124.2 ps | 0 or more, met | `make synth-mm` |
 | Synthesis slack at 400 MHz, ECC complex | +420.9 ps | 0 or more, met | `make synth-ecc` |
 | Synthesis slack at 400 MHz, whole instance | +87.8 ps (1,837,109 cells) | 0 or more, met | `make synth` |
@@ -152,7 +152,7 @@ detail", gives the longer ones in full.
 - The field register file is laid out as one block at 8 registers (`make pnr-rpk_ecc_frf`), because the whole block takes 285,841 cells at its 32 registers, past what one layout takes. The full size is not laid out as one block.
 - The multiplier's top over its units' abstracts (`make pnr-rpk_mm`) is not routed. Its third run was stopped in global placement, with an estimated worst setup of -1,830 ps at WC and the routes at up to eight times the capacity of the fullest tiles, because the stores send their whole words to the top and three paths cross two units' logic in one cycle (`doc/layout.rst`). `rpk_top`, `rpk_arith` and `rpk_ecc` are not laid out as tops.
 - The port constraints of the layouts give the virtual clock one latency for both corners, so port hold checks are pessimistic, and units whose die is set by their pins spread their cells thinly, so their area and wire figures do not stand for the instance's floorplan.
-- One upset of `make faults` seed 2 ends OK with a wrong signature: bit 2 of the ECC sequencer's `len_k_reg` at t0 + 66,679 of an ECDSA_SIGN job on P-256. The register is single, and the miss is not yet traced and has no directed test. Both seeds ran on the landed RTL without the DH compare split, which adds one program row skipped below class 8.
+- Each seed of `make faults` counts one miss, and neither released a wrong result: a pair cut short by the alarm (seed 1) and a job failed by the alarm before its fill, which writes nothing to its destination (seed 2), both as the specification gives. The campaign ran on commit 56b749f, before the constant unit's rebuild and the other retiming of the last synthesis runs, whose registers it therefore does not draw.
 - A flip of a field of the exponentiation sequencer's fetched entry can still send one wrong command in the cycle of the flip. STATE follows a cycle later, because the complement compare is kept off the issue path, and the zeroization clears what the command wrote.
 - The parity of the exponentiation sequencer's program table does not cover the adders that form addresses and lengths from the fetched row, nor the next program counter, which feeds both the counter and the table.
 - `test-top-upsets-cmd` runs on seed 4, because the campaign's miss needs the dropped step's swap bit clear, which seed 1's first DH job does not give.
