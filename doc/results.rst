@@ -325,7 +325,7 @@ cells as the top-level cases simulate them, and two cases of the top-level
 harness, three RSA_PRIVATE_CRT jobs at class 1 and one ECDH job on P-256.
 
 In the reset test (``make test-gate-reset``) the netlist of ``make synth`` on the
-landed RTL (commit ef8bbed, 1,588,793 cells) starts from unknown values in
+landed RTL (commit ba26400, 1,837,109 cells) starts from unknown values in
 four states, is held in reset for 16 cycles with idle inputs, and is checked
 for 2,200 cycles. It passes, with every control output known in every cycle
 and the alarm low. Run by hand on an earlier netlist, before the current keep
@@ -336,18 +336,18 @@ The top-level cases run on the netlist rewritten with each cell as the
 function of its Liberty entry and the inverters and buffers of internal nets
 folded into their readers (``dv/gate/flatten_netlist.py``). ``make
 test-gate-cells`` compares that rewrite with the kit's model for each of the
-92 cell types of the netlist, over every input value of a combinational cell
-and 64 clocks of random data for a flip-flop (2,738 vectors), and passes.
+91 cell types of the netlist, over every input value of a combinational cell
+and 64 clocks of random data for a flip-flop (2,706 vectors), and passes.
 The rewrite stops when a macro pin reads a net that the rewritten netlist
 does not declare.
 
-On the netlist of the landed RTL both cases pass (seed 1, zero delay), and
-``make test-gate-cells`` passes on its 92 cell types. ``make
+On the netlist of the landed RTL both cases pass (seed 1, zero delay). ``make
 test-gate-crt-class-1`` runs three RSA_PRIVATE_CRT jobs at class 1 with the
 span of 15,615 cycles (3,149 checks in 49,185 cycles), and ``make
 test-gate-ecc-ecdh-p256`` one ECDH job on P-256 with the span of 79,615
 cycles (2,938 checks in 81,878 cycles), each equal to the model. Their build
-took about 9.3 GB. Neither is in ``make test``.
+took about 10.8 GB, and the whole of ``make test-gate`` 27 minutes beside
+other work. Neither is in ``make test``.
 
 Formal proofs
 -------------
