@@ -162,7 +162,7 @@ detail", gives the longer ones in full.
 - An upset of the fault monitor's own state after the alarm's zeroization has ended starts a second zeroization while the zero rewrites and FAULT records of the jobs in flight may already be going out, and the DMA's zeroize can then retire those writes with a bus error.
 - The path report meets 400 MHz only with the synthesis derate of 15%. Without it the multiplier missed by 146.6 ps on earlier RTL, and `make synth-ecc` has never run without it.
 - One upset can reach more than one copy of some registers, because synthesis reports shared gates before their inputs or cut its search for them short. Its self-check only simulated 622 of 11,986 word rewrites, and no equivalence check of the whole instance has run.
-- The gate-level cases run one seed each at zero delay, outside `make ci`, with a 9 GB build. The multiplier's and key store's unit harnesses read internal signals, so they do not run on a netlist.
+- The gate-level cases run one seed each at zero delay, outside `make ci`, with an 11 GB build. The multiplier's and key store's unit harnesses read internal signals, so they do not run on a netlist.
 - A fault that gives the same wrong words in both formations of a blinded scalar is not caught, because both run on the same word multiply-accumulate with the same inputs.
 - An upset of the ECDSA nonce fold itself goes unseen. It gives another nonce, which the sign checks accept because s is formed and checked with the nonce as stored.
 - A lasting fault of the arithmetic unit's one memory port outside SECDED bends both formations of c' alike, so their compare misses it. No test holds a bit of the shared port.
