@@ -131,12 +131,12 @@ by class, curve, unit and seed, and the figures of earlier runs are in
 | Synthesis slack at 400 MHz, multiplier | +124.2 ps | 0 or more, met | `make synth-mm` |
 | Synthesis slack at 400 MHz, ECC complex | +420.9 ps | 0 or more, met | `make synth-ecc` |
 | Synthesis slack at 400 MHz, whole instance | +87.8 ps (1,837,109 cells) | 0 or more, met | `make synth` |
-| Line coverage | 6,911 of 7,037 (98.2%) | 90%, met | `make coverage` |
-| Branch coverage | 7,489 of 7,626 (98.2%) | 90%, met | `make coverage` |
+| Line coverage | 7,453 of 7,596 (98.1%) | 90%, met | `make coverage` |
+| Branch coverage | 7,914 of 8,077 (98.0%) | 90%, met | `make coverage` |
 | Formal proofs | 6 of 6 pass, unbounded | all pass, met | `make formal` |
-| Mutants | 52 of 52 (47 killed, 5 proved equivalent) | every row killed or proved, met | `make mutants` |
-| CPU time of `make ci` | 119.3 CPU-minutes (user) | about 180, met | `.ci/run` |
-| Wall time of `make ci`, eight shared cores | 21.2 minutes | about 30, met | `.ci/run` |
+| Mutants | 63 of 63 (56 killed, 7 proved equivalent) | every row killed or proved, met | `make mutants` |
+| CPU time of `make ci` | 137.4 CPU-minutes (user) | about 180, met | `.ci/run` |
+| Wall time of `make ci`, eight shared cores | 27.4 minutes | about 30, met | `.ci/run` |
 | Layouts of the units | 28 of 29 meet every target. The field register file's store misses hold (-139.7 ps WC, -106.6 ps BC). Table in [doc/layout.rst](doc/layout.rst). | every net routed, no DRC, no negative slack, no slew, capacitance or fan-out violation | `make pnr` |
 | Equivalence | 29 of 29 routed unit netlists proved, and the multiplier's six units and its top with them as boxes | proved | `make equiv`, `make equiv-units-rpk_mm` |
 | Gate-level tests on the netlist of the landed RTL | reset, cells and both top-level cases pass | pass | `make test-gate` |
@@ -189,6 +189,6 @@ detail", gives the longer ones in full.
 - The field register file is flops with a write port per writer and a read port per reader, so no access waits on another, and it is not banked as the plan has it.
 - The P-384 ladder of ECDH and ECDSA runs eight scalar words (512 steps) instead of seven, because d + r n with 64 blinding bits leaves no room below 2^448 for the fixed top bit.
 - Z is not drawn nonzero, so a Z of 0 modulo p fails a valid job, with the codes and the probabilities (at most 3 2^-256) that the specification gives.
-- `make ci` took 119.3 CPU-minutes of user time and 21.2 minutes on eight cores shared with a fault campaign and layouts, and a two-core machine is not measured. At this CPU time it would need at least 60 minutes there.
+- `make ci` took 137.4 CPU-minutes of user time and 27.4 minutes on eight cores shared with layouts, and a two-core machine is not measured. At this CPU time it would need at least 69 minutes there.
 - `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY and the edge digests on P-521 at the top level, or the campaigns' short runs. Nothing shorter in it checks them, and they run in `make test-long`.
 - `rpk_dma_wr.v` (1,047 lines of logic), `rpk_dma_rd.v` (927), `rpk_mm.v` (854) and `rpk_eccseq.v` (828) are past the 600 lines of logic at which a module is split, and are not yet split. `rpk_top.v` (1,237 lines, nearly all port connections), `rpk_const.v`, `rpk_keystore.v`, `rpk_expseq_run.v`, `rpk_job_ctrl.v`, `rpk_mm_ctrl.v`, `rpk_mm_quot.v` and `rpk_dma_wr_data.v` exceed 600 lines in total, with fewer than 600 lines of logic each.
