@@ -931,13 +931,16 @@ starts the longest targets first, by their wall seconds in the last run, or
 in a fresh clone by those of ``dv/test_seconds.txt``, which
 ``dv/test_seconds.sh`` writes from the logs of a run.
 
-The last run of ``.ci/run`` here was on a clean clone of commit ef8bbed with an
-empty HOME, under ``/usr/bin/time -v``, on eight cores shared with a fault
-campaign of six processes at low priority, a synthesis run and layouts. It
-passed every target, ``make coverage`` among them (140 passed, 0 failed, no
-known failure), in 21.2 minutes of wall time and 119.3 CPU-minutes of user
-time. The shared test models took 1,468 CPU-seconds of user time in 603
-seconds of wall time, and the mutant rows 1,642 CPU-seconds.
+The last run of ``.ci/run`` here was on a clean clone of commit e3e9a80 with an
+empty HOME, under ``/usr/bin/time -v``, on eight cores shared with the two
+seeds of the fault campaign, the gate-level tests and layouts. It passed
+every target, ``make coverage`` among them (162 passed, 0 failed, no known
+failure), in 27.4 minutes of wall time and 137.4 CPU-minutes of user time.
+The shared test models took 1,320 CPU-seconds of user time in 651 seconds of
+wall time, and the mutant rows 2,230 CPU-seconds. The targets added since the
+run on commit ef8bbed (the rule tests, the job controller's and the DMA's
+upsets, the sequencer rows and eleven mutant rows) account for most of the
+18.1 CPU-minutes more. The commits after e3e9a80 change only documents.
 
 The run before, on commit 406ae2d, took 170.3 CPU-minutes and 36.7 minutes
 on a machine loaded by a campaign of sixteen processes (132 passed, 0
