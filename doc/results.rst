@@ -868,22 +868,31 @@ above.
 Mutants
 -------
 
-In the last ``.ci/run``, ``make mutants`` killed 47 of the 52 rows of
-``dv/mutants/mutants.tsv`` with their tests and proved the other 5 equivalent,
-so the score is 52 of 52 with no row waived (``dv/mutants/waivers.txt`` is
+In the last ``.ci/run``, ``make mutants`` killed 56 of the 63 rows of
+``dv/mutants/mutants.tsv`` with their tests and proved the other 7 equivalent,
+so the score is 63 of 63 with no row waived (``dv/mutants/waivers.txt`` is
 empty). M11 moved to ``dv/mutants/retired.tsv`` when its line went with the
 votes of the DMA read path, M14 when the write reader's field state was held
 three times and M20 when the multiplier controller's write-back rule changed
 for moving pairs. M52 to M59 were drawn by ``dv/mutants/draw.sh`` (seed 2612)
 on the move queue of the route, the capture arms, the multiplier controller,
-both sequencers and both DMA directions, and all eight are killed.
+both sequencers and both DMA directions, and all eight are killed. M60 to M70
+were drawn by the same script (seed 3412) from the lines changed since commit
+7fc6d35 only (``DRAW_SINCE``), in the DMA, both sequencers, the job
+controller, the fault monitor and the key store. M66, which weakens the OR of
+the job controller's state faults, was drawn with ``test-top-core`` and given
+``test-top-job-upsets-slot``, since only an upset shows that fault. Nine of
+the eleven are killed, and M65 and M70 are proved equivalent.
 
-The five mutants that survive their tests are proved equivalent to the
+The seven mutants that survive their tests are proved equivalent to the
 design by eqy, each with the ``ID.eqy`` of its folder under
 ``dv/mutants/proofs/``, whose README gives the reason. A failed, undecided or
-timed-out proof counts as a surviving mutant. The CPU seconds include the
-row's copy of the tree. M09's figure was measured alone, the others in the
-``make mutants JOBS=3`` run of the CPU budget.
+timed-out proof counts as a surviving mutant. The proofs of M06 and M18 cut
+the output ports outside the register's cone on every module, which left the
+outputs of their submodules undriven, so they now flatten the design first,
+and both pass again. A changed row of M65 and of M70 that can be seen at the
+unit's outputs fails its proof. The CPU seconds include the row's copy of the
+tree. M09's figure was measured alone, the others in a ``make mutants`` run.
 
 .. list-table::
    :header-rows: 1
@@ -918,6 +927,16 @@ row's copy of the tree. M09's figure was measured alone, the others in the
      - SAT
      - 29
      - ``make mutants JOBS=3``
+   * - M65
+     - expseq
+     - SAT, then ABC's pdr
+     - 78
+     - ``dv/mutants/run.sh M65``
+   * - M70
+     - keystore
+     - SAT, then ABC's pdr
+     - 202
+     - ``dv/mutants/run.sh M70``
 
 Run time of make ci
 -------------------
