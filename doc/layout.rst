@@ -132,28 +132,28 @@ Results
 ===================== ============================================== ================= ============== =========== ============= ============ ============ ========== ======== ===== ===========
 Unit                  Part                                           Cells (synthesis) Cells (layout) Area (um^2) Setup WC (ps) Hold WC (ps) Hold BC (ps) Violations Run time Check Equivalence
 ===================== ============================================== ================= ============== =========== ============= ============ ============ ========== ======== ===== ===========
-``rpk_mm_ctrl``       multiplier: controller                         5,736             6,318          733         211.0         32.0         32.4         0          0.2 min  pass  proved
+``rpk_mm_ctrl``       multiplier: controller                         7,003             7,614          830         774.2         29.6         31.1         0          1.0 min  pass  proved
 ``rpk_mm_store``      multiplier: store (one of nine)                16,758            29,133         3,351       1,398.6       8.0          22.5         0          2.6 min  pass  proved
-``rpk_mm_lane``       multiplier: lane (one of eight)                9,305             10,604         1,469       216.5         50.1         31.3         0          0.4 min  pass  proved
-``rpk_mm_accum``      multiplier: accumulator                        35,397            41,937         5,958       725.6         29.5         28.5         0          3.5 min  pass  proved
-``rpk_mm_quot``       multiplier: quotient datapath                  53,286            60,511         8,319       280.7         55.4         25.0         0          5.7 min  pass  proved
+``rpk_mm_lane``       multiplier: lane (one of eight)                10,297            11,760         1,536       190.1         44.6         30.2         0          1.4 min  pass  proved
+``rpk_mm_accum``      multiplier: accumulator                        35,394            42,060         5,935       825.0         20.9         28.7         0          2.9 min  pass  proved
+``rpk_mm_quot``       multiplier: quotient datapath                  62,495            70,236         9,398       242.3         49.5         22.2         0          4.3 min  pass  proved
 ``rpk_mm_fin``        multiplier: final stage                        72,621            98,119         12,359      276.9         33.5         11.3         0          5.7 min  pass  proved
-``rpk_regs``          register slave                                 9,617             11,620         1,392       504.2         42.5         41.6         0          0.3 min  pass  proved
+``rpk_regs``          register slave                                 9,673             11,588         1,394       645.1         32.6         37.0         0          0.7 min  pass  proved
 ``rpk_ring_sched``    ring scheduler                                 69                127            11          1,008.5       65.9         50.2         0          0.3 min  pass  proved
-``rpk_desc``          descriptor fetch                               4,323             6,044          700         296.6         35.2         36.5         0          0.6 min  pass  proved
+``rpk_desc``          descriptor fetch                               4,565             6,269          718         294.6         30.3         36.4         0          0.4 min  pass  proved
 ``rpk_cpl``           completion writer                              330               327            28          1,386.4       56.2         41.4         0          0.3 min  pass  proved
-``rpk_job_ctrl``      job controller, with release gate and watchdog 16,377            18,165         2,148       92.7          25.3         34.9         0          0.6 min  pass  proved
-``rpk_dma``           DMA                                            67,378            65,569         8,025       835.5         31.9         18.5         0          1.1 min  pass  proved
-``rpk_opmem``         operand memory, 4 RAM macros                   2,670             7,299          14,078      845.6         52.1         31.5         0          0.8 min  pass  proved
-``rpk_keystore``      key store, 4 RAM macros                        4,709             8,242          14,316      920.6         37.7         17.4         0          0.8 min  pass  proved
+``rpk_job_ctrl``      job controller, with release gate and watchdog 21,155            22,983         2,753       141.0         22.7         31.4         0          1.1 min  pass  proved
+``rpk_dma``           DMA                                            68,158            65,781         8,053       847.1         29.5         17.5         0          2.0 min  pass  proved
+``rpk_opmem``         operand memory, 4 RAM macros                   2,699             7,638          14,108      804.5         63.8         27.3         0          0.4 min  pass  proved
+``rpk_keystore``      key store, 4 RAM macros                        4,959             8,724          14,360      930.2         34.3         26.3         0          0.4 min  pass  proved
 ``rpk_validator``     validator                                      539               815            81          746.1         42.0         36.4         0          0.4 min  pass  proved
 ``rpk_cmd_mux``       command multiplexer                            73                433            34          1,212.5       180.7        137.1        0          0.4 min  pass  proved
 ``rpk_dma_rd_mux``    DMA command multiplexer, reads (80 bits)       91                417            31          1,239.0       71.7         62.9         0          0.3 min  pass  proved
 ``rpk_dma_wr_mux``    DMA command multiplexer, writes (228 bits)     241               1,066          83          1,189.9       75.2         63.2         0          0.5 min  pass  proved
-``rpk_arith_route``   arithmetic route (one of two)                  2,203             2,376          268         591.3         43.4         37.5         0          0.2 min  pass  proved
-``rpk_modarith``      modular arithmetic, with the constant unit     128,173           146,502        20,482      273.8         45.7         23.5         0          6.9 min  pass  proved
-``rpk_expseq``        exponentiation sequencer                       7,644             8,264          984         692.6         13.2         35.8         0          0.3 min  pass  proved
-``rpk_eccseq``        ECC sequencer                                  7,722             8,086          906         831.4         18.8         35.5         0          0.3 min  pass  proved
+``rpk_arith_route``   arithmetic route (one of two)                  2,234             2,411          248         550.7         44.6         37.0         0          0.2 min  pass  proved
+``rpk_modarith``      modular arithmetic, with the constant unit     128,459           147,711        20,728      597.3         43.3         23.9         0          2.7 min  pass  proved
+``rpk_expseq``        exponentiation sequencer                       8,243             8,902          1,096       756.7         12.1         30.7         0          0.3 min  pass  proved
+``rpk_eccseq``        ECC sequencer                                  9,894             10,129         1,155       879.1         19.3         33.8         0          0.3 min  pass  proved
 ``rpk_ecc_ucode``     ECC microcode                                  2,545             2,858          263         324.8         226.2        160.3        0          0.2 min  pass  proved
 ``rpk_ecc_curves``    curve table                                    2,527             3,093          313         525.4         45.9         62.5         0          0.4 min  pass  proved
 ``rpk_ecc_frf``       field register file, 8 registers, one block    104,276           123,766        16,162      453.1         50.3         16.1         0          5.4 min  pass  proved
@@ -161,19 +161,20 @@ Unit                  Part                                           Cells (synt
 ``rpk_ecc_frf_xfer``  field register file: transfer                  14,089            53,898         4,851       559.8         40.9         13.3         0          2.0 min  pass  proved
 ``rpk_ecc_frf_load``  field register file: load                      14,732            55,761         4,577       540.5         66.4         43.1         0          4.0 min  pass  proved
 ``rpk_ecc_frf_cap``   field register file: capture (one of two)      1,021             2,264          187         1,131.7       71.8         38.4         0          0.2 min  pass  proved
-``rpk_fault_mon``     fault monitor                                  100               158            17          1,252.0       87.6         49.7         0          0.5 min  pass  proved
+``rpk_fault_mon``     fault monitor                                  112               172            18          1,251.7       78.9         49.7         0          0.1 min  pass  proved
 ``rpk_entropy``       entropy interface                              7,785             8,788          1,222       1,166.1       31.4         43.3         0          0.9 min  pass  proved
 ===================== ============================================== ================= ============== =========== ============= ============ ============ ========== ======== ===== ===========
 
-The rows of ``rpk_arith_route``, ``rpk_ecc_frf_cap``, ``rpk_mm_ctrl``,
-``rpk_mm_lane``, ``rpk_expseq``, ``rpk_eccseq``, ``rpk_ecc_ucode``,
-``rpk_regs`` and ``rpk_job_ctrl`` were laid out again, one after the other on
-three cores, on the landed RTL (commit ef8bbed), whose changes reach these
-units. The row of ``rpk_dma`` is a layout on two cores of the RTL whose DMA
-sums its window pages and burst edges at intake, and ``make equiv-rpk_dma``
-proved its routed netlist equal to that RTL. The other rows are layouts of
-the RTL before those changes, and ``make equiv`` proved each of their routed
-netlists equal to the landed RTL as well.
+The rows of the fifteen units whose RTL changed since commit 7fc6d35 (the
+multiplier's controller, lane, accumulator and quotient datapath, the
+register slave, the descriptor fetch, the job controller, the DMA, the
+operand memory, the key store, the arithmetic route, the modular arithmetic,
+both sequencers and the fault monitor) were laid out again on commit
+e3e9a80, whose RTL is the landed RTL, one after the other on three cores of
+a machine shared with CI and the fault campaign, and ``make equiv-<unit>``
+proved each routed netlist equal to that RTL. The other rows are layouts of
+RTL that has not changed since they were made, and ``make equiv`` proved each
+of their routed netlists equal to it.
 
 Cells are the standard cells of the synthesized netlist and of the routed
 layout, taps and buffers included and fill left out; the area counts cells
@@ -188,10 +189,10 @@ multiplier's six units and its top with them as boxes, each synthesized
 alone with the same constraints, are also proved equal to their RTL (``make
 equiv-units-rpk_mm``, all seven proved).
 
-The multiplier's six units were laid out again (``make pnr-<unit>``) on the
-landed RTL, on two cores, and gave the figures of their rows but the run
-time, which was from 0.3 to 4.9 minutes, and ``make equiv-<unit>`` again
-proved them. The command multiplexers' rows were laid out on
+The multiplier's store and final stage were laid out again (``make
+pnr-<unit>``) on two cores for the abstracts of its top, and gave the
+figures of their rows, and ``make equiv-<unit>`` again proved them. The
+command multiplexers' rows were laid out on
 two cores. Writing the abstract and the two timing models of a unit
 (``make pnr-abstract-<unit>``) took from 1 minute (the controller) to 6
 minutes (the quotient datapath).

@@ -802,7 +802,7 @@ Coverage
 
 The figures are line and branch coverage of the shipped RTL over the tests of
 ``make test``, each run on its coverage build (``make coverage`` at the end of
-the last ``.ci/run``, on commit ef8bbed). The method is in
+the last ``.ci/run``, on commit e3e9a80). The method is in
 ``doc/test_plan.rst``.
 
 .. list-table::
@@ -815,32 +815,32 @@ the last ``.ci/run``, on commit ef8bbed). The method is in
      - 127 of 128 (99.2%)
      - 111 of 113 (98.2%)
    * - dma
-     - 663 of 664 (99.8%)
-     - 795 of 796 (99.9%)
+     - 750 of 751 (99.9%)
+     - 889 of 890 (99.9%)
    * - ecc
-     - 2,275 of 2,279 (99.8%)
-     - 2,409 of 2,413 (99.8%)
+     - 2,339 of 2,343 (99.8%)
+     - 2,473 of 2,477 (99.8%)
    * - entropy
      - 29 of 29 (100%)
      - 36 of 36 (100%)
    * - faultmon
-     - 56 of 56 (100%)
-     - 62 of 62 (100%)
+     - 66 of 66 (100%)
+     - 73 of 73 (100%)
    * - jobpath
-     - 897 of 989 (90.7%)
-     - 658 of 756 (87.0%)
+     - 1,073 of 1,159 (92.6%)
+     - 704 of 800 (88.0%)
    * - keystore
-     - 379 of 379 (100%)
-     - 453 of 454 (99.8%)
+     - 397 of 398 (99.7%)
+     - 475 of 478 (99.4%)
    * - modarith
-     - 461 of 461 (100%)
-     - 576 of 576 (100%)
+     - 474 of 474 (100%)
+     - 587 of 587 (100%)
    * - multiplier
-     - 673 of 691 (97.4%)
-     - 833 of 853 (97.7%)
+     - 813 of 853 (95.3%)
+     - 975 of 1,019 (95.7%)
    * - opmem
-     - 110 of 110 (100%)
-     - 127 of 127 (100%)
+     - 120 of 120 (100%)
+     - 139 of 141 (98.6%)
    * - regs
      - 251 of 251 (100%)
      - 294 of 294 (100%)
@@ -848,20 +848,20 @@ the last ``.ci/run``, on commit ef8bbed). The method is in
      - 20 of 20 (100%)
      - 24 of 24 (100%)
    * - sequencer
-     - 960 of 970 (99.0%)
-     - 1,107 of 1,118 (99.0%)
+     - 984 of 994 (99.0%)
+     - 1,130 of 1,141 (99.0%)
    * - top
      - 10 of 10 (100%)
      - 4 of 4 (100%)
    * - total
-     - 6,911 of 7,037 (98.2%)
-     - 7,489 of 7,626 (98.2%)
+     - 7,453 of 7,596 (98.1%)
+     - 7,914 of 8,077 (98.0%)
 
 Verilator counts a line point per block and a branch point per arm of an
 ``if``, ``?:`` or ``case``, so these are block figures, not statement figures. No
-point is excluded, and all 70 cover points were hit. Five shipped files hold
+point is excluded, and all 70 cover points were hit. Four shipped files hold
 continuous assignments alone and so no line point (``rpk_cmd_mux.v``,
-``rpk_dma_window.v``, ``rpk_mm_rows.v``, ``rpk_mm_tiles.v`` and ``rpk_mul16.v``).
+``rpk_mm_rows.v``, ``rpk_mm_tiles.v`` and ``rpk_mul16.v``).
 The job path's branch figure is below 90% on its own, and the total is
 above.
 
