@@ -186,8 +186,9 @@ is the sum of the flow's steps, on four cores of a machine shared with
 other jobs (two for ``rpk_ecc_frf``), without synthesis. Every figure of a row was measured by
 ``make pnr-<unit>``, and the equivalence by ``make equiv-<unit>``. The
 multiplier's six units and its top with them as boxes, each synthesized
-alone with the same constraints, are also proved equal to their RTL (``make
-equiv-units-rpk_mm``, all seven proved).
+alone with the same constraints, were proved equal to their RTL (``make
+equiv-units-rpk_mm``, all seven proved) before the multiplier's operand
+copies, and this has not been run again on the landed RTL.
 
 The multiplier's store and final stage were laid out again (``make
 pnr-<unit>``) on two cores for the abstracts of its top, and gave the

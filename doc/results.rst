@@ -314,7 +314,10 @@ Equivalence
 Only a proof passes, and an undecided check fails. ``make equiv`` proves each
 routed unit netlist equal to its RTL, with RAM macros compared at their pins,
 and ``make equiv-units-rpk_mm`` proves the multiplier's six units and its top
-with the units as boxes. ``doc/layout.rst`` gives each unit's result.
+with the units as boxes. ``doc/layout.rst`` gives each unit's result. All 31
+routed netlists of its table are proved equal to the landed RTL. ``make
+equiv-units-rpk_mm`` last ran before the multiplier's operand copies and has
+not run on the landed RTL.
 
 Gate-level tests
 ----------------
