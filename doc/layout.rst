@@ -188,7 +188,7 @@ other jobs (two for ``rpk_ecc_frf``), without synthesis. Every figure of a row w
 multiplier's six units and its top with them as boxes, each synthesized
 alone with the same constraints, were proved equal to their RTL (``make
 equiv-units-rpk_mm``, all seven proved) before the multiplier's operand
-copies, and this has not been run again on the landed RTL.
+copies, and again on the landed RTL (commit e3e9a80).
 
 The multiplier's store and final stage were laid out again (``make
 pnr-<unit>``) on two cores for the abstracts of its top, and gave the

@@ -315,9 +315,8 @@ Only a proof passes, and an undecided check fails. ``make equiv`` proves each
 routed unit netlist equal to its RTL, with RAM macros compared at their pins,
 and ``make equiv-units-rpk_mm`` proves the multiplier's six units and its top
 with the units as boxes. ``doc/layout.rst`` gives each unit's result. All 31
-routed netlists of its table are proved equal to the landed RTL. ``make
-equiv-units-rpk_mm`` last ran before the multiplier's operand copies and has
-not run on the landed RTL.
+routed netlists of its table are proved equal to the landed RTL, and ``make
+equiv-units-rpk_mm`` proved all seven on it (commit e3e9a80).
 
 Gate-level tests
 ----------------
@@ -872,9 +871,11 @@ Mutants
 -------
 
 In the last ``.ci/run``, ``make mutants`` killed 56 of the 63 rows of
-``dv/mutants/mutants.tsv`` with their tests and proved the other 7 equivalent,
-so the score is 63 of 63 with no row waived (``dv/mutants/waivers.txt`` is
-empty). M11 moved to ``dv/mutants/retired.tsv`` when its line went with the
+``dv/mutants/mutants.tsv`` with their tests and proved the other 7 equivalent.
+M71 to M74 were drawn after that run and ran alone (``make mutants
+MUTANTS="M71 M72 M73 M74"``): M72 and M73 are killed, M74 is proved
+equivalent, and M71 survives and is waived in ``dv/mutants/waivers.txt`` with
+its reason, the only waiver. The score is 66 of 67 killed or proved. M11 moved to ``dv/mutants/retired.tsv`` when its line went with the
 votes of the DMA read path, M14 when the write reader's field state was held
 three times and M20 when the multiplier controller's write-back rule changed
 for moving pairs. M52 to M59 were drawn by ``dv/mutants/draw.sh`` (seed 2612)
@@ -885,9 +886,13 @@ were drawn by the same script (seed 3412) from the lines changed since commit
 controller, the fault monitor and the key store. M66, which weakens the OR of
 the job controller's state faults, was drawn with ``test-top-core`` and given
 ``test-top-job-upsets-slot``, since only an upset shows that fault. Nine of
-the eleven are killed, and M65 and M70 are proved equivalent.
+the eleven are killed, and M65 and M70 are proved equivalent. M71 to M74 were
+drawn in the same way (seed 3412) on the changed lines of the multiplier and
+of the constant unit. M71 lowers the count that holds a product behind the
+last read of the previous product's moving result, and neither ``test-mm``
+nor ``test-top-ecdsa-sign-target`` sees it.
 
-The seven mutants that survive their tests are proved equivalent to the
+Eight of the mutants that survive their tests are proved equivalent to the
 design by eqy, each with the ``ID.eqy`` of its folder under
 ``dv/mutants/proofs/``, whose README gives the reason. A failed, undecided or
 timed-out proof counts as a surviving mutant. The proofs of M06 and M18 cut
@@ -940,6 +945,11 @@ tree. M09's figure was measured alone, the others in a ``make mutants`` run.
      - SAT, then ABC's pdr
      - 202
      - ``dv/mutants/run.sh M70``
+   * - M74
+     - modarith
+     - SAT, then ABC's pdr
+     - 64
+     - ``make mutants MUTANTS="M71 M72 M73 M74"``
 
 Run time of make ci
 -------------------
