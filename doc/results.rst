@@ -972,7 +972,7 @@ The shared test models took 1,320 CPU-seconds of user time in 651 seconds of
 wall time, and the mutant rows 2,230 CPU-seconds. The targets added since the
 run on commit ef8bbed (the rule tests, the job controller's and the DMA's
 upsets, the sequencer rows and eleven mutant rows) account for most of the
-18.1 CPU-minutes more. The commits after e3e9a80 change only documents.
+18.1 CPU-minutes more. The commits after e3e9a80 change only documents, and the mutant table, its waiver and a proof (rows M71 to M74, which ran alone).
 
 The run before, on commit 406ae2d, took 170.3 CPU-minutes and 36.7 minutes
 on a machine loaded by a campaign of sixteen processes (132 passed, 0
