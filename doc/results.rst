@@ -387,7 +387,8 @@ Welch t-test
 
 The fixed-versus-random Welch t-test runs 2,000 RSA_PRIVATE_CRT jobs of
 class 1 on one slot key, 1,000 with one fixed message and 1,000 with random
-ones, on seed 1, in six processes (``make welch``, 28 minutes). The leakage
+ones, on seed 1, in six processes (``make welch``, 8 minutes on commit
+e3e9a80, whose RTL is the landed RTL, on an otherwise idle machine). The leakage
 proxy is the Hamming distance of the multipliers' operand and accumulator
 registers summed over each of a job's 764 multiplier operations. The method
 is in ``doc/test_plan.rst``. An operation is given by its multiplier, command,
