@@ -410,16 +410,21 @@ length and issue cycle, counted from the job's first multiplier command.
    * - ``make welch-negative``
      - 99.37
      - 482
-     - LADDER of length 4 on MM0, 8,747 cycles into the job
+     - LADDER of length 4 on MM0, 8,895 cycles into the job
      - at or above 4.5, met
 
 Operation 12 is the product on MM0 that blinds the message, and its
 duplicate on MM1, operation 15, gives the same value. No operation of ``make
 welch`` reaches 4.5, and the largest value over its 678 ladder steps is 3.09.
 
-``make welch-negative`` runs the same campaign (26 minutes) on a copy of the
-RTL with message and exponent blinding removed, as deliberate test bugs, and
-shows that the test detects the leak. There, 535 of the 764 operations reach
+``make welch-negative`` runs the same campaign (7 minutes, in seven
+processes on commit 3cd2370, whose RTL is the landed RTL) on a copy of the
+RTL with message and exponent blinding removed, as deliberate test bugs
+(``dv/top/welch_blinding_off.tsv``), and shows that the test detects the
+leak. The copy patches both formations of c', d_p' and d_q', so that their
+compares pass. Its list had named program rows from before the second
+formations and the row parity and could not build until it was brought to
+the current program. There, 535 of the 764 operations reach
 4.5, 528 of them ladder steps, and at each of them every fixed-message job
 gives the same sum.
 
