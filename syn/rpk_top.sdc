@@ -4,5 +4,3 @@ set_input_delay  -clock clk -max 500 [delete_from_list [all_inputs] [get_ports c
 set_input_delay  -clock clk -min 50  [delete_from_list [all_inputs] [get_ports clk]]
 set_output_delay -clock clk -max 500 [all_outputs]
 set_output_delay -clock clk -min 50  [all_outputs]
-# the reset is distributed unbuffered before placement, so it is not timed here
-set_false_path -from [get_ports rst_n]
