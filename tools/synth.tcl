@@ -80,5 +80,8 @@ report_design_area
 report_worst_slack -max
 report_checks -path_count 1
 report_checks -path_count 20 -format end
+# the reset's paths on their own, which the slack check reads; a cut reset shows no slack here
+puts "reset paths of $top"
+report_checks -from [get_ports rst_n] -path_count 5 -format end
 # the layout estimate behind FLOW-040: its figures and latest paths
 report_estimate -path_count 4

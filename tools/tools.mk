@@ -20,6 +20,7 @@ synth-mm:
 	  2>&1 | tee $(SYN_BUILD)/rpk_mm.log
 	set -o pipefail; bash tools/check_keep.sh tools/keep_rpk_mm.txt $(SYN_BUILD)/rpk_mm.v \
 	  2>&1 | tee $(SYN_BUILD)/rpk_mm_keep.log
+	set -o pipefail; bash tools/check_slack.sh $(SYN_BUILD)/rpk_mm.log rpk_mm 2>&1 | tee $(SYN_BUILD)/rpk_mm_slack.log
 
 synth-ecc:
 	@mkdir -p $(SYN_BUILD)
@@ -27,6 +28,7 @@ synth-ecc:
 	  2>&1 | tee $(SYN_BUILD)/rpk_ecc.log
 	set -o pipefail; bash tools/check_keep.sh tools/keep_rpk_ecc.txt $(SYN_BUILD)/rpk_ecc.v \
 	  2>&1 | tee $(SYN_BUILD)/rpk_ecc_keep.log
+	set -o pipefail; bash tools/check_slack.sh $(SYN_BUILD)/rpk_ecc.log rpk_ecc 2>&1 | tee $(SYN_BUILD)/rpk_ecc_slack.log
 
 synth:
 	@mkdir -p $(SYN_BUILD)
@@ -34,6 +36,7 @@ synth:
 	  2>&1 | tee $(SYN_BUILD)/rpk_top.log
 	set -o pipefail; bash tools/check_keep.sh tools/keep_rpk_top.txt $(SYN_BUILD)/rpk_top.v \
 	  2>&1 | tee $(SYN_BUILD)/rpk_top_keep.log
+	set -o pipefail; bash tools/check_slack.sh $(SYN_BUILD)/rpk_top.log rpk_top 2>&1 | tee $(SYN_BUILD)/rpk_top_slack.log
 
 # the top-level harness built by the team simulator's Verilator-compatible front end
 POPPY_BUILD := $(BUILD)/second-sim
