@@ -149,12 +149,12 @@ Offset     Name                Access Reset        Description
 0x004      VERSION             RO     0x00010000   Major 1, minor 0
 0x008      CTRL                W      0            Bit 0 ENGINE_ABORT: writing
                                                    1 starts an engine abort
-0x00C      STATUS              RO     0            See below
+0x00C      STATUS              RO     0x00000008   See below
 0x010      SLOT_ZEROIZE        W      0            See below
 0x014      ALARM               RO     0            See below
 0x040+4s   SLOT_STATUS[s]      RO     0            Slot s, see "Key slots"
 0x080+4c   ERRCNT[c]           RW     0            Jobs completed with code
-                                                   c (0 to 0x16), saturating
+                                                   c (0 to 0x17), saturating
                                                    at 2^32-1; any write clears
 ========== =================== ====== ============ ===========================
 
@@ -238,7 +238,8 @@ descriptors. Jobs already fetched complete normally.
 Writing CTRL with ABORT set starts a ring abort (see "Aborts"). ABORT reads 1
 until the abort is complete. ENABLE and ABORT set together answer SLVERR.
 
-A DOORBELL write of n makes HEAD advance by n. If the pending count (HEAD -
+A DOORBELL write of n makes HEAD advance by n, where n is the whole 32-bit
+value written. If the pending count (HEAD -
 TAIL modulo 2^16) would exceed the entry count, the write answers SLVERR and
 HEAD keeps its value. A doorbell is accepted whether the ring is enabled or
 not.
@@ -252,7 +253,8 @@ Rings and scheduling
 Descriptor k of ring r (k counting from 0 since reset) lies at BASE + 64 (k
 mod 2^SIZE). Descriptor k may be fetched once HEAD has passed k and the ring
 is enabled. TAIL counts completion records written, so descriptor k is
-complete when TAIL has passed k. The software tag and the sequence number
+complete when TAIL has passed k. TAIL, IRQ_STATUS and ERRCNT take a record
+into account four cycles after its write response. The software tag and the sequence number
 k mod 2^16 are returned in the completion record.
 
 At most two jobs are in flight: the executing job and one prefetched job. The
@@ -262,7 +264,9 @@ scheduler keeps granting the current ring while it is eligible and has been
 granted fewer than WEIGHT consecutive fetches, and otherwise moves to the next
 eligible ring in increasing ring order, wrapping from 3 to 0, and counts
 again from one. After reset the current ring is ring 0. Under saturation of
-every ring, ring r receives WEIGHT_r / sum(WEIGHT) of the fetches.
+every ring, ring r receives WEIGHT_r / sum(WEIGHT) of the fetches. The ring
+is chosen in the first cycle in which fewer than two jobs are in flight and
+some ring is eligible, and its descriptor read may issue later.
 
 Windows
 ~~~~~~~
@@ -271,7 +275,10 @@ A ring's window is the byte range [WIN_BASE, WIN_LIMIT), both 4 KiB aligned.
 A window with WIN_LIMIT <= WIN_BASE contains nothing. Every access made for a
 job of ring r lies inside ring r's window. Windows of different rings may
 overlap, and the engine does not order two rings' accesses to a shared
-address beyond the completion order below.
+address beyond the completion order below. Each access is checked against the
+window as it stands when it is issued. One outside it is not issued and fails
+its job as an error response would (DESC_BUS, READ_BUS, WRITE_BUS or
+CPL_BUS).
 
 Descriptor
 ----------
@@ -396,6 +403,9 @@ which also keeps it below N. The job fails with BAD_EXPONENT when e is even,
 below 3, or 2^17 or above, judged on all 16 bytes of an inline e and on the one
 word of a slot's e.
 
+A DH_MODEXP job is rejected with BAD_OPERAND when the base is below 2 or above
+P - 2. A job whose x is 0 or above P - 2 ends with CHECK_FAILED.
+
 The last two fields of an RSA or DH block are the pair area, at KEYPTR +
 224L + 16 for RSA_PRIVATE_CRT and KEYPTR + 128L for DH_MODEXP, 128L bytes
 long. A job with a slot key has no pair area in memory, and its refreshed
@@ -422,7 +432,10 @@ checks its pair as r^x' * (r^-x) = 1 for its blinded exponent x' before
 release, and every RSA_PRIVATE_CRT job checks its input pair as A B^e = 1
 mod N before release. A job whose check fails posts CHECK_FAILED and writes
 zeros over its destination, so the next job that reads such a pair area
-never gives a wrong result.
+never gives a wrong result. Every later job on such a pair area ends with
+CHECK_FAILED until software writes a new pair, so a job that had an inline
+pair area and ended with WRITE_BUS, or was in flight at an engine abort, is
+retried only after a new pair is written.
 The blinded message or base c' is formed twice, once from the blinding
 products of each multiplier, and the two are compared word by word before
 the ladder starts. A difference is a fault of cause COUNTER.
@@ -467,7 +480,8 @@ ladder's scalar has its top set bit at bit L for every d and r, with L = 320,
 512, 640 and 576 bits on P-256, P-384, P-521 and Curve25519. The ladder starts
 from the pair (P, 2P) that this bit gives and runs over the L bits below it.
 The start point gets a random projective coordinate Z from the next m entropy
-words, so every step works on randomized values. Every blinded scalar, that of
+words, formed as c is, the first word least significant, so every step works
+on randomized values. Every blinded scalar, that of
 ECDSA_SIGN's nonce included, is formed twice and the two are compared word by
 word before the ladder starts. A difference is a fault of cause COUNTER.
 
@@ -509,8 +523,8 @@ same number of cycles, and a retry draws a new nonce.
 
 ECDSA_VERIFY has no destination, and its completion code is the only output.
 It is rejected with BAD_POINT when a coordinate of Q is at or above p or Q is
-not on the curve, and with BAD_SIGNATURE when r or s is 0 or at or above n. A
-rejected job runs the full schedule on fixed operands. Otherwise it computes
+not on the curve, and with BAD_SIGNATURE when r or s is 0 or at or above n, in
+this order. A rejected job runs the full schedule on fixed operands. Otherwise it computes
 u1 = e s^-1 and u2 = r s^-1 mod n and R = u1 G + u2 Q on a fixed schedule,
 and it ends with OK when R is not the point at infinity and x(R) mod n = r,
 and with BAD_SIGNATURE otherwise. It uses no entropy.
@@ -540,9 +554,9 @@ Type         Fields after the header, in order               Words, header
 ============ =============================================== ===============
 RSA CRT, L   p, q, d_p, d_q, q_inv (4L words each), N (8L),   44L + 2
              e (1 word), A_M, B_M (8L words each)
-ECC, curve c d (ceil(field bits / 64) words)                 5, 7, 10 and 5
-                                                             for curves 1
-                                                             to 4
+ECC, curve c d (ceil(field bits / 64) words), for curve 4    5, 7, 10 and 5
+             k as the little-endian integer of RFC 7748,     for curves 1
+             unclamped                                       to 4
 ============ =============================================== ===============
 
 The header starts the load. The slot becomes invalid with LOADING set, its
@@ -559,21 +573,25 @@ Bit   SLOT_STATUS  Meaning
 0     VALID        The slot holds a key
 1     ERROR        The last load failed. Cleared by the next load or a zeroize
 2     LOADING      A load of this slot is in progress
-3     LOCKED       A job has copied the secret fields and has not yet ended
+3     LOCKED       A job's secret-field command has completed and the job
+                   has not yet ended
 7:4   TYPE         Type of the key, or of the load in progress
 15:8  CLASS        Class or curve of the key, or of the load in progress
 31:16 GEN          Load generation, 0 after reset, advanced by each load
                    header and each zeroize request of the slot, modulo 2^16
 ===== ============ ============================================================
 
+TYPE and CLASS read 0 when the slot holds no key and no load is in progress.
+
 When a job is decoded, the slot's generation is recorded. Its key copy fails
 the job with KEY_SLOT when the slot is not valid, holds another type or
 class, or has a different generation. Only the public fields (N and e, or the
 curve) are copied before the validator's public checks, and the secret fields
-follow only when those checks passed.
+are read from the slot only when those checks passed.
 
-A slot is locked from the copy of its secret fields into a job until that job
-ends, pass or fail. A load whose header names a locked slot holds
+A slot is locked from its job's secret-field command until that job ends,
+pass or fail. After a failed public check that command writes fixed values in
+place of the secret fields without reading the slot. A load whose header names a locked slot holds
 ``s_key_ready`` low until the lock ends. While a load header waits on the
 port, a copy of the secret fields of that slot fails with KEY_SLOT rather
 than lock it, so the load goes ahead of the next job and waits for the lock of
@@ -597,7 +615,9 @@ both high. Once the source raises ``s_key_valid`` it holds it, with
 * while a zeroization or the erase of a load is in progress,
 * for a header that names a locked slot, until the lock ends,
 * for the words after the header, while a key command of a job is in
-  progress (at most 294 cycles each).
+  progress (at most 294 cycles each),
+* while an engine abort is in progress, until the cycle after
+  STATUS.ABORTING clears.
 
 Zeroization
 ~~~~~~~~~~~
@@ -640,39 +660,41 @@ pause over several jobs.
 Error codes
 -----------
 
-====== ================= ======== ====== ==================================
-Code   Name              Early    Retry  Cause
-====== ================= ======== ====== ==================================
-0x00   OK                .        .      Success
-0x01   BAD_OPCODE        yes      no     Opcode not defined
-0x02   BAD_CLASS         yes      no     Class or curve not valid for opcode
-0x03   BAD_FLAGS         yes      no     Reserved flag bit set, SLOT > 7
-                                         for a slot key, or KEY_INLINE
-                                         clear for DH_MODEXP
-0x04   BAD_POINTER       yes      no     Pointer misaligned, above 2^48 or
-                                         field outside the window
-0x05   DESC_BUS          yes      yes    SLVERR or DECERR on descriptor fetch
-0x06   READ_BUS          no       yes    SLVERR or DECERR on an operand read
-0x07   WRITE_BUS         no       yes    SLVERR or DECERR on a result write
-0x08   BAD_MODULUS       no       no     Modulus even or of wrong length
-0x09   BAD_OPERAND       no       no     Operand at or above its modulus
-0x0A   BAD_EXPONENT      no       no     Public exponent out of range
-0x0B   BAD_POINT         no       no     Point off curve or at infinity
-0x0C   BAD_SCALAR        no       no     Scalar outside 1 to n-1
-0x0D   BAD_SIGNATURE     no       no     Signature did not verify
-0x0E   KEY_SLOT          no       yes    Slot empty, wrong type or reloaded
-0x0F   CHECK_FAILED      no       no     Result check or key range failed
-0x10   ENTROPY_STALL     no       yes    DRBG words late past the bound
-0x11   ENTROPY_FAIL      no       yes    Two equal consecutive DRBG words
-0x12   ABORTED           .        yes    Ring abort
-0x13   FAULT             .        no     Fault reported, alarm raised
-0x14   INTEGRITY         no       yes    Result word failed its SECDED or
-                                         place check on the way to the bus
-0x15   UNSUPPORTED       yes      no     Opcode defined but not implemented
-0x16   CPL_BUS           .        yes    SLVERR or DECERR on the completion
-                                         write (counted, record lost)
-0x17   BAD_NONCE         no       yes    ECDSA_SIGN gave r = 0 or s = 0
-====== ================= ======== ====== ==================================
+====== ================= ======== =========== ==================================
+Code   Name              Early    Retry       Cause
+====== ================= ======== =========== ==================================
+0x00   OK                .        .           Success
+0x01   BAD_OPCODE        yes      no          Opcode not defined
+0x02   BAD_CLASS         yes      no          Class or curve not valid for opcode
+0x03   BAD_FLAGS         yes      no          Reserved flag bit set, SLOT > 7
+                                              for a slot key, or KEY_INLINE
+                                              clear for DH_MODEXP
+0x04   BAD_POINTER       yes      no          Pointer misaligned, above 2^48 or
+                                              field outside the window
+0x05   DESC_BUS          yes      yes         SLVERR or DECERR on descriptor fetch
+0x06   READ_BUS          no       yes         SLVERR or DECERR on an operand read
+0x07   WRITE_BUS         no       yes, with a SLVERR or DECERR on a result write
+                                  new inline
+                                  pair
+0x08   BAD_MODULUS       no       no          Modulus even or of wrong length
+0x09   BAD_OPERAND       no       no          Operand at or above its modulus
+0x0A   BAD_EXPONENT      no       no          Public exponent out of range
+0x0B   BAD_POINT         no       no          Point off curve or at infinity
+0x0C   BAD_SCALAR        no       no          Scalar outside 1 to n-1
+0x0D   BAD_SIGNATURE     no       no          Signature did not verify
+0x0E   KEY_SLOT          no       yes         Slot empty, wrong type or reloaded
+0x0F   CHECK_FAILED      no       no          Result check or key range failed
+0x10   ENTROPY_STALL     no       yes         DRBG words late past the bound
+0x11   ENTROPY_FAIL      no       yes         Two equal consecutive DRBG words
+0x12   ABORTED           .        yes         Ring abort
+0x13   FAULT             .        no          Fault reported, alarm raised
+0x14   INTEGRITY         no       yes         Result word failed its SECDED or
+                                              place check on the way to the bus
+0x15   UNSUPPORTED       yes      no          Opcode defined but not implemented
+0x16   CPL_BUS           .        yes         SLVERR or DECERR on the completion
+                                              write (counted, record lost)
+0x17   BAD_NONCE         no       yes         ECDSA_SIGN gave r = 0 or s = 0
+====== ================= ======== =========== ==================================
 
 Early errors are found by the descriptor decoder and end the job before any
 operand is read. Every other failed job runs its full schedule with the
@@ -771,7 +793,8 @@ The phases of a job follow each other without gaps. The validator starts at
 t0 + T_FILL, the sequencer in the cycle of the validator's done, and the
 release decision is taken in the cycle of the sequencer's done. The write
 address of the completion record is first valid T_DRAIN cycles after the
-release. The sequencer takes the job's entropy words, RPK_ENT_WORDS_CRT (2),
+release. The record's write address follows the last write response of the
+destination and pair area. The sequencer takes the job's entropy words, RPK_ENT_WORDS_CRT (2),
 RPK_ENT_WORDS_DH (1), RPK_ENT_WORDS_ECC for ECDH and X25519 (below) or
 2m + 2 for ECDSA_SIGN, which are reserved in the cycle the validator starts,
 so the stall bound counts from there. ECDSA_VERIFY reserves none.
@@ -826,8 +849,8 @@ For RSA_PRIVATE_CRT and DH_MODEXP of class L, with m = 8L and h = 4L::
                  + (PROBE(m) + 1) + 2 ((PROBE(m) + 1) + (CMP(m) + 1)) + 1
 
 The validator checks the public values first, then has the key store copy
-the secret ones, replaces them by fixed values when a public check failed,
-and checks them. The count is the same whether or not any check fails.
+the secret ones, or write fixed values in their place when a public check
+failed, and checks them. The count is the same whether or not any check fails.
 
 The private schedules also use ``ADD3(m) = 4m + 6`` (MODADD, MODSUB),
 ``ADD2(m) = 3m + 6`` (SUB), ``ONE(m) = m + 6`` (CONST, ENT),
@@ -939,11 +962,16 @@ Ring abort against a running job    Before the job's release decision, the
                                     it, the job completes as it would
                                     without the abort
 Ring abort against queued work      Every descriptor between TAIL and HEAD
-                                    that has not started gets an ABORTED
-                                    record in order, with TAG 0 when it was
-                                    never fetched, and writes nothing to its
-                                    destination; the ring is then disabled
-                                    and ABORT clears
+                                    that has not started, including
+                                    descriptors added while the abort runs,
+                                    gets an ABORTED record in order, with
+                                    TAG 0 when it was never fetched, and
+                                    writes nothing to its destination; the
+                                    ring is then disabled and ABORT clears.
+                                    A descriptor whose read has begun gets
+                                    TAG 0 or its own TAG (free). An ABORTED
+                                    record with TAG 0 sets only the ERROR
+                                    interrupt bit
 Engine abort                        Every ring is disabled, queued commands
                                     are dropped, outstanding bursts complete
                                     (write beats with zero data and strobes
@@ -957,7 +985,10 @@ Engine abort                        Every ring is disabled, queued commands
                                     are zeroized; ABORTING clears when the
                                     master is idle, the arithmetic has
                                     finished and both operand banks are
-                                    cleared
+                                    cleared. A ring enabled again fetches
+                                    from TAIL, so the jobs that were in
+                                    flight run again and write their outputs
+                                    again
 Fault while a result drains         The draining job's remaining beats carry
                                     zeros; it and every other job in flight
                                     post FAULT, and its destination is
