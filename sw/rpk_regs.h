@@ -131,7 +131,7 @@
 #define RPK_ERR_UNSUPPORTED     0x15u
 #define RPK_ERR_CPL_BUS         0x16u
 #define RPK_ERR_BAD_NONCE       0x17u
-#define RPK_ERR_COUNT           0x17u
+#define RPK_ERR_COUNT           0x18u
 
 /* descriptor, 64 bytes, little-endian fields */
 struct rpk_desc {
