@@ -235,8 +235,9 @@ area (BASE to BASE + 64 * 2^SIZE) does not lie inside the ring's window.
 Writing ENABLE clear disables the ring. A disabled ring fetches no further
 descriptors. Jobs already fetched complete normally.
 
-Writing CTRL with ABORT set starts a ring abort (see "Aborts"). ABORT reads 1
-until the abort is complete. ENABLE and ABORT set together answer SLVERR.
+Writing CTRL with ABORT set starts a ring abort (see "Ordering and
+contention"). ABORT reads 1 until the abort is complete. ENABLE and ABORT set
+together answer SLVERR.
 
 A DOORBELL write of n makes HEAD advance by n, where n is the whole 32-bit
 value written. If the pending count (HEAD -
@@ -710,8 +711,8 @@ ERRCNT[0x16] and sets the ring's ERROR interrupt bit in place of the lost
 record, and TAIL advances past the descriptor as for any other completion.
 A completion record that the AXI4 master has taken but not yet seen answered
 when the alarm rises is flushed like every other write after the alarm. Its
-beat, if it goes out, has every strobe clear, and its job is counted as
-CPL_BUS and posts no FAULT record.
+beat, if it goes out and was not already presented, has every strobe clear,
+and its job is counted as CPL_BUS and posts no FAULT record.
 A DESC_BUS record carries TAG 0 and sets only the ERROR interrupt bit,
 because no field of a descriptor that was not read whole is trusted.
 A job that never started because its ring was aborted writes nothing to its
@@ -988,7 +989,9 @@ Engine abort                        Every ring is disabled, queued commands
                                     cleared. A ring enabled again fetches
                                     from TAIL, so the jobs that were in
                                     flight run again and write their outputs
-                                    again
+                                    again. A ring abort in progress ends
+                                    with it: ABORT clears, and descriptors
+                                    that had no ABORTED record stay pending
 Fault while a result drains         The draining job's remaining beats carry
                                     zeros; it and every other job in flight
                                     post FAULT, and its destination is
