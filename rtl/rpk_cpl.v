@@ -4,6 +4,8 @@ module rpk_cpl (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   abort_clear,
+    input  wire                   engine_abort,
+    input  wire                   alarm,
     input  wire                   rec_valid,
     output wire                   rec_ready,
     input  wire                   rec_slot,
@@ -25,23 +27,28 @@ module rpk_cpl (
     input  wire                   wrr_valid,
     input  wire [            1:0] wrr_err,
     input  wire [`RPK_SLOT_W-1:0] wrr_tag,
+    input  wire                   wrr_flush,
     output wire                   cpl_valid,
     output wire [`RPK_RING_W-1:0] cpl_ring,
     output wire [ `RPK_ERR_W-1:0] cpl_code,
     output wire                   cpl_irq_done,
     output wire                   cpl_irq_error,
-    output wire                   busy
+    output wire                   busy,
+    output wire                   fault_state
 );
 
   localparam SLOTS = 2;
   localparam [12:0] RECORD_BYTES = `RPK_AXI_SW;
 
-  reg                       pending_reg   [0:SLOTS-1];
-  reg     [`RPK_RING_W-1:0] ring_reg      [0:SLOTS-1];
-  reg     [ `RPK_ERR_W-1:0] code_reg      [0:SLOTS-1];
-  reg                       irq_reg       [0:SLOTS-1];
+  reg                       pending_reg     [0:SLOTS-1];
+  reg                       pending_n_reg   [0:SLOTS-1];
+  reg     [`RPK_RING_W-1:0] ring_reg        [0:SLOTS-1];
+  reg     [ `RPK_ERR_W-1:0] code_reg        [0:SLOTS-1];
+  reg                       irq_reg         [0:SLOTS-1];
 
   reg                       out_valid_reg;
+  reg                       out_valid_n_reg;
+  reg                       fault_state_reg;
   reg     [`RPK_RING_W-1:0] out_ring_reg;
   reg     [ `RPK_ERR_W-1:0] out_code_reg;
   reg                       out_done_reg;
@@ -50,6 +57,8 @@ module rpk_cpl (
   wire                      ack;
   wire                      ack_slot;
   wire                      ack_ok;
+  wire                      ack_count;
+  wire                      marks_bad;
   reg     [`RPK_AXI_DW-1:0] record;
 
   integer                   s;
@@ -75,17 +84,26 @@ module rpk_cpl (
   assign ack_slot = wrr_tag[1];
   assign ack_ok = wrr_err == `RPK_DERR_OK;
 
+  // A record whose beat the engine abort's flush stopped was not written and is not counted.
+  // Under the alarm every record taken counts, as CPL_BUS when it was lost, and so does one
+  // flushed outside an abort, since only a fault can do that and the alarm follows.
+  assign ack_count = ack && pending_reg[ack_slot] && (!wrr_flush || !engine_abort || alarm);
+
+  // records taken and not answered, each mark with its complement
   always @(posedge clk) begin
     if (!rst_n || abort_clear) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        pending_reg[s] <= 1'b0;
+        pending_reg[s]   <= 1'b0;
+        pending_n_reg[s] <= 1'b1;
       end
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (rec_valid && wrc_ready && (rec_slot == s[0])) begin
-          pending_reg[s] <= 1'b1;
+          pending_reg[s]   <= 1'b1;
+          pending_n_reg[s] <= 1'b0;
         end else if (ack && (ack_slot == s[0])) begin
-          pending_reg[s] <= 1'b0;
+          pending_reg[s]   <= 1'b0;
+          pending_n_reg[s] <= 1'b1;
         end
       end
     end
@@ -104,9 +122,23 @@ module rpk_cpl (
   // counters, TAIL and interrupts, one record a cycle
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_reg <= 1'b0;
+      out_valid_reg   <= 1'b0;
+      out_valid_n_reg <= 1'b1;
     end else begin
-      out_valid_reg <= ack && pending_reg[ack_slot];
+      out_valid_reg   <= ack_count;
+      out_valid_n_reg <= !ack_count;
+    end
+  end
+
+  // copies that disagree are a state fault, flagged a cycle later
+  assign marks_bad = (pending_reg[0] == pending_n_reg[0]) || (pending_reg[1] == pending_n_reg[1]) ||
+      (out_valid_reg == out_valid_n_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_state_reg <= 1'b0;
+    end else begin
+      fault_state_reg <= marks_bad;
     end
   end
 
@@ -124,7 +156,11 @@ module rpk_cpl (
   assign cpl_code = out_code_reg;
   assign cpl_irq_done = out_done_reg;
   assign cpl_irq_error = out_error_reg;
-  assign busy = pending_reg[0] || pending_reg[1];
+  assign fault_state = fault_state_reg;
+
+  // a record is in flight until its count has reached TAIL, by either rail
+  assign busy = pending_reg[0] || !pending_n_reg[0] || pending_reg[1] || !pending_n_reg[1] ||
+      out_valid_reg || !out_valid_n_reg;
 
   wire unused_tag = wrr_tag[0];
 

@@ -28,6 +28,7 @@ module rpk_dma_wr (
     output wire                              wrr_valid,
     output wire [                       1:0] wrr_err,
     output wire [           `RPK_SLOT_W-1:0] wrr_tag,
+    output wire                              wrr_flush,
     output wire                              wr_aw_fire,
     output wire [           `RPK_SLOT_W-1:0] wr_aw_tag,
     output wire [           `RPK_AXI_AW-1:0] m_axi_awaddr,
@@ -196,6 +197,8 @@ module rpk_dma_wr (
   reg  [               DERR_W-1:0] wrr_err_t_reg;
   reg  [          `RPK_SLOT_W-1:0] wrr_tag_n_reg;
   reg  [          `RPK_SLOT_W-1:0] wrr_tag_t_reg;
+  reg                              wrr_flush_n_reg;
+  reg                              wrr_flush_t_reg;
   reg                              b_bus_n_reg;
   reg                              b_bus_t_reg;
 
@@ -288,10 +291,12 @@ module rpk_dma_wr (
   wire [          `RPK_SLOT_W-1:0] aw_tag_vote;
   wire [               DERR_W-1:0] wrr_err_vote;
   wire [          `RPK_SLOT_W-1:0] wrr_tag_vote;
+  wire                             wrr_flush_vote;
   wire                             b_bus_vote;
   wire                             names_bad;
   wire [          `RPK_AXI_AW-1:0] cmd_addr_next;
   wire [               DERR_W-1:0] wrr_err_next;
+  wire                             wrr_flush_next;
   wire                             b_bus_next;
   wire [              BEATS_W-1:0] cmd_beats_vote;
   wire [             BURSTS_W-1:0] cmd_bursts_vote;
@@ -323,6 +328,7 @@ module rpk_dma_wr (
   reg                              wrr_valid_reg;
   reg  [               DERR_W-1:0] wrr_err_reg;
   reg  [          `RPK_SLOT_W-1:0] wrr_tag_reg;
+  reg                              wrr_flush_reg;
 
   wire                             accept;
   wire                             cmd_valid_next;
@@ -447,6 +453,8 @@ module rpk_dma_wr (
       (~wrr_err_n_reg & wrr_err_t_reg);
   assign wrr_tag_vote = (wrr_tag_reg & ~wrr_tag_n_reg) | (wrr_tag_reg & wrr_tag_t_reg) |
       (~wrr_tag_n_reg & wrr_tag_t_reg);
+  assign wrr_flush_vote = (wrr_flush_reg && !wrr_flush_n_reg) || (wrr_flush_reg && wrr_flush_t_reg) ||
+      (!wrr_flush_n_reg && wrr_flush_t_reg);
   assign b_bus_vote = (b_bus_reg && !b_bus_n_reg) || (b_bus_reg && b_bus_t_reg) || (!b_bus_n_reg && b_bus_t_reg);
   assign cmd_bytes_vote = (cmd_bytes_reg & ~cmd_bytes_n_reg) | (cmd_bytes_reg & cmd_bytes_t_reg) |
       (~cmd_bytes_n_reg & cmd_bytes_t_reg);
@@ -1111,7 +1119,8 @@ module rpk_dma_wr (
       (aw_valid && ((aw_addr_reg != ~aw_addr_n_reg) || (aw_addr_reg != aw_addr_t_reg) ||
                     (aw_tag_reg != ~aw_tag_n_reg) || (aw_tag_reg != aw_tag_t_reg))) ||
       (wrr_valid_vote && ((wrr_err_reg != ~wrr_err_n_reg) || (wrr_err_reg != wrr_err_t_reg) ||
-                          (wrr_tag_reg != ~wrr_tag_n_reg) || (wrr_tag_reg != wrr_tag_t_reg)));
+                          (wrr_tag_reg != ~wrr_tag_n_reg) || (wrr_tag_reg != wrr_tag_t_reg) ||
+                          (wrr_flush_reg == wrr_flush_n_reg) || (wrr_flush_reg != wrr_flush_t_reg)));
 
   assign first_bad = cmd_valid && ((cmd_first_reg == cmd_first_n_reg) || (cmd_first_reg != cmd_first_t_reg) ||
                                    (cmd_kind_reg == cmd_kind_n_reg) || (cmd_kind_reg != cmd_kind_t_reg));
@@ -1137,6 +1146,10 @@ module rpk_dma_wr (
                         (b_int_reg || !b_int_n_reg) ? `RPK_DERR_INTEGRITY :
                         (b_bus_vote || b_kill_reg || !b_kill_n_reg) ? `RPK_DERR_BUS : `RPK_DERR_OK;
 
+  // A command that the flush retired, or with a beat that it stopped, is reported apart from a
+  // bus error, because its beats were not written. Only a drop retires with a bus error code.
+  assign wrr_flush_next = (end_code == `RPK_DERR_BUS) || b_kill_reg || !b_kill_n_reg;
+
   always @(posedge clk) begin
     if (resp_due) begin
       wrr_tag_reg   <= end_tag;
@@ -1148,9 +1161,18 @@ module rpk_dma_wr (
     end
   end
 
+  always @(posedge clk) begin
+    if (resp_due) begin
+      wrr_flush_reg   <= wrr_flush_next;
+      wrr_flush_n_reg <= !wrr_flush_next;
+      wrr_flush_t_reg <= wrr_flush_next;
+    end
+  end
+
   assign wrr_valid = wrr_valid_vote;
   assign wrr_err = wrr_err_vote;
   assign wrr_tag = wrr_tag_vote;
+  assign wrr_flush = wrr_flush_vote;
 
   assign idle = !cmd_valid && !aw_valid && (out_count_vote == {OUT_W{1'b0}}) && !burst_m_valid &&
                 !rb_valid && !data_busy && !end_m_valid;

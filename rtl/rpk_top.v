@@ -198,6 +198,7 @@ module rpk_top (
   wire                             wrr_valid;
   wire [                      1:0] wrr_err;
   wire [          `RPK_SLOT_W-1:0] wrr_tag;
+  wire                             wrr_flush;
   wire                             wr_aw_fire;
   wire [          `RPK_SLOT_W-1:0] wr_aw_tag;
   wire                             dma_flush;
@@ -387,6 +388,7 @@ module rpk_top (
   wire                             job_fault_counter;
   wire                             job_fault_span;
   wire                             desc_fault_state;
+  wire                             cpl_fault_state;
   wire                             dma_fault_state;
   wire                             dma_fault_counter;
   wire                             dma_zeroize_busy;
@@ -423,7 +425,7 @@ module rpk_top (
 
   // fault monitor
   assign fault_state_any = job_fault_state || desc_fault_state || val_fault_state ||
-      exp_fault_state || dma_fault_state || key_fault_state || ecc_fault_state;
+      exp_fault_state || dma_fault_state || key_fault_state || ecc_fault_state || cpl_fault_state;
   // The arithmetic and the ecc complex clear their stores in the cycle of their zeroize and
   // report busy for as long as the input is held. They take the monitor's first zeroize cycle,
   // which the operand memory's own zeroization then extends, so their busy joins the hold
@@ -730,6 +732,8 @@ module rpk_top (
       .clk          (clk),
       .rst_n        (rst_n),
       .abort_clear  (abort_clear),
+      .engine_abort (engine_abort),
+      .alarm        (alarm),
       .rec_valid    (rec_valid),
       .rec_ready    (rec_ready),
       .rec_slot     (rec_slot),
@@ -751,12 +755,14 @@ module rpk_top (
       .wrr_valid    (wrr_valid),
       .wrr_err      (wrr_err),
       .wrr_tag      (wrr_tag),
+      .wrr_flush    (wrr_flush),
       .cpl_valid    (cpl_valid),
       .cpl_ring     (cpl_ring),
       .cpl_code     (cpl_code),
       .cpl_irq_done (cpl_irq_done),
       .cpl_irq_error(cpl_irq_error),
-      .busy         (cpl_busy)
+      .busy         (cpl_busy),
+      .fault_state  (cpl_fault_state)
   );
 
   // operand fills ahead of descriptor fetches
@@ -934,6 +940,7 @@ module rpk_top (
       .wrr_valid    (wrr_valid),
       .wrr_err      (wrr_err),
       .wrr_tag      (wrr_tag),
+      .wrr_flush    (wrr_flush),
       .wr_aw_fire   (wr_aw_fire),
       .wr_aw_tag    (wr_aw_tag),
       .d_en         (d_en),

@@ -33,6 +33,8 @@ module rpk_dma_chk (
     input wire                              wrc_valid,
     input wire                              wrc_ready,
     input wire                              wrr_valid,
+    input wire [                       1:0] wrr_err,
+    input wire                              wrr_flush,
     input wire                              flush,
     input wire                              idle,
     input wire                              rd_issue,
@@ -77,6 +79,7 @@ module rpk_dma_chk (
   reg [3:0] aw_wr_ptr_reg;
   reg [3:0] aw_rd_ptr_reg;
   reg [4:0] w_beat_reg;
+  reg drop_seen_reg;
 
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire aw_fire = m_axi_awvalid && m_axi_awready;
@@ -231,6 +234,23 @@ module rpk_dma_chk (
                    m_axi_wlast == (w_beat_reg[3:0] == aw_len_reg[aw_rd_ptr_reg]))
   else $error("dma_chk: wlast on the wrong beat");
 
+  // a drop met by a write command still to be answered
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_seen_reg <= 1'b0;
+    end else if (drop) begin
+      drop_seen_reg <= 1'b1;
+    end else if (wr_cmds_reg == {CNT_W{1'b0}}) begin
+      drop_seen_reg <= 1'b0;
+    end
+  end
+
+  // a response reports the flush only after one, and with a bus error
+  a_flush_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) wrr_valid && wrr_flush |->
+                   (drop_seen_reg || drop) && (wrr_err == `RPK_DERR_BUS))
+  else $error("dma_chk: write response marked flushed without a flush or a bus error");
+
   // flush, also the one that a mismatch of the engine abort asks for
   a_flush_no_issue :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !rd_issue && !wr_issue)
@@ -347,6 +367,8 @@ bind rpk_dma rpk_dma_chk u_dma_chk (
     .wrc_valid(wrc_valid),
     .wrc_ready(wrc_ready),
     .wrr_valid(wrr_valid),
+    .wrr_err(wrr_err),
+    .wrr_flush(wrr_flush),
     .flush(flush || flush_held),
     .idle(idle),
     .rd_issue(u_rd.issue),

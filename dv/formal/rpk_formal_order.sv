@@ -35,6 +35,7 @@ module rpk_formal_order (
     input logic wrr_valid,
     input logic [1:0] wrr_err,
     input logic [`RPK_SLOT_W-1:0] wrr_tag,
+    input logic wrr_flush,
     input logic val_done,
     input logic [`RPK_ERR_W-1:0] val_err,
     input logic val_poison,
@@ -126,6 +127,7 @@ module rpk_formal_order (
   logic cpl_irq_done;
   logic cpl_irq_error;
   logic cpl_busy;
+  logic cpl_fault_state;
 
   rpk_job_ctrl u_job (
       .clk              (clk),
@@ -263,6 +265,8 @@ module rpk_formal_order (
       .clk          (clk),
       .rst_n        (rst_n),
       .abort_clear  (abort_clear),
+      .engine_abort (engine_abort),
+      .alarm        (alarm),
       .rec_valid    (rec_valid),
       .rec_ready    (rec_ready),
       .rec_slot     (rec_slot),
@@ -284,12 +288,14 @@ module rpk_formal_order (
       .wrr_valid    (wrr_valid),
       .wrr_err      (wrr_err),
       .wrr_tag      (wrr_tag),
+      .wrr_flush    (wrr_flush),
       .cpl_valid    (cpl_valid),
       .cpl_ring     (cpl_ring),
       .cpl_code     (cpl_code),
       .cpl_irq_done (cpl_irq_done),
       .cpl_irq_error(cpl_irq_error),
-      .busy         (cpl_busy)
+      .busy         (cpl_busy),
+      .fault_state  (cpl_fault_state)
   );
 
   assign rec_take  = rec_valid && rec_ready;
@@ -335,7 +341,7 @@ module rpk_formal_order (
     if (!rst_n) begin
       ack_reg <= 1'b0;
     end else begin
-      ack_reg <= rec_resp;
+      ack_reg <= rec_resp && (!wrr_flush || !engine_abort || alarm);
     end
   end
 
@@ -378,13 +384,22 @@ module rpk_formal_order (
     end
   end
 
-  // every record response counts one completion of its ring, and nothing else does
+  // every record response counts one completion of its ring, and nothing else does, except a
+  // record that the engine abort's flush stopped outside the alarm, which was not written and
+  // counts nothing
   always @(posedge clk) begin
     if (rst_n) begin
       assert (cpl_valid == ack_reg);
     end
     if (rst_n && cpl_valid) begin
       assert (cpl_ring == ack_ring_reg);
+    end
+  end
+
+  // the completion writer's marks keep their complements
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (!cpl_fault_state);
     end
   end
 

@@ -147,6 +147,9 @@ struct Tb {
   int rd_out = 0, wr_out = 0, max_rd_out = 0, max_wr_out = 0;
   long ar_bursts = 0, aw_bursts = 0, w_beats = 0, r_beats = 0, b_resps = 0;
   long w_strobed_after_flush = 0;
+  // bursts whose beats went out with strobes, by address, since their command was taken
+  std::set<uint64_t> strobed_bursts;
+  long flush_marks = 0;
   bool prev_awvalid = false, prev_awready = false, prev_arvalid = false, prev_arready = false;
   bool prev_wvalid = false, prev_wready = false;
   uint64_t prev_awaddr = 0, prev_araddr = 0;
@@ -419,6 +422,7 @@ struct Tb {
           if ((strb >> k) & 1) mem[a + k] = static_cast<uint8_t>(dut->m_axi_wdata[k / 4] >> (8 * (k % 4)));
         }
         if (flushing && w_new && strb != 0) w_strobed_after_flush++;
+        if (strb != 0) strobed_bursts.insert(h.addr);
         score.expect(dut->m_axi_wlast == (h.beat == h.len), "wlast on the burst's last beat", cycle);
         if (h.beat == h.len) {
           auto e = b_err.find(h.addr);
@@ -485,6 +489,7 @@ struct Tb {
         wr_take_addr = c.addr;
         wr_take_pass = c.expect != kDerrWindow;
       }
+      strobed_bursts.erase(c.addr);
       wr_wait.push_back(c);
       wr_todo.pop_front();
     }
@@ -517,6 +522,13 @@ struct Tb {
         char what[96];
         std::snprintf(what, sizeof what, "write tag %d answers %d (seen %d)", c.tag, c.expect, dut->wrr_err);
         score.expect(dut->wrr_tag == c.tag && (flush_cycle >= 0 || dut->wrr_err == c.expect), what, cycle);
+        // the flush mark says that a beat was stopped, so it needs a flush and comes with a bus error
+        score.expect(!dut->wrr_flush || (flush_cycle >= 0 && dut->wrr_err == kDerrBus),
+                     "flush mark only on a bus error during a flush", cycle);
+        if (c.record && flush_cycle >= 0)
+          score.expect(dut->wrr_flush == !strobed_bursts.count(c.addr),
+                       "record reported flushed exactly when its beat went out without strobes", cycle);
+        if (dut->wrr_flush) flush_marks++;
         wr_wait.pop_front();
         wr_done++;
       }
@@ -1475,6 +1487,63 @@ void test_flush(Tb& tb, bool by_mismatch) {
   tb.check_memories("flush");
 }
 
+// records against a flush in each cycle from their command on, the first beat held unaccepted
+// for a while so that later flushes find it presented: the response reports the flush exactly
+// when the beat went out without strobes
+void test_flush_records(Tb& tb) {
+  std::printf("flush against records\n");
+  long written = 0, stopped = 0, presented = 0;
+  for (int at = 0; at < 24; at++) {
+    tb.reset();
+    open_windows(tb);
+    tb.latency = 4;
+    uint64_t base = tb.win_base[0];
+    std::vector<uint64_t> addrs;
+    for (int i = 0; i < 2; i++) {
+      WrCmd w;
+      w.record = true;
+      w.addr = base + 0x9000 + 0x40 * i;
+      for (int k = 0; k < 16; k++) w.rec[k] = static_cast<uint8_t>(rng());
+      w.tag = tag();
+      for (int k = 0; k < 16; k++) tb.loose_bytes.insert(w.addr + k);
+      addrs.push_back(w.addr);
+      tb.wr_todo.push_back(w);
+    }
+    long marks0 = tb.flush_marks;
+    long start = tb.cycle;
+    auto ready = [&] { tb.p_wready = tb.cycle - start < 12 ? 0.0 : 1.0; };
+    while (tb.cycle < start + at) {
+      ready();
+      tb.step();
+    }
+    if (tb.dut->m_axi_wvalid) presented++;
+    // the write address delay is checked only for commands that no flush meets
+    tb.wr_quiet_take = false;
+    tb.flush = true;
+    tb.flush_cycle = tb.cycle;
+    while (!(tb.dut->idle && tb.wr_todo.empty() && tb.wr_wait.empty())) {
+      ready();
+      tb.step();
+      if (tb.cycle - start > 2000) break;
+    }
+    tb.score.expect(tb.dut->idle && tb.wr_wait.empty(), "records answered after the flush", tb.cycle);
+    long sent = 0;
+    for (uint64_t a : addrs) sent += tb.strobed_bursts.count(a);
+    written += sent;
+    stopped += tb.flush_marks - marks0;
+    tb.score.expect(sent + tb.flush_marks - marks0 == 2, "each record written or reported flushed", tb.cycle);
+    tb.flush = false;
+    for (int i = 0; i < 4; i++) tb.step();
+    tb.flush_cycle = -1;
+  }
+  tb.p_wready = 1.0;
+  std::printf("  %ld records written, %ld reported flushed, %ld flushes with a beat presented\n", written, stopped,
+              presented);
+  tb.score.expect(written > 0 && stopped > 0 && presented > 0,
+                  "flushes met written, stopped and presented records", tb.cycle);
+  tb.check_memories("flush against records");
+}
+
 // an alarm's zeroize: held as the fault monitor holds it, outstanding bursts
 // complete without data or strobes, the buffers clear (checked by the bound
 // checker) and the engine shows idle
@@ -1638,6 +1707,7 @@ int main(int argc, char** argv) {
   test_concurrency(tb);
   test_flush(tb, false);
   test_flush(tb, true);
+  test_flush_records(tb);
   test_zeroize(tb, false);
   test_zeroize(tb, true);
   test_reset(tb);
