@@ -81,6 +81,7 @@ module rpk_job_ctrl (
     output wire                     rec_irq,
     input  wire                     rec_ack,
     input  wire                     rec_ack_slot,
+    input  wire                     cpl_busy,
     // arithmetic
     output wire [ `RPK_GRANT_W-1:0] grant,
     output wire                     active_bank,
@@ -639,8 +640,10 @@ module rpk_job_ctrl (
   assign write_hold = alarm && !resume;
 
   // engine abort: drop both slots once the bus and the arithmetic are quiet, and report the
-  // abort done only after both banks are clear, so a job run after it sees free banks
-  assign abort_quiet = engine_abort && dma_idle && !arith_busy && !rdc_valid && !wrc_valid;
+  // abort done only after both banks are clear, so a job run after it sees free banks. The
+  // descriptor unit reloads its fetch points from TAIL with the clear, so the clear also waits
+  // for the completion writer to have counted every record answered.
+  assign abort_quiet = engine_abort && dma_idle && !arith_busy && !rdc_valid && !wrc_valid && !cpl_busy;
   // the clear is taken while either copy of its mark is low, and done is reported once both are set
   assign abort_cleared = abort_cleared_reg && !abort_cleared_n_reg;
   assign abort_clear = abort_quiet && !abort_cleared;

@@ -688,6 +688,7 @@ module rpk_top (
       .rec_irq          (rec_irq),
       .rec_ack          (rec_ack),
       .rec_ack_slot     (rec_ack_slot),
+      .cpl_busy         (cpl_busy),
       .grant            (grant),
       .active_bank      (active_bank),
       .job_opcode       (job_opcode),
@@ -1238,7 +1239,6 @@ module rpk_top (
       .zeroize_busy (ecc_zeroize_busy)
   );
 
-  wire unused_top = ^{load_slot[7:3], wr_aw_fire, wr_aw_tag, k_rdata, scrub_busy, sec_corrected,
-                      cpl_busy};
+  wire unused_top = ^{load_slot[7:3], wr_aw_fire, wr_aw_tag, k_rdata, scrub_busy, sec_corrected};
 
 endmodule

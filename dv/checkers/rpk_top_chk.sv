@@ -39,6 +39,8 @@ module rpk_top_chk (
 );
 
   logic [15:0] next_seq[4];
+  logic        tail_frozen_reg;
+  logic [63:0] tail_clear_reg;
 
   function automatic logic inside_any(input logic [47:0] addr, input logic [7:0] len);
     logic [48:0] last;
@@ -91,6 +93,28 @@ module rpk_top_chk (
 
   a_cpl_order :
   assert property (@(posedge clk) disable iff (!rst_n) rec_fire |-> (rec_seq == next_seq[rec_ring]));
+
+  // the fetch points reload from TAIL at the engine abort's clear, so no record answered before
+  // it may reach TAIL after it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_frozen_reg <= 1'b0;
+    end else if (abort_clear) begin
+      tail_frozen_reg <= 1'b1;
+    end else if (rec_fire) begin
+      tail_frozen_reg <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (abort_clear) begin
+      tail_clear_reg <= ring_tail;
+    end
+  end
+
+  a_abort_tail_final :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_frozen_reg |-> (ring_tail == tail_clear_reg))
+  else $error("top_chk: TAIL moved after the engine abort reloaded the fetch points");
 
   // the alarm and its cause hold until reset
   a_alarm_sticky :

@@ -202,6 +202,7 @@ module rpk_formal_order (
       .rec_irq          (rec_irq),
       .rec_ack          (rec_ack),
       .rec_ack_slot     (rec_ack_slot),
+      .cpl_busy         (cpl_busy),
       .grant            (grant),
       .active_bank      (active_bank),
       .job_opcode       (job_opcode),
@@ -393,6 +394,14 @@ module rpk_formal_order (
     end
     if (rst_n && cpl_valid) begin
       assert (cpl_ring == ack_ring_reg);
+    end
+  end
+
+  // the engine abort's clear waits until every record taken is answered and counted, so the
+  // fetch points that reload from TAIL with it see the final count
+  always @(posedge clk) begin
+    if (rst_n && abort_clear) begin
+      assert (!out_reg[0] && !out_reg[1] && !ack_reg && !rec_resp);
     end
   end
 
