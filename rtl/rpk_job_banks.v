@@ -63,24 +63,30 @@ module rpk_job_banks (
       active_n_reg      <= 1'b1;
       active_bank_reg   <= 1'b0;
       active_bank_n_reg <= 1'b1;
-    end else if (abort_clear) begin
-      busy_reg    <= {BANKS{1'b0}};
-      busy_n_reg  <= {BANKS{1'b1}};
-      dirty_reg   <= dirty_reg | busy_reg;
-      dirty_n_reg <= dirty_n_reg & busy_n_reg;
     end else begin
-      if (alloc) begin
-        busy_reg[alloc_bank]   <= 1'b1;
-        busy_n_reg[alloc_bank] <= 1'b0;
-      end
-      for (b = 0; b < BANKS; b = b + 1) begin
-        if (release_banks[b]) begin
-          busy_reg[b]    <= 1'b0;
-          busy_n_reg[b]  <= 1'b1;
-          dirty_reg[b]   <= 1'b1;
-          dirty_n_reg[b] <= 1'b0;
+      if (abort_clear) begin
+        busy_reg    <= {BANKS{1'b0}};
+        busy_n_reg  <= {BANKS{1'b1}};
+        dirty_reg   <= dirty_reg | busy_reg;
+        dirty_n_reg <= dirty_n_reg & busy_n_reg;
+      end else begin
+        if (alloc) begin
+          busy_reg[alloc_bank]   <= 1'b1;
+          busy_n_reg[alloc_bank] <= 1'b0;
+        end
+        for (b = 0; b < BANKS; b = b + 1) begin
+          if (release_banks[b]) begin
+            busy_reg[b]    <= 1'b0;
+            busy_n_reg[b]  <= 1'b1;
+            dirty_reg[b]   <= 1'b1;
+            dirty_n_reg[b] <= 1'b0;
+          end
         end
       end
+
+      // The operand memory starts and ends a clear whatever abort_clear does, so both are booked
+      // in that cycle too. The bank under clear is never busy, so its clean mark is written after
+      // the abort's merge.
       if (go) begin
         active_reg        <= 1'b1;
         active_n_reg      <= 1'b0;
