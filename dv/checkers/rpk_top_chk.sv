@@ -35,7 +35,14 @@ module rpk_top_chk (
     input logic         engine_clear,
     input logic         arith_zeroize_busy,
     input logic         fm_mismatch,
-    input logic         ecc_zeroize_busy
+    input logic         ecc_zeroize_busy,
+    input logic         banks_active,
+    input logic         banks_active_n,
+    input logic         banks_active_bank,
+    input logic         banks_active_bank_n,
+    input logic         scrub_busy,
+    input logic         scrub_done,
+    input logic         scrub_bank
 );
 
   logic [15:0] next_seq[4];
@@ -111,6 +118,18 @@ module rpk_top_chk (
     fm_zeroize && (arith_zeroize_busy || ecc_zeroize_busy) && !fm_mismatch |=> fm_zeroize)
   else $error("top_chk: zeroization ended while the arithmetic or ecc complex was busy");
 
+  // The bank bookkeeping marks a clear from the cycle after its request to the cycle of its
+  // end, as the operand memory runs it. Split marks are left to the fault monitor.
+  a_scrub_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n || alarm)
+    (banks_active != banks_active_n) |-> (banks_active == (scrub_busy || scrub_done)))
+  else $error("top_chk: bank clear mark disagrees with the operand memory's clear");
+
+  a_scrub_bank_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n || alarm)
+    scrub_busy && (banks_active_bank != banks_active_bank_n) |-> (banks_active_bank == scrub_bank))
+  else $error("top_chk: bank clear booked to another bank than the one cleared");
+
 endmodule
 
 bind rpk_top rpk_top_chk u_top_chk (
@@ -150,5 +169,12 @@ bind rpk_top rpk_top_chk u_top_chk (
     .engine_clear   (engine_clear),
     .arith_zeroize_busy(arith_zeroize_busy),
     .fm_mismatch       (u_fault_mon.mismatch),
-    .ecc_zeroize_busy(ecc_zeroize_busy)
+    .ecc_zeroize_busy(ecc_zeroize_busy),
+    .banks_active       (u_job.u_banks.active_reg),
+    .banks_active_n     (u_job.u_banks.active_n_reg),
+    .banks_active_bank  (u_job.u_banks.active_bank_reg),
+    .banks_active_bank_n(u_job.u_banks.active_bank_n_reg),
+    .scrub_busy         (scrub_busy),
+    .scrub_done         (scrub_done),
+    .scrub_bank         (u_opmem.scrub_bank_reg)
 );
