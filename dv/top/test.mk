@@ -31,6 +31,7 @@ LONG_TESTS   += $(addprefix test-top-random-mix-,$(TOP_MIX_LONG_SEEDS))
 -include dv/top/ecc.mk
 -include dv/top/ecdsa.mk
 -include dv/top/span.mk
+-include dv/top/abort.mk
 -include dv/top/upsets.mk
 -include dv/top/dma.mk
 -include dv/top/job_upsets.mk

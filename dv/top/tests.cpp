@@ -1505,6 +1505,7 @@ std::vector<TestCase> all_test_cases() {
   for (const TestCase& test : ecc_test_cases()) all.push_back(test);
   for (const TestCase& test : ecdsa_test_cases()) all.push_back(test);
   for (const TestCase& test : span_test_cases()) all.push_back(test);
+  for (const TestCase& test : abort_test_cases()) all.push_back(test);
   for (const TestCase& test : upset_test_cases()) all.push_back(test);
   for (const TestCase& test : dma_upset_test_cases()) all.push_back(test);
   for (const TestCase& test : job_upset_test_cases()) all.push_back(test);

@@ -21,6 +21,7 @@ const std::vector<TestCase>& ecc_test_cases();
 const std::vector<TestCase>& ecdsa_test_cases();
 const std::vector<TestCase>& welch_test_cases();
 const std::vector<TestCase>& span_test_cases();
+const std::vector<TestCase>& abort_test_cases();
 const std::vector<TestCase>& upset_test_cases();
 const std::vector<TestCase>& dma_upset_test_cases();
 const std::vector<TestCase>& job_upset_test_cases();
