@@ -237,6 +237,7 @@ void Bench::tick(unsigned cycles) {
       entropy_buffer_.accept(ent_data_);
     }
 
+    if (!in_reset && on_bus_cycle) on_bus_cycle(cycle_, axi_req_, axi_resp_);
     axi_.sample(axi_req_, axi_resp_, cycle_, in_reset);
     axil_.sample(axil_req_, axil_resp_, cycle_, in_reset);
     size_t delivered = entropy_.delivered.size();

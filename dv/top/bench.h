@@ -191,6 +191,9 @@ class Bench {
   SparseMemory& reference() { return reference_; }
   AxilMaster& axil() { return axil_; }
   EntropySource& entropy() { return entropy_; }
+  // called in every cycle out of reset with the master's outputs and the memory's answer, before the memory
+  // samples them
+  std::function<void(uint64_t cycle, const AxiRequest& request, const AxiResponse& response)> on_bus_cycle;
   // a test that injects a fault expects the alarm
   bool alarm_expected = false;
   bool alarm() const { return alarm_; }
