@@ -33,6 +33,7 @@ LONG_TESTS   += $(addprefix test-top-random-mix-,$(TOP_MIX_LONG_SEEDS))
 -include dv/top/span.mk
 -include dv/top/upsets.mk
 -include dv/top/dma.mk
+-include dv/top/abort_sweep.mk
 -include dv/top/job_upsets.mk
 -include dv/top/rules_pair.mk
 -include dv/top/rules_zeroize.mk
