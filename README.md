@@ -192,4 +192,5 @@ detail", gives the longer ones in full.
 - Z is not drawn nonzero, so a Z of 0 modulo p fails a valid job, with the codes and the probabilities (at most 3 2^-256) that the specification gives.
 - `make ci` took 137.4 CPU-minutes of user time and 27.4 minutes on eight cores shared with layouts, and a two-core machine is not measured. At this CPU time it would need at least 69 minutes there.
 - `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY and the edge digests on P-521 at the top level, or the campaigns' short runs. Nothing shorter in it checks them, and they run in `make test-long`.
+- An engine abort that lands from the cycle before a completion record's address until its beat is presented advances TAIL past a record that is never written and counts it as CPL_BUS. Enabled again, the ring then skips that descriptor, or runs it again and leaves TAIL past HEAD. A record already written for an early failure, or for the last pending descriptor of a ring, is written a second time. `test-top-engine-abort-sweep` and `test-top-engine-abort-sweep-full` fail at these offsets.
 - `rpk_dma_wr.v` (1,047 lines of logic), `rpk_dma_rd.v` (927), `rpk_mm.v` (854) and `rpk_eccseq.v` (828) are past the 600 lines of logic at which a module is split, and are not yet split. `rpk_top.v` (1,237 lines, nearly all port connections), `rpk_const.v`, `rpk_keystore.v`, `rpk_expseq_run.v`, `rpk_job_ctrl.v`, `rpk_mm_ctrl.v`, `rpk_mm_quot.v` and `rpk_dma_wr_data.v` exceed 600 lines in total, with fewer than 600 lines of logic each.
