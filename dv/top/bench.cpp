@@ -672,6 +672,7 @@ void Bench::on_write_beat(uint64_t cycle, uint64_t addr, const uint8_t* data, ui
   switch (write.kind) {
     case PendingWrite::kCompletion:
       scan_beat(addr, data, nullptr);
+      if (alarm_records_to_test && alarm_seen_ && cycle >= alarm_rise_) break;
       if (engine_aborted_ && strobe == 0) {
         info("completion of ring %u job %u cancelled by the engine abort", write.ring, write.k);
         break;

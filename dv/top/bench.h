@@ -188,11 +188,15 @@ class Bench {
   int finish();
 
   AxiMemory& memory() { return axi_; }
+  // the master's outputs in the last cycle ticked
+  const AxiRequest& axi_request() const { return axi_req_; }
   SparseMemory& reference() { return reference_; }
   AxilMaster& axil() { return axil_; }
   EntropySource& entropy() { return entropy_; }
   // a test that injects a fault expects the alarm
   bool alarm_expected = false;
+  // a test that sets this judges every completion beat from the alarm's rise on itself
+  bool alarm_records_to_test = false;
   bool alarm() const { return alarm_; }
   uint8_t alarm_cause() const { return alarm_cause_; }
   // the first cycle of the alarm since reset, 0 while it is low
