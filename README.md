@@ -181,6 +181,7 @@ detail", gives the longer ones in full.
 - SLOT_ZEROIZE requests of one RAM back to back over several jobs can fail the jobs of its other slots with KEY_SLOT, because the sweep yields to them for at most 512 cycles. A waiting load header holds the key port for every slot.
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS or INTEGRITY is known, so a slot pair can advance where an inline pair would stay.
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a write beat already presented on the bus within it.
+- A completion record whose beat is out or presented when the alarm rises, and whose response has not come, is counted under its own code, where the specification counts a record taken and not answered as CPL_BUS (`test-top-alarm-record-sent`, a known failure). Memory then holds the record, so `test-top-alarm-record` takes either count.
 - The arithmetic unit's operand-memory port is not proved to serve one client a cycle, because the programs rely on the multipliers' fixed latency. An assertion checks it in simulation.
 - The zeroization proofs cover the operand memory, the key store and the fault monitor, not the DMA beat buffers or the stores that clear in the zeroize cycle. The order proof starts at the claim, leaving the fetch order to the top-level tests, and the gate proof starts at the write command's gate pair.
 - The top-level scan does not cover values derived from Z or the ladder's intermediate values. It cannot see the blinded exponents, because the ports do not show which entropy words a job took.
