@@ -22,6 +22,7 @@ void AxiMemory::reset() {
   ar_waiting_ = aw_waiting_ = w_waiting_ = false;
   r_held_ = b_held_ = false;
   aw_valid_before_ = false;
+  w_valid_before_ = false;
 }
 
 bool AxiMemory::stall(double probability) {
@@ -39,6 +40,7 @@ void AxiMemory::drive(AxiResponse& out, uint64_t cycle) {
   out.arready = !stall(config.ar_stall);
   out.awready = !stall(config.aw_stall);
   out.wready = !stall(config.w_stall);
+  if (cycle >= w_hold_from_ && cycle - w_hold_from_ < w_hold_cycles_) out.wready = false;
 
   out.rvalid = false;
   out.rlast = false;
@@ -117,6 +119,8 @@ void AxiMemory::sample(const AxiRequest& in, const AxiResponse& out, uint64_t cy
 
   if (in.awvalid && !aw_valid_before_) aw_valid_since_ = cycle;
   aw_valid_before_ = in.awvalid && !out.awready;
+  if (in.wvalid && !w_valid_before_) w_valid_since_ = cycle;
+  w_valid_before_ = in.wvalid && !out.wready;
   if (in.arvalid || in.awvalid || in.wvalid) last_request_ = cycle;
 
   if (!in.bready && (out.bvalid || since_reset_ > 2)) violation(cycle, "bready low outside reset");

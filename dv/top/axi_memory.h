@@ -46,6 +46,14 @@ class AxiMemory {
   void drive(AxiResponse& out, uint64_t cycle);
   void sample(const AxiRequest& in, const AxiResponse& out, uint64_t cycle, bool in_reset);
 
+  // wready low in the cycles [from, from + cycles), on top of any random stall
+  void hold_wready(uint64_t from, unsigned cycles) {
+    w_hold_from_ = from;
+    w_hold_cycles_ = cycles;
+  }
+  // first cycle in which the beat now taking its handshake was valid
+  uint64_t beat_presented() const { return w_valid_since_; }
+
   unsigned reads_outstanding() const { return unsigned(reads_.size()); }
   unsigned writes_outstanding() const { return writes_open_; }
   uint64_t read_bursts() const { return read_bursts_; }
@@ -96,6 +104,10 @@ class AxiMemory {
   bool b_held_ = false;
   bool aw_valid_before_ = false;
   uint64_t aw_valid_since_ = 0;
+  bool w_valid_before_ = false;
+  uint64_t w_valid_since_ = 0;
+  uint64_t w_hold_from_ = 0;
+  unsigned w_hold_cycles_ = 0;
   uint64_t since_reset_ = 0;
 };
 

@@ -320,7 +320,22 @@ uint8_t Bench::write(uint16_t addr, uint32_t data, uint8_t strobe) {
     axil_.reset();
     return 0xff;
   }
+  if (!axil_.random_delays) axil_write_latency_ = axil_.write_done_cycle - start;
   return axil_.write_resp;
+}
+
+uint8_t Bench::write_at(uint16_t addr, uint32_t data, uint64_t response_cycle) {
+  uint64_t latency = axil_write_latency_;
+  bool timed = !axil_.random_delays && latency && cycle_ + latency <= response_cycle;
+  if (!check(timed, "register write 0x%03x cannot be answered in cycle %llu (now %llu, write latency %llu%s)", addr,
+             (unsigned long long)response_cycle, (unsigned long long)cycle_, (unsigned long long)latency,
+             axil_.random_delays ? ", random delays" : ""))
+    return write(addr, data);
+  if (cycle_ + latency < response_cycle) tick(unsigned(response_cycle - latency - cycle_));
+  uint8_t resp = write(addr, data);
+  check(axil_.write_done_cycle == response_cycle, "register write 0x%03x answered in cycle %llu, %llu wanted", addr,
+        (unsigned long long)axil_.write_done_cycle, (unsigned long long)response_cycle);
+  return resp;
 }
 
 void Bench::expect_read(uint16_t addr, uint32_t value, const char* what) {
@@ -672,7 +687,8 @@ void Bench::on_write_beat(uint64_t cycle, uint64_t addr, const uint8_t* data, ui
   switch (write.kind) {
     case PendingWrite::kCompletion:
       scan_beat(addr, data, nullptr);
-      if (engine_aborted_ && strobe == 0) {
+      // the abort may clear the strobes of a record beat in the cycle of its own response
+      if ((engine_aborted_ || (engine_abort_open_ && axil_resp_.bvalid)) && strobe == 0) {
         info("completion of ring %u job %u cancelled by the engine abort", write.ring, write.k);
         break;
       }
@@ -1213,8 +1229,10 @@ bool Bench::wait_jobs(uint64_t timeout) {
   return ok;
 }
 
-void Bench::engine_abort() {
-  uint8_t resp = write(reg::kCtrl, 1u << 0);
+void Bench::engine_abort(uint64_t response_cycle) {
+  engine_abort_open_ = true;
+  uint8_t resp = response_cycle ? write_at(reg::kCtrl, 1u << 0, response_cycle) : write(reg::kCtrl, 1u << 0);
+  engine_abort_open_ = false;
   check(resp == kRespOkay, "engine abort answered %u", resp);
   engine_aborted_ = true;
   engine_abort_cycle_ = cycle_;

@@ -157,6 +157,8 @@ class Bench {
   // registers
   uint32_t read(uint16_t addr, uint8_t* resp = nullptr);
   uint8_t write(uint16_t addr, uint32_t data, uint8_t strobe = 0xf);
+  // a write whose response comes in the given cycle, timed by the latency of the last write
+  uint8_t write_at(uint16_t addr, uint32_t data, uint64_t response_cycle);
   void expect_read(uint16_t addr, uint32_t value, const char* what);
   void expect_write(uint16_t addr, uint32_t data, uint8_t resp, const char* what, uint8_t strobe = 0xf);
   void wait_zeroized();
@@ -175,7 +177,8 @@ class Bench {
   uint8_t doorbell(unsigned r, uint32_t count);
   bool wait_jobs(uint64_t timeout);
   bool wait_until(const std::function<bool()>& condition, uint64_t timeout);
-  void engine_abort();
+  // response_cycle, when set, is the cycle of the CTRL write's response
+  void engine_abort(uint64_t response_cycle = 0);
   void engine_abort_settled();
   uint8_t clear_errcnt(unsigned code, uint32_t value, uint8_t strobe = 0xf);
 
@@ -319,6 +322,8 @@ class Bench {
   bool zeroized_seen_ = false;
   uint64_t zeroized_clear_accept_ = 0;
   bool engine_aborted_ = false;
+  bool engine_abort_open_ = false;
+  uint64_t axil_write_latency_ = 0;
   uint64_t engine_abort_cycle_ = 0;
   std::mt19937_64 rng_;
 
