@@ -36,6 +36,7 @@ LONG_TESTS   += $(addprefix test-top-random-mix-,$(TOP_MIX_LONG_SEEDS))
 -include dv/top/job_upsets.mk
 -include dv/top/rules_pair.mk
 -include dv/top/rules_zeroize.mk
+-include dv/top/abort_banks.mk
 -include dv/top/keys.mk
 -include dv/top/welch.mk
 -include dv/top/faults.mk

@@ -1510,6 +1510,7 @@ std::vector<TestCase> all_test_cases() {
   for (const TestCase& test : job_upset_test_cases()) all.push_back(test);
   for (const TestCase& test : rules_pair_test_cases()) all.push_back(test);
   for (const TestCase& test : rules_zeroize_test_cases()) all.push_back(test);
+  for (const TestCase& test : abort_banks_test_cases()) all.push_back(test);
 #ifdef RPK_WELCH_BUILD
   for (const TestCase& test : welch_test_cases()) all.push_back(test);
 #endif

@@ -26,6 +26,7 @@ const std::vector<TestCase>& dma_upset_test_cases();
 const std::vector<TestCase>& job_upset_test_cases();
 const std::vector<TestCase>& rules_pair_test_cases();
 const std::vector<TestCase>& rules_zeroize_test_cases();
+const std::vector<TestCase>& abort_banks_test_cases();
 std::vector<TestCase> all_test_cases();
 
 }  // namespace rpk
