@@ -734,6 +734,24 @@ test-top-rules-abort-banks     "ABORTING clears when the master is idle, the
                                the operand memory entries of
                                ``zeroize_probes.txt``, with DMA_IDLE set and no
                                record posted
+test-top-engine-abort-banks    The same rule, with the engine abort's response
+                               placed on one cycle per run from a fresh reset,
+                               around the start and the end of each operand bank
+                               clear that Job timing gives (three cycles after the
+                               last result response, or after the other clear,
+                               for 386 cycles). One RSA_PUBLIC job of class 1,
+                               then three on ring 0 with the third rung while the
+                               second runs its sequencer, so that the third holds
+                               the first bank when the second's clear starts. The
+                               cycles come from a run without an abort. ABORTING
+                               must clear within the bursts outstanding, the
+                               remaining T_VAL + T_SEQ of the jobs in flight and
+                               two clears, both banks must read zero then, no
+                               assertion may fire, and the ring enabled again
+                               runs every job and one more to the model's result.
+                               ``test-top-engine-abort-banks-full`` takes every
+                               cycle from t0 + 16 to the end of the last clear, in
+                               ``make test-long``
 test-top-rules-integrity-beats "Its beat and the rest of the command carry zeros,
                                the job ends with INTEGRITY, and its destination
                                is rewritten with zeros" (Error codes). A word
