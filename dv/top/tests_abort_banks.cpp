@@ -311,6 +311,8 @@ void sweep(Bench& b, std::vector<BankProbe>& probes, unsigned count, bool full, 
     if (!full || verdict.errors) b.info("%s: %s", name.c_str(), verdict.errors ? verdict.seen.c_str() : "pass");
     if (full && runs % 100 == 0) b.info("%u job%s: %u runs up to t0+%llu, %u failed", count, count == 1 ? "" : "s",
                                         runs, (unsigned long long)at, bad);
+    // a shard's log is a file, so each line is flushed to keep a stopped sweep readable
+    fflush(stdout);
   }
   b.info("%u job%s: %u of %u abort cycles failed", count, count == 1 ? "" : "s", bad, runs);
 }
