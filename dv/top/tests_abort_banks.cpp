@@ -279,8 +279,11 @@ void sweep(Bench& b, std::vector<BankProbe>& probes, unsigned count, bool full, 
   std::vector<std::pair<uint64_t, std::string>> points;
   char label[96];
   if (full) {
+    // +sweep-at=N repeats the run of one cycle
+    uint64_t only = std::stoull(plusarg("sweep-at=", "0"));
     uint64_t last = t.clear_end[count == 3 ? 1 : 0] + 8;
     for (uint64_t at = kSweepFirst; at <= last; at++) {
+      if (only && at != only) continue;
       snprintf(label, sizeof label, "%u job%s, abort at t0+%llu", count, count == 1 ? "" : "s",
                (unsigned long long)at);
       points.push_back({at, label});
