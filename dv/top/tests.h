@@ -29,6 +29,7 @@ const std::vector<TestCase>& rules_pair_test_cases();
 const std::vector<TestCase>& rules_zeroize_test_cases();
 const std::vector<TestCase>& abort_sweep_test_cases();
 const std::vector<TestCase>& alarm_record_test_cases();
+const std::vector<TestCase>& abort_banks_test_cases();
 std::vector<TestCase> all_test_cases();
 
 }  // namespace rpk
