@@ -980,7 +980,11 @@ Engine abort                        Every ring is disabled, queued commands
                                     which AXI requires to stay stable and
                                     which completes as presented), jobs in
                                     flight post no record and
-                                    TAIL does not advance past them, beats
+                                    TAIL does not advance past them, a
+                                    record whose beat goes out with its
+                                    strobes clear moves neither TAIL, ERRCNT
+                                    nor IRQ_STATUS, one whose beat was
+                                    presented is counted as written, beats
                                     already acknowledged stay in memory as
                                     written, key slots
                                     are zeroized; ABORTING clears when the

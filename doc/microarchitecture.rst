@@ -681,8 +681,28 @@ closed. A kind pair that is not complementary is a gate protocol fault too,
 and the command is written as a field behind a closed gate. Each such command
 pulses ``fault_gate`` once. The response ``wrr_valid`` carries
 ``wrr_err`` (0 OK, 1 bus error, 2 window, 3 integrity) after the last write
-response of the command. ``wr_aw_fire`` pulses with ``wr_aw_tag`` on the first
-address handshake of a command.
+response of the command, and ``wrr_flush``, set when the flush dropped the
+command at intake or stopped one of its beats, so that its beats were not
+all written. It is held three times like the rest of the response.
+``wr_aw_fire`` pulses with ``wr_aw_tag`` on the first address handshake of a
+command.
+
+The completion writer counts a record from its response. A record with
+``wrr_flush`` set during an engine abort was not written and moves neither
+TAIL, ERRCNT nor IRQ_STATUS. Under the alarm, or with the flush set outside an
+abort (which only a fault can cause, and the alarm follows), it counts as
+CPL_BUS, as before. A beat already presented when the flush came completes as
+presented and is not reported as flushed, so its record counts with its own
+code. The writer's pending marks and its count strobe are held with their
+complements, and it reports ``busy`` until a record's count has left it. The
+job controller clears the engine abort only when ``busy`` is low, because
+the descriptor unit reloads each ring's fetch point from TAIL in the clear's
+cycle.
+
+The clear of the engine abort blocks only the allocation and release of the
+operand banks, whose owners it drops. A bank clear that starts or ends in
+that cycle is still booked, so the clear that the operand memory runs is the
+one the bookkeeping records.
 
 The gate, kind and keep pairs travel with every beat to the last register
 before ``m_axi_wdata``, and ``rpk_release_gate`` decides there, so no single
