@@ -79,7 +79,7 @@ simulator and the equivalence checker are reached through make includes in
 
 | Target | What it runs | Checked in `make ci` by |
 |---|---|---|
-| `make synth-mm`, `synth-ecc`, `synth` | synthesis at 400 MHz of the multiplier, the ECC complex and the whole instance, with the check of every kept copy | `make elab` (elaboration only) |
+| `make synth-mm`, `synth-ecc`, `synth` | synthesis at 400 MHz of the multiplier, the ECC complex and the whole instance, with the reset timed as an input, failing on a negative worst slack, an untimed or failing reset path or a lost kept copy | `make elab` (elaboration only) |
 | `make pnr` | a layout of every unit, one after the other, from one configuration and one constraint file (`syn/pnr`), with the report check (`make pnr-check` alone, `make pnr-<unit>` for one unit); paths between units are timed by `make synth` on the whole instance | nothing |
 | `make pnr-rpk_mm` | the multiplier over its units' abstracts (not routed, see the known issues) | nothing |
 | `make equiv`, `equiv-units-rpk_mm` | equivalence of every routed netlist with its RTL, and of the multiplier's units and its top with the units as boxes | nothing |
@@ -112,6 +112,8 @@ simulator and the equivalence checker are reached through make includes in
 | `test-top-dma-upsets-p521` | a byte count upset that moves the strobes of a P-521 result's last beat | `test-top-dma-upsets-strobes` (the strobe count of an RSA_PUBLIC result) |
 | `test-top-rules-alarm-read-register-wide` | the key store's read registers after the alarm, with a class 8 key's refreshed pair in the last word swept | `test-top-rules-alarm-read-register` (the same check with set words) |
 | `test-topsmoke-full` | ECDH on P-521 and second P-384 and X25519 jobs in the smoke harness | `test-topsmoke`, `test-top-ecc-ecdh` (P-521) |
+| `test-top-engine-abort-sweep-full` | the engine abort on every cycle around every completion record of four job mixes, with and without write backpressure | `test-top-engine-abort-sweep` (the first record of three queued jobs and an early failure), `test-top-engine-abort-record` |
+| `test-top-engine-abort-banks-full` | the engine abort on every cycle of one and of three jobs' lives, checked against the operand bank clears (a few CPU hours) | `test-top-engine-abort-banks` (three cycles either side of each clear's start and end) |
 
 ## Measured results
 
@@ -128,9 +130,9 @@ by class, curve, unit and seed, and the figures of earlier runs are in
 | Welch max \|t\|, copy without blinding | 99.37 | at or above 4.5, met | `make welch-negative` |
 | Fault detection, seed 1 | 786 of 787 (99.87%) | 99.5%, met | `make faults` |
 | Fault detection, seed 2 | 817 of 818 (99.88%) | 99.5%, met | `make faults FAULTS_SEED=2` |
-| Synthesis slack at 400 MHz, multiplier | +124.2 ps | 0 or more, met | `make synth-mm` |
-| Synthesis slack at 400 MHz, ECC complex | +420.9 ps | 0 or more, met | `make synth-ecc` |
-| Synthesis slack at 400 MHz, whole instance | +87.8 ps (1,837,109 cells) | 0 or more, met | `make synth` |
+| Synthesis slack at 400 MHz, multiplier | +108.6 ps, reset paths +1,119.2 ps | 0 or more, met | `make synth-mm` |
+| Synthesis slack at 400 MHz, ECC complex | +384.3 ps, reset paths +1,034.3 ps | 0 or more, met | `make synth-ecc` |
+| Synthesis slack at 400 MHz, whole instance | +17.3 ps, reset paths +232.4 ps (1,848,923 cells) | 0 or more, met | `make synth` |
 | Line coverage | 7,453 of 7,596 (98.1%) | 90%, met | `make coverage` |
 | Branch coverage | 7,914 of 8,077 (98.0%) | 90%, met | `make coverage` |
 | Formal proofs | 6 of 6 pass, unbounded | all pass, met | `make formal` |
@@ -148,11 +150,11 @@ weakness, with its reason. [doc/results.rst](doc/results.rst), "Known issues in
 detail", gives the longer ones in full.
 
 - The m=4 dependent product takes 34 cycles against the plan's 30 or less (`make mm-figures`). Its first quotient needs word 0 of the previous result, final only a cycle before the done.
-- The margin of `make synth` (+87.8 ps) moves by up to about 150 ps between runs whose RTL differs far from the worst path, because the synthesizer's buffering of wide nets changes with the whole netlist, so every RTL change needs a new run.
+- The margin of `make synth` (+17.3 ps, in the multipliers' quotient stages) moves by up to about 150 ps between runs whose RTL differs far from the worst path, because the synthesizer's buffering of wide nets changes with the whole netlist, so every RTL change needs a new run, which now fails on a negative slack. Timing the reset as an input took the same RTL from +87.8 to +11.7 ps.
 - The field register file is laid out as one block at 8 registers (`make pnr-rpk_ecc_frf`), because the whole block takes 285,841 cells at its 32 registers, past what one layout takes. The full size is not laid out as one block.
 - The multiplier's top over its units' abstracts (`make pnr-rpk_mm`) is not routed. Its third run was stopped in global placement, with an estimated worst setup of -1,830 ps at WC and the routes at up to eight times the capacity of the fullest tiles, because the stores send their whole words to the top and three paths cross two units' logic in one cycle (`doc/layout.rst`). `rpk_top`, `rpk_arith` and `rpk_ecc` are not laid out as tops.
 - The port constraints of the layouts give the virtual clock one latency for both corners, so port hold checks are pessimistic, and units whose die is set by their pins spread their cells thinly, so their area and wire figures do not stand for the instance's floorplan.
-- Each seed of `make faults` counts one miss, and neither released a wrong result: a pair cut short by the alarm (seed 1) and a job failed by the alarm before its fill, which writes nothing to its destination (seed 2), both as the specification gives. The campaign ran on commit 56b749f, before the constant unit's rebuild and the other retiming of the last synthesis runs, whose registers it therefore does not draw.
+- Each seed of `make faults` counts one miss, and neither released a wrong result: a pair cut short by the alarm (seed 1) and a job failed by the alarm before its fill, which writes nothing to its destination (seed 2), both as the specification gives. The campaign ran on commit 56b749f, before the constant unit's rebuild, the other retiming of the last synthesis runs and the completion writer's and write response's new copies, whose registers it therefore does not draw.
 - A flip of a field of the exponentiation sequencer's fetched entry can still send one wrong command in the cycle of the flip. STATE follows a cycle later, because the complement compare is kept off the issue path, and the zeroization clears what the command wrote.
 - The parity of the exponentiation sequencer's program table does not cover the adders that form addresses and lengths from the fetched row, nor the next program counter, which feeds both the counter and the table.
 - `test-top-upsets-cmd` runs on seed 4, because the campaign's miss needs the dropped step's swap bit clear, which seed 1's first DH job does not give.
@@ -182,6 +184,10 @@ detail", gives the longer ones in full.
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS or INTEGRITY is known, so a slot pair can advance where an inline pair would stay.
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a write beat already presented on the bus within it.
 - A completion record whose beat is out or presented when the alarm rises, and whose response has not come, is counted under its own code, where the specification counts a record taken and not answered as CPL_BUS (`test-top-alarm-record-sent`, a known failure). Memory then holds the record, so `test-top-alarm-record` takes either count.
+- An upset that sets the engine abort register lets the abort's clear drop the jobs in flight before the alarm rises two cycles later, so they post no FAULT record. An upset of a DMA kill mark during an abort can drop the count of a record that was written. The alarm follows in both cases, and the engine stops until reset.
+- The completion writer's ring, code and interrupt fields, the descriptor unit's fetch points and the register file's HEAD and TAIL have no copy, so an upset there can count a record on another ring or fetch a descriptor twice without a fault. The operand memory's clear state (busy, bank, address, done) has no copy either.
+- Under the alarm, a record counts by the alarm's rule only if the alarm has risen two cycles after the bus response, when the engine takes the response, so a record flushed by an engine abort and answered just before the alarm is counted as CPL_BUS.
+- `test-top-engine-abort-banks-full` has run in full only for the one-job case, on the bank fix without the record fix, where its only five failures were the record fault (they pass on the landed RTL). Its three-job case ran from t0 + 16 to t0 + 915. `test-top-engine-abort-sweep-full` passed 671 of 671 runs on the record fix without the bank fix.
 - The arithmetic unit's operand-memory port is not proved to serve one client a cycle, because the programs rely on the multipliers' fixed latency. An assertion checks it in simulation.
 - The zeroization proofs cover the operand memory, the key store and the fault monitor, not the DMA beat buffers or the stores that clear in the zeroize cycle. The order proof starts at the claim, leaving the fetch order to the top-level tests, and the gate proof starts at the write command's gate pair.
 - The top-level scan does not cover values derived from Z or the ladder's intermediate values. It cannot see the blinded exponents, because the ports do not show which entropy words a job took.
