@@ -237,11 +237,16 @@ figure that counts is the worst setup slack of the synthesizer's path report,
 which takes the clock as ideal and wires by fan-out alone. Synthesis works to
 its estimate of the layout with a derate of 15%, so that it builds for the
 report's timing too (see ``tools/README.rst``). The clock in the constraints is
-unchanged. The figures below were measured on commit ba26400, whose RTL is
-the landed RTL (later commits change only documents and mutant proofs). The
-paths between units
-are timed only here, by ``make synth`` on the whole instance, because each
-layout takes its neighbours as port delays.
+unchanged. The reset port is timed as every other input, with a maximum
+delay of 500 ps, from the port to every register it resets and to the
+outputs it gates. Each target fails when the worst setup slack of the report
+is negative, when a path from the reset misses or when no reset path is
+timed (``tools/check_slack.sh``), and when a kept copy is lost. ``make
+synth`` was run on commit 52f84f3, whose RTL is the landed RTL, and ``make
+synth-mm`` and ``make synth-ecc`` on commit 216f32b, whose multiplier and ECC
+RTL is the landed RTL. The paths between units are timed only here, by
+``make synth`` on the whole instance, because each layout takes its
+neighbours as port delays.
 
 .. list-table::
    :header-rows: 1
@@ -252,40 +257,43 @@ layout takes its neighbours as port delays.
      - Registers
      - Area (um^2)
      - Worst slack
+     - Worst reset path
      - Worst path of the report
    * - ``make synth-mm``
      - Multiplier
-     - 574,921
+     - 570,764
      - 81,451
-     - 82,078
-     - +124.2 ps
-     - ``op_n_reg`` into a tile of lane 2 (``g_lane[2].u_tn.tile_reg``)
+     - 81,934
+     - +108.6 ps
+     - +1,119.2 ps
+     - ``op_y_quarter1_reg`` into a tile of lane 1 (``g_lane[1].u_xy.tile_reg``)
    * - ``make synth-ecc``
      - ECC complex
-     - 339,886
+     - 339,761
      - 35,305
-     - 46,009
-     - +420.9 ps
-     - a field lane's ``op_add_reg`` into its sum (``y_sum1_reg``)
+     - 45,970
+     - +384.3 ps
+     - +1,034.3 ps
+     - the sequencer's ``up_reg`` into its instruction register (``u_seq.ir_reg``)
    * - ``make synth``
      - Whole instance
-     - 1,837,109
-     - 247,746
-     - 282,869
-     - +87.8 ps
-     - MM0's ``quot_y_reg`` into the quotient's x y_1 tiles (``u_quot.xy1_reg``)
+     - 1,848,923
+     - 247,734
+     - 283,442
+     - +17.3 ps
+     - +232.4 ps
+     - MM1's ``quot_n_reg`` into the quotient's t n_0 stage (``u_quot.tn0_reg``)
 
-Every one of the 20 worst endpoints of ``make synth`` has at least 87.8 ps
-to spare, all in the multipliers' quotient stages (``tn0_reg``, ``tn1_reg``,
-``xy0_reg``, ``xy1_reg``) but the last, a page register of the DMA read
-command (+121.8 ps). The estimate of the layout, with the derate, meets the
-clock with 93 ps to spare for ``make synth-mm``, 59 ps for ``make synth-ecc``
-and 51 ps for ``make synth``, whose latest estimated path runs in a field
-lane from its swap rail into its sum. Every copy of every keep list was kept:
-446 lines in ``make synth``, 61 in ``make synth-mm`` and 55 in ``make
-synth-ecc``. The report of ``make synth`` names 49 kept registers whose
-copies share gates before their inputs and 327 for which the search for
-shared gates was cut short.
+The worst reset path of ``make synth`` ends at the DMA write command's page
+registers. With the reset cut from timing, as it was before, the same RTL
+gave +87.8 ps (commit ba26400), and timed, +11.7 ps (commit 216f32b), with
+the worst path in MM0's quotient stages both times. The estimate of the
+layout, with the derate, meets the clock with 72 ps to spare for ``make
+synth-mm``, 106 ps for ``make synth-ecc`` and 14 ps for ``make synth``.
+Every copy of every keep list was kept: 450 lines in ``make synth``, 61 in
+``make synth-mm`` and 55 in ``make synth-ecc``. The report of ``make synth``
+names 43 kept registers whose copies share gates before their inputs and
+365 for which the search for shared gates was cut short.
 
 The fixes behind these figures are in the RTL. Each command of the DMA takes
 its window, the pages it touches, its next page and the beats to the next 4
@@ -1060,9 +1068,10 @@ on that work alone gave -146.4, +128.8, -186.6, -177.3, -168.6, -184.0 and
 quotient stages, a lane's word sum and the constant unit. On the merged RTL
 the runs gave +28.7 ps (before the quotient's W copies and the constant
 unit's rebuild), -58.6 ps (with the first W copies), +6.3 ps (before the
-constant unit's rebuild) and +87.8 ps (the landed RTL). The margin of the
-landed RTL therefore holds for this RTL only, and a later change anywhere in
-the instance must be followed by a run.
+constant unit's rebuild) and +87.8 ps (commit ba26400). With the reset
+timed, the same RTL gave +11.7 ps, and the landed RTL +17.3 ps. The margin of
+the landed RTL therefore holds for this RTL only, and a later change anywhere
+in the instance must be followed by a run, which fails on a negative slack.
 
 Synthesis derate
 ~~~~~~~~~~~~~~~~
