@@ -61,7 +61,8 @@ module rpk_dma_chk (
     input wire                              zeroize,
     input wire                              zeroize_busy,
     input wire                              buffers_nonzero,
-    input wire                              last_codes_nonzero
+    input wire                              last_codes_nonzero,
+    input wire                              fault_any
 );
 
   localparam CNT_W = 8;
@@ -71,6 +72,7 @@ module rpk_dma_chk (
   reg [CNT_W-1:0] wr_out_reg;
   reg [CNT_W-1:0] aw_ahead_reg;
   reg w_in_burst_reg;
+  reg fault_seen_reg;
   reg [CNT_W-1:0] rd_cmds_reg;
   reg [CNT_W-1:0] wr_cmds_reg;
   reg [`RPK_RING_W-1:0] ar_ring_reg;
@@ -245,9 +247,18 @@ module rpk_dma_chk (
     end
   end
 
+  // after a fault of the DMA's own marks or the alarm, a split mark may stop beats by itself
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_seen_reg <= 1'b0;
+    end else if (fault_any) begin
+      fault_seen_reg <= 1'b1;
+    end
+  end
+
   // a response reports the flush only after one, and with a bus error
   a_flush_mark :
-  assert property (@(posedge clk) disable iff (!rst_n) wrr_valid && wrr_flush |->
+  assert property (@(posedge clk) disable iff (!rst_n || fault_seen_reg || fault_any) wrr_valid && wrr_flush |->
                    (drop_seen_reg || drop) && (wrr_err == `RPK_DERR_BUS))
   else $error("dma_chk: write response marked flushed without a flush or a bus error");
 
@@ -414,5 +425,6 @@ bind rpk_dma rpk_dma_chk u_dma_chk (
         (|u_wr.u_data.u_beat_fifo.gen_flops.mem_reg[2][3*`RPK_CODE_W-1:0]) ||
         (|u_wr.u_data.u_beat_fifo.gen_flops.mem_reg[3][3*`RPK_CODE_W-1:0])),
     .last_codes_nonzero(
-        (|u_wr.u_data.w_code_0_reg) || (|u_wr.u_data.w_code_1_reg) || (|u_wr.u_data.w_code_2_reg))
+        (|u_wr.u_data.w_code_0_reg) || (|u_wr.u_data.w_code_1_reg) || (|u_wr.u_data.w_code_2_reg)),
+    .fault_any(fault_gate || fault_state || fault_counter || zeroize)
 );
