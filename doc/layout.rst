@@ -141,9 +141,9 @@ Unit                  Part                                           Cells (synt
 ``rpk_regs``          register slave                                 9,673             11,588         1,394       645.1         32.6         37.0         0          0.7 min  pass  proved
 ``rpk_ring_sched``    ring scheduler                                 69                127            11          1,008.5       65.9         50.2         0          0.3 min  pass  proved
 ``rpk_desc``          descriptor fetch                               4,565             6,269          718         294.6         30.3         36.4         0          0.4 min  pass  proved
-``rpk_cpl``           completion writer                              330               327            28          1,386.4       56.2         41.4         0          0.3 min  pass  proved
-``rpk_job_ctrl``      job controller, with release gate and watchdog 21,155            22,983         2,753       141.0         22.7         31.4         0          1.1 min  pass  proved
-``rpk_dma``           DMA                                            68,158            65,781         8,053       847.1         29.5         17.5         0          2.0 min  pass  proved
+``rpk_cpl``           completion writer                              348               352            31          1,390.5       64.3         39.9         0          0.1 min  pass  proved
+``rpk_job_ctrl``      job controller, with release gate and watchdog 21,182            22,761         2,743       90.7          16.2         33.6         0          0.6 min  pass  proved
+``rpk_dma``           DMA                                            67,740            66,180         8,063       830.1         35.8         20.8         0          1.3 min  pass  proved
 ``rpk_opmem``         operand memory, 4 RAM macros                   2,699             7,638          14,108      804.5         63.8         27.3         0          0.4 min  pass  proved
 ``rpk_keystore``      key store, 4 RAM macros                        4,959             8,724          14,360      930.2         34.3         26.3         0          0.4 min  pass  proved
 ``rpk_validator``     validator                                      539               815            81          746.1         42.0         36.4         0          0.4 min  pass  proved
@@ -165,16 +165,17 @@ Unit                  Part                                           Cells (synt
 ``rpk_entropy``       entropy interface                              7,785             8,788          1,222       1,166.1       31.4         43.3         0          0.9 min  pass  proved
 ===================== ============================================== ================= ============== =========== ============= ============ ============ ========== ======== ===== ===========
 
-The rows of the fifteen units whose RTL changed since commit 7fc6d35 (the
-multiplier's controller, lane, accumulator and quotient datapath, the
-register slave, the descriptor fetch, the job controller, the DMA, the
-operand memory, the key store, the arithmetic route, the modular arithmetic,
-both sequencers and the fault monitor) were laid out again on commit
-e3e9a80, whose RTL is the landed RTL, one after the other on three cores of
-a machine shared with CI and the fault campaign, and ``make equiv-<unit>``
-proved each routed netlist equal to that RTL. The other rows are layouts of
-RTL that has not changed since they were made, and ``make equiv`` proved each
-of their routed netlists equal to it.
+The rows of the completion writer, the job controller and the DMA, whose
+netlists changed with the engine abort's record and bank fixes, were laid out
+again on commit 52f84f3, whose RTL is the landed RTL. ``make pnr`` on that
+commit synthesized every unit again and found the other 28 netlists the same
+as those of its run on commit 2e36cc1, which laid out every unit with the
+figures of the rows above, run times aside. ``make pnr-check`` passed all 31 rows and
+``make equiv`` proved all 31 routed netlists equal to the landed RTL. The
+job controller's own synthesis for its layout reports -143.4 ps, on a path
+from its address block register to the output ``rdc_valid`` against the port
+budget, which the layout meets at +90.7 ps. Only ``make synth`` fails on a
+negative slack.
 
 Cells are the standard cells of the synthesized netlist and of the routed
 layout, taps and buffers included and fill left out; the area counts cells
@@ -183,7 +184,8 @@ both corners. Setup at BC is checked as well and is over 800 ps in every
 unit. Violations sum the router DRC violations and the slew, capacitance and
 fan-out violations. The run time
 is the sum of the flow's steps, on four cores of a machine shared with
-other jobs (two for ``rpk_ecc_frf``), without synthesis. Every figure of a row was measured by
+other jobs (two for ``rpk_ecc_frf``, three for the three rows laid out on
+commit 52f84f3), without synthesis. Every figure of a row was measured by
 ``make pnr-<unit>``, and the equivalence by ``make equiv-<unit>``. The
 multiplier's six units and its top with them as boxes, each synthesized
 alone with the same constraints, were proved equal to their RTL (``make

@@ -323,8 +323,9 @@ Only a proof passes, and an undecided check fails. ``make equiv`` proves each
 routed unit netlist equal to its RTL, with RAM macros compared at their pins,
 and ``make equiv-units-rpk_mm`` proves the multiplier's six units and its top
 with the units as boxes. ``doc/layout.rst`` gives each unit's result. All 31
-routed netlists of its table are proved equal to the landed RTL, and ``make
-equiv-units-rpk_mm`` proved all seven on it (commit e3e9a80).
+routed netlists of its table are proved equal to the landed RTL (``make
+equiv`` on commit 52f84f3). ``make equiv-units-rpk_mm`` proved all seven on
+commit e3e9a80, whose multiplier RTL is the landed one, and was not run again.
 
 Gate-level tests
 ----------------
@@ -335,7 +336,7 @@ cells as the top-level cases simulate them, and two cases of the top-level
 harness, three RSA_PRIVATE_CRT jobs at class 1 and one ECDH job on P-256.
 
 In the reset test (``make test-gate-reset``) the netlist of ``make synth`` on the
-landed RTL (commit ba26400, 1,837,109 cells) starts from unknown values in
+landed RTL (commit 52f84f3, 1,848,923 cells) starts from unknown values in
 four states, is held in reset for 16 cycles with idle inputs, and is checked
 for 2,200 cycles. It passes, with every control output known in every cycle
 and the alarm low. Run by hand on an earlier netlist, before the current keep
@@ -346,8 +347,8 @@ The top-level cases run on the netlist rewritten with each cell as the
 function of its Liberty entry and the inverters and buffers of internal nets
 folded into their readers (``dv/gate/flatten_netlist.py``). ``make
 test-gate-cells`` compares that rewrite with the kit's model for each of the
-91 cell types of the netlist, over every input value of a combinational cell
-and 64 clocks of random data for a flip-flop (2,706 vectors), and passes.
+90 cell types of the netlist, over every input value of a combinational cell
+and 64 clocks of random data for a flip-flop (2,734 vectors), and passes.
 The rewrite stops when a macro pin reads a net that the rewritten netlist
 does not declare.
 
@@ -356,8 +357,7 @@ test-gate-crt-class-1`` runs three RSA_PRIVATE_CRT jobs at class 1 with the
 span of 15,615 cycles (3,149 checks in 49,185 cycles), and ``make
 test-gate-ecc-ecdh-p256`` one ECDH job on P-256 with the span of 79,615
 cycles (2,938 checks in 81,878 cycles), each equal to the model. Their build
-took about 10.8 GB, and the whole of ``make test-gate`` 27 minutes beside
-other work. Neither is in ``make test``.
+took about 10.6 GB, and the whole of ``make test-gate`` 15 minutes. Neither is in ``make test``.
 
 Formal proofs
 -------------
