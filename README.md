@@ -139,9 +139,9 @@ by class, curve, unit and seed, and the figures of earlier runs are in
 | Mutants | 66 of 67 (58 killed, 8 proved equivalent), M71 waived | every row killed or proved, at most two waived, met | `make mutants` |
 | CPU time of `make ci` | 137.4 CPU-minutes (user) | about 180, met | `.ci/run` |
 | Wall time of `make ci`, eight shared cores | 27.4 minutes | about 30, met | `.ci/run` |
-| Layouts of the units | 31 of 31 rows meet every target, the field register file as one block at 8 registers. The multiplier's top over its units is not routed. Table in [doc/layout.rst](doc/layout.rst). | every net routed, no DRC, no negative slack, no slew, capacitance or fan-out violation | `make pnr` |
-| Equivalence | 31 of 31 routed unit netlists proved, and the multiplier's six units and its top with them as boxes | proved | `make equiv`, `make equiv-units-rpk_mm` |
-| Gate-level tests on the netlist of the landed RTL | reset, cells and both top-level cases pass | pass | `make test-gate` |
+| Layouts of the units | 31 of 31 rows meet every target on the landed RTL, the field register file as one block at 8 registers. The multiplier's top over its units is not routed. Table in [doc/layout.rst](doc/layout.rst). | every net routed, no DRC, no negative slack, no slew, capacitance or fan-out violation | `make pnr` |
+| Equivalence | 31 of 31 routed unit netlists proved on the landed RTL, and the multiplier's six units and its top with them as boxes (its RTL unchanged since that run) | proved | `make equiv`, `make equiv-units-rpk_mm` |
+| Gate-level tests on the netlist of the landed RTL | reset, cells and both top-level cases pass, spans equal to the model | pass | `make test-gate` |
 
 ## Known issues
 
