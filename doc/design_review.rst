@@ -10,7 +10,9 @@ DR-17 onwards. The row named DH check answers the first fault campaign, and
 the rows named c' formation and key store refusal weaknesses found by
 reasoning. A review of the pipelined result moves of the ECC ladder found
 DR-22 to DR-25, and the rows named fetched entry and DH compare length answer
-the fault campaign and a run of every DH class. Each finding below has its failing case, its severity, the fix now
+the fault campaign and a run of every DH class. A review of the engine abort
+against completion records and operand bank clears found the last four
+rows. Each finding below has its failing case, its severity, the fix now
 in the design or the specification, and the test or run that covers it.
 A cover marked *planned* names a test that does not exist yet, because the
 unit it needs is not built.
@@ -680,3 +682,50 @@ unit it needs is not built.
      - ``test-top-rules-alarm-read-register`` and
        ``test-top-rules-alarm-read-register-wide``, ``test-keystore`` (the
        latches read zero after every zeroization)
+   * - Abort against a record
+     - High
+     - An engine abort answered from the cycle before a completion record's
+       address until its beat is presented: the record goes out with its
+       strobes clear, yet TAIL, ERRCNT[0x16] and ERROR count it. The fetch
+       point was reloaded from TAIL before a record answered in the last
+       cycles had reached it. Enabled again, the ring skips the descriptor
+       or runs it again with TAIL past HEAD (pending 65,535), and every
+       later DOORBELL answers SLVERR until reset. Early failures too.
+     - The write response carries a flush mark, held three times, and the
+       completion writer counts a flushed record only under the alarm or
+       outside an engine abort. Its marks are held with their complements,
+       and the abort's clear waits until every record answered has reached
+       TAIL.
+     - ``test-top-engine-abort-record`` (the abort on each cycle around
+       the record of a job and of an early failure, with and without
+       backpressure), ``test-top-engine-abort-sweep`` and ``-full``,
+       ``test-top-alarm-record`` (the alarm's rule unchanged), ``test-dma``
+   * - Abort against a bank clear
+     - High
+     - An engine abort whose clear falls in the cycle that ends an operand
+       bank clear loses that end, and ABORTING stays set until reset. One
+       whose clear falls in the cycle that starts a clear books it to the
+       other bank, so ABORTING clears with a bank that still holds the
+       next job's operands.
+     - The abort's clear blocks only the allocation and release of banks,
+       and the start and end of a clear are booked in every cycle. An
+       assertion ties the bookkeeping to the clear that the operand memory
+       runs.
+     - ``test-top-engine-abort-banks`` (three cycles either side of each
+       clear's start and end, with one and with three jobs),
+       ``test-top-engine-abort-banks-full`` (partly run)
+   * - Upset of the abort state
+     - Medium
+     - An upset that sets the engine abort register in a quiet engine lets
+       the abort's clear drop the jobs in flight in the same cycle, two
+       cycles before the parity alarm rises, so they post no FAULT record.
+     - None. The alarm follows and the engine stops until reset, and no
+       result is released. Listed in the README known issues.
+     - None
+   * - Ring abort under an engine abort
+     - Low
+     - An engine abort written while a ring abort runs ends it: ABORT reads
+       0, and the descriptors that had no ABORTED record run when the ring
+       is enabled again. The specification did not say so.
+     - The specification now states it in the engine abort row.
+     - None
