@@ -977,16 +977,19 @@ starts the longest targets first, by their wall seconds in the last run, or
 in a fresh clone by those of ``dv/test_seconds.txt``, which
 ``dv/test_seconds.sh`` writes from the logs of a run.
 
-The last run of ``.ci/run`` here was on a clean clone of commit e3e9a80 with an
-empty HOME, under ``/usr/bin/time -v``, on eight cores shared with the two
-seeds of the fault campaign, the gate-level tests and layouts. It passed
-every target, ``make coverage`` among them (162 passed, 0 failed, no known
-failure), in 27.4 minutes of wall time and 137.4 CPU-minutes of user time.
-The shared test models took 1,320 CPU-seconds of user time in 651 seconds of
-wall time, and the mutant rows 2,230 CPU-seconds. The targets added since the
-run on commit ef8bbed (the rule tests, the job controller's and the DMA's
-upsets, the sequencer rows and eleven mutant rows) account for most of the
-18.1 CPU-minutes more. The commits after e3e9a80 change only documents, and the mutant table, its waiver and a proof (rows M71 to M74, which ran alone).
+The last run of ``.ci/run`` here was on a clean clone of commit b0b6eda with an
+empty HOME, under ``/usr/bin/time -v``, on eight cores shared with the
+gate-level tests. It passed every target, ``make coverage`` among them (166
+passed, 0 failed, and the known failure ``test-top-alarm-record-sent``), in
+19.7 minutes of wall time and 142.6 CPU-minutes of user time. The shared test
+models took 1,434 CPU-seconds in 414 seconds of wall time. The new engine
+abort and alarm tests account for most of the 5.2 CPU-minutes more than the
+run on commit e3e9a80 (137.4 CPU-minutes, 27.4 minutes, 162 passed). The
+commits after b0b6eda change only documents and ``dv/test_seconds.txt``.
+An earlier run on commit c34e0fb failed ``test-top-keys-fault``, whose
+upset of the integrity mark's complement rail tripped the new check of the
+write response's flush mark, and therefore ``make coverage``. The check now
+stands down once the DMA has reported a fault or the alarm has come.
 
 The run before, on commit 406ae2d, took 170.3 CPU-minutes and 36.7 minutes
 on a machine loaded by a campaign of sixteen processes (132 passed, 0
