@@ -818,7 +818,7 @@ Coverage
 
 The figures are line and branch coverage of the shipped RTL over the tests of
 ``make test``, each run on its coverage build (``make coverage`` at the end of
-the last ``.ci/run``, on commit e3e9a80). The method is in
+the last ``.ci/run``, on commit b0b6eda). The method is in
 ``doc/test_plan.rst``.
 
 .. list-table::
@@ -831,8 +831,8 @@ the last ``.ci/run``, on commit e3e9a80). The method is in
      - 127 of 128 (99.2%)
      - 111 of 113 (98.2%)
    * - dma
-     - 750 of 751 (99.9%)
-     - 889 of 890 (99.9%)
+     - 755 of 756 (99.9%)
+     - 895 of 896 (99.9%)
    * - ecc
      - 2,339 of 2,343 (99.8%)
      - 2,473 of 2,477 (99.8%)
@@ -843,8 +843,8 @@ the last ``.ci/run``, on commit e3e9a80). The method is in
      - 66 of 66 (100%)
      - 73 of 73 (100%)
    * - jobpath
-     - 1,073 of 1,159 (92.6%)
-     - 704 of 800 (88.0%)
+     - 1,084 of 1,170 (92.6%)
+     - 709 of 804 (88.2%)
    * - keystore
      - 397 of 398 (99.7%)
      - 475 of 478 (99.4%)
@@ -870,8 +870,8 @@ the last ``.ci/run``, on commit e3e9a80). The method is in
      - 10 of 10 (100%)
      - 4 of 4 (100%)
    * - total
-     - 7,453 of 7,596 (98.1%)
-     - 7,914 of 8,077 (98.0%)
+     - 7,469 of 7,612 (98.1%)
+     - 7,925 of 8,087 (98.0%)
 
 Verilator counts a line point per block and a branch point per arm of an
 ``if``, ``?:`` or ``case``, so these are block figures, not statement figures. No
