@@ -260,14 +260,18 @@ k mod 2^16 are returned in the completion record.
 
 At most two jobs are in flight: the executing job and one prefetched job. The
 scheduler chooses the ring of the next descriptor fetch by weighted
-round-robin. A ring with pending descriptors that is enabled is eligible. The
+round-robin. A ring is eligible while it is enabled, has descriptors that HEAD
+has passed and that it has not fetched, and no abort of it is in progress. The
 scheduler keeps granting the current ring while it is eligible and has been
 granted fewer than WEIGHT consecutive fetches, and otherwise moves to the next
 eligible ring in increasing ring order, wrapping from 3 to 0, and counts
 again from one. After reset the current ring is ring 0. Under saturation of
 every ring, ring r receives WEIGHT_r / sum(WEIGHT) of the fetches. The ring
-is chosen in the first cycle in which fewer than two jobs are in flight and
-some ring is eligible, and its descriptor read may issue later.
+is chosen in the first cycle in which the previous descriptor has been read
+and decoded, fewer than two jobs are in flight, no ring abort has descriptors
+left to record as ABORTED, and some ring is eligible; its descriptor read may
+issue later. A descriptor recorded ABORTED by a ring abort holds a job place
+until its record is answered.
 
 Windows
 ~~~~~~~
