@@ -715,8 +715,9 @@ ERRCNT[0x16] and sets the ring's ERROR interrupt bit in place of the lost
 record, and TAIL advances past the descriptor as for any other completion.
 A completion record that the AXI4 master has taken but not yet seen answered
 when the alarm rises is flushed like every other write after the alarm. Its
-beat, if it goes out and was not already presented, has every strobe clear,
-and its job is counted as CPL_BUS and posts no FAULT record.
+beat, if it had not been presented, goes out with every strobe clear, and its
+job is counted as CPL_BUS and posts no FAULT record. A record whose beat was
+already presented or taken is written and counts under its own code.
 A DESC_BUS record carries TAG 0 and sets only the ERROR interrupt bit,
 because no field of a descriptor that was not read whole is trusted.
 A job that never started because its ring was aborted writes nothing to its

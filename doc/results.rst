@@ -1285,7 +1285,8 @@ abort after a job's release decision leaves the job to complete, an engine
 abort leaves acknowledged beats as written, a job that a ring abort ended
 unstarted writes nothing also after the alarm, a split of the monitor's cause
 register reports STATE, and a completion record that the master holds when
-the alarm rises is counted as CPL_BUS.
+the alarm rises is counted as CPL_BUS unless its beat was already presented
+or taken, when it is written and counts under its own code.
 
 Upsets at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~

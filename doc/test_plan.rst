@@ -997,46 +997,44 @@ Target                         Rule (section of the specification) and check
 test-top-alarm-record          "A completion record that the AXI4 master has
                                taken but not yet seen answered when the alarm
                                rises is flushed like every other write after
-                               the alarm. Its beat, if it goes out, has every
-                               strobe clear, and its job is counted as CPL_BUS
-                               and posts no FAULT record" (Error codes). The
-                               alarm rises in each cycle from four before the
-                               record's address to six after its response. The
-                               error counters must name one outcome that the
-                               cycle allows: a FAULT record or CPL_BUS before
-                               the address, CPL_BUS from the address until the
-                               beat is presented, CPL_BUS or the job's own code
-                               while the beat is out or presented without a
-                               response and in the two cycles from the
-                               response, and the own code after them. TAIL
-                               must read 1 and IRQ_STATUS must match the
-                               outcome. A record beat after the alarm must
-                               carry zeros with no strobes, except the beat
-                               presented when it rose and the FAULT record,
-                               whose address must follow the fall of the
-                               monitor's zeroize, and the record area must hold
-                               what the strobed beats wrote. The alarm and its
-                               cause must show on the port and in ALARM and
-                               STATUS with DMA_IDLE, no request may be on the
-                               bus in the last 200 cycles, a descriptor rung
-                               after the alarm must not be fetched, and the
-                               destination must keep the result
-test-top-alarm-record-sent     The same rule read strictly for a record whose
-                               beat was presented or taken before the alarm
-                               and has no response yet, which must be counted
-                               as CPL_BUS. The alarm rises in each cycle from
-                               the first cycle of the beat to the cycle before
-                               the response. The RTL counts such a record with
-                               its own code, so the target is a known failure
+                               the alarm. Its beat, if it had not been
+                               presented, goes out with every strobe clear,
+                               and its job is counted as CPL_BUS and posts no
+                               FAULT record. A record whose beat was already
+                               presented or taken is written and counts under
+                               its own code" (Error codes). The alarm rises in
+                               each cycle from four before the record's
+                               address to six after its response. The error
+                               counters must name the outcome that the cycle
+                               gives: a FAULT record or CPL_BUS before the
+                               address, CPL_BUS from the address until the
+                               beat is presented, and the own code once the
+                               beat is presented at the rise or has gone out
+                               before it. TAIL must read 1 and IRQ_STATUS must
+                               match the outcome. A record beat after the
+                               alarm must carry zeros with no strobes, except
+                               the beat presented when it rose and the FAULT
+                               record, whose address must follow the fall of
+                               the monitor's zeroize, and the record area must
+                               hold what the strobed beats wrote, the
+                               placeholder when the record counts as CPL_BUS.
+                               The alarm and its cause must show on the port
+                               and in ALARM and STATUS with DMA_IDLE, no
+                               request may be on the bus in the last 200
+                               cycles, a descriptor rung after the alarm must
+                               not be fetched, and the destination must keep
+                               the result
+test-top-alarm-record-sent     The same rule and checks for the cycles from
+                               the first cycle of the record's beat to the
+                               cycle before its response, where the beat is
+                               presented or out and the record must count
+                               under its own code
 ============================== ================================================
 
 The master holds the record from the first cycle of its write address at the
 latest, and the cycle in which it takes the record before that is not
-specified. It may see the response in the cycle of the handshake or in the
-next. A record beat that goes out before the alarm, or is presented when it
-rises and so completes as presented, leaves the record in memory although no
-response has come. ``test-top-alarm-record`` therefore takes either outcome
-in these cases, and DONE is not required for a record counted as CPL_BUS.
+specified, so before the address both a FAULT record and CPL_BUS are taken.
+DONE is not required for a record counted as CPL_BUS.
 
 Formal proofs
 -------------

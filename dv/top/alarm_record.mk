@@ -1,7 +1,7 @@
 # the alarm against a completion record at every cycle around its address and response, on the fault-injection
 # build that dv/top/keys.mk makes; this file is included ahead of keys.mk so that build lists
-# tests_alarm_record.cpp among its sources. alarm-record-sent takes the record whose beat is out and unanswered
-# at the alarm as CPL_BUS only.
+# tests_alarm_record.cpp among its sources. alarm-record-sent takes only the cycles in which the record's beat has
+# been presented and its response has not come, where the record must count under its own code.
 TOP_HARNESS   += dv/top/tests_alarm_record.cpp
 ALARM_RECORD  := alarm-record alarm-record-sent
 TOP_TESTS     += $(addprefix test-top-,$(ALARM_RECORD))

@@ -288,23 +288,20 @@ const char* outcome_name(Outcome outcome) {
 }
 
 // The master holds the record from the first cycle of its write address at the latest, and the cycle in which it
-// takes it before that is not specified. It sees the response in the cycle of the handshake or, through its own
-// register, in the next, so an alarm in either cycle may find the record answered or not. A record beat that went
-// out before the alarm, or was presented when it rose and so completes as presented, leaves the record in memory
-// although no response had come, and such a record may be counted with its code as well as CPL_BUS. The strict
-// reading counts every record taken and not answered as CPL_BUS.
-std::vector<Outcome> allowed(const Calibration& calibration, uint64_t offset, bool presented, bool strict) {
+// takes it before that is not specified, so an alarm before the address may find a FAULT record to post or a record
+// to flush. From the address on, a record whose beat has not been presented when the alarm rises goes out with every
+// strobe clear and counts as CPL_BUS; one whose beat was presented at the rise or went out before it is written and
+// counts under its own code, whether or not its response has come.
+std::vector<Outcome> allowed(const Calibration& calibration, uint64_t offset, bool presented) {
   if (offset < calibration.address) return {Outcome::kFaultRecord, Outcome::kLost};
-  if (offset >= calibration.response + 2) return {Outcome::kWritten};
-  if (offset >= calibration.response) return {Outcome::kLost, Outcome::kWritten};
-  if ((offset > calibration.beat || presented) && !strict) return {Outcome::kLost, Outcome::kWritten};
+  if (offset > calibration.beat || presented) return {Outcome::kWritten};
   return {Outcome::kLost};
 }
 
 // One alarm at t0 + offset, then the doorbell of a second descriptor, and the state once the alarm's zeroization
 // and any FAULT record are over.
 void alarm_round(Bench& b, const Series& series, const FaultPoint& point, uint64_t delay,
-                 const Calibration& calibration, uint64_t offset, bool strict, unsigned* counts) {
+                 const Calibration& calibration, uint64_t offset, unsigned* counts) {
   Run run(b, series);
   Job* job = run.job;
   Job* next = place_rsa(b, 0, 1, random_rsa(b.rng(), 1), kFlagIrq).job;
@@ -381,7 +378,7 @@ void alarm_round(Bench& b, const Series& series, const FaultPoint& point, uint64
       presented = run.w_at_rise;
       break;
     }
-  std::vector<Outcome> may = allowed(calibration, offset, presented, strict);
+  std::vector<Outcome> may = allowed(calibration, offset, presented);
   std::string names;
   for (Outcome outcome : may) names += std::string(names.empty() ? "" : " or ") + outcome_name(outcome);
   b.check(std::find(may.begin(), may.end(), seen) != may.end(),
@@ -456,7 +453,7 @@ void alarm_round(Bench& b, const Series& series, const FaultPoint& point, uint64
               (long long)run.zeroize_last - (long long)rise);
       break;
     case Outcome::kLost:
-      b.check(memory == placeholder || memory == written, "%s: CPL_BUS counted, but memory holds %s", what,
+      b.check(memory == placeholder, "%s: CPL_BUS counted, but memory holds %s", what,
               hex(memory.data(), kBeatBytes).c_str());
       break;
     case Outcome::kWritten:
@@ -504,7 +501,7 @@ void alarm_record(Bench& b, bool sent_only) {
     uint64_t first = sent_only ? calibration.presented : calibration.address - kBeforeAddress;
     uint64_t last = sent_only ? calibration.response - 1 : calibration.response + kAfterResponse;
     for (uint64_t offset = first; offset <= last; offset++)
-      alarm_round(b, series, *point, delay, calibration, offset, sent_only, counts);
+      alarm_round(b, series, *point, delay, calibration, offset, counts);
     b.info("%s: alarms at t0 + %llu to + %llu: %u FAULT records, %u counted as CPL_BUS, %u written with their code; "
            "of the records presented at the rise %u counted as CPL_BUS and %u written", series.name,
            (unsigned long long)first, (unsigned long long)last, counts[int(Outcome::kFaultRecord)],

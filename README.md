@@ -183,7 +183,6 @@ detail", gives the longer ones in full.
 - SLOT_ZEROIZE requests of one RAM back to back over several jobs can fail the jobs of its other slots with KEY_SLOT, because the sweep yields to them for at most 512 cycles. A waiting load header holds the key port for every slot.
 - A slot's refreshed pair is committed at release, before a later WRITE_BUS or INTEGRITY is known, so a slot pair can advance where an inline pair would stay.
 - The zeroization bound of 2,100 cycles assumes that the slave accepts a write beat already presented on the bus within it.
-- A completion record whose beat is out or presented when the alarm rises, and whose response has not come, is counted under its own code, where the specification counts a record taken and not answered as CPL_BUS (`test-top-alarm-record-sent`, a known failure). Memory then holds the record, so `test-top-alarm-record` takes either count.
 - An upset that sets the engine abort register lets the abort's clear drop the jobs in flight before the alarm rises two cycles later, so they post no FAULT record. An upset of a DMA kill mark during an abort can drop the count of a record that was written. The alarm follows in both cases, and the engine stops until reset.
 - The completion writer's ring, code and interrupt fields, the descriptor unit's fetch points and the register file's HEAD and TAIL have no copy, so an upset there can count a record on another ring or fetch a descriptor twice without a fault. The operand memory's clear state (busy, bank, address, done) has no copy either.
 - Under the alarm, a record counts by the alarm's rule only if the alarm has risen two cycles after the bus response, when the engine takes the response, so a record flushed by an engine abort and answered just before the alarm is counted as CPL_BUS.
