@@ -818,7 +818,7 @@ Coverage
 
 The figures are line and branch coverage of the shipped RTL over the tests of
 ``make test``, each run on its coverage build (``make coverage`` at the end of
-the last ``.ci/run``, on commit b0b6eda). The method is in
+the last ``.ci/run``, on commit 286ccfe). The method is in
 ``doc/test_plan.rst``.
 
 .. list-table::
@@ -977,16 +977,17 @@ starts the longest targets first, by their wall seconds in the last run, or
 in a fresh clone by those of ``dv/test_seconds.txt``, which
 ``dv/test_seconds.sh`` writes from the logs of a run.
 
-The last run of ``.ci/run`` here was on a clean clone of commit b0b6eda with an
-empty HOME, under ``/usr/bin/time -v``, on eight cores shared with the
-gate-level tests. It passed every target, ``make coverage`` among them (166
-passed, 0 failed, and the known failure ``test-top-alarm-record-sent``), in
-19.7 minutes of wall time and 142.6 CPU-minutes of user time. The shared test
-models took 1,434 CPU-seconds in 414 seconds of wall time. The new engine
-abort and alarm tests account for most of the 5.2 CPU-minutes more than the
-run on commit e3e9a80 (137.4 CPU-minutes, 27.4 minutes, 162 passed). The
-commits after b0b6eda change only documents and ``dv/test_seconds.txt``.
-An earlier run on commit c34e0fb failed ``test-top-keys-fault``, whose
+The last run of ``.ci/run`` here was on a clean clone of commit 286ccfe with an
+empty HOME, under ``/usr/bin/time -v``, on eight cores. It passed every
+target, ``make coverage`` among them (167 passed, 0 failed, no known
+failure), in 18.7 minutes of wall time and 142.4 CPU-minutes of user time.
+Coverage was 7,469 of 7,612 lines (98.1%) and 7,925 of 8,087 branches
+(98.0%), with 70 of 70 cover points hit; ``make mutants`` killed 58 of 67
+mutants and proved 8 equivalent, and ``make formal`` passed 6 of 6 proofs.
+The run before, on commit b0b6eda beside the gate-level tests, took 142.6
+CPU-minutes and 19.7 minutes, with ``test-top-alarm-record-sent`` a known
+failure under the earlier wording of the alarm's record rule. An earlier run on
+commit c34e0fb failed ``test-top-keys-fault``, whose
 upset of the integrity mark's complement rail tripped the new check of the
 write response's flush mark, and therefore ``make coverage``. The check now
 stands down once the DMA has reported a fault or the alarm has come.

@@ -137,8 +137,8 @@ by class, curve, unit and seed, and the figures of earlier runs are in
 | Branch coverage | 7,925 of 8,087 (98.0%) | 90%, met | `make coverage` |
 | Formal proofs | 6 of 6 pass, unbounded | all pass, met | `make formal` |
 | Mutants | 66 of 67 (58 killed, 8 proved equivalent), M71 waived | every row killed or proved, at most two waived, met | `make mutants` |
-| CPU time of `make ci` | 142.6 CPU-minutes (user) | about 180, met | `.ci/run` |
-| Wall time of `make ci`, eight shared cores | 19.7 minutes | about 30, met | `.ci/run` |
+| CPU time of `make ci` | 142.4 CPU-minutes (user) | about 180, met | `.ci/run` |
+| Wall time of `make ci`, eight cores | 18.7 minutes | about 30, met | `.ci/run` |
 | Layouts of the units | 31 of 31 rows meet every target on the landed RTL, the field register file as one block at 8 registers. The multiplier's top over its units is not routed. Table in [doc/layout.rst](doc/layout.rst). | every net routed, no DRC, no negative slack, no slew, capacitance or fan-out violation | `make pnr` |
 | Equivalence | 31 of 31 routed unit netlists proved on the landed RTL, and the multiplier's six units and its top with them as boxes (its RTL unchanged since that run) | proved | `make equiv`, `make equiv-units-rpk_mm` |
 | Gate-level tests on the netlist of the landed RTL | reset, cells and both top-level cases pass, spans equal to the model | pass | `make test-gate` |
@@ -196,6 +196,6 @@ detail", gives the longer ones in full.
 - The field register file is flops with a write port per writer and a read port per reader, so no access waits on another, and it is not banked as the plan has it.
 - The P-384 ladder of ECDH and ECDSA runs eight scalar words (512 steps) instead of seven, because d + r n with 64 blinding bits leaves no room below 2^448 for the fixed top bit.
 - Z is not drawn nonzero, so a Z of 0 modulo p fails a valid job, with the codes and the probabilities (at most 3 2^-256) that the specification gives.
-- `make ci` took 142.6 CPU-minutes of user time and 19.7 minutes on eight cores shared with other work, and a two-core machine is not measured. At this CPU time it would need at least 72 minutes there.
+- `make ci` took 142.4 CPU-minutes of user time and 18.7 minutes on eight cores, and a two-core machine is not measured. At this CPU time it would need at least 72 minutes there.
 - `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY and the edge digests on P-521 at the top level, or the campaigns' short runs. Nothing shorter in it checks them, and they run in `make test-long`.
 - `rpk_dma_wr.v` (1,047 lines of logic), `rpk_dma_rd.v` (927), `rpk_mm.v` (854) and `rpk_eccseq.v` (828) are past the 600 lines of logic at which a module is split, and are not yet split. `rpk_top.v` (1,237 lines, nearly all port connections), `rpk_const.v`, `rpk_keystore.v`, `rpk_expseq_run.v`, `rpk_job_ctrl.v`, `rpk_mm_ctrl.v`, `rpk_mm_quot.v` and `rpk_dma_wr_data.v` exceed 600 lines in total, with fewer than 600 lines of logic each.
