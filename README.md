@@ -196,6 +196,6 @@ detail", gives the longer ones in full.
 - The field register file is flops with a write port per writer and a read port per reader, so no access waits on another, and it is not banked as the plan has it.
 - The P-384 ladder of ECDH and ECDSA runs eight scalar words (512 steps) instead of seven, because d + r n with 64 blinding bits leaves no room below 2^448 for the fixed top bit.
 - Z is not drawn nonzero, so a Z of 0 modulo p fails a valid job, with the codes and the probabilities (at most 3 2^-256) that the specification gives.
-- `make ci` took 142.4 CPU-minutes of user time and 18.7 minutes on eight cores, and a two-core machine is not measured. At this CPU time it would need at least 72 minutes there.
+- `make ci` took 142.4 CPU-minutes of user time and 18.7 minutes on eight cores, and a two-core machine is not measured. At this CPU time it would need at least 71 minutes there.
 - `make ci` no longer runs RSA_PRIVATE_CRT at classes 7 and 8, ECDSA_VERIFY and the edge digests on P-521 at the top level, or the campaigns' short runs. Nothing shorter in it checks them, and they run in `make test-long`.
 - `rpk_dma_wr.v` (1,047 lines of logic), `rpk_dma_rd.v` (927), `rpk_mm.v` (854) and `rpk_eccseq.v` (828) are past the 600 lines of logic at which a module is split, and are not yet split. `rpk_top.v` (1,237 lines, nearly all port connections), `rpk_const.v`, `rpk_keystore.v`, `rpk_expseq_run.v`, `rpk_job_ctrl.v`, `rpk_mm_ctrl.v`, `rpk_mm_quot.v` and `rpk_dma_wr_data.v` exceed 600 lines in total, with fewer than 600 lines of logic each.
